@@ -1,0 +1,47 @@
+# =============================================================================
+# Makefile : lint, test, elab and model targets
+# =============================================================================
+
+SHELL      := /bin/bash
+export TMPDIR := /tmp
+
+TOP        ?= blr_slice
+FILELIST   ?= rtl/blr_slice.f
+CONFIGS    := 2048 256
+JOBS       ?= $(shell nproc)
+
+.PHONY: all lint test elab model regs-check clean
+
+all: lint test elab
+
+# -----------------------------------------------------------------------------
+# Static checks
+# -----------------------------------------------------------------------------
+lint: regs-check
+	@for sets in $(CONFIGS); do \
+	  bash syn/lint.sh $(FILELIST) $(TOP) $$sets || exit 1; \
+	done
+
+elab:
+	@for sets in $(CONFIGS); do \
+	  bash syn/elab.sh $(FILELIST) $(TOP) $$sets || exit 1; \
+	done
+
+regs-check:
+	@python3 sw/gen_regs.py --check
+
+# -----------------------------------------------------------------------------
+# Simulation
+# -----------------------------------------------------------------------------
+test:
+	@bash dv/scripts/run_suite.sh dv/tests.txt $(JOBS) dv/unit/common/negative.txt
+
+# -----------------------------------------------------------------------------
+# Protocol models (outside CI)
+# -----------------------------------------------------------------------------
+model:
+	@command -v rumur >/dev/null || (apt-get update -qq && apt-get install -y -qq rumur)
+	@bash model/run.sh
+
+clean:
+	rm -rf build

@@ -1,0 +1,91 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_suite.sh : build and run every listed test
+# =============================================================================
+# usage: run_suite.sh TESTLIST JOBS [NEGATIVE_LIST...]
+# TESTLIST lines: NAME BUILD FILELIST TOP SEED [PLUSARG...]; '#' starts a comment.
+# A test named in dv/known_failures.txt may fail without failing the suite.
+set -u
+list=$1
+jobs=${2:-2}
+shift 2
+negative_lists=("$@")
+cd "$(dirname "$0")/../.." || exit 1
+out=build/suite
+rm -rf "$out"
+mkdir -p "$out/results"
+
+grep -v '^\s*#' "$list" | grep -v '^\s*$' >"$out/tests"
+if [ ! -s "$out/tests" ]; then
+  echo "FAIL no tests listed in $list"
+  exit 1
+fi
+
+# Build each simulation once
+awk '{print $2, $3, $4}' "$out/tests" | sort -u >"$out/builds"
+build_fail=0
+while read -r key flist top; do
+  echo "$key $flist $top"
+done <"$out/builds" | xargs -P "$jobs" -L 1 bash -c \
+  'BUILD_JOBS=2 bash dv/scripts/build_sim.sh "$0" "$1" "$2"' | tee "$out/build.log"
+grep -q "^FAIL build" "$out/build.log" && build_fail=1
+
+# Run
+run_one() {
+  name=$1 key=$2 top=$4 seed=$5
+  shift 5
+  bin=build/sim/$key/V$top
+  log=build/suite/results/$name.log
+  if [ ! -x "$bin" ]; then
+    echo "FAIL" >"build/suite/results/$name.status"
+    echo "FAIL $name (no binary)"
+    return
+  fi
+  if timeout "${TEST_TIMEOUT:-900}" "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+      +seed="$seed" "$@" >"$log" 2>&1 && grep -q "TEST PASSED" "$log"; then
+    echo "PASS" >"build/suite/results/$name.status"
+    echo "PASS $name $(grep -h '^RESULT' "$log" | head -5 | tr '\n' ' ')"
+  else
+    echo "FAIL" >"build/suite/results/$name.status"
+    echo "FAIL $name (log build/suite/results/$name.log)"
+    tail -n 15 "$log" | sed 's/^/    /'
+  fi
+}
+export -f run_one
+xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$out/tests"
+
+# Tests that must stop on a named assertion
+passed=0
+failed=0
+for negative in "${negative_lists[@]}"; do
+  bash dv/unit/common/expect_fail.sh "$negative" | tee "$out/negative.log" | grep -v "passed, .* failed$"
+  counts=$(grep -E "^[0-9]+ passed, [0-9]+ failed$" "$out/negative.log" | tail -1)
+  if [ -z "$counts" ]; then
+    echo "FAIL negative list $negative gave no result"
+    failed=$((failed + 1))
+    continue
+  fi
+  set -- $counts
+  passed=$((passed + $1))
+  failed=$((failed + $3))
+done
+
+# Summary
+known=""
+unexpected=""
+while read -r name _; do
+  status=$(cat "$out/results/$name.status" 2>/dev/null || echo FAIL)
+  if [ "$status" = PASS ]; then
+    passed=$((passed + 1))
+  elif grep -q "^$name\b" dv/known_failures.txt 2>/dev/null; then
+    known="$known $name"
+  else
+    failed=$((failed + 1))
+    unexpected="$unexpected $name"
+  fi
+done <"$out/tests"
+[ -n "$known" ] && echo "known failures, listed in doc/known_issues.rst:$known"
+[ -n "$unexpected" ] && echo "unexpected failures:$unexpected"
+[ "$build_fail" = 1 ] && echo "a simulation build failed"
+echo "$passed passed, $failed failed"
+[ "$failed" = 0 ] && [ "$build_fail" = 0 ]

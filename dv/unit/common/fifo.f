@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+dv/unit/common/tb_fifo_check.sv
+dv/unit/common/tb_common_fifo.sv

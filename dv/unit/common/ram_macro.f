@@ -1,0 +1,6 @@
++define+BLR_RAM_MACROS
+-f rtl/common/common.f
+dv/unit/common/tb_macro_models.sv
+dv/unit/common/tb_ram_sp_check.sv
+dv/unit/common/tb_ram_1r1w_check.sv
+dv/unit/common/tb_common_ram_macro.sv

@@ -1,0 +1,33 @@
+// =============================================================================
+// blr_assert.svh : assertion macros
+// =============================================================================
+
+`ifndef BLR_ASSERT_SVH
+`define BLR_ASSERT_SVH
+
+// Synthesis and formal front ends that lack concurrent SVA define BLR_NO_SVA.
+`ifndef BLR_NO_SVA
+
+// Concurrent property, checked on every clock outside reset
+`define BLR_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni) \
+  name : assert property (@(posedge clk) disable iff (!rst_n) (prop)) \
+    else $error("%m: assertion %s failed", `"name`");
+
+// Signal never unknown outside reset
+`define BLR_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni) \
+  name : assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(sig)) \
+    else $error("%m: %s is unknown", `"sig`");
+
+// Cover point
+`define BLR_COVER(name, prop, clk = clk_i, rst_n = rst_ni) \
+  name : cover property (@(posedge clk) disable iff (!rst_n) (prop));
+
+`else
+
+`define BLR_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni)
+`define BLR_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni)
+`define BLR_COVER(name, prop, clk = clk_i, rst_n = rst_ni)
+
+`endif
+
+`endif

@@ -1,0 +1,19 @@
+// =============================================================================
+// fakeram7_256x32.v : ASAP7 fakeram7_256x32 port blackbox
+// =============================================================================
+
+// Port declarations only, so Verilator lint sees undriven and unused pins.
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off UNUSEDSIGNAL */
+(* blackbox *)
+module fakeram7_256x32 (
+    input clk,
+    input ce_in,
+    input we_in,
+    input [7:0] addr_in,
+    input [31:0] wd_in,
+    output [31:0] rd_out
+);
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on UNDRIVEN */

@@ -1,0 +1,19 @@
+// =============================================================================
+// fakeram7_64x25.v : ASAP7 fakeram7_64x25 port blackbox
+// =============================================================================
+
+// Port declarations only, so Verilator lint sees undriven and unused pins.
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off UNUSEDSIGNAL */
+(* blackbox *)
+module fakeram7_64x25 (
+    input clk,
+    input ce_in,
+    input we_in,
+    input [5:0] addr_in,
+    input [24:0] wd_in,
+    output [24:0] rd_out
+);
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on UNDRIVEN */
