@@ -583,7 +583,6 @@ package blr_pkg;
   // WBB reservation lanes in P5: lane 0 for the line or its LLC victim, lane 1
   // for the SF victim of a back-invalidation
   localparam int unsigned WBB_LANES     = 2;
-  localparam int unsigned WBB_CNT_W     = WBB_W + 1;
   localparam int unsigned MEM_RD_FREE_W = $clog2(AXI_RD_TRK + 1);
 
   // Error report ports: read side, write side

@@ -1,0 +1,1 @@
+rtl/maint/blr_maint.sv
