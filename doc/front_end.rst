@@ -1,0 +1,475 @@
+=========================================
+Bolster-LLC Ingress, Egress and Registers
+=========================================
+
+1 Design
+========
+
+The ingress and the egress form the slice's link front toward the mesh stop. The
+ingress holds the credited inbound queues for REQ, RSP (two lanes) and DAT, classifies
+requests, applies the Retry policy and offers one request per cycle to the tracker
+table. It routes inbound responses and data to the tracker table, the snoop engine and
+the data buffer. The egress sends SNP, RSP and DAT flits, one per channel per cycle,
+against outbound credits. The register block is an APB4 slave holding configuration,
+the error logs, interrupts and event counters.
+
+All three units run on ``clk_i``, which is never gated, so that no credit is lost in
+retention (Bolster-LLC Slice Architecture, section 8). The units behind the link front
+may be stopped. While ``core_on_i`` is low nothing leaves the inbound queues, no
+allocation is offered and the egress accepts nothing. The power controller may only
+lower ``core_on_i`` while ``busy_o`` of the ingress and the egress is low.
+
+2 Ingress
+=========
+
+2.1 Ports
+---------
+
+The ingress (``blr_ingress``) has the following ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1
+     - Always-on clock, asynchronous active-low reset
+   * - ``node_id_i``
+     - in
+     - ``NODE_W``
+     - Home node ID, source of every RSP flit the ingress builds
+   * - ``init_done_i``
+     - in
+     - 1
+     - Array initialization sweep finished
+   * - ``core_on_i``
+     - in
+     - 1
+     - Units behind the link front are clocked
+   * - ``node_map_i``
+     - in
+     - ``node_map_t [CLUSTERS]``
+     - NODE_MAP registers
+   * - ``req_valid_i``, ``req_flit_i``, ``req_crd_o``
+     - in, in, out
+     - 1, ``req_flit_t``, 1
+     - Fabric REQ in and its credit return pulse
+   * - ``rspi_valid_i``, ``rspi_flit_i``, ``rspi_crd_o``
+     - in, in, out
+     - ``RSP_IN_LANES`` each
+     - Fabric RSP in, one credit pulse per lane
+   * - ``dati_valid_i``, ``dati_flit_i``, ``dati_crd_o``
+     - in, in, out
+     - 1, ``dati_flit_t``, 1
+     - Fabric DAT in and its credit return pulse
+   * - ``alloc_valid_o``, ``alloc_req_o``, ``alloc_ready_i``
+     - out, out, in
+     - 1, ``alloc_req_t``, 1
+     - Allocation port to the tracker table
+   * - ``free_cnt_i``
+     - in
+     - ``TRK_W``
+     - Registered count of free trackers
+   * - ``held_cnt_o``
+     - out
+     - ``TRK_W``
+     - Trackers promised to resends by PCrdGrant (registered)
+   * - ``trk_wait_i``
+     - in
+     - 1
+     - A pass waits for a BI-overflow tracker
+   * - ``ingress_rsp_valid_o``, ``ingress_rsp_flit_o``, ``ingress_rsp_ready_i``
+     - out, out, in
+     - 1, ``rsp_flit_t``, 1
+     - RetryAck, PCrdGrant and error Comp to the egress (from a two-entry queue)
+   * - ``comp_ack_o``
+     - out
+     - ``id_pulse_t [RSP_IN_LANES]``
+     - CompAck pulse per lane to the tracker table
+   * - ``snp_rsp_o``
+     - out
+     - ``snp_rsp_t [RSP_IN_LANES]``
+     - SnpResp pulse per lane to the snoop engine
+   * - ``dbuf_wr_valid_o``, ``dbuf_wr_o``, ``dbuf_wr_ready_i``
+     - out, out, in
+     - 1, ``dbuf_wr_t``, 1
+     - Data buffer write (``FILL_WRITE`` or ``FILL_SNOOP``)
+   * - ``wr_data_valid_o``, ``wr_data_id_o``, ``wr_data_cancel_o``
+     - out
+     - 1, ``HOME_ID_W``, 1
+     - WriteData or CBWriteData taken, pulse to the tracker table
+   * - ``snp_dat_o``
+     - out
+     - ``snp_rsp_t``
+     - SnpRespData written, pulse to the snoop engine
+   * - ``err_o``
+     - out
+     - ``err_report_t [ING_ERR_PORTS]``
+     - Error reports: REQ, RSP lane 0, RSP lane 1, DAT
+   * - ``evt_retry_o``, ``evt_pcrd_grant_o``, ``evt_req_accept_o``
+     - out
+     - 1 each
+     - Event pulses for RetryAck, PCrdGrant and allocation
+   * - ``busy_o``
+     - out
+     - 1
+     - A flit is queued or in flight, or a credit is owed
+
+2.2 Inbound credits
+-------------------
+
+Each lane returns one credit pulse per buffer slot, at most one per cycle, once reset
+has ended and ``init_done_i`` is high. After that it returns one credit for each flit
+that leaves its queue. The slot counts are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Slots
+     - Storage
+   * - REQ
+     - ``REQ_SLOTS`` (16)
+     - Flop FIFO
+   * - RSP, per lane
+     - ``RSP_IN_SLOTS`` (8)
+     - Flop FIFO
+   * - DAT
+     - ``DAT_IN_SLOTS`` (8)
+     - 1R1W RAM wrapper, then a three-entry skid FIFO
+
+A flit that arrives while the sender holds no credit is a protocol error. An assertion
+fires and the flit is dropped. The DAT skid entries are extra to the credited slots, so
+a DAT slot's credit is returned when the flit is read from the RAM.
+
+2.3 Classification
+------------------
+
+WriteBack and Evict form the eviction class and every other request the normal class.
+The source and the stash target are looked up in the node map, and a node mapped by
+two clusters resolves to the lower cluster. A request from a node that is not a mapped
+cluster is legal only for WriteUnique and StashWrite. Any other such request, and any
+request with an unknown opcode, is completed by the ingress with Comp and
+``RESP_NDERR`` and is reported as ``ERR_BAD_REQ``. It never takes a tracker.
+
+2.4 Retry policy
+----------------
+
+The head of the REQ queue is registered and decided in one cycle, so one request per
+cycle can be allocated. The tracker availability is
+``free_cnt_i - held_cnt_o``, taken as a signed value. The class test passes for the
+normal class when availability exceeds ``RSVD_TRACKERS`` and for the eviction class
+when it exceeds zero. Both tests fail while ``trk_wait_i`` is high.
+
+A request with AllowRetry set is allocated when its class test passes and no
+PCrdGrant can be issued in that cycle. Otherwise it gets RetryAck with its class in
+``pcrd_class``, and one owed credit is counted for its node and class. Owed credits are
+served before new requests, so that a node that was retried cannot be overtaken
+indefinitely by new requests.
+
+A PCrdGrant is issued for an owed (node, class) pair whose class test passes. The pairs
+are served round robin over all 64 nodes and both classes. The grant moves the owed
+credit to a granted credit for that pair and increments ``held_cnt_o``. A PCrdGrant
+goes ahead of the head's RetryAck or error Comp when both are ready.
+
+A resend arrives with AllowRetry clear. If its node holds a granted credit of its class,
+it is allocated with ``held`` set and the granted credit and ``held_cnt_o`` are
+decremented. A resend that holds no granted credit is a protocol error. An assertion
+fires, it is reported as ``ERR_BAD_REQ``, and it waits at the head until its class test
+passes, because it cannot be retried. An illegal request that holds a granted credit
+consumes it while it is completed with the error.
+
+Once ``alloc_valid_o`` is raised, the request and its ``held`` bit stay unchanged until
+``alloc_ready_i``. The owed count is ``TXN_W`` + 1 bits per pair, so every transaction
+ID of a node can be retried at once.
+
+2.5 Inbound responses and data
+------------------------------
+
+Each RSP lane drains one flit per cycle. The outcome of each flit is given below. A
+pulse is registered and appears one cycle after the flit leaves its queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flit
+     - Accepted when
+     - Outcome
+   * - CompAck
+     - home ID below ``TRACKERS``
+     - ``comp_ack_o`` pulse
+   * - SnpResp
+     - home ID below ``HOME_IDS`` and source a mapped cluster
+     - ``snp_rsp_o`` pulse with the source cluster, resp and pull
+   * - WriteData, CBWriteData
+     - home ID below ``TRACKERS``
+     - data buffer write, then ``wr_data_valid_o``; when cancelled, no write and
+       ``wr_data_cancel_o`` set
+   * - SnpRespData
+     - home ID below ``HOME_IDS`` and source a mapped cluster
+     - data buffer write, then ``snp_dat_o``
+   * - Anything else
+     - never
+     - dropped, ``ERR_BAD_RSP`` or ``ERR_BAD_DAT``
+
+The written pulse follows the data buffer transfer by one cycle. A written flit with
+any poison bit set is stored as poison and reported as ``ERR_POISON_IN``.
+
+2.6 Error reports
+-----------------
+
+The ingress fills the report fields as follows. Fields not listed are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Address and set
+     - Syndrome
+   * - ``ERR_BAD_REQ``
+     - request line address and its set
+     - [7:6] reason (0 unknown opcode, 1 source not allowed, 2 resend without a
+       granted credit), [5:0] source node
+   * - ``ERR_BAD_RSP``, ``ERR_BAD_DAT``
+     - zero
+     - home ID
+   * - ``ERR_POISON_IN``
+     - zero
+     - poison bits of the flit
+
+3 Egress
+========
+
+3.1 Ports
+---------
+
+The egress (``blr_egress``) has the following ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``, ``core_on_i``
+     - in
+     - 1 each
+     - Always-on clock, reset, units behind the link front are clocked
+   * - ``snp_valid_i``, ``snp_flit_i``, ``snp_ready_o``
+     - in, in, out
+     - 1, ``snp_flit_t``, 1
+     - Snoops from the snoop engine
+   * - ``ingress_rsp_valid_i``, ``ingress_rsp_flit_i``, ``ingress_rsp_ready_o``
+     - in, in, out
+     - 1, ``rsp_flit_t``, 1
+     - RetryAck, PCrdGrant and error Comp from the ingress
+   * - ``tracker_rsp_valid_i``, ``tracker_rsp_flit_i``, ``tracker_rsp_ready_o``
+     - in, in, out
+     - 1, ``rsp_flit_t``, 1
+     - Comp, CompDBIDResp and DBIDResp from the tracker table
+   * - ``comp_data_valid_i``, ``comp_data_req_i``, ``comp_data_ready_o``
+     - in, in, out
+     - 1, ``comp_data_req_t``, 1
+     - CompData header from the tracker table
+   * - ``dbuf_rd_valid_o``, ``dbuf_rd_id_o``, ``dbuf_rd_ready_i``
+     - out, out, in
+     - 1, ``HOME_ID_W``, 1
+     - Data buffer line read request
+   * - ``dbuf_rd_data_i``, ``dbuf_rd_poison_i``
+     - in
+     - ``LINE_W``, ``GRANULES``
+     - Line data and poison, two cycles after the read transfer
+   * - ``snp_valid_o``, ``snp_flit_o``, ``snp_crd_i``
+     - out, out, in
+     - 1, ``snp_flit_t``, 1
+     - Fabric SNP out and its credit return pulse
+   * - ``rsp_valid_o``, ``rsp_flit_o``, ``rsp_crd_i``
+     - out, out, in
+     - 1, ``rsp_flit_t``, 1
+     - Fabric RSP out and its credit return pulse
+   * - ``dato_valid_o``, ``dato_flit_o``, ``dato_crd_i``
+     - out, out, in
+     - 1, ``dato_flit_t``, 1
+     - Fabric DAT out and its credit return pulse
+   * - ``busy_o``
+     - out
+     - 1
+     - A flit or a line read is in flight
+
+3.2 Operation
+-------------
+
+Each outbound channel has a ``CREDIT_W``-bit credit counter that starts at zero after
+reset and counts the mesh stop's credit pulses. A request is accepted only while its
+channel holds a credit and ``core_on_i`` is high, and the credit is spent at
+acceptance. The flit leaves on a registered output one cycle later, so every fabric
+output is driven from flops.
+
+RSP out takes the ingress and the tracker table in round robin, and a waiting source
+is passed over at most once. Flits of one source leave in order.
+
+A CompData header is accepted together with its data buffer read, with the DAT credit
+taken at that point. The line (``dbid``) returns two cycles later and the flit leaves in
+the following cycle, so one CompData per cycle is sustained. The flit carries the
+buffer's poison bits. A header with ``RESP_OK`` is sent with ``RESP_DERR`` when any
+granule is poisoned, and any other ``resp_err`` is kept.
+
+4 Registers
+===========
+
+4.1 Ports
+---------
+
+The register block (``blr_regs``) has the following ports. ``ERR_PORTS`` (default 8)
+sets the number of error report inputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1 each
+     - Always-on clock and reset
+   * - ``apb_psel_i`` to ``apb_pprot_i``
+     - in
+     - APB4
+     - APB4 request (``apb_pprot_i`` is not decoded)
+   * - ``apb_prdata_o``, ``apb_pready_o``, ``apb_pslverr_o``
+     - out
+     - APB4
+     - APB4 response
+   * - ``alloc_en_o``, ``stash_en_o``, ``scrub_en_o``
+     - out
+     - 1 each
+     - CTRL fields
+   * - ``stash_part_o``
+     - out
+     - ``PART_W``
+     - STASH_PART
+   * - ``scrub_interval_o``
+     - out
+     - ``SCRUB_INTVL_W``
+     - SCRUB_INTVL
+   * - ``gate_groups_o``, ``sleep_idle_o``
+     - out
+     - ``WAY_GROUPS``, ``SLEEP_IDLE_W``
+     - PWR_CFG fields
+   * - ``node_map_o``
+     - out
+     - ``node_map_t [CLUSTERS]``
+     - NODE_MAP
+   * - ``part_mask_o``, ``part_quota_o``
+     - out
+     - ``[PARTS][WAYS]``, ``[PARTS][QUOTA_W]``
+     - PART_MASK and PART_QUOTA
+   * - ``init_done_i``, ``pwr_state_i``
+     - in
+     - 1, ``pwr_state_e``
+     - STATUS fields; a change of ``pwr_state_i`` raises the power interrupt
+   * - ``maint_start_o``
+     - out
+     - 1
+     - Pulse when MAINT_CMD is written with an operation other than none
+   * - ``maint_op_o``, ``maint_part_o``
+     - out
+     - ``maint_op_e``, ``PART_W``
+     - MAINT_CMD fields
+   * - ``maint_addr_o``, ``maint_set_o``, ``maint_way_o``
+     - out
+     - ``line_addr_t``, ``set_t``, ``way_t``
+     - MAINT_ADDR fields
+   * - ``maint_busy_i``, ``maint_done_i``
+     - in
+     - 1 each
+     - Engine busy level and done pulse
+   * - ``part_occ_i``, ``part_bw_rd_i``, ``part_bw_wr_i``
+     - in
+     - ``[PARTS][QUOTA_W]``, ``[PARTS][BW_CNT_W]`` each
+     - Partition monitors
+   * - ``err_i``
+     - in
+     - ``err_report_t [ERR_PORTS]``
+     - Error reports, any number per cycle
+   * - ``evt_inc_i``
+     - in
+     - ``[EVENTS][EVT_INC_W]``
+     - Count per event per cycle
+   * - ``irq_o``
+     - out
+     - 1
+     - Interrupt, registered
+
+4.2 Register map
+----------------
+
+The register map is kept in ``rtl/regs/blr_regs.csv``. The C header
+``sw/include/blr_regs.h`` is generated from it by ``sw/gen_regs.py``, and
+``make regs-check`` fails when the committed header differs. The RTL decode is written
+by hand to the same map.
+
+4.3 APB behaviour
+-----------------
+
+Every access takes one wait state. It is decoded in the first ACCESS cycle and
+completed with ``apb_pready_o`` in the second. While ``rst_ni`` is low the port does not
+answer, and an access whose SETUP cycle is the first cycle after reset completes
+normally. The following accesses end with PSLVERR and have no effect:
+
+* an address that is not mapped or not word aligned,
+* a write to a register with no writable field,
+* a write with PSTRB not all ones,
+* a write to MAINT_CMD with an operation code above 4,
+* a write to MAINT_CMD, MAINT_ADDR_LO or MAINT_ADDR_HI from the start pulse until
+  ``maint_busy_i`` falls,
+* a write to MAINT_ADDR_HI whose set field is not below ``SETS``.
+
+A read with PSLVERR returns zero.
+
+4.4 Error logs
+--------------
+
+Each report on ``err_i`` belongs to one class, as listed below. A valid report with any
+other type is an assertion failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class (ERR_LOG index)
+     - Types
+   * - 0 corrected
+     - ``ERR_TAG_CE``, ``ERR_SF_CE``, ``ERR_DATA_CE``, ``ERR_POISON_IN``
+   * - 1 fatal
+     - ``ERR_TAG_UE``, ``ERR_SF_UE``, ``ERR_DATA_UE``, ``ERR_AXI_RRESP``,
+       ``ERR_AXI_BRESP``
+   * - 2 protocol
+     - ``ERR_AXI_BAD_ID``, ``ERR_BAD_REQ``, ``ERR_BAD_RSP``, ``ERR_BAD_DAT``
+
+While a class log is not valid, the first report of that class is captured, and among
+reports of one cycle the lowest port wins. Every report adds one to the 16-bit count,
+which saturates. Overflow is set by any report after the captured one, including a
+second report in the capture cycle. Writing 1 to ERR_STATUS bit 0 clears valid,
+overflow and count, and the captured fields keep their values. A report in the cycle
+of the clear is logged as the new first error.
+
+4.5 Interrupts and counters
+---------------------------
+
+IRQ_STATUS bits 0 to 2 are set one cycle after a report of their class, bit 3 by
+``maint_done_i`` and bit 4 by any change of ``pwr_state_i``. A status bit set in the
+cycle of a W1C write to it stays set. ``irq_o`` is the registered OR of IRQ_STATUS and
+IRQ_ENABLE.
+
+Each event counter adds its ``evt_inc_i`` count every cycle and wraps at 32 bits.
+EVT_CNT[8] also adds the number of valid reports on ``err_i`` in the cycle, so the
+``evt_inc_i`` input of that event is meant for errors that are not reported there.
+EVT_CTRL bit 0 holds every counter, and writing 1 to bit 1 clears them all in that
+cycle.

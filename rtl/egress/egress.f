@@ -1,0 +1,2 @@
+rtl/egress/blr_egress_credit.sv
+rtl/egress/blr_egress.sv

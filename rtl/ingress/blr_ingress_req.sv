@@ -1,0 +1,356 @@
+// =============================================================================
+// blr_ingress_req.sv : REQ queue, classification and admission
+// =============================================================================
+
+`include "blr_assert.svh"
+
+module blr_ingress_req
+  import blr_pkg::*;
+(
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic      [  NODE_W-1:0] node_id_i,
+    input logic                     init_done_i,
+    input logic                     run_i,
+    input node_map_t [CLUSTERS-1:0] node_map_i,
+
+    // Fabric REQ in
+    input  logic      req_valid_i,
+    input  req_flit_t req_flit_i,
+    output logic      req_crd_o,
+
+    // Tracker allocation
+    output logic                   alloc_valid_o,
+    output alloc_req_t             alloc_req_o,
+    input  logic                   alloc_ready_i,
+    input  logic       [TRK_W-1:0] free_cnt_i,
+    output logic       [TRK_W-1:0] held_cnt_o,
+    input  logic                   trk_wait_i,
+
+    // RetryAck, PCrdGrant and error Comp to the egress
+    output logic      rsp_valid_o,
+    output rsp_flit_t rsp_flit_o,
+    input  logic      rsp_ready_i,
+
+    output err_report_t err_o,
+    output logic        evt_retry_o,
+    output logic        evt_pcrd_grant_o,
+    output logic        evt_req_accept_o,
+    output logic        busy_o
+);
+
+  localparam int unsigned QUEUE_COUNT_W = $clog2(REQ_SLOTS + 1);
+  localparam int unsigned RSP_DEPTH = 2;
+  localparam int unsigned RSP_COUNT_W = $clog2(RSP_DEPTH + 1);
+
+  // Syndrome of ERR_BAD_REQ: reason in [7:6], source node in [5:0]
+  typedef enum logic [1:0] {
+    BAD_OPCODE    = 2'd0,
+    BAD_SOURCE    = 2'd1,
+    BAD_NO_CREDIT = 2'd2
+  } bad_req_e;
+
+  typedef enum logic [1:0] {
+    ACT_ALLOC,
+    ACT_RETRY,
+    ACT_ERROR,
+    ACT_WAIT
+  } action_e;
+
+  // ===========================================================================
+  // Signals
+  // ===========================================================================
+  logic                            accept;
+  logic                            queue_ready;
+  logic                            queue_valid;
+  req_flit_t                       queue_flit;
+  logic                            queue_pop;
+  logic        [QUEUE_COUNT_W-1:0] queue_count;
+
+  logic                            src_is_cluster;
+  logic        [    CLUSTER_W-1:0] src_cluster;
+  logic                            tgt_is_cluster;
+  logic        [    CLUSTER_W-1:0] tgt_cluster;
+  logic                            known_opcode;
+  logic                            any_source;
+  req_class_e                      queue_class;
+
+  logic                            head_valid_q;
+  alloc_req_t                      head_q;
+  logic                            head_legal_q;
+  bad_req_e                        head_reason_q;
+  logic                            head_done;
+  logic                            resend;
+
+  action_e                         action;
+  logic                            offered_q;
+  logic                            alloc_fire;
+  logic                            head_rsp_want;
+  logic                            head_rsp_fire;
+
+  logic                            has_credit;
+  logic        [              1:0] admit;
+  logic                            retry;
+  logic                            use_credit;
+  logic                            grant_valid;
+  logic        [       NODE_W-1:0] grant_node;
+  req_class_e                      grant_class;
+  logic                            grant_fire;
+  logic                            owed;
+
+  logic                            rsp_push;
+  logic                            rsp_slot_ready;
+  rsp_flit_t                       rsp_push_flit;
+  logic        [  RSP_COUNT_W-1:0] rsp_count;
+  logic                            bad_request;
+
+  err_report_t                     err_q;
+  logic                            evt_retry_q;
+  logic                            evt_grant_q;
+  logic                            evt_accept_q;
+
+  // ===========================================================================
+  // Link credits and queue
+  // ===========================================================================
+  blr_ingress_credit #(
+      .SLOTS(REQ_SLOTS)
+  ) u_credit (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_i(init_done_i),
+      .arrive_i   (req_valid_i),
+      .dequeue_i  (queue_pop),
+      .accept_o   (accept),
+      .credit_o   (req_crd_o)
+  );
+
+  blr_fifo #(
+      .WIDTH($bits(req_flit_t)),
+      .DEPTH(REQ_SLOTS)
+  ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (accept),
+      .in_ready_o (queue_ready),
+      .in_data_i  (req_flit_i),
+      .out_valid_o(queue_valid),
+      .out_ready_i(queue_pop),
+      .out_data_o (queue_flit),
+      .count_o    (queue_count)
+  );
+
+  // ===========================================================================
+  // Classification
+  // ===========================================================================
+  blr_ingress_node_lookup u_src_lookup (
+      .node_map_i  (node_map_i),
+      .node_i      (queue_flit.src_id),
+      .is_cluster_o(src_is_cluster),
+      .cluster_o   (src_cluster)
+  );
+
+  blr_ingress_node_lookup u_tgt_lookup (
+      .node_map_i  (node_map_i),
+      .node_i      (queue_flit.stash_tgt),
+      .is_cluster_o(tgt_is_cluster),
+      .cluster_o   (tgt_cluster)
+  );
+
+  assign known_opcode = queue_flit.opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE,
+      REQ_CLEAN_UNIQUE, REQ_WRITE_BACK, REQ_EVICT, REQ_WRITE_UNIQUE, REQ_STASH_WRITE};
+  assign any_source = queue_flit.opcode inside {REQ_WRITE_UNIQUE, REQ_STASH_WRITE};
+  assign queue_class = (queue_flit.opcode inside {REQ_WRITE_BACK, REQ_EVICT}) ? CLASS_EVICTION :
+      CLASS_NORMAL;
+
+  // ===========================================================================
+  // Head register
+  // ===========================================================================
+  assign head_done = alloc_fire || head_rsp_fire;
+  assign queue_pop = queue_valid && run_i && (!head_valid_q || head_done);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q  <= 1'b0;
+      head_q        <= '0;
+      head_legal_q  <= 1'b0;
+      head_reason_q <= BAD_OPCODE;
+    end else if (queue_pop) begin
+      head_valid_q <= 1'b1;
+      head_q <= '{
+          flit: queue_flit,
+          src_is_cluster: src_is_cluster,
+          src_cluster: src_cluster,
+          tgt_is_cluster: tgt_is_cluster,
+          tgt_cluster: tgt_cluster,
+          cls: queue_class,
+          held: 1'b0
+      };
+      head_legal_q <= known_opcode && (src_is_cluster || any_source);
+      head_reason_q <= known_opcode ? BAD_SOURCE : BAD_OPCODE;
+    end else if (head_done) begin
+      head_valid_q <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Admission
+  // ===========================================================================
+  // A resend without a granted credit cannot be retried, so it waits for a
+  // tracker under the same test as a new request.
+  assign resend = !head_q.flit.allow_retry;
+
+  always_comb begin
+    if (!head_legal_q) begin
+      action = ACT_ERROR;
+    end else if (resend) begin
+      action = (has_credit || admit[head_q.cls]) ? ACT_ALLOC : ACT_WAIT;
+    end else begin
+      action = admit[head_q.cls] ? ACT_ALLOC : ACT_RETRY;
+    end
+  end
+
+  // Once offered, the request stays offered even if its class test fails. The
+  // held bit cannot change meanwhile, because only the head uses its node's
+  // granted credit and an offer without one leaves that node nothing owed.
+  always_comb begin
+    alloc_req_o      = head_q;
+    alloc_req_o.held = resend && has_credit;
+  end
+
+  assign alloc_valid_o = head_valid_q && (offered_q || (run_i && action == ACT_ALLOC));
+  assign alloc_fire = alloc_valid_o && alloc_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offered_q <= 1'b0;
+    end else begin
+      offered_q <= alloc_valid_o && !alloc_ready_i;
+    end
+  end
+
+  // PCrdGrant goes first, then the head's RetryAck or error Comp
+  assign head_rsp_want = head_valid_q && run_i && !offered_q &&
+      (action == ACT_RETRY || action == ACT_ERROR);
+  assign grant_fire = grant_valid && rsp_slot_ready;
+  assign head_rsp_fire = head_rsp_want && rsp_slot_ready && !grant_valid;
+
+  assign retry = head_rsp_fire && action == ACT_RETRY;
+  assign use_credit = (alloc_fire && alloc_req_o.held) ||
+      (head_rsp_fire && action == ACT_ERROR && resend && has_credit);
+
+  blr_ingress_retry u_retry (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .run_i        (run_i),
+      .free_cnt_i   (free_cnt_i),
+      .trk_wait_i   (trk_wait_i),
+      .head_node_i  (head_q.flit.src_id),
+      .head_class_i (head_q.cls),
+      .retry_i      (retry),
+      .use_credit_i (use_credit),
+      .has_credit_o (has_credit),
+      .admit_o      (admit),
+      .grant_valid_o(grant_valid),
+      .grant_node_o (grant_node),
+      .grant_class_o(grant_class),
+      .grant_ready_i(rsp_slot_ready),
+      .held_cnt_o   (held_cnt_o),
+      .owed_o       (owed)
+  );
+
+  // ===========================================================================
+  // Response queue
+  // ===========================================================================
+  always_comb begin
+    rsp_push_flit = '{
+        opcode: RSP_PCRD_GRANT,
+        tgt_id: grant_node,
+        src_id: node_id_i,
+        txn_id: '0,
+        dbid: '0,
+        resp_err: RESP_OK,
+        pcrd_class: grant_class
+    };
+    if (!grant_valid) begin
+      rsp_push_flit.opcode     = (action == ACT_ERROR) ? RSP_COMP : RSP_RETRY_ACK;
+      rsp_push_flit.tgt_id     = head_q.flit.src_id;
+      rsp_push_flit.txn_id     = head_q.flit.txn_id;
+      rsp_push_flit.resp_err   = (action == ACT_ERROR) ? RESP_NDERR : RESP_OK;
+      rsp_push_flit.pcrd_class = head_q.cls;
+    end
+  end
+
+  assign rsp_push = grant_fire || head_rsp_fire;
+
+  blr_fifo #(
+      .WIDTH($bits(rsp_flit_t)),
+      .DEPTH(RSP_DEPTH)
+  ) u_rsp_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rsp_push),
+      .in_ready_o (rsp_slot_ready),
+      .in_data_i  (rsp_push_flit),
+      .out_valid_o(rsp_valid_o),
+      .out_ready_i(rsp_ready_i),
+      .out_data_o (rsp_flit_o),
+      .count_o    (rsp_count)
+  );
+
+  // ===========================================================================
+  // Error report and events
+  // ===========================================================================
+  assign bad_request = (head_rsp_fire && action == ACT_ERROR) ||
+      (alloc_fire && resend && !alloc_req_o.held);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q        <= '0;
+      evt_retry_q  <= 1'b0;
+      evt_grant_q  <= 1'b0;
+      evt_accept_q <= 1'b0;
+    end else begin
+      err_q <= '0;
+      if (bad_request) begin
+        err_q.valid    <= 1'b1;
+        err_q.etype    <= ERR_BAD_REQ;
+        err_q.addr     <= head_q.flit.addr;
+        err_q.set      <= set_of(head_q.flit.addr);
+        err_q.syndrome <= {head_legal_q ? BAD_NO_CREDIT : head_reason_q, head_q.flit.src_id};
+      end
+      evt_retry_q  <= retry;
+      evt_grant_q  <= grant_fire;
+      evt_accept_q <= alloc_fire;
+    end
+  end
+
+  assign err_o            = err_q;
+  assign evt_retry_o      = evt_retry_q;
+  assign evt_pcrd_grant_o = evt_grant_q;
+  assign evt_req_accept_o = evt_accept_q;
+  assign busy_o           = queue_valid || head_valid_q || rsp_count != '0 || owed;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  // The macros read rst_ni in disable iff, which Verilator counts as a
+  // synchronous use of the asynchronous reset.
+  /* verilator lint_off SYNCASYNCNET */
+  `BLR_ASSERT(QueueHasRoom_A, !accept || queue_ready)
+  `BLR_ASSERT(QueueWithinSlots_A, queue_count <= QUEUE_COUNT_W'(REQ_SLOTS))
+  `BLR_ASSERT(AllocHeld_A, alloc_valid_o && !alloc_ready_i |=> alloc_valid_o)
+  `BLR_ASSERT(AllocStable_A, alloc_valid_o && !alloc_ready_i |=> $stable(alloc_req_o))
+  `BLR_ASSERT(ResendHoldsCredit_A, !(alloc_fire && resend && !alloc_req_o.held))
+  `BLR_ASSERT(OfferNeedsRun_A, !offered_q || run_i)
+  `BLR_ASSERT(OneHeadAction_A, !(alloc_fire && head_rsp_fire))
+  `BLR_ASSERT(RspHeld_A, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o)
+  `BLR_ASSERT(RspStable_A, rsp_valid_o && !rsp_ready_i |=> $stable(rsp_flit_o))
+  `BLR_ASSERT_KNOWN(AllocValidKnown_A, alloc_valid_o)
+  `BLR_ASSERT_KNOWN(AllocReadyKnown_A, alloc_ready_i)
+  `BLR_COVER(RetryAck_C, retry)
+  `BLR_COVER(GrantBlocksHead_C, head_rsp_want && grant_fire)
+  `BLR_COVER(ResendAllocated_C, alloc_fire && alloc_req_o.held)
+  `BLR_COVER(OfferWaits_C, offered_q)
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

@@ -1,0 +1,177 @@
+// =============================================================================
+// blr_ingress_retry.sv : owed and granted credits, PCrdGrant pick
+// =============================================================================
+
+`include "blr_assert.svh"
+
+module blr_ingress_retry
+  import blr_pkg::*;
+(
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic             run_i,
+    input logic [TRK_W-1:0] free_cnt_i,
+    input logic             trk_wait_i,
+
+    // Head request
+    input  logic       [NODE_W-1:0] head_node_i,
+    input  req_class_e              head_class_i,
+    input  logic                    retry_i,
+    input  logic                    use_credit_i,
+    output logic                    has_credit_o,
+    output logic       [       1:0] admit_o,
+
+    // PCrdGrant
+    output logic                    grant_valid_o,
+    output logic       [NODE_W-1:0] grant_node_o,
+    output req_class_e              grant_class_o,
+    input  logic                    grant_ready_i,
+
+    output logic [TRK_W-1:0] held_cnt_o,
+    output logic             owed_o
+);
+
+  localparam int unsigned CLASSES = 2;
+  localparam int unsigned NODES = 1 << NODE_W;
+  localparam int unsigned ENTRIES = NODES * CLASSES;
+  localparam int unsigned ENTRY_W = NODE_W + 1;
+
+  // A node can have every transaction ID retried at once
+  localparam int unsigned OWED_W = TXN_W + 1;
+  localparam logic [OWED_W-1:0] OWED_MAX = '1;
+  localparam logic [TRK_W-1:0] GRANTED_MAX = '1;
+  localparam int unsigned AVAIL_W = TRK_W + 2;
+  localparam logic signed [AVAIL_W-1:0] RESERVE = AVAIL_W'(RSVD_TRACKERS);
+
+  // ===========================================================================
+  // Signals
+  // ===========================================================================
+  logic        [ENTRIES-1:0][OWED_W-1:0] owed_d;
+  logic        [ENTRIES-1:0][OWED_W-1:0] owed_q;
+  logic        [ENTRIES-1:0][ TRK_W-1:0] granted_d;
+  logic        [ENTRIES-1:0][ TRK_W-1:0] granted_q;
+  logic        [  TRK_W-1:0]             held_d;
+  logic        [  TRK_W-1:0]             held_q;
+  logic        [CLASSES-1:0]             owed_class_d;
+  logic        [CLASSES-1:0]             owed_class_q;
+
+  logic signed [AVAIL_W-1:0]             available;
+  logic        [CLASSES-1:0]             class_ok;
+  logic                                  grant_pending;
+  logic        [ENTRIES-1:0]             owed_any;
+  logic        [ENTRIES-1:0]             granted_any;
+  logic        [ENTRIES-1:0]             eligible;
+  logic        [ENTRIES-1:0]             grant_onehot;
+  logic        [ENTRY_W-1:0]             grant_index;
+  logic                                  grant_any;
+  logic                                  grant_fire;
+  logic        [ENTRY_W-1:0]             head_index;
+
+  // ===========================================================================
+  // Class test
+  // ===========================================================================
+  // free_cnt is registered by the tracker table, and held_cnt can pass it for
+  // a cycle when a BI-overflow tracker is taken as a grant is issued, so the
+  // difference is signed.
+  assign available = AVAIL_W'(free_cnt_i) - AVAIL_W'(held_q);
+  assign class_ok[CLASS_NORMAL] = run_i && !trk_wait_i && available > RESERVE;
+  assign class_ok[CLASS_EVICTION] = run_i && !trk_wait_i && available > 0;
+
+  // Owed credits are served before new requests, so that no requester starves
+  assign grant_pending = |(owed_class_q & class_ok);
+  assign admit_o = class_ok & ~{CLASSES{grant_pending}};
+
+  // ===========================================================================
+  // PCrdGrant pick
+  // ===========================================================================
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
+    assign owed_any[entry]    = owed_q[entry] != '0;
+    assign granted_any[entry] = granted_q[entry] != '0;
+    assign eligible[entry]    = owed_any[entry] && class_ok[entry%CLASSES];
+  end
+
+  blr_rr_arb #(
+      .N(ENTRIES)
+  ) u_grant_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (eligible),
+      .advance_i    (grant_fire),
+      .grant_o      (grant_onehot),
+      .grant_index_o(grant_index),
+      .grant_valid_o(grant_any)
+  );
+
+  assign grant_fire    = grant_any && grant_ready_i;
+  assign grant_valid_o = grant_any;
+  assign grant_node_o  = grant_index[ENTRY_W-1:1];
+  assign grant_class_o = req_class_e'(grant_index[0]);
+
+  // ===========================================================================
+  // Counts
+  // ===========================================================================
+  assign head_index   = {head_node_i, head_class_i};
+  assign has_credit_o = granted_any[head_index];
+
+  always_comb begin
+    owed_class_d = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      owed_d[entry] = owed_q[entry] + OWED_W'(retry_i && head_index == ENTRY_W'(entry)) -
+          OWED_W'(grant_fire && grant_onehot[entry]);
+      granted_d[entry] = granted_q[entry] + TRK_W'(grant_fire && grant_onehot[entry]) -
+          TRK_W'(use_credit_i && head_index == ENTRY_W'(entry));
+      owed_class_d[entry%CLASSES] |= owed_d[entry] != '0;
+    end
+    held_d = held_q + TRK_W'(grant_fire) - TRK_W'(use_credit_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q       <= '0;
+      granted_q    <= '0;
+      held_q       <= '0;
+      owed_class_q <= '0;
+    end else begin
+      owed_q       <= owed_d;
+      granted_q    <= granted_d;
+      held_q       <= held_d;
+      owed_class_q <= owed_class_d;
+    end
+  end
+
+  assign held_cnt_o = held_q;
+  assign owed_o     = |owed_class_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  // The macros read rst_ni in disable iff, which Verilator counts as a
+  // synchronous use of the asynchronous reset.
+  /* verilator lint_off SYNCASYNCNET */
+  `BLR_ASSERT(OwedNoOverflow_A, !retry_i || owed_q[head_index] != OWED_MAX)
+  `BLR_ASSERT(GrantedNoOverflow_A, !grant_fire || granted_q[grant_index] != GRANTED_MAX)
+  `BLR_ASSERT(UseNeedsCredit_A, !use_credit_i || has_credit_o)
+  `BLR_ASSERT(HeldIsGrantedSum_A, held_q == granted_sum(granted_q))
+  `BLR_ASSERT(HeldBounded_A, held_q <= TRK_W'(TRACKERS))
+  `BLR_ASSERT(NoGrantWhileWaiting_A, !grant_fire || !trk_wait_i)
+  `BLR_ASSERT(GrantPassesClassTest_A, !grant_fire || class_ok[grant_class_o])
+  `BLR_ASSERT(OwedClassFlags_A, owed_class_q == owed_flags(owed_any))
+  `BLR_COVER(GrantAndRetrySameEntry_C, grant_fire && retry_i && grant_index == head_index)
+  `BLR_COVER(GrantAndUseSameEntry_C, grant_fire && use_credit_i && grant_index == head_index)
+  /* verilator lint_on SYNCASYNCNET */
+
+  function automatic logic [TRK_W-1:0] granted_sum(input logic [ENTRIES-1:0][TRK_W-1:0] counts);
+    granted_sum = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      granted_sum += counts[entry];
+    end
+  endfunction
+
+  function automatic logic [CLASSES-1:0] owed_flags(input logic [ENTRIES-1:0] any);
+    owed_flags = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      owed_flags[entry%CLASSES] |= any[entry];
+    end
+  endfunction
+
+endmodule
