@@ -1,0 +1,416 @@
+=======================================
+Bolster-LLC Tag Pipeline and Partitions
+=======================================
+
+1 Design
+========
+
+The tag pipeline (``blr_tag_pipe``) makes one pass per cycle over the LLC tag and
+snoop-filter (SF) arrays and never stalls after the pick. Each pass reads the full row
+of its set in both arrays, decides the outcome of one tracker, maintenance or
+initialization request, and writes the full rows back in its last stage. Both arrays
+are split into four banks by ``set[1:0]``. Each bank is one ``blr_ram_sp`` with
+``SETS/4`` rows of 16 coded ways (``TAG_CW`` and ``SF_CW`` bits per way), so a bank
+takes either the P1 read or the P5 write in a cycle.
+
+The stages are listed below.
+
+.. list-table:: Pipeline stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - P0
+     - Pick in the tracker table, which skips the bank named by ``block_bank_o``.
+   * - P1
+     - Row read address to the bank of the pick. Same-set check against the live
+       passes in P2 to P5. Busy-way CAM set and memory-port match address presented.
+   * - P2
+     - Payload, busy-way mask and memory-port match registered. The RAM wrapper captures
+       the rows at the end of P2.
+   * - P3
+     - SECDED check and correction of 16 tag and 16 SF ways, tag compare, hit way, SF
+       hit, the partition's own-line vector, and the SF slot (first invalid way, else the
+       SRRIP victim).
+   * - P4
+     - Decision: snoops, grant, new SF entry, SF victim and BI, LLC victim, data source
+       and destination, resource reservation or replay, new rows.
+   * - P5
+     - Row writes, bank read command, snoop request, memory read or WBB forward, WBB
+       reservations, BI creation, pass result, occupancy deltas, events and error
+       reports. Every output of P5 comes from the P5 flops.
+
+The partition unit (``blr_partition``) keeps 32 occupancy counters updated from the P5
+deltas, compares them with the quota registers, and counts memory reads and writes per
+partition from pulses. It also serves the pipeline's combinational lookup of the way
+mask and quota flags by partition.
+
+2 Ports
+=======
+
+2.1 Tag pipeline
+----------------
+
+The ports of ``blr_tag_pipe`` are listed below. All run on ``clk_i`` with the
+active-low asynchronous reset ``rst_ni``. P5 outputs are pulses.
+
+.. list-table:: blr_tag_pipe ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``pick_i``
+     - in
+     - ``pick_t``
+     - Registered pick, valid in P1.
+   * - ``pick_payload_i``
+     - in
+     - ``payload_t``
+     - Payload of the pick, valid in P2.
+   * - ``block_bank_o``
+     - out
+     - ``BANKS``
+     - One-hot bank of the live pass in P4, which writes in the next cycle (flop).
+   * - ``bw_set_o``
+     - out
+     - ``set_t``
+     - Set of the pick in P1 for the busy-way CAM.
+   * - ``bw_mask_i``
+     - in
+     - ``WAYS``
+     - Reserved ways of that set, registered, valid in P2.
+   * - ``mem_match_valid_o``, ``mem_match_addr_o``
+     - out
+     - 1, ``line_addr_t``
+     - Pick and its line address in P1 for the WBB and write-tracker match.
+   * - ``mem_match_i``
+     - in
+     - ``wbb_match_t``
+     - Match result, registered, valid in P2.
+   * - ``part_lookup_o``
+     - out
+     - ``PART_W``
+     - Partition of the pass in P4 (the stash partition for a StashWrite).
+   * - ``part_mask_i``, ``part_at_quota_i``, ``part_near_quota_i``, ``part_over_quota_i``
+     - in
+     - ``WAYS``, 1, 1, 1
+     - Combinational lookup result for ``part_lookup_o``.
+   * - ``alloc_en_i``, ``stash_en_i``, ``stash_part_i``
+     - in
+     - 1, 1, ``PART_W``
+     - Configuration. ``stash_part_i`` is used in P2, the others in P4.
+   * - ``gated_ways_i``, ``drain_ways_i``
+     - in
+     - ``WAYS``
+     - Ways excluded from victim choice, used in P4.
+   * - ``bankq_free_i``
+     - in
+     - ``BANKS``
+     - The bank queue has room for a pass's reads after the reads in P5.
+   * - ``snp_q_free_i``
+     - in
+     - 1
+     - The snoop queue takes one more request after the request in P5.
+   * - ``mem_rd_free_i``
+     - in
+     - ``MEM_RD_FREE_W``
+     - Free memory read slots, less the read in P5.
+   * - ``wbb_free_i``
+     - in
+     - ``WBB_ENTRIES``
+     - Free WBB entries, less the entries proposed in P5.
+   * - ``bi_free_i``, ``bi_free_idx_i``
+     - in
+     - 1, ``HOME_ID_W``
+     - Offer of a BI entry (home ID 96 and up) or an overflow tracker. An offer is
+       never repeated in the next cycle.
+   * - ``pass_result_o``
+     - out
+     - ``pass_result_t``
+     - Outcome of the pass in P5.
+   * - ``bank_cmd_valid_o``, ``bank_cmd_bank_o``, ``bank_cmd_o``
+     - out
+     - ``PASS_BANK_CMDS``, ``bank_t``, ``bank_cmd_t [PASS_BANK_CMDS]``
+     - Read commands to the queue of the set's bank. A request pass uses lane 0 only.
+   * - ``snp_req_o``
+     - out
+     - ``snp_req_t``
+     - Snoop request of the tracker.
+   * - ``mem_rd_o``
+     - out
+     - ``mem_rd_req_t``
+     - Line fill for the tracker, from memory or from the line's WBB entry.
+   * - ``wbb_rsv_o``
+     - out
+     - ``wbb_lane_t [WBB_LANES]``
+     - WBB reservations. Lane 0 serves the line itself or its dirty LLC victim, lane 1
+       the BI's line. ``reuse`` keeps the matched entry of the line, ``from_bank`` marks
+       data that a ``BANK_READ_WBB`` command delivers.
+   * - ``wbb_rsv_idx_i``
+     - in
+     - ``WBB_W [WBB_LANES]``
+     - Entry that the memory port gives each lane, combinational in P5.
+   * - ``bi_create_o``
+     - out
+     - ``bi_create_t``
+     - BI entry or overflow tracker created for the SF victim.
+   * - ``occ_inc_valid_o``, ``occ_inc_part_o``, ``occ_dec_valid_o``, ``occ_dec_part_o``
+     - out
+     - 1, ``PART_W``
+     - Line inserted for a partition, line evicted from a partition.
+   * - ``bw_rd_valid_o``, ``bw_rd_part_o``, ``bw_wr_valid_o``, ``bw_wr_part_o``
+     - out
+     - 1, ``PART_W``
+     - Line fill with ``SRC_MEM``, and dirty victim sent to the WBB, by partition.
+   * - ``evt_rd_hit_o``, ``evt_rd_miss_o``, ``evt_wr_hit_o``, ``evt_wr_miss_o``,
+       ``evt_evict_o``, ``evt_bi_o``, ``evt_replay_o``
+     - out
+     - 1 each
+     - Event pulses.
+   * - ``tag_err_o``, ``sf_err_o``
+     - out
+     - ``err_report_t``
+     - One error report per array and pass.
+   * - ``tag_sleep_i``, ``tag_pgate_i``, ``sf_sleep_i``, ``sf_pgate_i``
+     - in
+     - ``BANKS``
+     - RAM light sleep and power gate per bank, from the power controller.
+
+2.2 Partition unit
+------------------
+
+The ports of ``blr_partition`` are listed below.
+
+.. list-table:: blr_partition ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``part_mask_i``, ``part_quota_i``
+     - in
+     - ``PARTS`` x ``WAYS``, ``PARTS`` x ``QUOTA_W``
+     - Way masks and quotas from the registers.
+   * - ``occ_inc_valid_i``, ``occ_inc_part_i``, ``occ_dec_valid_i``, ``occ_dec_part_i``
+     - in
+     - 1, ``PART_W``
+     - Occupancy deltas from P5.
+   * - ``bw_rd_valid_i``, ``bw_rd_part_i``, ``bw_wr_valid_i``, ``bw_wr_part_i``
+     - in
+     - 1, ``PART_W``
+     - Memory read and write pulses.
+   * - ``lookup_part_i``
+     - in
+     - ``PART_W``
+     - Partition to look up.
+   * - ``lookup_mask_o``, ``lookup_at_quota_o``, ``lookup_near_quota_o``,
+       ``lookup_over_quota_o``
+     - out
+     - ``WAYS``, 1, 1, 1
+     - Mask, and occupancy at least quota, at least quota minus one, above quota.
+   * - ``occ_o``, ``at_quota_o``
+     - out
+     - ``PARTS`` x ``QUOTA_W``, ``PARTS``
+     - Occupancy counters and at-quota flags (flops).
+   * - ``bw_rd_cnt_o``, ``bw_wr_cnt_o``
+     - out
+     - ``PARTS`` x ``BW_CNT_W``
+     - Wrapping line counts. A pulse shows two cycles later.
+
+The quota flags are registered from the next counter value and the quota of the
+previous cycle, so in P4 they include every delta up to the pass now in P5. The
+pipeline adds that pass's own delta by taking the near flag when it inserts a line of
+the same partition and the over flag when it evicts one.
+
+3 Decision Rules
+================
+
+3.1 Requests
+------------
+
+Requester cluster r is the payload's source cluster. Others are the SF presence bits
+other than r. The outcome of each request is listed below.
+
+.. list-table:: Request outcomes
+   :header-rows: 1
+
+   * - Request
+     - Snoop
+     - Grant
+     - SF entry after the pass
+     - LLC data
+   * - ReadShared
+     - SnpShared to others if the entry is unique and others exist
+     - S if others exist, else E
+     - others exist: presence plus r, unique clear. Else {r}, unique.
+     - hit: bank read. Miss: line fill, allocate.
+   * - ReadUnique, CleanUnique with r absent
+     - SnpUnique to others
+     - E
+     - {r}, unique
+     - as ReadShared
+   * - CleanUnique with r present
+     - SnpUnique to others
+     - E (``comp_only``)
+     - {r}, unique
+     - none
+   * - Evict, WriteBack
+     - none
+     - none
+     - r removed and unique cleared if r was present. Invalid when empty.
+     - WriteBack with data: hit way or allocated way, dirty. Cancelled: none.
+   * - WriteUnique
+     - SnpUnique to every holder
+     - none
+     - invalidated
+     - hit way or allocated way, dirty. A partial write reads the hit way or memory.
+   * - StashWrite
+     - SnpUnique to every holder
+     - none
+     - with stash enabled and a cluster target: {target}, unique. Else invalidated.
+     - as WriteUnique, in the stash partition
+
+A read whose snooped holder is unique may receive dirty data. Its hit or allocated way
+is then reserved, written dirty in this pass's row, and reported with ``wr_llc``. With
+no way, a WBB entry is reserved for the line (``wr_wbb``). A write that misses and
+cannot allocate goes to a WBB entry of the line. ``PASS_STASH_CLEAR`` removes the
+target cluster from the line's SF entry as Evict does for r. ``PASS_INIT`` writes both
+rows with every way invalid (all-zero entries, valid ECC) and changes no counter.
+``PASS_MAINT`` and ``PASS_SCRUB`` return a replay with no effect.
+
+3.2 Replacement and partitions
+------------------------------
+
+A miss that uses data allocates only when ``alloc_en_i`` is set. The candidates are the
+partition's mask, or its own valid lines in any way when it is at or over quota, minus
+gated, draining and busy ways and minus the LLC way of this pass's SF victim. The
+first invalid candidate is taken. Otherwise the first candidate at the highest RRPV is
+taken and every candidate ages by the distance of that level from 3. A new line is
+inserted at RRPV 2, and a hit that uses data sets RRPV 0. A line keeps its partition
+on a hit. With no candidate the request is served without allocation.
+
+The SF uses the same policy over all 16 ways. An entry added on an SF miss takes the
+first invalid way. In a full set it replaces the SRRIP victim Y and all entries age.
+An entry hit by a request that adds or keeps a holder gets RRPV 0, a new entry RRPV 2.
+
+3.3 Back-invalidation
+---------------------
+
+Y gets the home ID offered on ``bi_free_idx_i``, a BI entry or an overflow tracker.
+``bi_idx`` in the result is the entry number, or zero for an overflow tracker. When Y is
+resident in the LLC set, its way is removed from the LLC
+candidates. When Y is also unique, the BI's data goes to that way (``to_llc``) and the
+way's dirty bit is set in this pass's row. When Y is unique and not resident, a WBB
+entry is reserved for it on lane 1. A BI of a non-unique Y has no data destination.
+
+4 Resources and Replay
+======================
+
+A pass that cannot reserve everything it needs returns ``replay`` with no side effect.
+The first failing cause in the order below sets ``wake_res``.
+
+.. list-table:: Replay causes
+   :header-rows: 1
+
+   * - Cause
+     - ``wake_res``
+   * - Same set in P2 to P5 at P1, or the hit way must be reserved and is busy
+     - ``RES_SET_BUSY``
+   * - ``PASS_MAINT`` or ``PASS_SCRUB``
+     - ``RES_NONE``
+   * - Bank read (hit data or dirty victim) and no free slot in the set's bank queue
+     - ``RES_BANK_Q``
+   * - Snoop to send and ``snp_q_free_i`` low
+     - ``RES_SNP_Q``
+   * - Line fill and no free memory read slot
+     - ``RES_MEM_RD``
+   * - Too few free WBB entries
+     - ``RES_WBB``
+   * - SF victim and no BI entry or overflow tracker offered
+     - ``RES_BI``
+
+Every producer offers its resource net of the pass now in P5, so P4 takes the offer as
+it is. The data array counts room for ``PASS_BANK_CMDS`` reads, the memory port removes
+the read and the entries proposed in P5, and the tracker table never offers one home ID
+in two cycles running. The only P5 correction made in the pipeline is to the quota test
+(section 2.2).
+
+A line fill that misses always takes a read slot. The memory port serves it from the
+line's WBB entry when that holds the newest data and otherwise reads memory after any
+write of the line in flight. ``data_src`` reports ``SRC_WBB`` when the P2 match shows
+data in the WBB and ``SRC_MEM`` otherwise. Each WBB lane proposes the lowest free
+entries, or the matched entry with ``reuse``. The memory port gives a lane the existing
+entry of its line instead when there is one, which can happen for a victim line, and
+the pipeline puts the given entry into the bank command, the BI and the pass result.
+
+5 Errors
+========
+
+A single-bit error in a way is corrected and the row is rewritten. A double-bit error
+makes the way invalid, the row is rewritten with that way clean, and ``err_fatal`` is
+set in the result. A double-bit error on a valid tag leaves its partition's counter one
+too high, as the line's partition is unknown. Each array reports one error per pass,
+the first uncorrectable way, else the first corrected way. Its address is built from
+the corrected tag, or from the stored tag bits for an uncorrectable way. A replayed
+pass reports nothing and writes nothing, and an initialization pass reports nothing.
+
+6 Array Writes
+==============
+
+The tag row is written when the pass hits with a request that uses data, allocates,
+sets Y's dirty bit, or found an error in the row. The SF row is written when the line's
+entry changes or is allocated, or the row had an error. Both rows are written by
+``PASS_INIT``.
+
+7 Timing
+========
+
+The pick set is one XOR level from the pick flop before the bank address mux, and the
+write row comes from the P5 flops through the SECDED encoders. P3 holds the SECDED
+decode, tag compare and SF victim choice. P4 is the deepest stage: the compare of Y's
+tag with 16 LLC tags, the candidate mask, the victim choice, and the reservation
+checks. No timing run has been made on this unit yet.
+
+8 Verification
+==============
+
+The unit testbench in ``dv/unit/tagpipe`` drives ``blr_tag_pipe`` and ``blr_partition``
+together. Its reference model holds the tag and SF state of eight sets, applies each
+pass in pass order, and checks every pass result, written row (data bits and
+syndrome), bank command, snoop request, memory read, WBB forward and reservation, BI,
+occupancy and bandwidth pulse, event and error report. The model's SECDED code is
+written from the code's definition. The testbench models the busy-way CAM, the bank,
+snoop, memory-read, WBB and BI offers as their producers make them, the memory port's
+entry choice, flips stored bits for error injection, and checks
+that every occupancy counter equals the model's count, and the count of valid lines
+until an uncorrectable tag error has dropped a line.
+
+.. list-table:: Tests
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``tagpipe_dr6``
+     - Y oldest in both the LLC set and the SF set and held unique, then a miss that
+       evicts Y from the SF.
+   * - ``tagpipe_dr15``
+     - Reads snooping a unique holder on a hit, on a miss, and with no way.
+   * - ``tagpipe_set_kill``
+     - Back-to-back passes on one set.
+   * - ``tagpipe_resource_replay``
+     - Each resource short, including the slot or tracker taken by the pass in P5, fills
+       of a line held in the WBB, and the overflow tracker.
+   * - ``tagpipe_quota_mask``
+     - Quota reached, mask moved under resident lines, quota at zero, a quota reached
+       by the pass in P5, gated and draining ways.
+   * - ``tagpipe_ecc``
+     - Single and double errors in tag and SF ways, a check-bit error, two errors in one
+       row, an error held over a replay.
+   * - ``tagpipe_random``, ``tagpipe_random_errors``, ``tagpipe_random_tight``
+     - Random traffic on eight sets. The second adds error injection and mask and quota
+       changes, the third scarce resources, busy ways and two masked partitions.
+
+The sequences of the directed tests also check that the intended case happened.

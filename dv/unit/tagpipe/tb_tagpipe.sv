@@ -1,0 +1,1401 @@
+// =============================================================================
+// tb_tagpipe.sv : tag pipeline unit testbench
+// =============================================================================
+
+module tb_tagpipe;
+
+  import blr_pkg::*;
+  import tagpipe_tb_pkg::*;
+
+  localparam int unsigned HIST = 16;
+  localparam int unsigned MAX_ERRORS = 20;
+
+  // ===========================================================================
+  // Clock and reset
+  // ===========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #2 clk = ~clk;
+
+  // ===========================================================================
+  // DUT signals
+  // ===========================================================================
+  pick_t pick;
+  payload_t payload;
+  logic [BANKS-1:0] block_bank;
+  set_t bw_set;
+  logic [WAYS-1:0] bw_mask;
+  logic mem_match_valid;
+  line_addr_t mem_match_addr;
+  wbb_match_t mem_match;
+  logic [PART_W-1:0] part_lookup;
+  logic [WAYS-1:0] lookup_mask;
+  logic lookup_at, lookup_near, lookup_over;
+  logic alloc_en, stash_en;
+  logic [PART_W-1:0] stash_part;
+  logic [WAYS-1:0] gated_ways, drain_ways;
+  logic [BANKS-1:0] bankq_free;
+  logic snp_q_free;
+  logic [MEM_RD_FREE_W-1:0] mem_rd_free;
+  logic [WBB_ENTRIES-1:0] wbb_free;
+  logic bi_free;
+  logic [HOME_ID_W-1:0] bi_free_idx;
+  pass_result_t pass_result;
+  logic [PASS_BANK_CMDS-1:0] bank_cmd_valid;
+  bank_t bank_cmd_bank;
+  bank_cmd_t [PASS_BANK_CMDS-1:0] bank_cmd;
+  snp_req_t snp_req;
+  mem_rd_req_t mem_rd;
+  wbb_lane_t [WBB_LANES-1:0] wbb_rsv;
+  logic [WBB_LANES-1:0][WBB_W-1:0] wbb_rsv_idx;
+  bi_create_t bi_create;
+  logic occ_inc_valid, occ_dec_valid, bw_rd_valid, bw_wr_valid;
+  logic [PART_W-1:0] occ_inc_part, occ_dec_part, bw_rd_part, bw_wr_part;
+  logic evt_rd_hit, evt_rd_miss, evt_wr_hit, evt_wr_miss, evt_evict, evt_bi, evt_replay;
+  err_report_t tag_err, sf_err;
+  logic [PARTS-1:0][WAYS-1:0] part_mask;
+  logic [PARTS-1:0][QUOTA_W-1:0] part_quota;
+  logic [PARTS-1:0][QUOTA_W-1:0] occ;
+  logic [PARTS-1:0] at_quota;
+  logic [PARTS-1:0][BW_CNT_W-1:0] bw_rd_cnt, bw_wr_cnt;
+
+  blr_tag_pipe u_pipe (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .pick_i           (pick),
+      .pick_payload_i   (payload),
+      .block_bank_o     (block_bank),
+      .bw_set_o         (bw_set),
+      .bw_mask_i        (bw_mask),
+      .mem_match_valid_o(mem_match_valid),
+      .mem_match_addr_o (mem_match_addr),
+      .mem_match_i      (mem_match),
+      .part_lookup_o    (part_lookup),
+      .part_mask_i      (lookup_mask),
+      .part_at_quota_i  (lookup_at),
+      .part_near_quota_i(lookup_near),
+      .part_over_quota_i(lookup_over),
+      .alloc_en_i       (alloc_en),
+      .stash_en_i       (stash_en),
+      .stash_part_i     (stash_part),
+      .gated_ways_i     (gated_ways),
+      .drain_ways_i     (drain_ways),
+      .bankq_free_i     (bankq_free),
+      .snp_q_free_i     (snp_q_free),
+      .mem_rd_free_i    (mem_rd_free),
+      .wbb_free_i       (wbb_free),
+      .bi_free_i        (bi_free),
+      .bi_free_idx_i    (bi_free_idx),
+      .pass_result_o    (pass_result),
+      .bank_cmd_valid_o (bank_cmd_valid),
+      .bank_cmd_bank_o  (bank_cmd_bank),
+      .bank_cmd_o       (bank_cmd),
+      .snp_req_o        (snp_req),
+      .mem_rd_o         (mem_rd),
+      .wbb_rsv_o        (wbb_rsv),
+      .wbb_rsv_idx_i    (wbb_rsv_idx),
+      .bi_create_o      (bi_create),
+      .occ_inc_valid_o  (occ_inc_valid),
+      .occ_inc_part_o   (occ_inc_part),
+      .occ_dec_valid_o  (occ_dec_valid),
+      .occ_dec_part_o   (occ_dec_part),
+      .bw_rd_valid_o    (bw_rd_valid),
+      .bw_rd_part_o     (bw_rd_part),
+      .bw_wr_valid_o    (bw_wr_valid),
+      .bw_wr_part_o     (bw_wr_part),
+      .evt_rd_hit_o     (evt_rd_hit),
+      .evt_rd_miss_o    (evt_rd_miss),
+      .evt_wr_hit_o     (evt_wr_hit),
+      .evt_wr_miss_o    (evt_wr_miss),
+      .evt_evict_o      (evt_evict),
+      .evt_bi_o         (evt_bi),
+      .evt_replay_o     (evt_replay),
+      .tag_err_o        (tag_err),
+      .sf_err_o         (sf_err),
+      .tag_sleep_i      ('0),
+      .tag_pgate_i      ('0),
+      .sf_sleep_i       ('0),
+      .sf_pgate_i       ('0)
+  );
+
+  blr_partition u_part (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .part_mask_i        (part_mask),
+      .part_quota_i       (part_quota),
+      .occ_inc_valid_i    (occ_inc_valid),
+      .occ_inc_part_i     (occ_inc_part),
+      .occ_dec_valid_i    (occ_dec_valid),
+      .occ_dec_part_i     (occ_dec_part),
+      .bw_rd_valid_i      (bw_rd_valid),
+      .bw_rd_part_i       (bw_rd_part),
+      .bw_wr_valid_i      (bw_wr_valid),
+      .bw_wr_part_i       (bw_wr_part),
+      .lookup_part_i      (part_lookup),
+      .lookup_mask_o      (lookup_mask),
+      .lookup_at_quota_o  (lookup_at),
+      .lookup_near_quota_o(lookup_near),
+      .lookup_over_quota_o(lookup_over),
+      .occ_o              (occ),
+      .at_quota_o         (at_quota),
+      .bw_rd_cnt_o        (bw_rd_cnt),
+      .bw_wr_cnt_o        (bw_wr_cnt)
+  );
+
+  // ===========================================================================
+  // Array back door
+  // ===========================================================================
+  // Error injection flips stored bits; the write check reads the port.
+  function automatic void flip_tag_bit(int s, int bit_index);
+    int b, r;
+    b = int'(bank_of(set_t'(s)));
+    r = int'(row_of(set_t'(s)));
+    case (b)
+      0: u_pipe.g_bank[0].u_tag_ram.g_flop.mem_q[r][bit_index] ^= 1'b1;
+      1: u_pipe.g_bank[1].u_tag_ram.g_flop.mem_q[r][bit_index] ^= 1'b1;
+      2: u_pipe.g_bank[2].u_tag_ram.g_flop.mem_q[r][bit_index] ^= 1'b1;
+      default: u_pipe.g_bank[3].u_tag_ram.g_flop.mem_q[r][bit_index] ^= 1'b1;
+    endcase
+  endfunction
+
+  function automatic void flip_sf_bit(int s, int bit_index);
+    int b, r;
+    b = int'(bank_of(set_t'(s)));
+    r = int'(row_of(set_t'(s)));
+    case (b)
+      0: u_pipe.g_bank[0].u_sf_ram.g_flop.mem_q[r][bit_index] ^= 1'b1;
+      1: u_pipe.g_bank[1].u_sf_ram.g_flop.mem_q[r][bit_index] ^= 1'b1;
+      2: u_pipe.g_bank[2].u_sf_ram.g_flop.mem_q[r][bit_index] ^= 1'b1;
+      default: u_pipe.g_bank[3].u_sf_ram.g_flop.mem_q[r][bit_index] ^= 1'b1;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Test state
+  // ===========================================================================
+  typedef struct {
+    pass_kind_e           kind;
+    line_addr_t           addr;
+    req_op_e              opcode;
+    payload_t             payload;
+    logic [HOME_ID_W-1:0] id;
+    int                   label;
+  } plan_t;
+
+  // Inputs driven in one cycle, as the pass in P4 or P2 saw them
+  typedef struct {
+    bit                     alloc_en;
+    bit                     stash_en;
+    logic [PART_W-1:0]      stash_part;
+    ways_t                  gated;
+    ways_t                  drain;
+    ways_t                  mask[PARTS];
+    int unsigned            quota[PARTS];
+    bit                     bankq_free[BANKS];
+    bit                     snp_q_free;
+    int unsigned            mem_rd_free;
+    logic [WBB_ENTRIES-1:0] wbb_free;
+    bit                     bi_free;
+    logic [HOME_ID_W-1:0]   bi_free_idx;
+  } cycle_in_t;
+
+  typedef struct {
+    bit valid;
+    int set;
+    int way;
+    int release_at;
+  } busy_t;
+
+  typedef struct {
+    bit         valid;
+    line_addr_t addr;
+    int         state;      // 0 awaiting data, 1 holds data, 2 data left
+    int         next_at;
+    int         pin_until;
+  } wbb_entry_t;
+
+  tagpipe_model model;
+  string test_name;
+  int unsigned seed;
+  int cycle;
+  int errors;
+  int checked_passes;
+  bit running;
+
+  cycle_in_t hist[HIST];
+  pass_rec_t recs[HIST];
+  bit rec_valid[HIST];
+  bit rec_live[HIST];
+  int rec_label[HIST];
+  bit offer_valid_q;
+  logic [HOME_ID_W-1:0] offer_q;
+  logic [BANKS-1:0] block_prev;
+
+  plan_t plan[$];
+  int pool_sets[$];
+  line_addr_t pool_lines[int][$];
+
+  // Knobs
+  bit random_mode;
+  int p_pick;  // percent
+  int p_inject;  // per mille of cycles
+  int p_busy_noise;  // percent of P2 masks with a random extra busy way
+  int busy_life_min, busy_life_max;
+  int bank_cap[BANKS];
+  int p_bank_pop;
+  int snp_cap, p_snp_pop;
+  int mem_cap, p_mem_pop;
+  int p_wbb_step, p_alloc_toggle, p_stash_toggle;
+  int bi_life_min, bi_life_max;
+  int p_ovf_free;
+  bit hold_resources;
+  int random_parts;
+  int p_later, p_clear, p_mask_change;
+
+  // Resource state
+  int bank_occ[BANKS];
+  int snp_occ, mem_occ;
+  wbb_entry_t wbb[WBB_ENTRIES];
+  int bi_release[BI_ENTRIES];
+  bit bi_busy[BI_ENTRIES];
+  int ovf_busy_until[RSVD_TRACKERS];
+  busy_t busy[$];
+  ways_t mask_q[PARTS];
+  int unsigned quota_q[PARTS];
+
+  // Observed outcomes by label
+  expect_t observed[int];
+  pass_rec_t observed_rec[int];
+
+  // Statistics
+  int n_pass, n_replay, n_kill, n_hit, n_miss, n_bi, n_bi_llc, n_ce, n_ue, n_evict;
+  int n_dirty_victim, n_y_excluded, n_fwd, n_wbb_line, n_no_alloc;
+  int wake_count[8];
+  int bw_rd_model[PARTS], bw_wr_model[PARTS];
+  int lost_lines;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  function automatic int pct(int p);
+    return ($urandom_range(99) < p) ? 1 : 0;
+  endfunction
+
+  function automatic int slot(int c);
+    return ((c % HIST) + HIST) % HIST;
+  endfunction
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, msg);
+    if (errors >= MAX_ERRORS) begin
+      $display("TEST FAILED (%0d errors)", errors);
+      $finish;
+    end
+  endfunction
+
+  // A pass was picked in cycle c, and its set
+  function automatic bit picked(int c);
+    return rec_valid[slot(c)] && recs[slot(c)].p1_cycle == c;
+  endfunction
+
+  function automatic int set_at(int c);
+    return int'(set_of(recs[slot(c)].pick.addr));
+  endfunction
+
+  function automatic bit set_in_flight(int s);
+    for (int c = cycle - 4; c <= cycle; c++) begin
+      if (picked(c) && set_at(c) == s) return 1;
+    end
+    return 0;
+  endfunction
+
+  // ===========================================================================
+  // Output check
+  // ===========================================================================
+  `define CHECK_EQ(what, got, exp) \
+    if ((got) !== (exp)) fail($sformatf("pass id %0d label %0d: %s got %h expected %h", \
+        rec.pick.id, label, what, got, exp));
+
+  task automatic check_pass(int c);
+    pass_rec_t rec;
+    expect_t e;
+    int label;
+    int s;
+    int tb, sb;
+    rec   = recs[slot(c)];
+    label = rec_label[slot(c)];
+    e     = model.predict(rec);
+    s     = int'(set_of(rec.pick.addr));
+
+    `CHECK_EQ("pass_result", pass_result, e.result)
+
+    // Arrays
+    tb = -1;
+    sb = -1;
+    for (int b = 0; b < BANKS; b++) begin
+      if (u_pipe.tag_we[b]) tb = b;
+      if (u_pipe.sf_we[b]) sb = b;
+    end
+    `CHECK_EQ("tag write", tb >= 0, e.tag_we)
+    `CHECK_EQ("sf write", sb >= 0, e.sf_we)
+    if (e.tag_we && tb >= 0) begin
+      `CHECK_EQ("tag write bank", tb, int'(bank_of(set_t'(s))))
+      `CHECK_EQ("tag write row", u_pipe.tag_addr[tb], row_of(set_t'(s)))
+      for (int w = 0; w < WAYS; w++) begin
+        tag_cw_t cw;
+        cw = u_pipe.tag_wdata[w*TAG_CW+:TAG_CW];
+        `CHECK_EQ($sformatf("tag way %0d", w), tag_entry_t'(cw[TAG_ENTRY_W-1:0]), e.tag_row[w])
+        `CHECK_EQ($sformatf("tag way %0d syndrome", w), model.tag_code.syndrome(128'(cw)), 0)
+      end
+    end
+    if (e.sf_we && sb >= 0) begin
+      `CHECK_EQ("sf write bank", sb, int'(bank_of(set_t'(s))))
+      `CHECK_EQ("sf write row", u_pipe.sf_addr[sb], row_of(set_t'(s)))
+      for (int w = 0; w < WAYS; w++) begin
+        sf_cw_t cw;
+        cw = u_pipe.sf_wdata[w*SF_CW+:SF_CW];
+        `CHECK_EQ($sformatf("sf way %0d", w), sf_entry_t'(cw[SF_ENTRY_W-1:0]), e.sf_row[w])
+        `CHECK_EQ($sformatf("sf way %0d syndrome", w), model.sf_code.syndrome(128'(cw)), 0)
+      end
+    end
+
+    // Commands
+    `CHECK_EQ("bank_cmd_valid", bank_cmd_valid, PASS_BANK_CMDS'(e.bank_valid != 0))
+    if (e.bank_valid != 0) begin
+      `CHECK_EQ("bank_cmd_bank", BANKS'(1) << bank_cmd_bank, e.bank_valid)
+      `CHECK_EQ("bank_cmd", bank_cmd[0], e.bank_cmd)
+    end
+    `CHECK_EQ("snp_req.valid", snp_req.valid, e.snp.valid)
+    if (e.snp.valid) `CHECK_EQ("snp_req", snp_req, e.snp)
+    `CHECK_EQ("mem_rd.valid", mem_rd.valid, e.mem_rd)
+    if (e.mem_rd) begin
+      `CHECK_EQ("mem_rd.id", mem_rd.id, rec.pick.id)
+      `CHECK_EQ("mem_rd.addr", mem_rd.addr, rec.pick.addr)
+    end
+    for (int lane = 0; lane < WBB_LANES; lane++) begin
+      `CHECK_EQ($sformatf("wbb_rsv[%0d].valid", lane), wbb_rsv[lane].valid, e.wbb[lane].valid)
+      if (e.wbb[lane].valid) `CHECK_EQ($sformatf("wbb_rsv[%0d]", lane), wbb_rsv[lane], e.wbb[lane])
+    end
+    `CHECK_EQ("bi_create.valid", bi_create.valid, e.bi.valid)
+    if (e.bi.valid) `CHECK_EQ("bi_create", bi_create, e.bi)
+
+    // Occupancy, bandwidth and events
+    `CHECK_EQ("occ_inc_valid", occ_inc_valid, e.occ_inc)
+    if (e.occ_inc) `CHECK_EQ("occ_inc_part", occ_inc_part, e.occ_inc_part)
+    `CHECK_EQ("occ_dec_valid", occ_dec_valid, e.occ_dec)
+    if (e.occ_dec) `CHECK_EQ("occ_dec_part", occ_dec_part, e.occ_dec_part)
+    `CHECK_EQ("bw_rd_valid", bw_rd_valid, e.bw_rd)
+    if (e.bw_rd) `CHECK_EQ("bw_rd_part", bw_rd_part, e.bw_rd_part)
+    `CHECK_EQ("bw_wr_valid", bw_wr_valid, e.bw_wr)
+    if (e.bw_wr) `CHECK_EQ("bw_wr_part", bw_wr_part, e.bw_wr_part)
+    `CHECK_EQ("events", {evt_rd_hit, evt_rd_miss, evt_wr_hit, evt_wr_miss, evt_evict, evt_bi,
+                         evt_replay}, {e.rd_hit, e.rd_miss, e.wr_hit, e.wr_miss, e.evict,
+                                       e.bi.valid, e.replay})
+    `CHECK_EQ("tag_err.valid", tag_err.valid, e.tag_err.valid)
+    if (e.tag_err.valid) `CHECK_EQ("tag_err", tag_err, e.tag_err)
+    `CHECK_EQ("sf_err.valid", sf_err.valid, e.sf_err.valid)
+    if (e.sf_err.valid) `CHECK_EQ("sf_err", sf_err, e.sf_err)
+
+    // Model and resource bookkeeping
+    model.apply(rec, e);
+    checked_passes++;
+    if (label >= 0) begin
+      observed[label]     = e;
+      observed_rec[label] = rec;
+    end
+    account(rec, e);
+  endtask
+
+  // ===========================================================================
+  // Statistics and resource takes of one checked pass
+  // ===========================================================================
+  function automatic void account(pass_rec_t rec, expect_t e);
+    int s;
+    s = int'(set_of(rec.pick.addr));
+    n_pass++;
+    if (e.replay) begin
+      n_replay++;
+      wake_count[int'(e.result.wake_res)]++;
+      if (rec.killed) n_kill++;
+      return;
+    end
+    if (e.rd_hit || e.wr_hit) n_hit++;
+    if (e.rd_miss || e.wr_miss) n_miss++;
+    if (e.bi.valid) n_bi++;
+    if (e.bi.valid && e.bi.to_llc) n_bi_llc++;
+    if (e.y_way_excluded && e.occ_inc) n_y_excluded++;
+    if (e.tag_err.valid && e.tag_err.etype == ERR_TAG_CE) n_ce++;
+    if (e.sf_err.valid && e.sf_err.etype == ERR_SF_CE) n_ce++;
+    if (e.tag_err.valid && e.tag_err.etype == ERR_TAG_UE) n_ue++;
+    if (e.sf_err.valid && e.sf_err.etype == ERR_SF_UE) n_ue++;
+    if (e.evict) n_evict++;
+    if (e.bw_wr) n_dirty_victim++;
+    if (e.mem_rd && e.result.data_src == SRC_WBB) n_fwd++;
+    if (e.result.wr_wbb) n_wbb_line++;
+    if ((e.rd_miss || e.wr_miss) && !e.result.wr_llc) n_no_alloc++;
+    if (e.lost_valid_line) lost_lines++;
+    if (e.bw_rd) bw_rd_model[e.bw_rd_part]++;
+    if (e.bw_wr) bw_wr_model[e.bw_wr_part]++;
+
+    // Takes
+    for (int b = 0; b < BANKS; b++) begin
+      if (e.bank_valid[b]) begin
+        bank_occ[b]++;
+        if (bank_occ[b] > bank_cap[b]) fail($sformatf("bank queue %0d overbooked", b));
+      end
+    end
+    if (e.snp.valid) begin
+      snp_occ++;
+      if (snp_occ > snp_cap) fail("snoop queue overbooked");
+    end
+    if (e.mem_rd) begin
+      mem_occ++;
+      if (mem_occ > mem_cap) fail("memory read trackers overbooked");
+    end
+    for (int lane = 0; lane < WBB_LANES; lane++) begin
+      if (e.wbb[lane].valid) begin
+        int idx;
+        idx = int'(rec.given_idx[lane]);
+        if (wbb[idx].valid) begin
+          if (wbb[idx].addr != e.wbb[lane].addr) fail("WBB entry given to a second line");
+        end else begin
+          if (idx != int'(e.wbb[lane].idx)) fail("memory port model gave an unmatched entry");
+          wbb[idx].valid = 1;
+          wbb[idx].addr  = e.wbb[lane].addr;
+        end
+        wbb[idx].state   = 0;
+        wbb[idx].next_at = cycle + $urandom_range(4, 30);
+      end
+    end
+    if (e.bi.valid) begin
+      if (e.bi.id >= HOME_ID_W'(TRACKERS)) begin
+        int idx;
+        idx = int'(e.bi.id) - TRACKERS;
+        if (bi_busy[idx]) fail($sformatf("BI entry %0d allocated twice", idx));
+        bi_busy[idx]    = 1;
+        bi_release[idx] = cycle + $urandom_range(bi_life_min, bi_life_max);
+      end else begin
+        int k;
+        k = int'(e.bi.id) - (TRACKERS - RSVD_TRACKERS);
+        if (k < 0 || ovf_busy_until[k] > cycle) fail("overflow tracker used twice");
+        else ovf_busy_until[k] = cycle + $urandom_range(3, 40);
+      end
+      if (e.bi.to_llc) reserve(s, int'(e.bi.way));
+    end
+    if (e.result.way_rsv) reserve(s, int'(e.result.way));
+  endfunction
+
+  function automatic void reserve(int s, int w);
+    busy_t item;
+    item.valid      = 1;
+    item.set        = s;
+    item.way        = w;
+    item.release_at = cycle + $urandom_range(busy_life_min, busy_life_max);
+    busy.push_back(item);
+  endfunction
+
+  // ===========================================================================
+  // Resource progress
+  // ===========================================================================
+  function automatic void progress();
+    if (hold_resources) return;
+    for (int b = 0; b < BANKS; b++) if (bank_occ[b] > 0 && pct(p_bank_pop)) bank_occ[b]--;
+    if (snp_occ > 0 && pct(p_snp_pop)) snp_occ--;
+    if (mem_occ > 0 && pct(p_mem_pop)) mem_occ--;
+    for (int i = 0; i < WBB_ENTRIES; i++) begin
+      // A matched entry keeps its state until the matching pass reaches P5.
+      bit ready;
+      ready = wbb[i].valid && cycle >= wbb[i].next_at && cycle > wbb[i].pin_until;
+      if (ready && pct(p_wbb_step)) begin
+        if (wbb[i].state == 2) wbb[i].valid = 0;
+        else begin
+          wbb[i].state++;
+          wbb[i].next_at = cycle + $urandom_range(2, 40);
+        end
+      end
+    end
+    for (int i = 0; i < BI_ENTRIES; i++) if (bi_busy[i] && cycle >= bi_release[i]) bi_busy[i] = 0;
+    for (int i = busy.size() - 1; i >= 0; i--) if (cycle >= busy[i].release_at) busy.delete(i);
+  endfunction
+
+  // ===========================================================================
+  // Tracker table offer and memory port entry
+  // ===========================================================================
+  // The table offers the lowest free BI entry, else an overflow tracker, and
+  // never the home ID it offered in the previous cycle.
+  function automatic void offer_bi();
+    int offer;
+    offer = -1;
+    for (int i = BI_ENTRIES - 1; i >= 0; i--) begin
+      if (!bi_busy[i] && !(offer_valid_q && offer_q == HOME_ID_W'(TRACKERS + i)))
+        offer = TRACKERS + i;
+    end
+    if (offer < 0 && pct(p_ovf_free)) begin
+      for (int k = 0; k < RSVD_TRACKERS; k++) begin
+        int id;
+        id = TRACKERS - RSVD_TRACKERS + k;
+        if (ovf_busy_until[k] <= cycle && !(offer_valid_q && offer_q == HOME_ID_W'(id))) offer = id;
+      end
+    end
+    bi_free       = offer >= 0;
+    bi_free_idx   = (offer >= 0) ? HOME_ID_W'(offer) : HOME_ID_W'($urandom());
+    offer_valid_q = bi_free;
+    offer_q       = bi_free_idx;
+  endfunction
+
+  // A lane whose line already has an entry gets that entry. The answer is
+  // driven between the clock edge and the checks at the falling edge.
+  logic [WBB_W-1:0] given_idx[2];
+
+  always @(posedge clk) begin
+    #1;
+    for (int lane = 0; lane < WBB_LANES; lane++) begin
+      given_idx[lane] = wbb_rsv[lane].idx;
+      for (int i = 0; i < WBB_ENTRIES; i++)
+      if (wbb[i].valid && wbb[i].addr == wbb_rsv[lane].addr) given_idx[lane] = WBB_W'(i);
+      wbb_rsv_idx[lane] = given_idx[lane];
+    end
+  end
+
+  // ===========================================================================
+  // Per-cycle drive and check
+  // ===========================================================================
+  task automatic step();
+    cycle_in_t in;
+    int c;
+
+    // Cycle inputs
+    if (random_mode && pct(p_alloc_toggle)) alloc_en = !alloc_en;
+    if (random_mode && pct(p_stash_toggle)) stash_en = !stash_en;
+    in.alloc_en   = alloc_en;
+    in.stash_en   = stash_en;
+    in.stash_part = stash_part;
+    in.gated      = gated_ways;
+    in.drain      = drain_ways;
+    if (random_mode && pct(p_mask_change)) begin
+      int p;
+      p = $urandom_range(random_parts - 1);
+      mask_q[p] = ways_t'($urandom()) | (ways_t'(1) << $urandom_range(WAYS - 1));
+      quota_q[p] = $urandom_range(4, 40);
+    end
+    for (int p = 0; p < PARTS; p++) begin
+      part_mask[p]  = mask_q[p];
+      part_quota[p] = QUOTA_W'(quota_q[p]);
+      in.mask[p]    = mask_q[p];
+      in.quota[p]   = quota_q[p];
+    end
+    // Producers offer resources net of the pass now in P5, as the data array,
+    // snoop engine, memory port and tracker table do.
+    for (int b = 0; b < BANKS; b++) begin
+      int pending;
+      pending = bank_occ[b] + ((bank_cmd_valid[0] && bank_cmd_bank == bank_t'(b)) ? 1 : 0);
+      bankq_free[b] = pending + PASS_BANK_CMDS <= bank_cap[b];
+      in.bankq_free[b] = bankq_free[b];
+    end
+    snp_q_free = (snp_cap - snp_occ - (snp_req.valid ? 1 : 0)) >= 1;
+    in.snp_q_free = snp_q_free;
+    begin
+      int free;
+      free = mem_cap - mem_occ - (mem_rd.valid ? 1 : 0);
+      mem_rd_free = MEM_RD_FREE_W'((free > 0) ? free : 0);
+    end
+    in.mem_rd_free = int'(mem_rd_free);
+    for (int i = 0; i < WBB_ENTRIES; i++) wbb_free[i] = !wbb[i].valid;
+    for (int lane = 0; lane < WBB_LANES; lane++)
+      if (wbb_rsv[lane].valid && !wbb_rsv[lane].reuse) wbb_free[wbb_rsv[lane].idx] = 1'b0;
+    in.wbb_free = wbb_free;
+    offer_bi();
+    in.bi_free = bi_free;
+    in.bi_free_idx = bi_free_idx;
+    hist[slot(cycle)] = in;
+
+    // Partition counters against the model, before this cycle's pass lands
+    for (int p = 0; p < PARTS; p++) begin
+      if (int'(occ[p]) != model.occ[p])
+        fail($sformatf("partition %0d occupancy %0d, model %0d", p, occ[p], model.occ[p]));
+      if (lost_lines == 0 && model.occ[p] != model.valid_lines(p))
+        fail($sformatf(
+             "partition %0d counter %0d, valid lines %0d", p, model.occ[p], model.valid_lines(p)));
+    end
+
+    // Pass in P4 sets block_bank
+    c = cycle - 3;
+    if (picked(c) && rec_live[slot(c)]) begin
+      if (block_bank !== BANKS'(1) << bank_of(set_of(recs[slot(c)].pick.addr)))
+        fail("block_bank does not name the bank of the pass in P4");
+    end else if (block_bank !== '0) fail("block_bank set with no live pass in P4");
+
+    // Pass in P5
+    c = cycle - 4;
+    if (picked(c)) begin
+      pass_rec_t rec;
+      rec             = recs[slot(c)];
+      rec.alloc_en    = hist[slot(c+3)].alloc_en;
+      rec.stash_en    = hist[slot(c+3)].stash_en;
+      rec.gated       = hist[slot(c+3)].gated;
+      rec.drain       = hist[slot(c+3)].drain;
+      rec.mask        = hist[slot(c+3)].mask[rec.part];
+      rec.quota       = hist[slot(c+2)].quota[rec.part];
+      rec.bankq_free  = hist[slot(c+3)].bankq_free;
+      rec.snp_q_free  = hist[slot(c+3)].snp_q_free;
+      rec.mem_rd_free = hist[slot(c+3)].mem_rd_free;
+      rec.wbb_free    = hist[slot(c+3)].wbb_free;
+      rec.bi_free     = hist[slot(c+3)].bi_free;
+      rec.bi_free_idx = hist[slot(c+3)].bi_free_idx;
+      rec.given_idx   = given_idx;
+      recs[slot(c)]   = rec;
+      check_pass(c);
+    end else begin
+      if (pass_result.valid) fail("pass result with no pass in P5");
+    end
+
+    progress();
+
+    // P2 inputs for the pass picked last cycle
+    c = cycle - 1;
+    if (picked(c)) begin
+      pass_rec_t rec;
+      int s;
+      int hit;
+      rec = recs[slot(c)];
+      s = int'(set_of(rec.pick.addr));
+      rec.busy = '0;
+      foreach (busy[i]) if (busy[i].set == s) rec.busy[busy[i].way] = 1;
+      if (pct(p_busy_noise)) rec.busy[$urandom_range(WAYS-1)] = 1;
+      hit = -1;
+      for (int i = WBB_ENTRIES - 1; i >= 0; i--)
+      if (wbb[i].valid && wbb[i].addr == rec.pick.addr) hit = i;
+      if (hit >= 0) wbb[hit].pin_until = cycle + 3;
+      rec.mem.hit = hit >= 0;
+      rec.mem.idx = (hit >= 0) ? WBB_W'(hit) : WBB_W'($urandom());
+      rec.mem.data = (hit >= 0) ? (wbb[hit].state != 2) : 1'($urandom());
+      rec.mem.inflight = (hit >= 0) ? (wbb[hit].state == 2) : 1'($urandom());
+      rec.part = (rec.pick.kind == PASS_REQ && rec.pick.opcode == REQ_STASH_WRITE) ?
+          stash_part : rec.payload.part_id;
+      recs[slot(c)] = rec;
+      payload = rec.payload;
+      bw_mask = rec.busy;
+      mem_match = rec.mem;
+      if (bw_set !== set_of(rec.pick.addr)) fail("bw_set is not the set of the pick");
+    end else begin
+      payload   = payload_t'({$urandom(), $urandom()});
+      bw_mask   = ways_t'($urandom());
+      mem_match = wbb_match_t'($urandom());
+    end
+
+    // Error injection into a set with no pass in flight
+    if (random_mode && pool_sets.size() > 0 && $urandom_range(999) < p_inject) begin
+      int s;
+      s = pool_sets[$urandom_range(pool_sets.size()-1)];
+      if (model.sets[s].init && !set_in_flight(s))
+        inject(s, $urandom_range(1), $urandom_range(1) + 1, $urandom_range(WAYS - 1));
+    end
+
+    // Pick
+    rec_valid[slot(cycle)] = 0;
+    begin
+      plan_t item;
+      bit have;
+      have = 0;
+      if (plan.size() > 0) begin
+        if ((block_prev & (BANKS'(1) << bank_of(set_of(plan[0].addr)))) == '0) begin
+          item = plan.pop_front();
+          have = 1;
+        end
+      end else if (random_mode && pct(p_pick)) begin
+        item = random_item();
+        have = (block_prev & (BANKS'(1) << bank_of(set_of(item.addr)))) == '0;
+      end
+      if (have) begin
+        pass_rec_t rec;
+        int s;
+        rec = '{default: '0};
+        s = int'(set_of(item.addr));
+        rec.p1_cycle = cycle;
+        rec.pick.valid = 1;
+        rec.pick.kind = item.kind;
+        rec.pick.id = item.id;
+        rec.pick.addr = item.addr;
+        rec.pick.opcode = item.opcode;
+        rec.payload = item.payload;
+        rec.killed = 0;
+        for (int k = cycle - 4; k < cycle; k++) begin
+          if (picked(k) && rec_live[slot(k)] && set_at(k) == s) rec.killed = 1;
+        end
+        recs[slot(cycle)] = rec;
+        rec_valid[slot(cycle)] = 1;
+        rec_live[slot(cycle)] = !rec.killed;
+        rec_label[slot(cycle)] = item.label;
+        pick = rec.pick;
+      end else begin
+        pick = '0;
+        pick.addr = line_addr_t'({$urandom(), $urandom()});
+      end
+    end
+    block_prev = block_bank;
+  endtask
+
+  function automatic void inject(int s, bit in_tag, int bits, int way);
+    int width, b0, b1;
+    width = in_tag ? TAG_CW : SF_CW;
+    b0 = $urandom_range(width - 1);
+    b1 = (b0 + 1 + $urandom_range(width - 2)) % width;
+    if (in_tag) begin
+      if (model.sets[s].tag_flip[way] != 0) return;
+      flip_tag_bit(s, way * TAG_CW + b0);
+      model.sets[s].tag_flip[way][b0] = 1;
+      if (bits == 2) begin
+        flip_tag_bit(s, way * TAG_CW + b1);
+        model.sets[s].tag_flip[way][b1] = 1;
+      end
+    end else begin
+      if (model.sets[s].sf_flip[way] != 0) return;
+      flip_sf_bit(s, way * SF_CW + b0);
+      model.sets[s].sf_flip[way][b0] = 1;
+      if (bits == 2) begin
+        flip_sf_bit(s, way * SF_CW + b1);
+        model.sets[s].sf_flip[way][b1] = 1;
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Random stimulus
+  // ===========================================================================
+  function automatic payload_t random_payload(req_op_e op);
+    payload_t pl;
+    pl = payload_t'({$urandom(), $urandom()});
+    pl.src_is_cluster = 1;
+    if (op == REQ_WRITE_UNIQUE || op == REQ_STASH_WRITE) pl.src_is_cluster = pct(60);
+    pl.part_id = PART_W'($urandom_range(random_parts - 1));
+    pl.tgt_is_cluster = pct(80);
+    pl.partial = pct(40);
+    pl.data_cancel = pct(20);
+    return pl;
+  endfunction
+
+  function automatic plan_t random_item();
+    plan_t item;
+    int s, r;
+    s = pool_sets[$urandom_range(pool_sets.size()-1)];
+    item.addr = pool_lines[s][$urandom_range(pool_lines[s].size()-1)];
+    item.id = HOME_ID_W'($urandom_range(TRACKERS - 1));
+    item.label = -1;
+    item.kind = PASS_REQ;
+    r = $urandom_range(99);
+    if (r < p_later) item.kind = (r & 1) ? PASS_MAINT : PASS_SCRUB;
+    else if (r < p_later + p_clear) item.kind = PASS_STASH_CLEAR;
+    r = $urandom_range(99);
+    if (r < 30) item.opcode = REQ_READ_SHARED;
+    else if (r < 45) item.opcode = REQ_READ_UNIQUE;
+    else if (r < 52) item.opcode = REQ_CLEAN_UNIQUE;
+    else if (r < 67) item.opcode = REQ_WRITE_BACK;
+    else if (r < 77) item.opcode = REQ_EVICT;
+    else if (r < 90) item.opcode = REQ_WRITE_UNIQUE;
+    else item.opcode = REQ_STASH_WRITE;
+    item.payload = random_payload(item.opcode);
+    return item;
+  endfunction
+
+  // ===========================================================================
+  // Directed helpers
+  // ===========================================================================
+  function automatic line_addr_t line(int s, int index);
+    return addr_of(tag_t'(32'h1000 + index * 32'h35 + s), set_t'(s));
+  endfunction
+
+  function automatic payload_t from_cluster(int cluster, int part);
+    payload_t pl;
+    pl = '0;
+    pl.src_id = NODE_W'(cluster);
+    pl.src_is_cluster = 1;
+    pl.src_cluster = CLUSTER_W'(cluster);
+    pl.part_id = PART_W'(part);
+    return pl;
+  endfunction
+
+  int next_label = 0;
+
+  function automatic int push(pass_kind_e kind, line_addr_t addr, req_op_e op, payload_t pl);
+    plan_t item;
+    item.kind = kind;
+    item.addr = addr;
+    item.opcode = op;
+    item.payload = pl;
+    item.id = HOME_ID_W'(next_label % TRACKERS);
+    item.label = next_label;
+    plan.push_back(item);
+    next_label++;
+    return item.label;
+  endfunction
+
+  task automatic settle(int cycles);
+    while (plan.size() > 0) @(posedge clk);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic init_sets();
+    foreach (pool_sets[i]) void'(push(PASS_INIT, line(pool_sets[i], 0), REQ_READ_SHARED, '0));
+    settle(8);
+  endtask
+
+  function automatic bit seen(int label);
+    return observed.exists(label);
+  endfunction
+
+  function automatic void require(bit cond, string what);
+    if (!cond) fail($sformatf("scenario not reached: %s", what));
+  endfunction
+
+  // ===========================================================================
+  // Directed tests
+  // ===========================================================================
+  // Y is installed first in an empty set, so it is the oldest line in both
+  // the LLC set and the SF set, and cluster 1 holds it unique.
+  task automatic test_dr6();
+    int s, label, y_label;
+    s = pool_sets[0];
+    y_label = push(PASS_REQ, line(s, 0), REQ_READ_UNIQUE, from_cluster(1, 0));
+    settle(12);
+    for (int i = 1; i < WAYS; i++) begin
+      void'(push(PASS_REQ, line(s, i), REQ_READ_SHARED, from_cluster(2 + (i % 8), 0)));
+      settle(12);
+    end
+    label = push(PASS_REQ, line(s, 20), REQ_READ_SHARED, from_cluster(3, 0));
+    settle(12);
+    require(seen(label) && observed[label].bi.valid, "BI for the SF victim");
+    if (seen(label)) begin
+      require(observed[label].bi.addr == line(s, 0), "SF victim is Y");
+      require(observed[label].bi.to_llc, "BI data goes to Y's LLC way");
+      require(observed[label].bi.way == observed[y_label].result.way, "BI way is Y's way");
+      require(observed[label].result.wr_llc && observed[label].result.way != observed[label].bi.way,
+              "fill way differs from Y's way");
+      require(observed[label].tag_row[observed[label].bi.way].dirty, "Y's way marked dirty");
+    end
+  endtask
+
+  task automatic test_dr15();
+    int s, hit_label, miss_label, wbb_label;
+    s = pool_sets[0];
+
+    // Hit: X resident, held unique by cluster 4, read by cluster 5
+    void'(push(PASS_REQ, line(s, 1), REQ_READ_UNIQUE, from_cluster(4, 0)));
+    settle(12);
+    hit_label = push(PASS_REQ, line(s, 1), REQ_READ_SHARED, from_cluster(5, 0));
+    settle(12);
+    require(seen(hit_label
+            ) && observed[hit_label].result.llc_hit &&
+                observed[hit_label].result.snp_unique_holder && observed[hit_label].result.wr_llc,
+            "read hit with a unique holder reserves the hit way");
+
+    // Miss: the line is held unique but was never allocated in the LLC
+    alloc_en = 0;
+    settle(2);
+    void'(push(PASS_REQ, line(s, 2), REQ_READ_UNIQUE, from_cluster(6, 0)));
+    settle(12);
+    alloc_en = 1;
+    settle(2);
+    miss_label = push(PASS_REQ, line(s, 2), REQ_READ_SHARED, from_cluster(7, 0));
+    settle(12);
+    require(seen(miss_label
+            ) && !observed[miss_label].result.llc_hit &&
+                observed[miss_label].result.snp_unique_holder && observed[miss_label].result.wr_llc,
+            "read miss with a unique holder allocates a way");
+
+    // No way: allocation off, so possible dirty data needs a WBB entry
+    alloc_en = 0;
+    settle(2);
+    void'(push(PASS_REQ, line(s, 3), REQ_READ_UNIQUE, from_cluster(8, 0)));
+    settle(12);
+    wbb_label = push(PASS_REQ, line(s, 3), REQ_READ_UNIQUE, from_cluster(9, 0));
+    settle(12);
+    alloc_en = 1;
+    require(seen(wbb_label
+            ) && observed[wbb_label].result.wr_wbb && observed[wbb_label].wbb[0].valid,
+            "unique holder with no way reserves a WBB entry");
+  endtask
+
+  task automatic test_set_kill();
+    int s, t, first, second, third;
+    s = pool_sets[0];
+    t = pool_sets[1];
+    first = push(PASS_REQ, line(s, 1), REQ_READ_SHARED, from_cluster(1, 0));
+    second = push(PASS_REQ, line(s, 2), REQ_READ_SHARED, from_cluster(2, 0));
+    third = push(PASS_REQ, line(t, 2), REQ_READ_SHARED, from_cluster(2, 0));
+    void'(push(PASS_REQ, line(s, 3), REQ_WRITE_BACK, from_cluster(1, 0)));
+    settle(12);
+    require(seen(second
+            ) && observed[second].result.replay && observed[second].result.wake_res == RES_SET_BUSY,
+            "younger pass on the set is killed");
+    require(seen(third) && !observed[third].result.replay, "other set proceeds");
+    // Replays of the killed passes
+    for (int i = 0; i < 4; i++) begin
+      void'(push(PASS_REQ, line(s, 2), REQ_READ_SHARED, from_cluster(2, 0)));
+      void'(push(PASS_REQ, line(s, 4 + i), REQ_READ_UNIQUE, from_cluster(3, 0)));
+    end
+    settle(12);
+    require(n_kill >= 4, "several kills");
+  endtask
+
+  task automatic test_resource_replay();
+    int s, pair, label;
+    bank_t b;
+    s = pool_sets[0];
+    pair = pool_sets[4];
+    b = bank_of(set_t'(s));
+
+    // Resident lines in two sets of one bank
+    for (int i = 0; i < 4; i++) begin
+      void'(push(PASS_REQ, line(s, i), REQ_READ_UNIQUE, from_cluster(i, 0)));
+      void'(push(PASS_REQ, line(pair, i), REQ_READ_UNIQUE, from_cluster(i, 0)));
+      settle(10);
+    end
+
+    // Room for one read: the second of two back-to-back hits must wait for
+    // the slot that the first took in P5.
+    hold_resources = 1;
+    bank_occ[b] = bank_cap[b] - PASS_BANK_CMDS;
+    settle(2);
+    void'(push(PASS_REQ, line(s, 0), REQ_READ_SHARED, from_cluster(9, 0)));
+    label = push(PASS_REQ, line(pair, 0), REQ_READ_SHARED, from_cluster(9, 0));
+    settle(10);
+    require(seen(label
+            ) && observed[label].result.replay && observed[label].result.wake_res == RES_BANK_Q,
+            "bank slot taken by the pass in P5");
+    bank_occ[b] = 0;
+
+    // Snoop queue full
+    snp_occ = snp_cap;
+    settle(2);
+    label = push(PASS_REQ, line(s, 3), REQ_READ_UNIQUE, from_cluster(10, 0));
+    settle(10);
+    require(seen(label) && observed[label].result.wake_res == RES_SNP_Q, "snoop queue replay");
+    snp_occ = 0;
+
+    // Memory read trackers: two misses back to back with one tracker left
+    mem_occ = mem_cap - 1;
+    settle(2);
+    void'(push(PASS_REQ, line(s, 9), REQ_READ_SHARED, from_cluster(10, 0)));
+    label = push(PASS_REQ, line(pair, 9), REQ_READ_SHARED, from_cluster(10, 0));
+    settle(10);
+    require(seen(label) && observed[label].result.wake_res == RES_MEM_RD, "memory read replay");
+    mem_occ  = 0;
+
+    // WBB full for a write with no way
+    alloc_en = 0;
+    for (int i = 0; i < WBB_ENTRIES; i++) begin
+      wbb[i].valid = 1;
+      wbb[i].addr = line(pool_sets[5], 30 + i);
+      wbb[i].state = 1;
+      wbb[i].next_at = cycle + 1000;
+    end
+    settle(2);
+    label = push(PASS_REQ, line(s, 10), REQ_WRITE_UNIQUE, from_cluster(10, 0));
+    settle(10);
+    require(seen(label) && observed[label].result.wake_res == RES_WBB, "WBB replay");
+    for (int i = 0; i < WBB_ENTRIES; i++) wbb[i].valid = 0;
+
+    // Read misses whose line is in the WBB: with its data still there the
+    // fill comes from the entry, with its write in flight from memory.
+    wbb[3].valid = 1;
+    wbb[3].addr = line(s, 11);
+    wbb[3].state = 2;
+    wbb[3].next_at = cycle + 1000;
+    settle(2);
+    label = push(PASS_REQ, line(s, 11), REQ_READ_SHARED, from_cluster(10, 0));
+    settle(10);
+    require(seen(label) && observed[label].mem_rd && observed[label].result.data_src == SRC_MEM,
+            "read of a line whose write is in flight");
+    wbb[3].valid = 1;
+    wbb[3].addr  = line(s, 12);
+    wbb[3].state = 1;
+    settle(2);
+    label = push(PASS_REQ, line(s, 12), REQ_READ_SHARED, from_cluster(10, 0));
+    settle(10);
+    require(seen(label) && observed[label].mem_rd && observed[label].result.data_src == SRC_WBB,
+            "WBB forward");
+    wbb[3].valid = 0;
+    alloc_en = 1;
+    hold_resources = 0;
+
+    // BI table and overflow trackers exhausted
+    for (int i = 0; i < WAYS; i++) begin
+      void'(push(PASS_REQ, line(pool_sets[2], i), REQ_READ_SHARED, from_cluster(i, 0)));
+      settle(8);
+    end
+    for (int i = 0; i < BI_ENTRIES; i++) begin
+      bi_busy[i] = 1;
+      bi_release[i] = cycle + 100000;
+    end
+    p_ovf_free = 0;
+    settle(2);
+    label = push(PASS_REQ, line(pool_sets[2], 20), REQ_READ_SHARED, from_cluster(3, 0));
+    settle(10);
+    require(seen(label) && observed[label].result.wake_res == RES_BI, "BI replay");
+    p_ovf_free = 100;
+    settle(2);
+    label = push(PASS_REQ, line(pool_sets[2], 20), REQ_READ_SHARED, from_cluster(3, 0));
+    settle(10);
+    require(seen(label) && observed[label].bi.valid && observed[label].bi.id < HOME_ID_W'(TRACKERS),
+            "overflow tracker used");
+
+    // Two back-to-back BIs with one overflow tracker left: the second waits.
+    for (int i = 0; i < WAYS; i++) begin
+      void'(push(PASS_REQ, line(pool_sets[6], i), REQ_READ_SHARED, from_cluster(i, 0)));
+      settle(8);
+    end
+    settle(30);
+    for (int k = 0; k < RSVD_TRACKERS - 1; k++) ovf_busy_until[k] = cycle + 100000;
+    void'(push(PASS_REQ, line(pool_sets[2], 21), REQ_READ_SHARED, from_cluster(4, 0)));
+    label = push(PASS_REQ, line(pool_sets[6], 21), REQ_READ_SHARED, from_cluster(4, 0));
+    settle(10);
+    require(seen(label) && observed[label].result.wake_res == RES_BI,
+            "overflow tracker taken by the pass in P5");
+    for (int i = 0; i < BI_ENTRIES; i++) bi_busy[i] = 0;
+    foreach (ovf_busy_until[k]) ovf_busy_until[k] = 0;
+  endtask
+
+  task automatic test_quota_mask();
+    int s, label, p2_line;
+    s = pool_sets[0];
+    // Partition 1 may use ways 0 to 3 only, quota 6 lines
+    mask_q[1] = 16'h000f;
+    quota_q[1] = 6;
+    settle(3);
+    for (int i = 0; i < 6; i++) begin
+      void'(push(PASS_REQ, line(pool_sets[i%2], i), REQ_READ_UNIQUE, from_cluster(i, 1)));
+      settle(10);
+    end
+    require(int'(occ[1]) == 6, "partition 1 at quota");
+    // At quota: the next miss replaces one of its own lines
+    label = push(PASS_REQ, line(s, 12), REQ_READ_UNIQUE, from_cluster(2, 1));
+    settle(10);
+    require(seen(label) && observed[label].evict && observed[label].occ_dec_part == 1,
+            "at quota, own line replaced");
+    // Mask moves to ways 8 to 11: old lines stay and still hit
+    mask_q[1] = 16'h0f00;
+    settle(3);
+    label = push(PASS_REQ, line(s, 12), REQ_READ_SHARED, from_cluster(3, 1));
+    settle(10);
+    require(seen(label) && observed[label].result.llc_hit, "line outside mask hits");
+    // Raise the quota: new lines go to the new mask
+    quota_q[1] = 40;
+    settle(3);
+    label = push(PASS_REQ, line(s, 13), REQ_READ_UNIQUE, from_cluster(4, 1));
+    settle(10);
+    require(seen(label) && observed[label].result.way >= 8 && observed[label].result.way <= 11,
+            "allocation follows the new mask");
+    // At quota in a set with none of its lines: no allocation
+    quota_q[1] = 0;
+    settle(3);
+    label = push(PASS_REQ, line(pool_sets[3], 14), REQ_READ_SHARED, from_cluster(4, 1));
+    settle(10);
+    require(seen(label) && !observed[label].result.wr_llc && observed[label].mem_rd,
+            "at quota with no own line: served without allocation");
+    quota_q[1] = 40;
+    // One line below quota: of two back-to-back misses, the second sees the
+    // first one's line and must stay within the quota.
+    quota_q[2] = 3;
+    settle(3);
+    p2_line = push(PASS_REQ, line(pool_sets[0], 16), REQ_READ_UNIQUE, from_cluster(5, 2));
+    settle(10);
+    void'(push(PASS_REQ, line(pool_sets[1], 16), REQ_READ_UNIQUE, from_cluster(5, 2)));
+    settle(10);
+    label = push(PASS_REQ, line(pool_sets[2], 16), REQ_READ_UNIQUE, from_cluster(6, 2));
+    void'(push(PASS_REQ, line(pool_sets[3], 16), REQ_READ_UNIQUE, from_cluster(6, 2)));
+    settle(10);
+    require(seen(label) && observed[label].result.wr_llc && seen(label + 1
+            ) && !observed[label+1].result.wr_llc && int'(occ[2]) == 3,
+            "quota counts the line inserted by the pass in P5");
+    // At quota: a pass of partition 4 evicts a line of partition 2 just ahead
+    // of a partition 2 miss, which then sees room for one line.
+    if (seen(p2_line)) mask_q[4] = ways_t'(1) << observed[p2_line].result.way;
+    settle(3);
+    label = push(PASS_REQ, line(pool_sets[0], 17), REQ_READ_UNIQUE, from_cluster(7, 4));
+    void'(push(PASS_REQ, line(pool_sets[3], 17), REQ_READ_UNIQUE, from_cluster(7, 2)));
+    settle(10);
+    require(seen(label) && observed[label].occ_dec && observed[label].occ_dec_part == 2,
+            "partition 4 evicts a partition 2 line");
+    require(seen(label + 1) && observed[label+1].result.wr_llc,
+            "quota counts the line evicted by the pass in P5");
+    // Gated and draining ways are skipped
+    gated_ways = 16'h0300;
+    drain_ways = 16'h0c00;
+    settle(3);
+    label = push(PASS_REQ, line(pool_sets[3], 15), REQ_READ_SHARED, from_cluster(4, 1));
+    settle(10);
+    require(seen(label) && !observed[label].result.wr_llc,
+            "all mask ways gated or draining: no allocation");
+    gated_ways = '0;
+    drain_ways = '0;
+  endtask
+
+  task automatic test_ecc();
+    int s, label;
+    s = pool_sets[0];
+    for (int i = 0; i < 6; i++) begin
+      void'(push(PASS_REQ, line(s, i), REQ_READ_UNIQUE, from_cluster(i, 0)));
+      settle(10);
+    end
+    // Single-bit tag error on a valid way, then a hit on it
+    inject(s, 1, 1, 2);
+    label = push(PASS_REQ, line(s, 2), REQ_READ_SHARED, from_cluster(9, 0));
+    settle(10);
+    require(seen(label
+            ) && observed[label].tag_err.valid && observed[label].tag_err.etype == ERR_TAG_CE &&
+                observed[label].result.llc_hit,
+            "corrected tag error still hits");
+    // Single-bit SF error in a check bit
+    model.sets[s].sf_flip[1][SF_ENTRY_W+2] = 1;
+    flip_sf_bit(s, 1 * SF_CW + SF_ENTRY_W + 2);
+    label = push(PASS_REQ, line(s, 1), REQ_EVICT, from_cluster(1, 0));
+    settle(10);
+    require(seen(label) && observed[label].sf_err.etype == ERR_SF_CE,
+            "corrected SF check-bit error");
+    // Double-bit tag error on a valid way: the line is lost
+    inject(s, 1, 2, 3);
+    label = push(PASS_REQ, line(s, 3), REQ_READ_SHARED, from_cluster(9, 0));
+    settle(10);
+    require(seen(label
+            ) && observed[label].tag_err.etype == ERR_TAG_UE && observed[label].result.err_fatal &&
+                !observed[label].result.llc_hit,
+            "uncorrectable tag error reads as invalid");
+    // Double-bit SF error
+    inject(s, 0, 2, 4);
+    label = push(PASS_REQ, line(s, 4), REQ_READ_SHARED, from_cluster(9, 0));
+    settle(10);
+    require(seen(label) && observed[label].sf_err.etype == ERR_SF_UE, "uncorrectable SF error");
+    // Errors in two ways of one row: the uncorrectable way is reported
+    inject(s, 1, 1, 0);
+    inject(s, 1, 2, 5);
+    label = push(PASS_REQ, line(s, 0), REQ_READ_SHARED, from_cluster(9, 0));
+    settle(10);
+    require(seen(label
+            ) && observed[label].tag_err.etype == ERR_TAG_UE && observed[label].tag_err.way == 5,
+            "uncorrectable way reported first");
+    // The same in the SF row
+    inject(s, 0, 1, 0);
+    inject(s, 0, 2, 6);
+    label = push(PASS_REQ, line(s, 0), REQ_READ_SHARED, from_cluster(10, 0));
+    settle(10);
+    require(seen(label
+            ) && observed[label].sf_err.etype == ERR_SF_UE && observed[label].sf_err.way == 6,
+            "uncorrectable SF way reported first");
+    // A replayed pass leaves the error in place; the next pass repairs it
+    inject(s, 0, 1, 0);
+    snp_occ = snp_cap;
+    hold_resources = 1;
+    settle(2);
+    label = push(PASS_REQ, line(s, 2), REQ_READ_UNIQUE, from_cluster(12, 0));
+    settle(10);
+    require(seen(label) && observed[label].result.wake_res == RES_SNP_Q,
+            "replay with an error in the row");
+    snp_occ = 0;
+    hold_resources = 0;
+    label = push(PASS_REQ, line(s, 7), REQ_EVICT, from_cluster(12, 0));
+    settle(10);
+    require(seen(label) && observed[label].sf_err.etype == ERR_SF_CE,
+            "error still reported after a replay");
+    // Stash clear and passes that come later
+    void'(push(PASS_STASH_CLEAR, line(s, 5), REQ_STASH_WRITE, from_cluster(5, 0)));
+    void'(push(PASS_MAINT, line(pool_sets[1], 5), REQ_READ_SHARED, '0));
+    void'(push(PASS_SCRUB, line(pool_sets[2], 5), REQ_READ_SHARED, '0));
+    settle(10);
+  endtask
+
+  function automatic void random_knobs();
+    p_busy_noise = 10;
+    busy_life_min = 3;
+    busy_life_max = 60;
+    p_alloc_toggle = 1;
+    p_stash_toggle = 1;
+    p_ovf_free = 50;
+  endfunction
+
+  task automatic test_random(int cycles);
+    random_mode = 1;
+    repeat (cycles) @(posedge clk);
+    random_mode = 0;
+    settle(20);
+    require(n_hit > 0 && n_miss > 0, "hits and misses");
+    require(n_bi > 0 && n_bi_llc > 0, "back-invalidations, some into Y's LLC way");
+    require(n_y_excluded > 0, "allocation with Y's way excluded");
+    require(n_kill > 0, "same-set kills");
+    require(n_evict > 0, "LLC evictions");
+    if (p_inject > 0) require(n_ce > 0 && n_ue > 0, "corrected and uncorrectable errors");
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  always @(negedge clk) begin
+    if (running) begin
+      step();
+      cycle++;
+    end
+  end
+
+  initial begin
+    int cycles;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "tagpipe_random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    void'($urandom(seed));
+    model = new();
+
+    // Defaults
+    random_mode = 0;
+    p_pick = 85;
+    p_inject = 0;
+    p_busy_noise = 0;
+    busy_life_min = 2;
+    busy_life_max = 6;
+    foreach (bank_cap[b]) bank_cap[b] = 4;
+    p_bank_pop = 40;
+    snp_cap = 4;
+    p_snp_pop = 40;
+    mem_cap = 6;
+    p_mem_pop = 30;
+    p_wbb_step = 50;
+    p_alloc_toggle = 0;
+    p_stash_toggle = 0;
+    bi_life_min = 5;
+    bi_life_max = 80;
+    p_ovf_free = 100;
+    hold_resources = 0;
+    random_parts = 4;
+    p_later = 2;
+    p_clear = 3;
+    p_mask_change = 0;
+    alloc_en = 1;
+    stash_en = 1;
+    stash_part = 5'd3;
+    gated_ways = '0;
+    drain_ways = '0;
+    for (int p = 0; p < PARTS; p++) begin
+      mask_q[p]  = '1;
+      quota_q[p] = 32768;
+    end
+    foreach (rec_valid[i]) rec_valid[i] = 0;
+    block_prev = '0;
+    cycle = 0;
+    errors = 0;
+    pick = '0;
+    payload = '0;
+    bw_mask = '0;
+    mem_match = '0;
+    bankq_free = '0;
+    snp_q_free = 0;
+    mem_rd_free = '0;
+    wbb_free = '0;
+    bi_free = 0;
+    bi_free_idx = '0;
+    wbb_rsv_idx = '0;
+    offer_valid_q = 0;
+    offer_q = '0;
+    foreach (ovf_busy_until[k]) ovf_busy_until[k] = 0;
+    part_mask  = '1;
+    part_quota = '1;
+
+    // Set pool: eight sets over all banks, two pairs sharing a bank
+    begin
+      while (pool_sets.size() < 8) begin
+        int s;
+        bit dup;
+        s   = $urandom_range(SETS - 1);
+        s   = (s & ~(BANKS - 1)) | (pool_sets.size() % BANKS);
+        dup = 0;
+        foreach (pool_sets[i]) if (pool_sets[i] == s) dup = 1;
+        if (!dup) pool_sets.push_back(s);
+      end
+      foreach (pool_sets[i]) begin
+        model.add_set(pool_sets[i]);
+        for (int k = 0; k < 24; k++) pool_lines[pool_sets[i]].push_back(line(pool_sets[i], k));
+      end
+    end
+
+    // Reset
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    running = 1;
+    init_sets();
+
+    case (test_name)
+      "tagpipe_dr6": test_dr6();
+      "tagpipe_dr15": test_dr15();
+      "tagpipe_set_kill": test_set_kill();
+      "tagpipe_resource_replay": test_resource_replay();
+      "tagpipe_quota_mask": test_quota_mask();
+      "tagpipe_ecc": test_ecc();
+      "tagpipe_random": begin
+        random_knobs();
+        test_random(cycles);
+      end
+      "tagpipe_random_errors": begin
+        random_knobs();
+        p_inject = 8;
+        p_mask_change = 1;
+        test_random(cycles);
+      end
+      "tagpipe_random_tight": begin
+        random_knobs();
+        foreach (bank_cap[b]) bank_cap[b] = PASS_BANK_CMDS + 1;
+        snp_cap = 1;
+        mem_cap = 1;
+        p_bank_pop = 20;
+        p_snp_pop = 15;
+        p_mem_pop = 10;
+        p_busy_noise = 30;
+        bi_life_max = 300;
+        p_ovf_free = 20;
+        random_parts = 2;
+        for (int p = 0; p < 2; p++) quota_q[p] = 20;
+        mask_q[0] = 16'h00ff;
+        mask_q[1] = 16'hff00;
+        test_random(cycles);
+      end
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    running = 0;
+    repeat (3) @(posedge clk);
+
+    // Bandwidth monitors
+    for (int p = 0; p < PARTS; p++) begin
+      if (int'(bw_rd_cnt[p]) != bw_rd_model[p])
+        fail($sformatf("partition %0d reads %0d, model %0d", p, bw_rd_cnt[p], bw_rd_model[p]));
+      if (int'(bw_wr_cnt[p]) != bw_wr_model[p])
+        fail($sformatf("partition %0d writes %0d, model %0d", p, bw_wr_cnt[p], bw_wr_model[p]));
+    end
+
+    $display("RESULT %s seed %0d passes %0d checked %0d replays %0d kills %0d", test_name, seed,
+             n_pass, checked_passes, n_replay, n_kill);
+    $display("RESULT hits %0d misses %0d evictions %0d dirty_victims %0d", n_hit, n_miss, n_evict,
+             n_dirty_victim);
+    $display("RESULT bi %0d bi_to_llc %0d y_way_excluded %0d", n_bi, n_bi_llc, n_y_excluded);
+    $display("RESULT ce %0d ue %0d wbb_forward %0d wbb_line %0d no_alloc %0d", n_ce, n_ue, n_fwd,
+             n_wbb_line, n_no_alloc);
+    $display("RESULT wakes set_busy %0d bank_q %0d snp_q %0d mem_rd %0d wbb %0d bi %0d none %0d",
+             wake_count[RES_SET_BUSY], wake_count[RES_BANK_Q], wake_count[RES_SNP_Q],
+             wake_count[RES_MEM_RD], wake_count[RES_WBB], wake_count[RES_BI], wake_count[RES_NONE]);
+    if (lost_lines > 0)
+      $display("NOTE counter-equals-valid-lines check stopped after %0d lost lines", lost_lines);
+    if (errors == 0 && checked_passes > 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors, %0d passes checked)", errors, checked_passes);
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    int limit;
+    if (!$value$plusargs("max_cycles=%d", limit)) limit = 400000;
+    repeat (limit) @(posedge clk);
+    $display("TEST FAILED (cycle watchdog at %0d cycles)", limit);
+    $finish;
+  end
+
+endmodule

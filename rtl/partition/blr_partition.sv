@@ -1,0 +1,158 @@
+// =============================================================================
+// blr_partition.sv : partition masks, quotas and monitors
+// =============================================================================
+
+`include "blr_assert.svh"
+
+module blr_partition
+  import blr_pkg::*;
+#(
+    parameter int unsigned OCC_W = QUOTA_W,
+    parameter int unsigned BW_W  = BW_CNT_W
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Configuration
+    input logic [PARTS-1:0][ WAYS-1:0] part_mask_i,
+    input logic [PARTS-1:0][OCC_W-1:0] part_quota_i,
+
+    // Occupancy deltas
+    input logic              occ_inc_valid_i,
+    input logic [PART_W-1:0] occ_inc_part_i,
+    input logic              occ_dec_valid_i,
+    input logic [PART_W-1:0] occ_dec_part_i,
+
+    // Memory traffic pulses
+    input logic              bw_rd_valid_i,
+    input logic [PART_W-1:0] bw_rd_part_i,
+    input logic              bw_wr_valid_i,
+    input logic [PART_W-1:0] bw_wr_part_i,
+
+    // Lookup
+    input  logic [PART_W-1:0] lookup_part_i,
+    output logic [  WAYS-1:0] lookup_mask_o,
+    output logic              lookup_at_quota_o,
+    output logic              lookup_near_quota_o,
+    output logic              lookup_over_quota_o,
+
+    // Monitors
+    output logic [PARTS-1:0][OCC_W-1:0] occ_o,
+    output logic [PARTS-1:0]            at_quota_o,
+    output logic [PARTS-1:0][ BW_W-1:0] bw_rd_cnt_o,
+    output logic [PARTS-1:0][ BW_W-1:0] bw_wr_cnt_o
+);
+
+  localparam int unsigned LINES = SETS * WAYS;
+
+  // ===========================================================================
+  // Occupancy counters and quota flags
+  // ===========================================================================
+  logic [PARTS-1:0][OCC_W-1:0] occ_d, occ_q;
+  logic [PARTS-1:0] at_quota_d, at_quota_q;
+  logic [PARTS-1:0] near_quota_d, near_quota_q;
+  logic [PARTS-1:0] over_quota_d, over_quota_q;
+  logic [PARTS-1:0] inc_hit, dec_hit;
+
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      inc_hit[p] = occ_inc_valid_i && (occ_inc_part_i == PART_W'(p));
+      dec_hit[p] = occ_dec_valid_i && (occ_dec_part_i == PART_W'(p));
+      unique case ({
+        inc_hit[p], dec_hit[p]
+      })
+        2'b10:   occ_d[p] = occ_q[p] + OCC_W'(1);
+        2'b01:   occ_d[p] = occ_q[p] - OCC_W'(1);
+        default: occ_d[p] = occ_q[p];
+      endcase
+
+      // Near and over give the pipeline the quota test one line either side,
+      // so it can correct for the pass whose delta is not counted yet.
+      at_quota_d[p]   = occ_d[p] >= part_quota_i[p];
+      near_quota_d[p] = {1'b0, occ_d[p]} + (OCC_W + 1)'(1) >= {1'b0, part_quota_i[p]};
+      over_quota_d[p] = occ_d[p] > part_quota_i[p];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occ_q        <= '0;
+      at_quota_q   <= '0;
+      near_quota_q <= '0;
+      over_quota_q <= '0;
+    end else begin
+      occ_q        <= occ_d;
+      at_quota_q   <= at_quota_d;
+      near_quota_q <= near_quota_d;
+      over_quota_q <= over_quota_d;
+    end
+  end
+
+  assign occ_o               = occ_q;
+  assign at_quota_o          = at_quota_q;
+
+  // ===========================================================================
+  // Lookup
+  // ===========================================================================
+  assign lookup_mask_o       = part_mask_i[lookup_part_i];
+  assign lookup_at_quota_o   = at_quota_q[lookup_part_i];
+  assign lookup_near_quota_o = near_quota_q[lookup_part_i];
+  assign lookup_over_quota_o = over_quota_q[lookup_part_i];
+
+  // ===========================================================================
+  // Bandwidth monitors
+  // ===========================================================================
+  // The pulses are registered first and one shared incrementer per direction
+  // updates the selected counter, to keep 64 adders out of the block.
+  logic bw_rd_valid_q, bw_wr_valid_q;
+  logic [PART_W-1:0] bw_rd_part_q, bw_wr_part_q;
+  logic [PARTS-1:0][BW_W-1:0] bw_rd_cnt_q, bw_wr_cnt_q;
+  logic [BW_W-1:0] bw_rd_next, bw_wr_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bw_rd_valid_q <= 1'b0;
+      bw_wr_valid_q <= 1'b0;
+      bw_rd_part_q  <= '0;
+      bw_wr_part_q  <= '0;
+    end else begin
+      bw_rd_valid_q <= bw_rd_valid_i;
+      bw_wr_valid_q <= bw_wr_valid_i;
+      bw_rd_part_q  <= bw_rd_part_i;
+      bw_wr_part_q  <= bw_wr_part_i;
+    end
+  end
+
+  assign bw_rd_next = bw_rd_cnt_q[bw_rd_part_q] + BW_W'(1);
+  assign bw_wr_next = bw_wr_cnt_q[bw_wr_part_q] + BW_W'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bw_rd_cnt_q <= '0;
+      bw_wr_cnt_q <= '0;
+    end else begin
+      if (bw_rd_valid_q) bw_rd_cnt_q[bw_rd_part_q] <= bw_rd_next;
+      if (bw_wr_valid_q) bw_wr_cnt_q[bw_wr_part_q] <= bw_wr_next;
+    end
+  end
+
+  assign bw_rd_cnt_o = bw_rd_cnt_q;
+  assign bw_wr_cnt_o = bw_wr_cnt_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  // The macros read rst_ni in disable iff, which Verilator counts as a
+  // synchronous use of the asynchronous reset.
+  /* verilator lint_off SYNCASYNCNET */
+  for (genvar p = 0; p < PARTS; p++) begin : g_check
+    `BLR_ASSERT(a_occ_no_underflow, !(dec_hit[p] && !inc_hit[p] && occ_q[p] == '0))
+    `BLR_ASSERT(a_occ_no_overflow, !(inc_hit[p] && !dec_hit[p] && occ_q[p] >= OCC_W'(LINES)))
+  end
+  `BLR_ASSERT_KNOWN(a_inc_known, occ_inc_valid_i)
+  `BLR_ASSERT_KNOWN(a_dec_known, occ_dec_valid_i)
+  `BLR_ASSERT_KNOWN(a_bw_rd_known, bw_rd_valid_i)
+  `BLR_ASSERT_KNOWN(a_bw_wr_known, bw_wr_valid_i)
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

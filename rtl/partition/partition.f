@@ -1,0 +1,1 @@
+rtl/partition/blr_partition.sv

@@ -1,0 +1,5 @@
+rtl/tagpipe/blr_tag_pipe_pkg.sv
+rtl/tagpipe/blr_tag_rrip_pick.sv
+rtl/tagpipe/blr_tag_pipe_lookup.sv
+rtl/tagpipe/blr_tag_pipe_decide.sv
+rtl/tagpipe/blr_tag_pipe.sv
