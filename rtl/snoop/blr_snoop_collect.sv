@@ -1,0 +1,267 @@
+// =============================================================================
+// blr_snoop_collect.sv : snoop response collection per home ID
+// =============================================================================
+
+`include "blr_assert.svh"
+
+module blr_snoop_collect
+  import blr_pkg::*;
+(
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    // Accepted requests
+    input  logic        [             1:0] start_i,
+    // The valid field is replaced by start_i
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  snp_req_t    [             1:0] start_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Responses
+    input  snp_rsp_t    [RSP_IN_LANES-1:0] snp_rsp_i,
+    // The pull bit of a data response is ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  snp_rsp_t                       snp_dat_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Results
+    output snp_done_t                      snp_done_o,
+    output err_report_t                    err_o
+);
+
+  localparam int unsigned Ports = RSP_IN_LANES + 1;
+  localparam int unsigned DataPort = RSP_IN_LANES;
+
+  typedef logic [HOME_ID_W-1:0] home_id_t;
+
+  // ===========================================================================
+  // Response registers
+  // ===========================================================================
+  snp_rsp_t [Ports-1:0] rsp_in;
+  snp_rsp_t [Ports-1:0] rsp_q;
+
+  // SnpRespData carries no pull
+  always_comb begin
+    rsp_in[RSP_IN_LANES-1:0] = snp_rsp_i;
+    rsp_in[DataPort]         = snp_dat_i;
+    rsp_in[DataPort].pull    = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q <= '0;
+    end else begin
+      rsp_q <= rsp_in;
+    end
+  end
+
+  // ===========================================================================
+  // Table
+  // ===========================================================================
+  logic [HOME_IDS-1:0][CLUSTERS-1:0] pending_q;
+  logic [HOME_IDS-1:0]               dirty_q;
+  logic [HOME_IDS-1:0]               shared_q;
+  logic [HOME_IDS-1:0]               pull_q;
+  logic [HOME_IDS-1:0]               stash_q;
+  logic [HOME_IDS-1:0]               done_q;
+
+  // ===========================================================================
+  // Response check
+  // ===========================================================================
+  // A response counts only when its cluster is still pending for the ID.
+  // Two responses from one cluster for one ID in the same cycle count once.
+  logic [   Ports-1:0]               in_range;
+  logic [   Ports-1:0]               expected;
+  logic [   Ports-1:0]               duplicate;
+  logic [   Ports-1:0]               accept;
+  logic [   Ports-1:0]               bad;
+  logic [   Ports-1:0]               bad_pull;
+  logic [   Ports-1:0][CLUSTERS-1:0] cluster_onehot;
+
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      in_range[port] = {1'b0, rsp_q[port].id} < (HOME_ID_W + 1)'(HOME_IDS);
+      cluster_onehot[port] = CLUSTERS'(1) << rsp_q[port].src_cluster;
+      expected[port]       = rsp_q[port].valid && rsp_q[port].src_is_cluster && in_range[port] &&
+          pending_q[rsp_q[port].id[HOME_ID_W-1:0]][rsp_q[port].src_cluster];
+      duplicate[port] = 1'b0;
+      for (int unsigned other = 0; other < port; other++) begin
+        if (rsp_q[other].valid && rsp_q[other].src_is_cluster &&
+            rsp_q[other].id == rsp_q[port].id &&
+            rsp_q[other].src_cluster == rsp_q[port].src_cluster) begin
+          duplicate[port] = 1'b1;
+        end
+      end
+      accept[port]   = expected[port] && !duplicate[port];
+      bad[port]      = rsp_q[port].valid && !accept[port];
+      bad_pull[port] = 1'b0;
+    end
+
+    // A pull answers only a SnpStash; anything else is counted but flagged
+    for (int unsigned port = 0; port < RSP_IN_LANES; port++) begin
+      bad_pull[port] = accept[port] && rsp_q[port].pull && !stash_q[rsp_q[port].id];
+    end
+  end
+
+  // ===========================================================================
+  // Per-ID update
+  // ===========================================================================
+  logic [HOME_IDS-1:0] grant;
+  logic [HOME_IDS-1:0] finish;
+
+  for (genvar i = 0; i < HOME_IDS; i++) begin : g_id
+    logic [CLUSTERS-1:0] answered;
+    logic [CLUSTERS-1:0] left;
+    logic                start_here;
+    logic [CLUSTERS-1:0] start_targets;
+    logic                start_stash;
+    logic                dirty_here;
+    logic                shared_here;
+    logic                pull_here;
+
+    always_comb begin
+      answered    = '0;
+      dirty_here  = 1'b0;
+      shared_here = 1'b0;
+      pull_here   = 1'b0;
+      for (int unsigned port = 0; port < Ports; port++) begin
+        if (accept[port] && rsp_q[port].id == home_id_t'(i)) begin
+          answered    = answered | cluster_onehot[port];
+          shared_here = shared_here || (rsp_q[port].resp == ST_S);
+          if (port == DataPort) begin
+            dirty_here = 1'b1;
+          end else begin
+            pull_here = pull_here || (rsp_q[port].pull && stash_q[i]);
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      start_here    = 1'b0;
+      start_targets = '0;
+      start_stash   = 1'b0;
+      for (int unsigned index = 0; index < 2; index++) begin
+        if (start_i[index] && start_req_i[index].id == home_id_t'(i)) begin
+          start_here    = 1'b1;
+          start_targets = start_req_i[index].targets;
+          start_stash   = start_req_i[index].opcode == SNP_STASH;
+        end
+      end
+    end
+    assign left = pending_q[i] & ~answered;
+    assign finish[i] = start_here ? (start_targets == '0) : ((pending_q[i] != '0) && (left == '0));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pending_q[i] <= '0;
+        dirty_q[i]   <= 1'b0;
+        shared_q[i]  <= 1'b0;
+        pull_q[i]    <= 1'b0;
+        stash_q[i]   <= 1'b0;
+        done_q[i]    <= 1'b0;
+      end else begin
+        if (start_here) begin
+          pending_q[i] <= start_targets;
+          dirty_q[i]   <= 1'b0;
+          shared_q[i]  <= 1'b0;
+          pull_q[i]    <= 1'b0;
+          stash_q[i]   <= start_stash;
+        end else begin
+          pending_q[i] <= left;
+          dirty_q[i]   <= dirty_q[i] || dirty_here;
+          shared_q[i]  <= shared_q[i] || shared_here;
+          pull_q[i]    <= pull_q[i] || pull_here;
+        end
+        done_q[i] <= (done_q[i] && !grant[i]) || finish[i];
+      end
+    end
+
+    /* verilator lint_off SYNCASYNCNET */
+    `BLR_ASSERT(DoneHasNothingPending, done_q[i] |-> pending_q[i] == '0)
+    /* verilator lint_on SYNCASYNCNET */
+  end
+
+  // ===========================================================================
+  // Completion
+  // ===========================================================================
+  home_id_t  grant_index;
+  logic      grant_valid;
+  snp_done_t done_q_out;
+
+  blr_rr_arb #(
+      .N(HOME_IDS)
+  ) u_done_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (done_q),
+      .advance_i    (1'b1),
+      .grant_o      (grant),
+      .grant_index_o(grant_index),
+      .grant_valid_o(grant_valid)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q_out <= '0;
+    end else begin
+      done_q_out.valid       <= grant_valid;
+      done_q_out.id          <= grant_index;
+      done_q_out.dirty       <= |(grant & dirty_q);
+      done_q_out.kept_shared <= |(grant & shared_q);
+      done_q_out.pull        <= |(grant & pull_q);
+    end
+  end
+
+  assign snp_done_o = done_q_out;
+
+  // ===========================================================================
+  // Error report
+  // ===========================================================================
+  // One report per cycle. The lowest flagged port is reported; its way field
+  // carries the source cluster and the syndrome the home ID.
+  err_report_t err_d;
+  err_report_t err_q;
+
+  always_comb begin
+    err_d = '0;
+    for (int port = Ports - 1; port >= 0; port--) begin
+      if (bad[port] || bad_pull[port]) begin
+        err_d.valid    = 1'b1;
+        err_d.etype    = ERR_BAD_RSP;
+        err_d.way      = way_t'(rsp_q[port].src_cluster);
+        err_d.syndrome = 8'(rsp_q[port].id);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
+      err_q <= err_d;
+    end
+  end
+
+  assign err_o = err_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  // The macros read rst_ni in disable iff, which Verilator counts as a
+  // synchronous use of the asynchronous reset.
+  /* verilator lint_off SYNCASYNCNET */
+  `BLR_ASSERT_KNOWN(StartKnown, start_i)
+  `BLR_ASSERT_KNOWN(RspValidKnown, {snp_dat_i.valid, snp_rsp_i[0].valid, snp_rsp_i[1].valid})
+  `BLR_ASSERT(DoneOneHot, $onehot0(grant))
+  `BLR_COVER(TwoAnswersOneCycle, $countones(accept) >= 2)
+  `BLR_COVER(ThreeFinishOneCycle, $countones(finish) >= 3)
+  `BLR_COVER(BadResponse, |bad)
+
+  for (genvar index = 0; index < 2; index++) begin : g_start_check
+    `BLR_ASSERT(StartInRange,
+                start_i[index] |-> {1'b0, start_req_i[index].id} < (HOME_ID_W + 1)'(HOME_IDS))
+    `BLR_ASSERT(
+        StartOnIdleId,
+        start_i[index] |-> pending_q[start_req_i[index].id] == '0 && !done_q[start_req_i[index].id])
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

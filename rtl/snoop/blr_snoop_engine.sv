@@ -1,0 +1,101 @@
+// =============================================================================
+// blr_snoop_engine.sv : snoop issue and response collection
+// =============================================================================
+
+`include "blr_assert.svh"
+
+module blr_snoop_engine
+  import blr_pkg::*;
+#(
+    parameter int unsigned QUEUE_DEPTH = 8
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic        [      NODE_W-1:0] node_id_i,
+    input  node_map_t   [    CLUSTERS-1:0] node_map_i,
+    // Requests
+    input  snp_req_t                       snp_req_i,
+    output logic                           snp_q_free_o,
+    output logic                           free_snp_q_o,
+    input  logic                           trk_snp_valid_i,
+    input  snp_req_t                       trk_snp_req_i,
+    output logic                           trk_snp_ready_o,
+    // SNP out
+    output logic                           snp_valid_o,
+    output snp_flit_t                      snp_flit_o,
+    input  logic                           snp_ready_i,
+    // Responses
+    input  snp_rsp_t    [RSP_IN_LANES-1:0] snp_rsp_i,
+    input  snp_rsp_t                       snp_dat_i,
+    output snp_done_t                      snp_done_o,
+    // Errors and events
+    output err_report_t                    err_o,
+    output logic                           evt_snp_sent_o
+);
+
+  // ===========================================================================
+  // Issue
+  // ===========================================================================
+  logic     [1:0] start;
+  snp_req_t [1:0] start_req;
+
+  blr_snoop_issue #(
+      .DEPTH(QUEUE_DEPTH)
+  ) u_issue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .node_id_i      (node_id_i),
+      .node_map_i     (node_map_i),
+      .snp_req_i      (snp_req_i),
+      .snp_q_free_o   (snp_q_free_o),
+      .free_snp_q_o   (free_snp_q_o),
+      .trk_snp_valid_i(trk_snp_valid_i),
+      .trk_snp_req_i  (trk_snp_req_i),
+      .trk_snp_ready_o(trk_snp_ready_o),
+      .start_o        (start),
+      .start_req_o    (start_req),
+      .snp_valid_o    (snp_valid_o),
+      .snp_flit_o     (snp_flit_o),
+      .snp_ready_i    (snp_ready_i)
+  );
+
+  // ===========================================================================
+  // Collection
+  // ===========================================================================
+  blr_snoop_collect u_collect (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (start),
+      .start_req_i(start_req),
+      .snp_rsp_i  (snp_rsp_i),
+      .snp_dat_i  (snp_dat_i),
+      .snp_done_o (snp_done_o),
+      .err_o      (err_o)
+  );
+
+  // ===========================================================================
+  // Event
+  // ===========================================================================
+  logic sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= 1'b0;
+    end else begin
+      sent_q <= snp_valid_o && snp_ready_i;
+    end
+  end
+
+  assign evt_snp_sent_o = sent_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  // The macros read rst_ni in disable iff, which Verilator counts as a
+  // synchronous use of the asynchronous reset.
+  /* verilator lint_off SYNCASYNCNET */
+  `BLR_ASSERT(DoneKnown, !$isunknown(snp_done_o.valid))
+  `BLR_ASSERT(FlitFromThisNode, snp_valid_o |-> snp_flit_o.src_id == node_id_i)
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
