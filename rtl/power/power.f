@@ -1,0 +1,1 @@
+rtl/power/blr_power_ctrl.sv

@@ -1,0 +1,1 @@
+rtl/top/blr_slice.sv
