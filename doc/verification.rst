@@ -1,0 +1,364 @@
+.. =============================================================================
+   verification.rst : top-level testbench, reference model and test plan
+   =============================================================================
+
+=================================
+Bolster-LLC Slice Verification
+=================================
+
+1 Environment
+=============
+
+The top-level testbench (``blr_tb_top``) runs four ``blr_slice`` instances
+(node IDs 32 to 35) behind an address hash on a behavioral mesh. It was written
+from Bolster-LLC Slice Interface Specification alone, without reading the RTL
+bodies. Every component is a plain class driven from one cycle loop in
+``blr_env``. Stimulus is drawn with ``$urandom`` from the seed given by
+``+seed``. The testbench drives inputs 2 time units after the rising edge and
+samples outputs 8 units after it, in a 10-unit clock period.
+
+The components are listed below.
+
+.. list-table:: Testbench components
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Component
+     - Behaviour
+   * - Mesh (``blr_mesh``)
+     - Routes REQ by the slice hash and responses by node ID. Each channel has
+       its own one-way latency (``+lat``) and random jitter (``+jitter``), so
+       SNP, RSP and DAT are delivered in no order between channels. Each mesh
+       stop honours the slice's inbound credits per channel and per RSP lane,
+       holds 8 slots per outbound channel and returns their credits one per
+       cycle after the slice leaves reset. Delivery and credit returns stall at
+       random (``+bp``, per mille).
+   * - Cluster agents (``blr_cluster``, 16)
+     - Node IDs 0 to 15. Each keeps a set-associative MESI cache of configurable
+       size and follows the requester rules of the specification (section 6):
+       snoops answered at once, WriteBack data held until CompDBIDResp and given
+       to a snoop with a cancelled CBWriteData, silent E to M, clean lines
+       dropped silently or with Evict (``+evict_notice``), stash pulled only
+       when no request for the line is outstanding and a way is free, RetryAck
+       and PCrdGrant per class and home, a PCrdGrant that arrives first kept.
+   * - I/O agent (``blr_io_agent``)
+     - Node ID 40. Full and partial WriteUnique and StashWrite, with stash
+       targets that are clusters or node 41 (not a cluster).
+   * - Memory (``blr_axi_mem``, one per slice)
+     - Programmable read and write latency with jitter, random ready
+       backpressure, out-of-order R and B, RRESP and BRESP error injection and
+       RUSER poison per granule. A write whose BRESP is an error is not stored.
+   * - APB agent, PMU agent
+     - APB reads and writes with the expected PSLVERR, at most one wait state.
+       The PMU agent runs the four-phase handshake.
+   * - Reset
+     - ``reset_domain`` resets the slices, mesh stops, memories (outstanding
+       transfers are dropped, stored lines kept) and every agent (caches
+       invalidated) together, in mid-traffic.
+   * - Watchdog
+     - The test fails when work is outstanding and no request has completed
+       and no AXI transfer has moved for ``+watchdog`` cycles (20,000 by
+       default).
+
+2 Reference model and scoreboard
+================================
+
+``blr_scoreboard`` is the transaction-level model of the home node. For every
+touched line it keeps the golden value (the last write in the line's coherence
+order), the granules that may carry poison, and the WriteUniques and
+StashWrites that have received DBIDResp but not yet Comp, in the order of their
+DBIDResp. A cluster store updates the golden value at once, because single
+writer makes it the next write in the order. A read may return the golden value
+or that value with any prefix of the pending writes applied. A read that shows a
+pending write commits it, and a Comp commits its write and every one before it.
+
+The scoreboard and agents check the items below.
+
+.. list-table:: Checks
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - Read data
+     - Every CompData (requester or stash pull) and every cluster load hit
+       returns the last write in the line's order. Granules returned poisoned
+       must be possibly poisoned, and the others must match.
+   * - Single writer
+     - After every state change of any cluster, at most one cluster holds the
+       line in E or M, and none holds it in S while one holds E or M. This is
+       how the presence vector is checked: a grant that misses a holder
+       leaves two holders.
+   * - Holders after a write
+     - At a WriteUnique Comp, every cluster still holding the line holds the
+       new value.
+   * - No dirty data lost
+     - At the end of a test every cluster writes back or drops its lines and
+       every touched line is read back and compared. The throughput tests skip
+       the read-back and compare only the holders.
+   * - Grants and responses
+     - ReadShared gets S or E, ReadUnique and CleanUnique get E, CleanUnique
+       gets Comp only while the requester still holds S. Responses go to the
+       request's node and echo its TxnID, ``dbid`` is below 96, ``resp_err`` is
+       DERR exactly when poison is returned.
+   * - Snoop ordering
+     - No snoop reaches a cluster while a CompData or CleanUnique Comp of the
+       same line from the same home is still in the mesh.
+   * - Snoop target
+     - SnpShared and SnpUnique reach only a cluster that has held the line
+       since reset or has a request outstanding for it.
+   * - Link
+     - No outbound flit without a credit, no credit return in reset, no more
+       credits returned than slots.
+   * - Memory
+     - Line-aligned addresses that belong to the slice, constant AXI fields,
+       unique IDs among outstanding transfers, at most one outstanding transfer
+       per line.
+   * - Port assertions
+     - ``blr_slice_if`` carries concurrent assertions: AXI valid held with a
+       stable payload until ready, constant fields, APB at most one wait state,
+       PMU answers exclusive and held while the request is high, outbound
+       ``src_id`` equal to the strap.
+
+The model does not predict the SF contents, the choice of victims, or which
+snoops are sent. Those are checked only through their effect on the items
+above.
+
+3 Tests
+=======
+
+Every test is listed in ``dv/tests.txt`` and run by ``make test``. Directed
+tests are named ``dir_``, random and throughput tests ``top_``. Each ends with
+the end check of section 2. The tests are listed below.
+
+.. list-table:: Tests
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Covers
+   * - ``dir_read_shared``
+     - Grant E with no other holder, SnpShared to a unique holder, no snoop
+       with shared holders, dirty data forwarded.
+   * - ``dir_read_unique``
+     - SnpUnique to every other holder, grant E.
+   * - ``dir_clean_unique``
+     - Comp from S, and two CleanUniques racing so the later one gets CompData.
+   * - ``dir_write_back``
+     - WriteBack on a cluster eviction, next reader granted E.
+   * - ``dir_evict``
+     - Evict clears presence: the next reader gets E without a snoop.
+   * - ``dir_write_unique``
+     - Full and partial writes on cold lines (DR-2), over a dirty holder and
+       over sharers, two writes to one line in flight, StashWrite to a node
+       that is not a cluster.
+   * - ``dir_stash``
+     - Pull, decline with the presence cleared (SR-2), target with its own
+       read outstanding (SR-1), target evicting the same line.
+   * - ``dir_retry``
+     - 192 reads to one slice at once: RetryAck, one PCrdGrant per RetryAck,
+       WriteBacks behind the backlog.
+   * - ``dir_errors``
+     - Bad opcode and ReadShared from the I/O node (``ERR_BAD_REQ``), poison
+       in WriteData forwarded (``ERR_POISON_IN``), BRESP error logged with its
+       address and raising ``irq_o`` (DR-8).
+   * - ``dir_apb``
+     - Reset values, read and write, unlisted bits, PSLVERR cases.
+   * - ``dir_pmu``
+     - Request for the current state, RETENTION and OFF denied with a live
+       transaction, RETENTION and back when idle, ``IRQ_STATUS[4]``.
+   * - ``dir_reset``
+     - Reset of the whole domain in mid-traffic, an APB read started in the
+       first cycle after reset, requests sent at the first credit (DR-5, SR-4).
+   * - ``dir_dr1``
+     - WriteBack racing another cluster's ReadUnique, 24 delays.
+   * - ``dir_dr3``
+     - RRESP error on a fill, a second reader sees every granule poisoned.
+   * - ``dir_dr6``
+     - Line Y held M, oldest in both the LLC set and the SF set of one slice,
+       evicted from the SF by a 17th line of the set.
+   * - ``dir_dr15``
+     - SF victim held M and resident clean in the LLC, then evicted from the
+       LLC: memory must hold the dirty data.
+   * - ``dir_dr16``
+     - ReadShared of a dirty line with eleven reads to the same bank queued
+       ahead of it.
+   * - ``dir_dr17``
+     - Three write-backs of one line while its data sits in the WBB, then a
+       read while the write's B response is held.
+   * - ``dir_sr3``
+     - Line Y in the WBB with its AXI write held, Y held M by another cluster,
+       then evicted from the SF while the WBB drains and other write-backs
+       compete for entries, with allocation off. Four rounds.
+   * - ``dir_energy``
+     - Data-array enables of eight isolated read misses on empty sets and of
+       eight read hits, at full size.
+   * - ``top_smoke``, ``top_random``
+     - Random loads, stores, writes and stashes over 96 hot lines with small
+       caches, so lines collide in sets, chains and snoops.
+   * - ``top_random_bp``
+     - As above with heavy mesh and AXI backpressure and jitter.
+   * - ``top_random_evict``
+     - As above with Evict notices.
+   * - ``top_random_err``
+     - As above with RUSER poison, RRESP and BRESP errors.
+   * - ``top_random_reset``
+     - As above with two resets of the whole domain under traffic.
+   * - ``top_random_hash1``
+     - As above with the plain-bit hash (slice = a[7:6]) (DR-11).
+   * - ``top_hit_rate``
+     - Hit throughput target (section 5), also with the plain-bit hash and
+       with Evict notices.
+   * - ``top_miss_rate``
+     - Miss throughput target (section 5), also with Evict notices.
+
+The review cases are covered as listed below.
+
+.. list-table:: Review cases
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Case
+     - Test
+     - Note
+   * - DR-1
+     - ``dir_dr1``, random tests
+     - Stale data or a lost write shows in the read check.
+   * - DR-2
+     - ``dir_write_unique``
+     -
+   * - DR-3
+     - ``dir_dr3``
+     -
+   * - DR-5, SR-4
+     - ``dir_reset``, ``top_random_reset``
+     -
+   * - DR-6
+     - ``dir_dr6``
+     - Addresses built from the set index rule. The test relies on the
+       replacement rule of the specification to make Y the victim of both.
+   * - DR-11
+     - ``top_hit_rate_hash1``, ``top_random_hash1``
+     - Per-bank balance is printed by the hit test.
+   * - DR-12
+     - ``top_miss_rate``, ``dir_retry``
+     -
+   * - DR-15
+     - ``dir_dr15``
+     -
+   * - DR-16
+     - ``dir_dr16``
+     - The bank queue is loaded from outside, so the late LLC read is likely
+       but not forced.
+   * - DR-17
+     - ``dir_dr17``
+     -
+   * - SR-1, SR-2
+     - ``dir_stash``
+     -
+   * - SR-3
+     - ``dir_sr3``
+     - The older WBB data is released at fixed delays after the SF victim's
+       request, so the overlap with the BI is likely but not forced.
+   * - SR-5
+     - None
+     - The scrub is not built.
+
+4 Cover points
+==============
+
+Each test prints one ``COVER`` line per event below, counted by the agents.
+No goal is checked yet.
+
+=====================  ========================================================
+Event                  Counted when
+=====================  ========================================================
+``snp_shared``         A cluster receives SnpShared
+``snp_unique``         A cluster receives SnpUnique
+``snp_stash``          A cluster receives SnpStash
+``stash_pull``         A stash target pulls
+``stash_decline``      A stash target declines
+``write_back_cancel``  A snoop takes the data of an outstanding WriteBack
+``clean_unique_data``  A CleanUnique is answered with CompData
+``poison_delivered``   A CompData carries poison
+``grant_shared``       A ReadShared is granted S
+``retry_ack``          A RetryAck is received
+``domain_reset``       The whole domain is reset
+=====================  ========================================================
+
+5 Targets
+=========
+
+The targets are those of Bolster-LLC requirements, Targets. Each is measured by
+the testbench in ``make test`` and printed on a ``RESULT`` line. A test whose
+figure misses its target fails. The throughput tests run at the 256-set
+configuration (``dv/top256.f``) with 32 KiB cluster caches (8 ways), which keeps
+private capacity per slice in the proportion of 256 KiB at full size, a
+one-way fabric latency of 8 to 10 cycles, no backpressure, and clusters that
+drop clean lines silently.
+
+.. list-table:: Targets
+   :header-rows: 1
+   :widths: 34 10 22 34
+
+   * - Target
+     - Figure
+     - Test
+     - Measured
+   * - Read hits per cycle per slice, every line resident, 16 clusters
+     - 0.85
+     - ``top_hit_rate``
+     - Not yet measured on the RTL
+   * - Streaming read misses per cycle per slice, 100-cycle memory, full SF
+     - 0.5
+     - ``top_miss_rate``
+     - Not yet measured on the RTL
+   * - Both with Evict notices
+     - Figure only
+     - ``top_hit_rate_evict``, ``top_miss_rate_evict``
+     - Not yet measured on the RTL
+   * - A read hit enables one data macro, a miss none before the fill
+     - 1 and 0
+     - ``dir_energy``
+     - Not yet measured on the RTL
+
+6 Open items
+============
+
+The items below are not done or are weak.
+
+* The gated-way energy test, the drain target and the 20% load clock-enable
+  target are not written.
+* The data-array enables are read from the counters of every ``blr_ram_sp``
+  instance that is 576 bits wide (a data way group), through a module bound to
+  the wrapper. ``dir_energy`` fails if none is found.
+* Maintenance, scrub, way gating, quota and partition-mask tests are not
+  written.
+* The model accepts any prefix of the pending writes. It does not learn the
+  acceptance order of a write relative to a read whose requests overlap, so a
+  read served before a write that it should follow is not detected while the
+  write's Comp is still in flight.
+* Poison is checked as possible, not as required. A line that lost its poison
+  is not detected unless a directed test checks it.
+* Lines whose memory write failed (BRESP error) are excluded from data checks.
+* Presence is checked only through single writer, read data and the snoop
+  target check. A snoop to a cluster that held the line once but that the SF
+  should no longer list is not flagged.
+* The I/O agent keeps one outstanding write per line in random tests. Several
+  writes to one line are tested only in ``dir_write_unique`` without Retry.
+* The specification's SF rule for WriteBack and Evict clears the unique bit
+  even when the requester is no longer a holder (its line was taken by a snoop
+  of an earlier transaction). Read literally, a later ReadShared would then
+  skip the snoop of the new unique holder. The testbench expects the unique
+  bit to be kept in that case, and ``dir_dr1`` fails otherwise.
+
+7 Status
+========
+
+Every test above was built and run against a behavioral stand-in of the slice
+(``dv/env/blr_slice_standin.sv``, a testbench component that serves one
+request at a time from memory and has no LLC, registers or Retry). The random
+tests pass on it, and four deliberate faults applied to copies of the stand-in
+were each caught by ``top_smoke``. On the RTL top level, every test stops at an
+RTL assertion in or just after reset, so no figure has been measured yet.
+

@@ -1,0 +1,698 @@
+// =============================================================================
+// blr_agents.svh : cluster and I/O requester agents
+// =============================================================================
+
+longint tb_last_progress = 0;
+
+class blr_req;
+  int unsigned           txn;
+  req_op_e               op;
+  line_addr_t            la;
+  int unsigned           slice;
+  req_class_e            cls;
+  bit                    allow_retry = 1'b1;
+  bit                    store;
+  logic [LINE_W-1:0]     data;
+  logic [LINE_BYTES-1:0] be;
+  logic [GRANULES-1:0]   poison;
+  bit                    cancel;
+  bit                    got_dbid;
+  logic [NODE_W-1:0]     stash_tgt;
+  bit                    partial;
+  logic [PART_W-1:0]     part;
+  blr_wr_rec             wr;
+  bit                    expect_nderr;
+  longint                t_issue;
+endclass
+
+// =============================================================================
+// Common request bookkeeping, Retry and PCrdGrant
+// =============================================================================
+virtual class blr_requester extends blr_node;
+
+  blr_tb_cfg             cfg;
+  blr_mesh               mesh;
+  blr_scoreboard         sb;
+  string                 name;
+  blr_req                by_txn[int unsigned];
+  int unsigned           free_txn[$];
+  blr_req                retry_q[4][2][$];
+  int                    pcrd[4][2];
+  longint                completed;
+  longint                retry_acks;
+  longint                pcrd_grants;
+  longint                latency_sum;
+
+  function new(blr_tb_cfg cfg, blr_mesh mesh, blr_scoreboard sb, int unsigned node_id, string name);
+    this.cfg     = cfg;
+    this.mesh    = mesh;
+    this.sb      = sb;
+    this.node_id = node_id;
+    this.name    = name;
+    reset();
+  endfunction
+
+  virtual function void reset();
+    by_txn.delete();
+    free_txn.delete();
+    for (int t = 0; t < 256; t++) free_txn.push_back(t);
+    for (int s = 0; s < 4; s++)
+      for (int c = 0; c < 2; c++) begin
+        retry_q[s][c].delete();
+        pcrd[s][c] = 0;
+      end
+  endfunction
+
+  function int unsigned outstanding();
+    return by_txn.size();
+  endfunction
+
+  function blr_req new_req(req_op_e op, line_addr_t la);
+    blr_req r = new();
+    r.op    = op;
+    r.la    = la;
+    r.slice = cfg.slice_of(la);
+    r.cls   = (op == REQ_WRITE_BACK || op == REQ_EVICT) ? CLASS_EVICTION : CLASS_NORMAL;
+    r.be    = '1;
+    return r;
+  endfunction
+
+  function void issue(blr_req r);
+    r.txn     = free_txn.pop_front();
+    r.t_issue = tb_cycle;
+    by_txn[r.txn] = r;
+    send(r);
+  endfunction
+
+  function void send(blr_req r);
+    req_flit_t f;
+    f.opcode      = r.op;
+    f.src_id      = node_id;
+    f.txn_id      = r.txn;
+    f.addr        = r.la;
+    f.part_id     = r.part;
+    f.allow_retry = r.allow_retry;
+    f.stash_tgt   = r.stash_tgt;
+    f.partial     = r.partial;
+    mesh.send_req(f);
+  endfunction
+
+  function void finish(blr_req r);
+    by_txn.delete(r.txn);
+    free_txn.push_back(r.txn);
+    completed++;
+    latency_sum += tb_cycle - r.t_issue;
+    tb_last_progress = tb_cycle;
+  endfunction
+
+  function void send_ack(int unsigned s, logic [HOME_ID_W-1:0] dbid);
+    rspi_flit_t a;
+    a.opcode = RSPI_COMP_ACK;
+    a.src_id = node_id;
+    a.txn_id = dbid;
+    a.resp   = ST_I;
+    a.pull   = 1'b0;
+    mesh.send_rspi(s, a);
+  endfunction
+
+  function bit check_src(int unsigned s, logic [NODE_W-1:0] tgt, logic [NODE_W-1:0] src, string what);
+    if (tgt != node_id || src != cfg.slice_base + s) begin
+      tb_error($sformatf("%s: %s from slice %0d has tgt %0d src %0d", name, what, s, tgt, src));
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  virtual function void on_rsp(int unsigned s, rsp_flit_t f);
+    blr_req r;
+    if (!check_src(s, f.tgt_id, f.src_id, f.opcode.name())) return;
+    if (f.opcode == RSP_PCRD_GRANT) begin
+      pcrd_grants++;
+      if (retry_q[s][f.pcrd_class].size()) begin
+        r = retry_q[s][f.pcrd_class].pop_front();
+        r.allow_retry = 1'b0;
+        send(r);
+      end else pcrd[s][f.pcrd_class]++;
+      return;
+    end
+    if (!by_txn.exists(f.txn_id)) begin
+      tb_error($sformatf("%s: %s from slice %0d for txn %0d, which is not outstanding",
+                         name, f.opcode.name(), s, f.txn_id));
+      return;
+    end
+    r = by_txn[f.txn_id];
+    if (r.slice != s)
+      tb_error($sformatf("%s: %s for line 0x%011h from slice %0d, not its home %0d",
+                         name, f.opcode.name(), r.la, s, r.slice));
+    if (f.opcode == RSP_RETRY_ACK) begin
+      retry_acks++;
+      if (!r.allow_retry) tb_error($sformatf("%s: RetryAck to a resend (txn %0d)", name, r.txn));
+      if (f.pcrd_class != r.cls) tb_error($sformatf("%s: RetryAck class %0d for %s", name, f.pcrd_class, r.op.name()));
+      if (pcrd[s][r.cls] > 0) begin
+        pcrd[s][r.cls]--;
+        r.allow_retry = 1'b0;
+        send(r);
+      end else retry_q[s][r.cls].push_back(r);
+      return;
+    end
+    if (f.opcode inside {RSP_COMP, RSP_COMP_DBID, RSP_DBID} && f.dbid >= TRACKERS && !r.expect_nderr)
+      tb_error($sformatf("%s: %s dbid %0d is not a tracker", name, f.opcode.name(), f.dbid));
+    if (r.expect_nderr) begin
+      if (f.opcode != RSP_COMP || f.resp_err != RESP_NDERR)
+        tb_error($sformatf("%s: illegal %s answered by %s %s", name, r.op.name(), f.opcode.name(), f.resp_err.name()));
+      finish(r);
+      done_line(r);
+      return;
+    end
+    if (f.resp_err != RESP_OK)
+      tb_error($sformatf("%s: %s for %s has resp_err %s", name, f.opcode.name(), r.op.name(), f.resp_err.name()));
+    handle_rsp(s, r, f);
+  endfunction
+
+  pure virtual function void handle_rsp(int unsigned s, blr_req r, rsp_flit_t f);
+  pure virtual function void done_line(blr_req r);
+
+  // Illegal request: expects Comp with NDERR
+  function void issue_illegal(logic [3:0] op, line_addr_t la);
+    blr_req r = new_req(req_op_e'(op), la);
+    r.expect_nderr = 1'b1;
+    issue(r);
+  endfunction
+
+endclass
+
+// =============================================================================
+// Cluster with a MESI private cache
+// =============================================================================
+class blr_cluster extends blr_requester;
+
+  int unsigned           idx;
+  line_state_e           st[line_addr_t];
+  logic [LINE_W-1:0]     cdata[line_addr_t];
+  logic [GRANULES-1:0]   cpois[line_addr_t];
+  line_addr_t            slots[int unsigned][$];
+  blr_req                by_line[line_addr_t];
+  line_addr_t            pulls[int unsigned];
+  bit                    ever_held[line_addr_t];
+
+  // Workload
+  int unsigned           mode;
+  line_addr_t            pool[$];
+  line_addr_t            stream_next;
+  int unsigned           stream_step = 1;
+  longint                loads;
+  longint                local_hits;
+  longint                stores_done;
+  longint                pulls_done;
+  longint                declines;
+  longint                snoops_seen[3];
+  longint                wb_cancelled;
+  longint                cu_data;
+  longint                poison_seen;
+  longint                shared_grants;
+
+  localparam int unsigned MODE_IDLE   = 0;
+  localparam int unsigned MODE_RANDOM = 1;
+  localparam int unsigned MODE_READS  = 2;
+  localparam int unsigned MODE_STREAM = 3;
+
+  function new(blr_tb_cfg cfg, blr_mesh mesh, blr_scoreboard sb, int unsigned idx);
+    super.new(cfg, mesh, sb, idx, $sformatf("cluster %0d", idx));
+    this.idx = idx;
+  endfunction
+
+  virtual function void reset();
+    super.reset();
+    st.delete();
+    cdata.delete();
+    cpois.delete();
+    slots.delete();
+    by_line.delete();
+    pulls.delete();
+    ever_held.delete();
+  endfunction
+
+  // ===========================================================================
+  // Cache state
+  // ===========================================================================
+  function line_state_e state_of(line_addr_t la);
+    return st.exists(la) ? st[la] : ST_I;
+  endfunction
+
+  function int unsigned cset(line_addr_t la);
+    return int'((la ^ (la >> 9)) % cfg.c_sets);
+  endfunction
+
+  function void slot_del(line_addr_t la);
+    int unsigned cs = cset(la);
+    foreach (slots[cs][i])
+      if (slots[cs][i] == la) begin
+        slots[cs].delete(i);
+        return;
+      end
+  endfunction
+
+  function bit slot_held(line_addr_t la);
+    int unsigned cs = cset(la);
+    if (!slots.exists(cs)) return 0;
+    foreach (slots[cs][i]) if (slots[cs][i] == la) return 1;
+    return 0;
+  endfunction
+
+  function int unsigned slot_count(line_addr_t la);
+    int unsigned cs = cset(la);
+    return slots.exists(cs) ? slots[cs].size() : 0;
+  endfunction
+
+  function void set_state(line_addr_t la, line_state_e s, string when);
+    if (s == ST_I) begin
+      st.delete(la);
+      cdata.delete(la);
+      cpois.delete(la);
+    end else st[la] = s;
+    sb.check_swmr(la, when);
+  endfunction
+
+  // Free a slot in the set of la, evicting a line if needed
+  function bit make_room(line_addr_t la);
+    line_addr_t cand[$];
+    line_addr_t v;
+    int unsigned cs = cset(la);
+    if (slot_count(la) < cfg.c_ways) begin
+      slots[cs].push_back(la);
+      return 1;
+    end
+    foreach (slots[cs][i])
+      if (!by_line.exists(slots[cs][i]) && st.exists(slots[cs][i])) cand.push_back(slots[cs][i]);
+    if (cand.size() == 0 || free_txn.size() < 2) return 0;
+    v = cand[urand(0, cand.size() - 1)];
+    evict_line(v);
+    slots[cs].push_back(la);
+    return 1;
+  endfunction
+
+  function void evict_line(line_addr_t v);
+    blr_req r;
+    if (st[v] == ST_M) begin
+      r        = new_req(REQ_WRITE_BACK, v);
+      r.data   = cdata[v];
+      r.poison = cpois[v];
+      set_state(v, ST_I, "at WriteBack");
+      slot_del(v);
+      by_line[v] = r;
+      issue(r);
+    end else begin
+      set_state(v, ST_I, "at clean drop");
+      slot_del(v);
+      if (cfg.evict_notice) begin
+        r = new_req(REQ_EVICT, v);
+        by_line[v] = r;
+        issue(r);
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Accesses
+  // ===========================================================================
+  function bit access(line_addr_t la, bit is_store);
+    blr_req      r;
+    line_state_e s = state_of(la);
+    if (by_line.exists(la) || outstanding() >= cfg.c_max_out || free_txn.size() < 2) return 0;
+    foreach (pulls[k]) if (pulls[k] == la) return 0;
+    if (!is_store) begin
+      loads++;
+      if (s != ST_I) begin
+        local_hits++;
+        sb.check_read(la, cdata[la], cpois[la], $sformatf("%s load hit", name));
+        return 1;
+      end
+      if (!make_room(la)) return 0;
+      r = new_req(REQ_READ_SHARED, la);
+    end else begin
+      if (s == ST_E || s == ST_M) begin
+        do_store(la);
+        return 1;
+      end
+      if (s == ST_S) r = new_req(REQ_CLEAN_UNIQUE, la);
+      else begin
+        if (!make_room(la)) return 0;
+        r = new_req(REQ_READ_UNIQUE, la);
+      end
+      r.store = 1'b1;
+    end
+    r.part = idx[PART_W-1:0];
+    by_line[la] = r;
+    issue(r);
+    return 1;
+  endfunction
+
+  function void do_store(line_addr_t la);
+    int unsigned g = urand(0, GRANULES - 1);
+    logic [63:0] v = {$urandom, $urandom};
+    cdata[la][64*g+:64] = v;
+    cpois[la][g] = 1'b0;
+    set_state(la, ST_M, "at store");
+    sb.store(la, g, v, idx);
+    stores_done++;
+  endfunction
+
+  // Write back every dirty line and drop the rest
+  function bit flush_one();
+    foreach (st[la]) begin
+      if (by_line.exists(la)) continue;
+      if (outstanding() >= cfg.c_max_out || free_txn.size() < 2) return 1;
+      evict_line(la);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // ===========================================================================
+  // Snoops
+  // ===========================================================================
+  virtual function void on_snp(int unsigned s, snp_flit_t f);
+    line_addr_t  la = f.addr;
+    line_state_e cur = state_of(la);
+    rspi_flit_t  rsp;
+    bit          dirty = 1'b0;
+    logic [LINE_W-1:0]   d;
+    logic [GRANULES-1:0] p;
+
+    if (f.src_id != cfg.slice_base + s || cfg.slice_of(la) != s)
+      tb_error($sformatf("%s: snoop for 0x%011h from slice %0d src %0d", name, la, s, f.src_id));
+    check_no_grant_in_flight(s, la);
+    if (f.opcode <= SNP_STASH) snoops_seen[f.opcode]++;
+    if (f.opcode == SNP_STASH) ever_held[la] = 1'b1;
+    else if (!ever_held.exists(la) && !by_line.exists(la))
+      tb_error($sformatf("%s: %s for 0x%011h, which it never held", name, f.opcode.name(), la));
+    rsp.opcode = RSPI_SNP_RESP;
+    rsp.src_id = node_id;
+    rsp.txn_id = f.txn_id;
+    rsp.resp   = ST_I;
+    rsp.pull   = 1'b0;
+
+    case (f.opcode)
+      SNP_STASH: begin
+        bit pending_pull = 1'b0;
+        foreach (pulls[k]) if (pulls[k] == la) pending_pull = 1'b1;
+        if (cur == ST_I && !by_line.exists(la) && !pending_pull && slot_count(la) < cfg.c_ways) begin
+          slots[cset(la)].push_back(la);
+          pulls[s * 256 + f.txn_id] = la;
+          rsp.pull = 1'b1;
+          pulls_done++;
+        end else declines++;
+      end
+      SNP_SHARED, SNP_UNIQUE: begin
+        if (cur == ST_M) begin
+          dirty = 1'b1;
+          d     = cdata[la];
+          p     = cpois[la];
+        end else if (cur == ST_I && by_line.exists(la) && by_line[la].op == REQ_WRITE_BACK
+                     && !by_line[la].cancel) begin
+          // Rule 7: the WriteBack data goes to the snoop, CBWriteData is cancelled
+          dirty = 1'b1;
+          d     = by_line[la].data;
+          p     = by_line[la].poison;
+          by_line[la].cancel = 1'b1;
+          wb_cancelled++;
+        end
+        if (f.opcode == SNP_SHARED && cur != ST_I) begin
+          rsp.resp = ST_S;
+          set_state(la, ST_S, "at SnpShared");
+        end else if (cur != ST_I) begin
+          set_state(la, ST_I, "at SnpUnique");
+          if (!by_line.exists(la)) slot_del(la);
+        end
+      end
+      default: tb_error($sformatf("%s: snoop opcode %0d", name, f.opcode));
+    endcase
+
+    if (dirty) begin
+      dati_flit_t df;
+      df.opcode = DATI_SNP_RESP_DATA;
+      df.src_id = node_id;
+      df.txn_id = f.txn_id;
+      df.resp   = rsp.resp;
+      df.cancel = 1'b0;
+      df.be     = '1;
+      df.poison = p;
+      df.data   = d;
+      mesh.send_dati(s, df);
+    end else mesh.send_rspi(s, rsp);
+  endfunction
+
+  // A snoop never overtakes a grant of the same line from the same home
+  function void check_no_grant_in_flight(int unsigned s, line_addr_t la);
+    foreach (mesh.dato_q[s][i]) begin
+      dato_flit_t d = mesh.dato_q[s][i].f;
+      if (d.tgt_id != node_id) continue;
+      if ((by_txn.exists(d.txn_id) && by_txn[d.txn_id].la == la)
+          || (pulls.exists(s * 256 + d.dbid) && pulls[s * 256 + d.dbid] == la))
+        tb_error($sformatf("%s: snoop for 0x%011h arrived while its CompData is in flight", name, la));
+    end
+    foreach (mesh.rsp_q[s][i]) begin
+      rsp_flit_t r = mesh.rsp_q[s][i].f;
+      if (r.tgt_id == node_id && r.opcode == RSP_COMP && by_txn.exists(r.txn_id)
+          && by_txn[r.txn_id].la == la && by_txn[r.txn_id].op == REQ_CLEAN_UNIQUE)
+        tb_error($sformatf("%s: snoop for 0x%011h arrived while its CleanUnique Comp is in flight", name, la));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Responses
+  // ===========================================================================
+  virtual function void handle_rsp(int unsigned s, blr_req r, rsp_flit_t f);
+    case (f.opcode)
+      RSP_COMP: begin
+        if (r.op == REQ_EVICT) begin
+          finish(r);
+          by_line.delete(r.la);
+        end else if (r.op == REQ_CLEAN_UNIQUE) begin
+          if (state_of(r.la) != ST_S)
+            tb_error($sformatf("%s: Comp for CleanUnique of 0x%011h after its line was invalidated", name, r.la));
+          else set_state(r.la, ST_E, "at CleanUnique Comp");
+          send_ack(s, f.dbid);
+          finish(r);
+          by_line.delete(r.la);
+          if (r.store && state_of(r.la) == ST_E) do_store(r.la);
+        end else tb_error($sformatf("%s: Comp to %s", name, r.op.name()));
+      end
+      RSP_COMP_DBID: begin
+        dati_flit_t df;
+        if (r.op != REQ_WRITE_BACK) begin
+          tb_error($sformatf("%s: CompDBIDResp to %s", name, r.op.name()));
+          return;
+        end
+        df.opcode = DATI_CB_WRITE_DATA;
+        df.src_id = node_id;
+        df.txn_id = f.dbid;
+        df.resp   = ST_I;
+        df.cancel = r.cancel;
+        df.be     = '1;
+        df.poison = r.cancel ? '0 : r.poison;
+        df.data   = r.cancel ? '0 : r.data;
+        mesh.send_dati(s, df);
+        finish(r);
+        by_line.delete(r.la);
+      end
+      default: tb_error($sformatf("%s: %s to %s", name, f.opcode.name(), r.op.name()));
+    endcase
+  endfunction
+
+  virtual function void done_line(blr_req r);
+    if (by_line.exists(r.la) && by_line[r.la] == r) by_line.delete(r.la);
+  endfunction
+
+  virtual function void on_dat(int unsigned s, dato_flit_t f);
+    blr_req      r;
+    line_addr_t  la;
+    int unsigned key = s * 256 + f.dbid;
+    if (!check_src(s, f.tgt_id, f.src_id, "CompData")) return;
+    if (f.resp_err != ((f.poison != '0) ? RESP_DERR : RESP_OK))
+      tb_error($sformatf("%s: CompData resp_err %s with poison %02h", name, f.resp_err.name(), f.poison));
+
+    // Stash data
+    if (pulls.exists(key) && f.txn_id == TXN_W'(f.dbid)) begin
+      la = pulls[key];
+      pulls.delete(key);
+      if (f.grant != ST_E) tb_error($sformatf("%s: stash CompData grant %s", name, f.grant.name()));
+      sb.check_read(la, f.data, f.poison, $sformatf("%s stash pull", name));
+      install(la, ST_E, f);
+      send_ack(s, f.dbid);
+      tb_last_progress = tb_cycle;
+      return;
+    end
+
+    if (!by_txn.exists(f.txn_id)) begin
+      tb_error($sformatf("%s: CompData for txn %0d, which is not outstanding", name, f.txn_id));
+      return;
+    end
+    r = by_txn[f.txn_id];
+    if (f.dbid >= TRACKERS) tb_error($sformatf("%s: CompData dbid %0d", name, f.dbid));
+    if (r.slice != s || !(r.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE})) begin
+      tb_error($sformatf("%s: CompData from slice %0d to %s of 0x%011h", name, s, r.op.name(), r.la));
+      return;
+    end
+    if (r.op == REQ_READ_SHARED ? !(f.grant inside {ST_S, ST_E}) : f.grant != ST_E)
+      tb_error($sformatf("%s: %s of 0x%011h granted %s", name, r.op.name(), r.la, f.grant.name()));
+    sb.check_read(r.la, f.data, f.poison, $sformatf("%s %s", name, r.op.name()));
+    if (r.op == REQ_CLEAN_UNIQUE) cu_data++;
+    if (f.poison != '0) poison_seen++;
+    if (f.grant == ST_S) shared_grants++;
+    install(r.la, f.grant, f);
+    send_ack(s, f.dbid);
+    finish(r);
+    by_line.delete(r.la);
+    if (r.store) do_store(r.la);
+  endfunction
+
+  function void install(line_addr_t la, line_state_e g, dato_flit_t f);
+    if (!slot_held(la)) tb_error($sformatf("%s: fill of 0x%011h without a slot", name, la));
+    cdata[la] = f.data;
+    cpois[la] = f.poison;
+    ever_held[la] = 1'b1;
+    set_state(la, g, "at CompData");
+  endfunction
+
+  // ===========================================================================
+  // Stimulus per cycle
+  // ===========================================================================
+  function void step();
+    line_addr_t la;
+    case (mode)
+      MODE_RANDOM: if (pool.size() && chance(cfg.c_issue_pm))
+        void'(access(pool[urand(0, pool.size() - 1)], chance(cfg.store_pm)));
+      MODE_READS: for (int n = 0; n < 2; n++)
+        if (pool.size()) void'(access(pool[urand(0, pool.size() - 1)], 1'b0));
+      MODE_STREAM: for (int n = 0; n < 2; n++)
+        if (access(stream_next, 1'b0)) stream_next += stream_step;
+      default: ;
+    endcase
+  endfunction
+
+endclass
+
+class blr_cluster_view extends blr_cache_view;
+  blr_cluster c;
+  function new(blr_cluster c);
+    this.c = c;
+  endfunction
+  virtual function line_state_e state_of(line_addr_t la);
+    return c.state_of(la);
+  endfunction
+  virtual function logic [LINE_W-1:0] data_of(line_addr_t la);
+    return c.cdata.exists(la) ? c.cdata[la] : '0;
+  endfunction
+  virtual function logic [GRANULES-1:0] poison_of(line_addr_t la);
+    return c.cpois.exists(la) ? c.cpois[la] : '0;
+  endfunction
+endclass
+
+// =============================================================================
+// I/O agent: WriteUnique and StashWrite
+// =============================================================================
+class blr_io_agent extends blr_requester;
+
+  int unsigned           busy_line[line_addr_t];
+  line_addr_t            pool[$];
+  bit                    active;
+  longint                writes_done;
+
+  function new(blr_tb_cfg cfg, blr_mesh mesh, blr_scoreboard sb, int unsigned node_id);
+    super.new(cfg, mesh, sb, node_id, "io agent");
+  endfunction
+
+  virtual function void reset();
+    super.reset();
+    busy_line.delete();
+  endfunction
+
+  // be all ones gives a full write; stash_tgt < 0 gives a WriteUnique
+  function bit write(line_addr_t la, logic [LINE_BYTES-1:0] be, int stash_tgt,
+                     logic [GRANULES-1:0] poison = '0);
+    blr_req r;
+    if (free_txn.size() == 0) return 0;
+    r = new_req(stash_tgt < 0 ? REQ_WRITE_UNIQUE : REQ_STASH_WRITE, la);
+    r.be        = be;
+    r.partial   = (be != '1);
+    r.data      = rand_line();
+    r.poison    = poison;
+    r.stash_tgt = stash_tgt < 0 ? '0 : NODE_W'(stash_tgt);
+    r.part      = 5'd1;
+    busy_line[la]++;
+    issue(r);
+    return 1;
+  endfunction
+
+  function logic [LINE_BYTES-1:0] rand_be();
+    logic [LINE_BYTES-1:0] be = {$urandom, $urandom};
+    if (be == '1) be[0] = 1'b0;
+    return be;
+  endfunction
+
+  virtual function void on_snp(int unsigned s, snp_flit_t f);
+    tb_error($sformatf("io agent snooped for 0x%011h", f.addr));
+  endfunction
+
+  virtual function void on_dat(int unsigned s, dato_flit_t f);
+    tb_error($sformatf("io agent received CompData for txn %0d", f.txn_id));
+  endfunction
+
+  virtual function void handle_rsp(int unsigned s, blr_req r, rsp_flit_t f);
+    case (f.opcode)
+      RSP_DBID: begin
+        dati_flit_t df;
+        if (r.got_dbid || !(r.op inside {REQ_WRITE_UNIQUE, REQ_STASH_WRITE})) begin
+          tb_error($sformatf("io agent: DBIDResp to %s txn %0d", r.op.name(), r.txn));
+          return;
+        end
+        r.got_dbid  = 1'b1;
+        r.wr        = new();
+        r.wr.la     = r.la;
+        r.wr.data   = r.data;
+        r.wr.be     = r.be;
+        r.wr.poison = r.poison;
+        sb.add_pending(r.wr);
+        df.opcode = DATI_WRITE_DATA;
+        df.src_id = node_id;
+        df.txn_id = f.dbid;
+        df.resp   = ST_I;
+        df.cancel = 1'b0;
+        df.be     = r.be;
+        df.poison = r.poison;
+        df.data   = r.data;
+        mesh.send_dati(s, df);
+      end
+      RSP_COMP: begin
+        if (!r.got_dbid) begin
+          tb_error($sformatf("io agent: Comp before DBIDResp for 0x%011h", r.la));
+          return;
+        end
+        sb.complete_write(r.wr);
+        finish(r);
+        done_line(r);
+        writes_done++;
+      end
+      default: tb_error($sformatf("io agent: %s to %s", f.opcode.name(), r.op.name()));
+    endcase
+  endfunction
+
+  virtual function void done_line(blr_req r);
+    if (!busy_line.exists(r.la)) return;
+    busy_line[r.la] = busy_line[r.la] - 1;
+    if (busy_line[r.la] == 0) busy_line.delete(r.la);
+  endfunction
+
+  function void step();
+    line_addr_t la;
+    int         tgt;
+    if (!active || pool.size() == 0 || !chance(cfg.io_issue_pm) || outstanding() >= 16) return;
+    la = pool[urand(0, pool.size() - 1)];
+    if (busy_line.exists(la)) return;
+    tgt = -1;
+    if (chance(cfg.stash_pm)) tgt = chance(900) ? int'(urand(0, CLUSTERS - 1)) : int'(cfg.io_node + 1);
+    void'(write(la, chance(cfg.partial_pm) ? rand_be() : '1, tgt));
+  endfunction
+
+endclass

@@ -1,0 +1,207 @@
+// =============================================================================
+// blr_axi_mem.svh : AXI4 memory subordinate with checks
+// =============================================================================
+
+class blr_axi_mem;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    line_addr_t          la;
+    longint              due;
+    logic [LINE_W-1:0]   data;
+    logic [GRANULES-1:0] poison;
+    logic [1:0]          resp;
+  } xfer_t;
+
+  blr_tb_cfg             cfg;
+  blr_scoreboard         sb;
+  virtual blr_slice_if   vif;
+  int unsigned           slice;
+
+  logic [LINE_W-1:0]     mem[line_addr_t];
+  logic [GRANULES-1:0]   mem_poison[line_addr_t];
+
+  xfer_t                 rd_pend[$];
+  xfer_t                 aw_q[$];
+  xfer_t                 w_q[$];
+  xfer_t                 wr_pend[$];
+  bit                    rd_id_busy[64];
+  bit                    wr_id_busy[64];
+  int unsigned           line_busy[line_addr_t];
+  bit                    r_active;
+  xfer_t                 r_cur;
+  bit                    b_active;
+  xfer_t                 b_cur;
+  bit                    hold_writes;
+  bit                    hold_aw;
+
+  longint                reads;
+  longint                writes;
+  int unsigned           rd_outstanding_max;
+
+  function new(blr_tb_cfg cfg, blr_scoreboard sb, int unsigned slice);
+    this.cfg   = cfg;
+    this.sb    = sb;
+    this.slice = slice;
+  endfunction
+
+  // Outstanding transfers are forgotten; the stored lines stay
+  function void reset();
+    rd_pend.delete();
+    aw_q.delete();
+    w_q.delete();
+    wr_pend.delete();
+    line_busy.delete();
+    foreach (rd_id_busy[i]) rd_id_busy[i] = 0;
+    foreach (wr_id_busy[i]) wr_id_busy[i] = 0;
+    r_active = 0;
+    b_active = 0;
+  endfunction
+
+  function bit busy();
+    return rd_pend.size() || aw_q.size() || w_q.size() || wr_pend.size() || r_active || b_active;
+  endfunction
+
+  function logic [LINE_W-1:0] peek(line_addr_t la);
+    return mem.exists(la) ? mem[la] : init_line(la);
+  endfunction
+
+  function logic [GRANULES-1:0] peek_poison(line_addr_t la);
+    return mem_poison.exists(la) ? mem_poison[la] : '0;
+  endfunction
+
+  function longint due(int unsigned lat);
+    return tb_cycle + lat + urand(0, cfg.mem_jitter);
+  endfunction
+
+  function bit check_line(line_addr_t la, string what);
+    if (cfg.slice_of(la) != slice)
+      tb_error($sformatf("memory %0d: %s for line 0x%011h of slice %0d", slice, what, la, cfg.slice_of(la)));
+    if (line_busy.exists(la)) begin
+      tb_error($sformatf("memory %0d: %s for line 0x%011h while another transfer to it is outstanding",
+                         slice, what, la));
+      return 0;
+    end
+    line_busy[la] = 1;
+    return 1;
+  endfunction
+
+  function void line_done(line_addr_t la);
+    line_busy.delete(la);
+  endfunction
+
+  // ===========================================================================
+  // Drive phase
+  // ===========================================================================
+  function void drive();
+    vif.arready = chance(cfg.ready_pm);
+    vif.awready = !hold_aw && chance(cfg.ready_pm);
+    vif.wready  = !hold_aw && chance(cfg.ready_pm);
+
+    // Read data, any ready transfer in any order
+    if (!r_active) begin
+      int pick[$];
+      foreach (rd_pend[i]) if (rd_pend[i].due <= tb_cycle) pick.push_back(i);
+      if (pick.size()) begin
+        int i = pick[urand(0, pick.size() - 1)];
+        r_cur = rd_pend[i];
+        rd_pend.delete(i);
+        r_cur.data   = peek(r_cur.la);
+        r_cur.poison = peek_poison(r_cur.la);
+        r_cur.resp   = 2'b00;
+        if (chance(cfg.rerr_pm)) begin
+          r_cur.resp = 2'b10;
+          sb.note_mem_poison(r_cur.la, '1);
+        end else if (chance(cfg.poison_pm)) begin
+          logic [GRANULES-1:0] m = GRANULES'(1) << urand(0, GRANULES - 1);
+          r_cur.poison |= m;
+          sb.note_mem_poison(r_cur.la, m);
+        end
+        r_active = 1;
+      end
+    end
+    vif.rvalid = r_active;
+    vif.rid    = r_cur.id;
+    vif.rdata  = r_cur.data;
+    vif.rresp  = r_cur.resp;
+    vif.rlast  = 1'b1;
+    vif.ruser  = r_cur.poison;
+
+    // Write responses
+    if (!b_active && !hold_writes) begin
+      int pick[$];
+      foreach (wr_pend[i]) if (wr_pend[i].due <= tb_cycle) pick.push_back(i);
+      if (pick.size()) begin
+        int i = pick[urand(0, pick.size() - 1)];
+        b_cur = wr_pend[i];
+        wr_pend.delete(i);
+        b_cur.resp = chance(cfg.berr_pm) ? 2'b10 : 2'b00;
+        if (b_cur.resp == 2'b00) begin
+          mem[b_cur.la]        = b_cur.data;
+          mem_poison[b_cur.la] = b_cur.poison;
+        end else sb.mark_unknown(b_cur.la);
+        b_active = 1;
+      end
+    end
+    vif.bvalid = b_active;
+    vif.bid    = b_cur.id;
+    vif.bresp  = b_cur.resp;
+  endfunction
+
+  // ===========================================================================
+  // Sample phase
+  // ===========================================================================
+  function void sample();
+    xfer_t x;
+    if (vif.rst_ni !== 1'b1) return;
+
+    if (vif.arvalid === 1'b1 && vif.arready) begin
+      x.id = vif.arid;
+      x.la = vif.araddr[PA_W-1:OFFSET_W];
+      if (rd_id_busy[x.id]) tb_error($sformatf("memory %0d: read ID %0d reused while outstanding", slice, x.id));
+      rd_id_busy[x.id] = 1;
+      void'(check_line(x.la, "read"));
+      x.due = due(cfg.rd_lat);
+      rd_pend.push_back(x);
+      reads++;
+      if (rd_pend.size() > rd_outstanding_max) rd_outstanding_max = rd_pend.size();
+      tb_last_progress = tb_cycle;
+    end
+    if (vif.awvalid === 1'b1 && vif.awready) begin
+      x.id = vif.awid;
+      x.la = vif.awaddr[PA_W-1:OFFSET_W];
+      if (wr_id_busy[x.id]) tb_error($sformatf("memory %0d: write ID %0d reused while outstanding", slice, x.id));
+      wr_id_busy[x.id] = 1;
+      void'(check_line(x.la, "write"));
+      aw_q.push_back(x);
+      writes++;
+    end
+    if (vif.wvalid === 1'b1 && vif.wready) begin
+      x.data   = vif.wdata;
+      x.poison = vif.wuser;
+      w_q.push_back(x);
+    end
+    while (aw_q.size() && w_q.size()) begin
+      x        = aw_q.pop_front();
+      x.data   = w_q[0].data;
+      x.poison = w_q[0].poison;
+      void'(w_q.pop_front());
+      x.due    = due(cfg.wr_lat);
+      wr_pend.push_back(x);
+    end
+
+    if (r_active && vif.rready === 1'b1) begin
+      r_active = 0;
+      rd_id_busy[r_cur.id] = 0;
+      line_done(r_cur.la);
+      tb_last_progress = tb_cycle;
+    end
+    if (b_active && vif.bready === 1'b1) begin
+      b_active = 0;
+      wr_id_busy[b_cur.id] = 0;
+      line_done(b_cur.la);
+      tb_last_progress = tb_cycle;
+    end
+  endfunction
+
+endclass

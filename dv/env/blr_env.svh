@@ -1,0 +1,242 @@
+// =============================================================================
+// blr_env.svh : four-slice environment, cycle loop and end checks
+// =============================================================================
+
+class blr_env;
+
+  blr_tb_cfg           cfg;
+  virtual blr_slice_if vif[4];
+  blr_mesh             mesh;
+  blr_scoreboard       sb;
+  blr_cluster          cl[CLUSTERS];
+  blr_io_agent         io;
+  blr_axi_mem          mem[4];
+  blr_apb_agent        apb[4];
+  blr_pmu_agent        pmu[4];
+
+  int unsigned         reset_hold;
+  bit                  in_reset;
+  longint              reset_count;
+
+  function new(blr_tb_cfg cfg, virtual blr_slice_if vif[4]);
+    this.cfg = cfg;
+    this.vif = vif;
+    sb   = new(cfg);
+    mesh = new(cfg);
+    for (int s = 0; s < 4; s++) begin
+      mesh.vif[s] = vif[s];
+      mem[s]      = new(cfg, sb, s);
+      mem[s].vif  = vif[s];
+      apb[s]      = new(vif[s], s);
+      pmu[s]      = new(vif[s], s);
+    end
+    for (int c = 0; c < CLUSTERS; c++) begin
+      blr_cluster_view view;
+      cl[c] = new(cfg, mesh, sb, c);
+      view  = new(cl[c]);
+      sb.views[c] = view;
+      mesh.nodes[c] = cl[c];
+    end
+    io = new(cfg, mesh, sb, cfg.io_node);
+    mesh.nodes[cfg.io_node] = io;
+  endfunction
+
+  // ===========================================================================
+  // Cycle loop
+  // ===========================================================================
+  task run();
+    for (int s = 0; s < 4; s++) begin
+      vif[s].node_id = NODE_W'(cfg.slice_base + s);
+      apb[s].idle();
+      pmu[s].idle();
+    end
+    mesh.reset();
+    forever begin
+      @(posedge vif[0].clk_i);
+      #2;
+      tb_cycle++;
+      drive_reset();
+      mesh.drive();
+      for (int s = 0; s < cfg.slices; s++) mem[s].drive();
+      #6;
+      mesh.sample();
+      for (int s = 0; s < cfg.slices; s++) mem[s].sample();
+      if (!in_reset) begin
+        for (int c = 0; c < CLUSTERS; c++) cl[c].step();
+        io.step();
+      end
+      watchdog();
+    end
+  endtask
+
+  function void drive_reset();
+    if (reset_hold > 0) begin
+      if (!in_reset) reset_all();
+      in_reset = 1;
+      reset_hold--;
+      for (int s = 0; s < 4; s++) vif[s].rst_ni = 1'b0;
+    end else begin
+      in_reset = 0;
+      for (int s = 0; s < 4; s++) vif[s].rst_ni = 1'b1;
+    end
+  endfunction
+
+  // Whole domain: slices, mesh, memories and agents together
+  function void reset_all();
+    reset_count++;
+    mesh.reset();
+    for (int s = 0; s < 4; s++) mem[s].reset();
+    for (int c = 0; c < CLUSTERS; c++) cl[c].reset();
+    io.reset();
+    sb.clear_pending();
+    foreach (sb.gold[la]) begin
+      int unsigned s = cfg.slice_of(la);
+      sb.resync(la, mem[s].peek(la), mem[s].peek_poison(la));
+    end
+    tb_last_progress = tb_cycle;
+  endfunction
+
+  task reset_domain(int unsigned cycles = 5);
+    reset_hold = cycles;
+    while (reset_hold > 0 || in_reset) @(posedge vif[0].clk_i);
+  endtask
+
+  function bit busy();
+    if (mesh.busy() || io.outstanding()) return 1;
+    for (int c = 0; c < CLUSTERS; c++) if (cl[c].outstanding()) return 1;
+    for (int s = 0; s < cfg.slices; s++) if (mem[s].busy()) return 1;
+    return 0;
+  endfunction
+
+  function void watchdog();
+    if (in_reset || !busy()) begin
+      tb_last_progress = tb_cycle;
+      return;
+    end
+    if (tb_cycle - tb_last_progress > cfg.watchdog) begin
+      tb_error($sformatf("watchdog: no request completed for %0d cycles", cfg.watchdog));
+      dump_outstanding();
+      $display("TEST FAILED");
+      $finish;
+    end
+  endfunction
+
+  function void dump_outstanding();
+    for (int c = 0; c < CLUSTERS; c++)
+      foreach (cl[c].by_txn[t])
+        $display("  cluster %0d txn %0d %s 0x%011h slice %0d since %0d retry %0b", c, t,
+                 cl[c].by_txn[t].op.name(), cl[c].by_txn[t].la, cl[c].by_txn[t].slice,
+                 cl[c].by_txn[t].t_issue, !cl[c].by_txn[t].allow_retry);
+    foreach (io.by_txn[t])
+      $display("  io txn %0d %s 0x%011h slice %0d since %0d dbid %0b", t, io.by_txn[t].op.name(),
+               io.by_txn[t].la, io.by_txn[t].slice, io.by_txn[t].t_issue, io.by_txn[t].got_dbid);
+    for (int s = 0; s < cfg.slices; s++)
+      $display("  slice %0d: req queue %0d credits req %0d rsp %0d/%0d dat %0d, memory reads %0d writes %0d",
+               s, mesh.req_q[s].size(), mesh.crd_req[s], mesh.crd_rspi[s][0], mesh.crd_rspi[s][1],
+               mesh.crd_dati[s], mem[s].rd_pend.size(), mem[s].wr_pend.size());
+  endfunction
+
+  // ===========================================================================
+  // Waits
+  // ===========================================================================
+  task cycles(int unsigned n);
+    repeat (n) @(posedge vif[0].clk_i);
+  endtask
+
+  task wait_quiet(int unsigned limit = 200000);
+    int unsigned quiet = 0;
+    longint      start = tb_cycle;
+    while (quiet < 20) begin
+      @(posedge vif[0].clk_i);
+      quiet = busy() ? 0 : quiet + 1;
+      if (tb_cycle - start > limit) begin
+        tb_error($sformatf("traffic did not drain in %0d cycles", limit));
+        dump_outstanding();
+        return;
+      end
+    end
+  endtask
+
+  // First inbound credit of every slice marks the end of the sweep
+  task wait_ready(int unsigned limit = 100000);
+    longint start = tb_cycle;
+    for (int s = 0; s < cfg.slices; s++)
+      while (mesh.crd_req[s] == 0) begin
+        @(posedge vif[0].clk_i);
+        if (tb_cycle - start > limit) begin
+          tb_error($sformatf("slice %0d returned no REQ credit in %0d cycles", s, limit));
+          return;
+        end
+      end
+  endtask
+
+  task stop_traffic();
+    for (int c = 0; c < CLUSTERS; c++) cl[c].mode = blr_cluster::MODE_IDLE;
+    io.active = 0;
+    wait_quiet();
+  endtask
+
+  // ===========================================================================
+  // End of test: holders agree, caches flushed, every touched line read back
+  // ===========================================================================
+  task final_check(bit read_back = 1);
+    line_addr_t lines[$];
+    int unsigned next = 0;
+
+    stop_traffic();
+    for (int c = 0; c < CLUSTERS; c++)
+      foreach (cl[c].st[la]) sb.check_holders(la, "at the end");
+
+    if (!read_back) begin
+      $display("final check: holders compared, read-back skipped, %0d reads checked", sb.reads_checked);
+      return;
+    end
+    forever begin
+      bit any = 0;
+      for (int c = 0; c < CLUSTERS; c++) any |= cl[c].flush_one();
+      if (!any) break;
+      @(posedge vif[0].clk_i);
+    end
+    wait_quiet();
+
+    foreach (sb.gold[la]) lines.push_back(la);
+    while (next < lines.size()) begin
+      for (int c = 0; c < CLUSTERS && next < lines.size(); c++)
+        if (cl[c].access(lines[next], 1'b0)) next++;
+      @(posedge vif[0].clk_i);
+    end
+    wait_quiet();
+    $display("final check: %0d lines read back, %0d reads checked, %0d writes committed, %0d stores, %0d unknown",
+             lines.size(), sb.reads_checked, sb.writes_committed, sb.stores, sb.skipped_unknown);
+  endtask
+
+  function void report();
+    longint counts[string];
+    longint done = 0;
+    longint retries = 0;
+    longint grants = 0;
+    for (int c = 0; c < CLUSTERS; c++) begin
+      done    += cl[c].completed;
+      retries += cl[c].retry_acks;
+      grants  += cl[c].pcrd_grants;
+    end
+    for (int c = 0; c < CLUSTERS; c++) begin
+      counts["snp_shared"]         += cl[c].snoops_seen[SNP_SHARED];
+      counts["snp_unique"]         += cl[c].snoops_seen[SNP_UNIQUE];
+      counts["snp_stash"]          += cl[c].snoops_seen[SNP_STASH];
+      counts["stash_pull"]         += cl[c].pulls_done;
+      counts["stash_decline"]      += cl[c].declines;
+      counts["write_back_cancel"]  += cl[c].wb_cancelled;
+      counts["clean_unique_data"]  += cl[c].cu_data;
+      counts["poison_delivered"]   += cl[c].poison_seen;
+      counts["grant_shared"]       += cl[c].shared_grants;
+    end
+    counts["retry_ack"] = io.retry_acks;
+    for (int c = 0; c < CLUSTERS; c++) counts["retry_ack"] += cl[c].retry_acks;
+    counts["domain_reset"] = reset_count;
+    foreach (counts[k]) $display("COVER %-20s %0d", k, counts[k]);
+    $display("cycles %0d, cluster requests %0d, io writes %0d, RetryAck %0d, PCrdGrant %0d, resets %0d",
+             tb_cycle, done, io.writes_done, retries + io.retry_acks, grants + io.pcrd_grants, reset_count);
+  endfunction
+
+endclass

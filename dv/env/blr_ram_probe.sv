@@ -1,0 +1,34 @@
+// =============================================================================
+// blr_ram_probe.sv : enable counts of the data-array RAM wrappers
+// =============================================================================
+
+// Bound into every blr_ram_sp. Only the data way groups (LINE_CW wide) report,
+// under the slice index taken from the instance path.
+module blr_ram_probe
+  import blr_pkg::*;
+#(
+  parameter int unsigned WIDTH = 32
+) (
+  input logic             clk_i,
+  input longint unsigned  access_count,
+  input longint unsigned  read_count,
+  input longint unsigned  write_count
+);
+
+  int id = -1;
+
+  initial begin
+    string path = $sformatf("%m");
+    int    slice = -1;
+    for (int i = 0; i + 9 < path.len(); i++)
+      if (path.substr(i, i + 7) == "g_slice[") slice = path.getc(i + 8) - "0";
+    if (WIDTH == LINE_CW && slice >= 0) id = blr_tb_pkg::probe_register(slice);
+  end
+
+  always @(posedge clk_i)
+    if (id >= 0) begin
+      blr_tb_pkg::probe_reads[id]  = read_count;
+      blr_tb_pkg::probe_writes[id] = write_count;
+    end
+
+endmodule

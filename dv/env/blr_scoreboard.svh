@@ -1,0 +1,198 @@
+// =============================================================================
+// blr_scoreboard.svh : home reference model with golden memory
+// =============================================================================
+
+// A WriteUnique or StashWrite in the line's order, not yet seen complete
+class blr_wr_rec;
+  line_addr_t            la;
+  logic [LINE_W-1:0]     data;
+  logic [LINE_BYTES-1:0] be;
+  logic [GRANULES-1:0]   poison;
+  bit                    committed;
+  int                    stash_cluster = -1;
+endclass
+
+// What a cluster holds, as the scoreboard sees it
+virtual class blr_cache_view;
+  pure virtual function line_state_e state_of(line_addr_t la);
+  pure virtual function logic [LINE_W-1:0] data_of(line_addr_t la);
+  pure virtual function logic [GRANULES-1:0] poison_of(line_addr_t la);
+endclass
+
+class blr_scoreboard;
+
+  typedef struct {
+    logic [LINE_W-1:0]   data;
+    logic [GRANULES-1:0] maybe_poison;
+    bit                  unknown;
+  } gold_t;
+
+  blr_tb_cfg           cfg;
+  blr_cache_view       views[CLUSTERS];
+  gold_t               gold[line_addr_t];
+  blr_wr_rec           pend[line_addr_t][$];
+
+  // Statistics
+  longint              reads_checked;
+  longint              writes_committed;
+  longint              stores;
+  longint              skipped_unknown;
+
+  function new(blr_tb_cfg cfg);
+    this.cfg = cfg;
+  endfunction
+
+  // ===========================================================================
+  // Golden line
+  // ===========================================================================
+  function gold_t get(line_addr_t la);
+    if (!gold.exists(la)) gold[la] = '{data: init_line(la), maybe_poison: '0, unknown: 1'b0};
+    return gold[la];
+  endfunction
+
+  function gold_t apply(gold_t base, blr_wr_rec w);
+    gold_t          r = base;
+    logic [LINE_W-1:0] m = be_bits(w.be);
+    r.data = (base.data & ~m) | (w.data & m);
+    for (int g = 0; g < GRANULES; g++) begin
+      if (&w.be[8*g+:8]) r.maybe_poison[g] = w.poison[g];
+      else if (w.poison[g]) r.maybe_poison[g] = 1'b1;
+    end
+    return r;
+  endfunction
+
+  // Granules outside the returned poison must match, and poison must be possible
+  function bit same(gold_t g, logic [LINE_W-1:0] data, logic [GRANULES-1:0] poison);
+    if ((poison & ~g.maybe_poison) != '0) return 0;
+    for (int i = 0; i < GRANULES; i++)
+      if (!poison[i] && data[64*i+:64] !== g.data[64*i+:64]) return 0;
+    return 1;
+  endfunction
+
+  // ===========================================================================
+  // Read check: the last write in the line's order, or a later pending one
+  // ===========================================================================
+  function void check_read(line_addr_t la, logic [LINE_W-1:0] data, logic [GRANULES-1:0] poison,
+                           string who);
+    gold_t cand;
+    int    n;
+    cand = get(la);
+    if (cand.unknown) begin
+      skipped_unknown++;
+      return;
+    end
+    reads_checked++;
+    n = pend.exists(la) ? pend[la].size() : 0;
+    for (int k = 0; k <= n; k++) begin
+      if (k > 0) cand = apply(cand, pend[la][k-1]);
+      if (same(cand, data, poison)) begin
+        if (k > 0) commit_upto(la, k);
+        return;
+      end
+    end
+    report_mismatch(la, data, poison, who, n);
+  endfunction
+
+  function void report_mismatch(line_addr_t la, logic [LINE_W-1:0] data,
+                                logic [GRANULES-1:0] poison, string who, int n);
+    gold_t g = get(la);
+    string s;
+    s = $sformatf("%s: line 0x%011h data differs from golden (pending writes %0d, poison %02h, maybe %02h)",
+                  who, la, n, poison, g.maybe_poison);
+    for (int i = 0; i < GRANULES; i++)
+      if (data[64*i+:64] !== g.data[64*i+:64])
+        s = {s, $sformatf("\n    granule %0d seen %016h golden %016h", i, data[64*i+:64], g.data[64*i+:64])};
+    tb_error(s);
+  endfunction
+
+  // ===========================================================================
+  // Writes
+  // ===========================================================================
+  function void add_pending(blr_wr_rec w);
+    void'(get(w.la));
+    pend[w.la].push_back(w);
+  endfunction
+
+  function void commit_upto(line_addr_t la, int k);
+    for (int i = 0; i < k; i++) begin
+      blr_wr_rec w = pend[la].pop_front();
+      gold[la] = apply(gold[la], w);
+      w.committed = 1;
+      writes_committed++;
+    end
+  endfunction
+
+  // Comp received: the write and every write ahead of it are in the line
+  function void complete_write(blr_wr_rec w);
+    int idx = -1;
+    if (w.committed) begin
+      check_holders(w.la, "after WriteUnique Comp");
+      return;
+    end
+    foreach (pend[w.la][i]) if (pend[w.la][i] == w) idx = i;
+    if (idx < 0) begin
+      tb_error($sformatf("write record for line 0x%011h lost", w.la));
+      return;
+    end
+    commit_upto(w.la, idx + 1);
+    check_holders(w.la, "after WriteUnique Comp");
+  endfunction
+
+  // Store by the single writer
+  function void store(line_addr_t la, int unsigned gran, logic [63:0] value, int unsigned cluster);
+    void'(get(la));
+    if (pend.exists(la) && pend[la].size() != 0)
+      tb_error($sformatf("cluster %0d stores to 0x%011h while a WriteUnique is pending", cluster, la));
+    gold[la].data[64*gran+:64] = value;
+    gold[la].maybe_poison[gran] = 1'b0;
+    stores++;
+  endfunction
+
+  function void mark_unknown(line_addr_t la);
+    void'(get(la));
+    gold[la].unknown = 1'b1;
+  endfunction
+
+  function void note_mem_poison(line_addr_t la, logic [GRANULES-1:0] mask);
+    void'(get(la));
+    gold[la].maybe_poison |= mask;
+  endfunction
+
+  // ===========================================================================
+  // Single writer and holder data
+  // ===========================================================================
+  function void check_swmr(line_addr_t la, string when);
+    int unique_n = 0;
+    int shared_n = 0;
+    for (int c = 0; c < CLUSTERS; c++) begin
+      line_state_e st = views[c].state_of(la);
+      if (st == ST_E || st == ST_M) unique_n++;
+      else if (st == ST_S) shared_n++;
+    end
+    if (unique_n > 1 || (unique_n == 1 && shared_n > 0))
+      tb_error($sformatf("single writer broken on 0x%011h %s: %0d unique, %0d shared holders",
+                         la, when, unique_n, shared_n));
+  endfunction
+
+  function void check_holders(line_addr_t la, string when);
+    gold_t g = get(la);
+    if (g.unknown) return;
+    for (int c = 0; c < CLUSTERS; c++) begin
+      if (views[c].state_of(la) == ST_I) continue;
+      if (!same(g, views[c].data_of(la), views[c].poison_of(la)))
+        tb_error($sformatf("cluster %0d holds stale data for 0x%011h %s", c, la, when));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Reset of the whole domain: memory holds the truth from here on
+  // ===========================================================================
+  function void resync(line_addr_t la, logic [LINE_W-1:0] data, logic [GRANULES-1:0] poison);
+    gold[la] = '{data: data, maybe_poison: poison, unknown: 1'b0};
+  endfunction
+
+  function void clear_pending();
+    pend.delete();
+  endfunction
+
+endclass

@@ -1,0 +1,17 @@
+// =============================================================================
+// blr_tb_pkg.sv : testbench classes of the four-slice environment
+// =============================================================================
+
+package blr_tb_pkg;
+
+  import blr_pkg::*;
+
+  `include "blr_tb_cfg.svh"
+  `include "blr_scoreboard.svh"
+  `include "blr_mesh.svh"
+  `include "blr_agents.svh"
+  `include "blr_axi_mem.svh"
+  `include "blr_ctrl_agents.svh"
+  `include "blr_env.svh"
+
+endpackage

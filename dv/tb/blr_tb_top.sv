@@ -1,0 +1,168 @@
+// =============================================================================
+// blr_tb_top.sv : four slices on the behavioral mesh
+// =============================================================================
+
+module blr_tb_top;
+
+  import blr_pkg::*;
+  import blr_tb_pkg::*;
+  import blr_test_pkg::*;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  blr_slice_if sif[4] (.clk_i(clk));
+  virtual blr_slice_if vifs[4];
+
+  // ===========================================================================
+  // Slices
+  // ===========================================================================
+  for (genvar s = 0; s < 4; s++) begin : g_slice
+`ifdef BLR_TB_STANDIN
+    blr_slice_standin u_slice (
+`else
+    blr_slice u_slice (
+`endif
+      .clk_i           (clk),
+      .rst_ni          (sif[s].rst_ni),
+      .node_id_i       (sif[s].node_id),
+      .req_valid_i     (sif[s].req_valid),
+      .req_flit_i      (sif[s].req_flit),
+      .req_crd_o       (sif[s].req_crd),
+      .snp_valid_o     (sif[s].snp_valid),
+      .snp_flit_o      (sif[s].snp_flit),
+      .snp_crd_i       (sif[s].snp_crd),
+      .rsp_valid_o     (sif[s].rsp_valid),
+      .rsp_flit_o      (sif[s].rsp_flit),
+      .rsp_crd_i       (sif[s].rsp_crd),
+      .rspi_valid_i    (sif[s].rspi_valid),
+      .rspi_flit_i     (sif[s].rspi_flit),
+      .rspi_crd_o      (sif[s].rspi_crd),
+      .dati_valid_i    (sif[s].dati_valid),
+      .dati_flit_i     (sif[s].dati_flit),
+      .dati_crd_o      (sif[s].dati_crd),
+      .dato_valid_o    (sif[s].dato_valid),
+      .dato_flit_o     (sif[s].dato_flit),
+      .dato_crd_i      (sif[s].dato_crd),
+      .m_axi_awvalid_o (sif[s].awvalid),
+      .m_axi_awready_i (sif[s].awready),
+      .m_axi_awid_o    (sif[s].awid),
+      .m_axi_awaddr_o  (sif[s].awaddr),
+      .m_axi_awlen_o   (sif[s].awlen),
+      .m_axi_awsize_o  (sif[s].awsize),
+      .m_axi_awburst_o (sif[s].awburst),
+      .m_axi_awcache_o (sif[s].awcache),
+      .m_axi_awprot_o  (sif[s].awprot),
+      .m_axi_wvalid_o  (sif[s].wvalid),
+      .m_axi_wready_i  (sif[s].wready),
+      .m_axi_wdata_o   (sif[s].wdata),
+      .m_axi_wstrb_o   (sif[s].wstrb),
+      .m_axi_wlast_o   (sif[s].wlast),
+      .m_axi_wuser_o   (sif[s].wuser),
+      .m_axi_bvalid_i  (sif[s].bvalid),
+      .m_axi_bready_o  (sif[s].bready),
+      .m_axi_bid_i     (sif[s].bid),
+      .m_axi_bresp_i   (sif[s].bresp),
+      .m_axi_arvalid_o (sif[s].arvalid),
+      .m_axi_arready_i (sif[s].arready),
+      .m_axi_arid_o    (sif[s].arid),
+      .m_axi_araddr_o  (sif[s].araddr),
+      .m_axi_arlen_o   (sif[s].arlen),
+      .m_axi_arsize_o  (sif[s].arsize),
+      .m_axi_arburst_o (sif[s].arburst),
+      .m_axi_arcache_o (sif[s].arcache),
+      .m_axi_arprot_o  (sif[s].arprot),
+      .m_axi_rvalid_i  (sif[s].rvalid),
+      .m_axi_rready_o  (sif[s].rready),
+      .m_axi_rid_i     (sif[s].rid),
+      .m_axi_rdata_i   (sif[s].rdata),
+      .m_axi_rresp_i   (sif[s].rresp),
+      .m_axi_rlast_i   (sif[s].rlast),
+      .m_axi_ruser_i   (sif[s].ruser),
+      .apb_psel_i      (sif[s].psel),
+      .apb_penable_i   (sif[s].penable),
+      .apb_pwrite_i    (sif[s].pwrite),
+      .apb_paddr_i     (sif[s].paddr),
+      .apb_pwdata_i    (sif[s].pwdata),
+      .apb_pstrb_i     (sif[s].pstrb),
+      .apb_pprot_i     (sif[s].pprot),
+      .apb_prdata_o    (sif[s].prdata),
+      .apb_pready_o    (sif[s].pready),
+      .apb_pslverr_o   (sif[s].pslverr),
+      .pmu_req_i       (sif[s].pmu_req),
+      .pmu_state_i     (sif[s].pmu_state),
+      .pmu_accept_o    (sif[s].pmu_accept),
+      .pmu_deny_o      (sif[s].pmu_deny),
+      .pmu_active_o    (sif[s].pmu_active),
+      .irq_o           (sif[s].irq)
+    );
+
+    // Inputs idle from time 0, and reset falls after it so that every
+    // asynchronous reset sees an edge
+    initial begin
+      sif[s].rst_ni     = 1'b1;
+      sif[s].req_valid  = 1'b0;
+      sif[s].rspi_valid = '0;
+      sif[s].dati_valid = 1'b0;
+      sif[s].snp_crd    = 1'b0;
+      sif[s].rsp_crd    = 1'b0;
+      sif[s].dato_crd   = 1'b0;
+      sif[s].arready    = 1'b0;
+      sif[s].awready    = 1'b0;
+      sif[s].wready     = 1'b0;
+      sif[s].rvalid     = 1'b0;
+      sif[s].bvalid     = 1'b0;
+      sif[s].psel       = 1'b0;
+      sif[s].penable    = 1'b0;
+      sif[s].pmu_req    = 1'b0;
+      sif[s].pmu_state  = PWR_ON;
+      vifs[s] = sif[s];
+      #1 sif[s].rst_ni = 1'b0;
+    end
+  end
+
+`ifndef BLR_TB_STANDIN
+  bind blr_ram_sp blr_ram_probe #(
+    .WIDTH (WIDTH)
+  ) u_tb_probe (
+    .clk_i        (clk_i),
+    .access_count (access_count),
+    .read_count   (read_count),
+    .write_count  (write_count)
+  );
+`endif
+
+  // ===========================================================================
+  // Test
+  // ===========================================================================
+  initial begin
+    blr_tb_cfg cfg;
+    blr_env    env;
+    blr_test   test;
+
+    cfg = new();
+    cfg.read_plusargs();
+    void'($urandom(cfg.seed));
+    test = blr_test_pkg::make_test(cfg.test);
+    if (test == null) begin
+      $display("TEST FAILED: unknown test %s", cfg.test);
+      $finish;
+    end
+    test.configure(cfg);
+    cfg.read_plusargs();
+    #1;
+    env = new(cfg, vifs);
+    test.env = env;
+    test.cfg = cfg;
+    env.reset_hold = 5;
+    fork
+      env.run();
+    join_none
+    test.body();
+    env.report();
+    if (tb_errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", tb_errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,53 @@
+// =============================================================================
+// blr_test_pkg.sv : test classes of the four-slice testbench
+// =============================================================================
+
+package blr_test_pkg;
+
+  import blr_pkg::*;
+  import blr_tb_pkg::*;
+
+  `include "blr_test_base.svh"
+  `include "blr_tests_directed.svh"
+  `include "blr_tests_random.svh"
+  `include "blr_tests_perf.svh"
+
+  // ===========================================================================
+  // Test selection by name
+  // ===========================================================================
+  function automatic blr_test make_test(string name);
+    case (name)
+      "smoke":          begin blr_test_smoke        t = new(); return t; end
+      "random":         begin blr_test_random       t = new(); return t; end
+      "random_bp":      begin blr_test_random_bp    t = new(); return t; end
+      "random_evict":   begin blr_test_random_evict t = new(); return t; end
+      "random_err":     begin blr_test_random_err   t = new(); return t; end
+      "random_reset":   begin blr_test_random_reset t = new(); return t; end
+      "random_hash1":   begin blr_test_random_hash1 t = new(); return t; end
+      "read_shared":    begin blr_test_read_shared  t = new(); return t; end
+      "read_unique":    begin blr_test_read_unique  t = new(); return t; end
+      "clean_unique":   begin blr_test_clean_unique t = new(); return t; end
+      "write_back":     begin blr_test_write_back   t = new(); return t; end
+      "evict":          begin blr_test_evict        t = new(); return t; end
+      "write_unique":   begin blr_test_write_unique t = new(); return t; end
+      "stash":          begin blr_test_stash        t = new(); return t; end
+      "retry":          begin blr_test_retry        t = new(); return t; end
+      "errors":         begin blr_test_errors       t = new(); return t; end
+      "apb":            begin blr_test_apb          t = new(); return t; end
+      "pmu":            begin blr_test_pmu          t = new(); return t; end
+      "reset":          begin blr_test_reset        t = new(); return t; end
+      "dr1":            begin blr_test_dr1          t = new(); return t; end
+      "dr3":            begin blr_test_dr3          t = new(); return t; end
+      "dr6":            begin blr_test_dr6          t = new(); return t; end
+      "dr15":           begin blr_test_dr15         t = new(); return t; end
+      "dr16":           begin blr_test_dr16         t = new(); return t; end
+      "dr17":           begin blr_test_dr17         t = new(); return t; end
+      "sr3":            begin blr_test_sr3          t = new(); return t; end
+      "hit_rate":       begin blr_test_hit_rate     t = new(); return t; end
+      "miss_rate":      begin blr_test_miss_rate    t = new(); return t; end
+      "energy":         begin blr_test_energy       t = new(); return t; end
+      default:          return null;
+    endcase
+  endfunction
+
+endpackage

@@ -1,0 +1,608 @@
+// =============================================================================
+// blr_tests_directed.svh : directed tests per flow, error and review case
+// =============================================================================
+
+// =============================================================================
+// Request flows
+// =============================================================================
+class blr_test_read_shared extends blr_test;
+  virtual task body();
+    line_addr_t a = line_of(0, 0);
+    line_addr_t b = line_of(1, 0);
+    longint     snoops;
+    start();
+
+    // No other holder: E. Unique holder: SnpShared, both S. Shared holders: no snoop
+    load(0, a);
+    expect_state(0, a, ST_E, "first ReadShared");
+    load(1, a);
+    expect_state(1, a, ST_S, "ReadShared with a unique holder");
+    expect_state(0, a, ST_S, "snooped unique holder");
+    snoops = snoops_sent();
+    load(2, a);
+    expect_state(2, a, ST_S, "ReadShared with shared holders");
+    check(snoops_sent() == snoops, "ReadShared with shared holders sent a snoop");
+
+    // Dirty holder: data forwarded, holder keeps S
+    store(3, b);
+    expect_state(3, b, ST_M, "store after ReadUnique");
+    load(4, b);
+    expect_state(4, b, ST_S, "ReadShared from a dirty holder");
+    expect_state(3, b, ST_S, "dirty holder after SnpShared");
+    env.final_check();
+  endtask
+endclass
+
+class blr_test_read_unique extends blr_test;
+  virtual task body();
+    line_addr_t a = line_of(2, 0);
+    start();
+    load(0, a);
+    store(1, a);
+    expect_state(0, a, ST_I, "holder after SnpUnique");
+    expect_state(1, a, ST_M, "ReadUnique requester");
+    load(2, a);
+    load(3, a);
+    store(4, a);
+    for (int c = 0; c < 4; c++) expect_state(c, a, ST_I, "holders after a second ReadUnique");
+    expect_state(4, a, ST_M, "second ReadUnique requester");
+    env.final_check();
+  endtask
+endclass
+
+class blr_test_clean_unique extends blr_test;
+  virtual task body();
+    line_addr_t a = line_of(3, 0);
+    line_addr_t b = line_of(3, 1);
+    start();
+
+    // CleanUnique from S: Comp, the other sharer is invalidated
+    load(0, a);
+    load(1, a);
+    store(0, a);
+    expect_state(0, a, ST_M, "CleanUnique requester");
+    expect_state(1, a, ST_I, "sharer after CleanUnique");
+
+    // Two CleanUniques race: the later one is answered with CompData
+    for (int i = 0; i < 8; i++) begin
+      line_addr_t x = line_of(i % 4, 10 + i);
+      load(2, x);
+      load(3, x);
+      store(2, x, 0);
+      env.cycles(i);
+      store(3, x, 0);
+      wait_line(2, x);
+      wait_line(3, x);
+    end
+    env.final_check();
+  endtask
+endclass
+
+class blr_test_write_back extends blr_test;
+  virtual task body();
+    line_addr_t a = line_of(0, 3);
+    line_addr_t q[$];
+    start();
+    store(0, a);
+
+    // Fill the cluster set of a, so that it is written back
+    for (line_addr_t x = a + 1; q.size() < cfg.c_ways; x++)
+      if (env.cl[0].cset(x) == env.cl[0].cset(a)) q.push_back(x);
+    foreach (q[i]) load(0, q[i]);
+    wait_line(0, a);
+    expect_state(0, a, ST_I, "written-back line");
+    load(1, a);
+    expect_state(1, a, ST_E, "ReadShared after the only holder wrote back");
+    env.final_check();
+  endtask
+endclass
+
+class blr_test_evict extends blr_test;
+  virtual function void configure(blr_tb_cfg cfg);
+    cfg.evict_notice = 1;
+  endfunction
+  virtual task body();
+    line_addr_t a = line_of(1, 5);
+    longint     snoops;
+    start();
+    load(0, a);
+    evict(0, a);
+    snoops = snoops_sent();
+    load(1, a);
+    expect_state(1, a, ST_E, "ReadShared after the holder's Evict");
+    check(snoops_sent() == snoops, "ReadShared after an Evict snooped the evicted cluster");
+    env.final_check();
+  endtask
+endclass
+
+class blr_test_write_unique extends blr_test;
+  virtual task body();
+    start();
+
+    // Full and partial writes on cold lines (DR-2)
+    for (int i = 0; i < 8; i++) begin
+      line_addr_t x = line_of(i % 4, 20 + i);
+      io_write(x, i % 2 ? env.io.rand_be() : '1);
+      load(i % CLUSTERS, x);
+    end
+
+    // Partial write over a dirty holder and over shared holders
+    for (int i = 0; i < 4; i++) begin
+      line_addr_t x = line_of(i, 40);
+      line_addr_t y = line_of(i, 41);
+      store(5, x);
+      io_write(x, env.io.rand_be());
+      expect_state(5, x, ST_I, "dirty holder after WriteUnique");
+      load(6, y);
+      load(7, y);
+      io_write(y, env.io.rand_be());
+      expect_state(6, y, ST_I, "sharer after WriteUnique");
+      load(8, x);
+      load(8, y);
+    end
+
+    // Two writes to one line in flight, served in order of acceptance
+    for (int i = 0; i < 4; i++) begin
+      line_addr_t x = line_of(i, 50);
+      io_write(x, env.io.rand_be(), -1, 0);
+      io_write(x, env.io.rand_be(), -1, 0);
+      io_wait(x);
+      load(9, x);
+    end
+
+    // StashWrite to a node that is not a cluster: a WriteUnique
+    io_write(line_of(0, 60), '1, cfg.io_node + 1);
+    load(10, line_of(0, 60));
+    env.final_check();
+  endtask
+endclass
+
+class blr_test_stash extends blr_test;
+  virtual function void configure(blr_tb_cfg cfg);
+    cfg.c_sets = 4;
+    cfg.c_ways = 2;
+  endfunction
+  virtual task body();
+    line_addr_t y;
+    line_addr_t q[$];
+    start();
+
+    // Pull: target installs E with the written data
+    y = line_of(0, 70);
+    io_write(y, '1, 3);
+    env.cycles(200);
+    expect_state(3, y, ST_E, "stash target that could pull");
+    load(3, y);
+
+    // Decline (no free way): presence cleared, so the next reader gets E (SR-2)
+    y = line_of(1, 71);
+    for (line_addr_t x = y + 1; q.size() < cfg.c_ways; x++)
+      if (env.cl[6].cset(x) == env.cl[6].cset(y)) q.push_back(x);
+    foreach (q[i]) load(6, q[i]);
+    io_write(y, env.io.rand_be(), 6);
+    env.cycles(200);
+    expect_state(6, y, ST_I, "stash target that declined");
+    load(7, y);
+    expect_state(7, y, ST_E, "ReadShared after a declined stash");
+
+    // Target with its own request outstanding for the line (SR-1)
+    for (int i = 0; i < 8; i++) begin
+      y = line_of(i % 4, 80 + i);
+      load(8, y, 0);
+      env.cycles(i);
+      io_write(y, env.io.rand_be(), 8, 0);
+      wait_line(8, y);
+      io_wait(y);
+      load(9, y);
+    end
+
+    // Target evicting the same line
+    for (int i = 0; i < 8; i++) begin
+      y = line_of(i % 4, 90 + i);
+      store(10, y);
+      env.cl[10].evict_line(y);
+      env.cycles(i);
+      io_write(y, env.io.rand_be(), 10, 0);
+      wait_line(10, y);
+      io_wait(y);
+      load(11, y);
+    end
+    env.final_check();
+  endtask
+endclass
+
+// =============================================================================
+// Retry and protocol credits
+// =============================================================================
+class blr_test_retry extends blr_test;
+  virtual function void configure(blr_tb_cfg cfg);
+    cfg.c_sets    = 64;
+    cfg.c_ways    = 8;
+    cfg.c_max_out = 64;
+    cfg.rd_lat    = 300;
+    cfg.lat       = 10;
+  endfunction
+  virtual task body();
+    longint retries = 0;
+    longint grants  = 0;
+    start();
+
+    // 16 x 12 reads to slice 0 at once: more than 92 trackers
+    for (int n = 0; n < 12; n++)
+      for (int c = 0; c < CLUSTERS; c++) load(c, line_of(0, 200 + n * CLUSTERS + c), 0);
+    // Write-backs behind the backlog use the eviction class
+    for (int c = 0; c < 4; c++) begin
+      store(c, line_of(1, 500 + c));
+      env.cl[c].evict_line(line_of(1, 500 + c));
+    end
+    env.wait_quiet();
+    for (int c = 0; c < CLUSTERS; c++) begin
+      retries += env.cl[c].retry_acks;
+      grants  += env.cl[c].pcrd_grants;
+    end
+    check(retries > 0, "no RetryAck with more requests than trackers");
+    check(grants == retries, $sformatf("%0d RetryAck but %0d PCrdGrant", retries, grants));
+    env.final_check();
+  endtask
+endclass
+
+// =============================================================================
+// Errors
+// =============================================================================
+class blr_test_errors extends blr_test;
+  virtual task body();
+    line_addr_t  a = line_of(0, 300);
+    logic [31:0] d;
+    start();
+
+    // Bad opcode and a ReadShared from a node that is not a cluster
+    env.cl[0].issue_illegal(4'd7, a);
+    env.io.issue_illegal(4'(REQ_READ_SHARED), a);
+    env.wait_quiet();
+    env.apb[0].expect_read(12'h320, {16'd2, 8'd0, 4'(ERR_BAD_REQ), 4'b0001}, 32'hFFFF_00F1);
+    env.apb[0].expect_read(12'h340, 32'h4, 32'h4);
+    env.apb[0].write(12'h320, 32'h1);
+    env.apb[0].write(12'h340, 32'h1F);
+    env.apb[0].expect_read(12'h320, 32'h0, 32'h1);
+
+    // Poison in WriteData is stored and forwarded
+    io_write(a, '1, -1, 1, 8'h04);
+    load(1, a);
+    check(env.cl[1].cpois.exists(a) && env.cl[1].cpois[a] == 8'h04, "poison of WriteData not forwarded");
+    env.apb[0].expect_read(12'h310, {16'd0, 8'd0, 4'(ERR_POISON_IN), 4'b0001}, 32'h0000_00F1);
+
+    // Write error (DR-8): logged with its address and raises the interrupt
+    env.apb[0].write(12'h310, 32'h1);
+    env.apb[0].write(12'h340, 32'h1F);
+    check(env.vif[0].irq === 1'b0, "irq_o high with IRQ_ENABLE clear");
+    env.apb[0].write(12'h344, 32'h2);
+    env.cycles(2);
+    check(env.vif[0].irq === 1'b0, "irq_o high with IRQ_STATUS clear");
+    env.apb[0].write(12'h004, 32'h2);
+    cfg.berr_pm = 1000;
+    store(2, line_of(0, 301));
+    env.cl[2].evict_line(line_of(0, 301));
+    env.wait_quiet();
+    cfg.berr_pm = 0;
+    env.apb[0].expect_read(12'h310, {16'd0, 8'd0, 4'(ERR_AXI_BRESP), 4'b0001}, 32'h0000_00F1);
+    env.apb[0].expect_read(12'h314, 32'(line_of(0, 301)));
+    check(env.vif[0].irq === 1'b1, "irq_o low after a write error with IRQ_ENABLE[1] set");
+    env.apb[0].write(12'h004, 32'h3);
+    env.apb[0].read(12'h420, d);
+    check(d != 0, "EVT_CNT[8] counted no error");
+    env.final_check();
+  endtask
+endclass
+
+// =============================================================================
+// Registers and power handshake
+// =============================================================================
+class blr_test_apb extends blr_test;
+  virtual task body();
+    logic [31:0] d;
+    start();
+    for (int s = 0; s < 4; s++) begin
+      blr_apb_agent a = env.apb[s];
+      a.expect_read(12'h000, 32'h424C_5201);
+      a.expect_read(12'h004, 32'h0000_0003);
+      a.expect_read(12'h008, 32'h0000_0001, 32'h0000_001D);
+      a.expect_read(12'h00C, 32'h0000_001F);
+      a.expect_read(12'h010, 32'h0001_0000);
+      a.expect_read(12'h014, 32'h0000_400C);
+      a.expect_read(12'h018, 32'h0);
+      for (int c = 0; c < CLUSTERS; c++) a.expect_read(12'h040 + 12'(4 * c), 32'h8000_0000 + c);
+      for (int p = 0; p < PARTS; p++) begin
+        a.expect_read(12'h080 + 12'(4 * p), 32'h0000_FFFF);
+        a.expect_read(12'h100 + 12'(4 * p), 32'h0000_8000);
+        a.expect_read(12'h180 + 12'(4 * p), 32'h0);
+      end
+      a.expect_read(12'h344, 32'h0);
+
+      // Read and write, unlisted bits read zero
+      a.write(12'h00C, 32'hFFFF_FFF5);
+      a.expect_read(12'h00C, 32'h0000_0015);
+      a.write(12'h00C, 32'h1F);
+      a.write(12'h090, 32'h1234_00F0);
+      a.expect_read(12'h090, 32'h0000_00F0);
+      a.write(12'h090, 32'hFFFF);
+
+      // PSLVERR cases leave the registers unchanged
+      a.write(12'h000, 32'h0, 1);
+      a.expect_read(12'h000, 32'h424C_5201);
+      a.write(12'h180, 32'h5, 1);
+      a.read(12'h0FC, d, 1);
+      check(d == 0, "unmapped read returned nonzero");
+      a.write(12'h0FC, 32'h1, 1);
+      a.write(12'h004, 32'h0, 1, 4'b0001);
+      a.expect_read(12'h004, 32'h0000_0003);
+      a.write(12'h344, 32'hFFFF_FFFF);
+      a.expect_read(12'h344, 32'h0000_001F);
+      a.write(12'h344, 32'h0);
+    end
+    env.final_check();
+  endtask
+endclass
+
+class blr_test_pmu extends blr_test;
+  virtual task body();
+    bit         ok;
+    line_addr_t a = line_of(0, 400);
+    start();
+    env.pmu[0].request(PWR_ON, ok);
+    check(ok, "request for the current state denied");
+
+    // Not idle: a read waiting on a slow memory
+    cfg.rd_lat = 3000;
+    load(0, a, 0);
+    env.cycles(100);
+    env.pmu[0].request(PWR_RETENTION, ok);
+    check(!ok, "RETENTION accepted with a transaction live");
+    env.pmu[0].request(PWR_OFF, ok);
+    check(!ok, "OFF accepted with a transaction live");
+    wait_line(0, a);
+    cfg.rd_lat = 40;
+    env.wait_quiet();
+
+    // Idle: RETENTION and back
+    env.apb[0].write(12'h344, 32'h10);
+    env.pmu[0].request(PWR_RETENTION, ok);
+    check(ok, "RETENTION denied while idle");
+    env.apb[0].expect_read(12'h008, 32'(PWR_RETENTION) << 2, 32'hC);
+    env.apb[0].expect_read(12'h340, 32'h10, 32'h10);
+    env.pmu[0].request(PWR_ON, ok);
+    check(ok, "return from RETENTION denied");
+    env.apb[0].write(12'h340, 32'h10);
+    env.apb[0].write(12'h344, 32'h0);
+    load(1, a);
+    env.final_check();
+  endtask
+endclass
+
+// =============================================================================
+// Reset of the whole domain in mid-traffic (DR-5, SR-4)
+// =============================================================================
+class blr_test_reset extends blr_test_random;
+  virtual function void configure(blr_tb_cfg cfg);
+    super.configure(cfg);
+    cfg.ops = 1500;
+  endfunction
+  virtual task body();
+    logic [31:0] d;
+    start();
+    make_pool();
+    traffic(cfg.ops / 2);
+    env.reset_domain(3);
+
+    // APB transfer started in the first cycle after reset
+    env.apb[0].max_wait = 2;
+    env.apb[0].expect_read(12'h000, 32'h424C_5201);
+    env.apb[0].max_wait = 1;
+    env.wait_ready();
+    env.apb[1].expect_read(12'h008, 32'h1, 32'h1);
+    traffic(cfg.ops / 2);
+    env.final_check();
+  endtask
+endclass
+
+// =============================================================================
+// Design review cases
+// =============================================================================
+
+// DR-1: WriteBack racing another cluster's ReadUnique of the line
+class blr_test_dr1 extends blr_test;
+  virtual task body();
+    start();
+    for (int i = 0; i < 24; i++) begin
+      line_addr_t x = line_of(i % 4, 600 + i);
+      store(0, x);
+      store(1, x, 0);
+      env.cycles(i % 12);
+      env.cl[0].evict_line(x);
+      wait_line(0, x);
+      wait_line(1, x);
+      load(2, x);
+    end
+    env.final_check();
+  endtask
+endclass
+
+// DR-3: read error on a fill, the line stays allocated poisoned
+class blr_test_dr3 extends blr_test;
+  virtual task body();
+    line_addr_t x = line_of(2, 700);
+    start();
+    cfg.rerr_pm = 1000;
+    load(0, x);
+    cfg.rerr_pm = 0;
+    check(env.cl[0].cpois.exists(x) && env.cl[0].cpois[x] == '1, "read error not delivered as poison");
+    env.cl[0].evict_line(x);
+    load(1, x);
+    check(env.cl[1].cpois.exists(x) && env.cl[1].cpois[x] == '1, "second reader of a failed fill saw no poison");
+    env.apb[2].expect_read(12'h310, {16'd0, 8'd0, 4'(ERR_AXI_RRESP), 4'b0001}, 32'h0000_00F1);
+    env.final_check();
+  endtask
+endclass
+
+// DR-6: one pass chooses line Y as both LLC and SF victim, Y held M
+class blr_test_dr6 extends blr_test;
+  virtual function void configure(blr_tb_cfg cfg);
+    cfg.c_sets = 64;
+    cfg.c_ways = 8;
+  endfunction
+  virtual task body();
+    line_addr_t q[$];
+    start();
+    lines_in_set(0, set_t'(5), WAYS + 2, q);
+    store(0, q[0]);
+    for (int i = 1; i < WAYS; i++) load(1 + (i % 15), q[i]);
+    load(15, q[WAYS]);
+    env.wait_quiet();
+    expect_state(0, q[0], ST_I, "SF victim holder after the BI");
+    load(14, q[0]);
+    load(13, q[WAYS + 1]);
+    env.final_check();
+  endtask
+endclass
+
+// DR-15: SF victim held M, resident clean in the LLC, later evicted from the LLC
+class blr_test_dr15 extends blr_test;
+  virtual function void configure(blr_tb_cfg cfg);
+    cfg.c_sets = 64;
+    cfg.c_ways = 8;
+  endfunction
+  virtual task body();
+    line_addr_t q[$];
+    line_addr_t y;
+    int unsigned s = 1;
+    start();
+    lines_in_set(s, set_t'(9), 3 * WAYS + 1, q);
+    y = q[0];
+    load(0, y);
+    expect_state(0, y, ST_E, "only reader");
+    store(0, y);
+    for (int i = 1; i <= WAYS; i++) load(1 + (i % 15), q[i]);
+    env.wait_quiet();
+    expect_state(0, y, ST_I, "SF victim holder after the BI");
+    for (int i = WAYS + 1; i < q.size(); i++) load(1 + (i % 15), q[i]);
+    env.wait_quiet();
+    check(env.mem[s].mem.exists(y) && env.mem[s].peek(y) === env.sb.get(y).data,
+          "dirty BI data of an evicted LLC line did not reach memory");
+    load(2, y);
+    env.final_check();
+  endtask
+endclass
+
+// DR-16: dirty snoop data and an LLC read of the same line
+class blr_test_dr16 extends blr_test;
+  virtual function void configure(blr_tb_cfg cfg);
+    cfg.c_sets    = 64;
+    cfg.c_ways    = 8;
+    cfg.c_max_out = 16;
+    cfg.lat       = 2;
+    cfg.jitter    = 0;
+    cfg.bp_pm     = 0;
+  endfunction
+  virtual task body();
+    line_addr_t q[$];
+    start();
+    for (int i = 0; i < 16; i++) begin
+      int unsigned s = i % 4;
+      lines_in_set(s, set_t'(4 * i), 12, q);
+      foreach (q[k]) load(k, q[k]);
+      env.cl[0].evict_line(q[0]);
+      wait_line(0, q[0]);
+      load(0, q[0]);
+      store(0, q[0]);
+
+      // Reads to the same bank queue ahead of the ReadShared
+      for (int k = 1; k < 12; k++) begin
+        env.cl[k].evict_line(q[k]);
+        wait_line(k, q[k]);
+      end
+      for (int k = 1; k < 12; k++) load(k, q[k], 0);
+      load(12, q[0]);
+      for (int k = 1; k < 12; k++) wait_line(k, q[k]);
+      expect_state(12, q[0], ST_S, "ReadShared from a dirty holder");
+    end
+    env.final_check();
+  endtask
+endclass
+
+// DR-17: write-backs to one line while its memory write is held back
+class blr_test_dr17 extends blr_test;
+  virtual task body();
+    line_addr_t x = line_of(3, 800);
+    start();
+    env.apb[3].write(12'h004, 32'h2);
+
+    // Data held in the WBB: later write-backs overwrite the entry in place
+    store(0, x);
+    cfg.ready_pm = 0;
+    env.cl[0].evict_line(x);
+    wait_line(0, x);
+    for (int c = 1; c < 3; c++) begin
+      store(c, x);
+      env.cl[c].evict_line(x);
+      wait_line(c, x);
+    end
+    cfg.ready_pm = 800;
+    env.wait_quiet();
+    check(env.mem[3].peek(x) === env.sb.get(x).data, "memory does not hold the newest write-back");
+
+    // Data left the WBB, B held: the next read waits for the response
+    store(3, x);
+    env.mem[3].hold_writes = 1;
+    env.cl[3].evict_line(x);
+    wait_line(3, x);
+    env.cycles(100);
+    store(4, x, 0);
+    env.cycles(300);
+    env.mem[3].hold_writes = 0;
+    wait_line(4, x);
+    env.cl[4].evict_line(x);
+    env.wait_quiet();
+    check(env.mem[3].peek(x) === env.sb.get(x).data, "memory does not hold the newest write-back");
+    env.apb[3].write(12'h004, 32'h3);
+    load(5, x);
+    env.final_check();
+  endtask
+endclass
+
+// SR-3: BI for a line whose older data waits in the WBB, drained while the BI runs
+class blr_test_sr3 extends blr_test;
+  virtual function void configure(blr_tb_cfg cfg);
+    cfg.c_sets = 64;
+    cfg.c_ways = 8;
+  endfunction
+  virtual task body();
+    line_addr_t q[$];
+    line_addr_t other[$];
+    int unsigned s = 2;
+    start();
+    env.apb[s].write(12'h004, 32'h2);
+    for (int round = 0; round < 4; round++) begin
+      lines_in_set(s, set_t'(20 + round), WAYS + 1, q, 16'h4000 + round * 16'h100);
+      store(0, q[0]);
+      env.mem[s].hold_aw = 1;
+      env.cl[0].evict_line(q[0]);
+      wait_line(0, q[0]);
+      store(1, q[0]);
+
+      // Dirty lines of other sets, written back when the WBB drains
+      other.delete();
+      for (int k = 0; k < 6; k++) begin
+        other.push_back(line_of(s, 900 + 8 * round + k));
+        store(2 + k, other[k]);
+      end
+      for (int i = 1; i <= WAYS; i++) load(1 + (i % 15), q[i], i < WAYS);
+      env.cycles(10 + 5 * round);
+      env.mem[s].hold_aw = 0;
+      for (int k = 0; k < 6; k++) env.cl[2 + k].evict_line(other[k]);
+      env.wait_quiet();
+      expect_state(1, q[0], ST_I, "SF victim holder after the BI");
+      load(9, q[0]);
+    end
+    env.apb[s].write(12'h004, 32'h3);
+    env.final_check();
+  endtask
+endclass

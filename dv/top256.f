@@ -1,0 +1,2 @@
++define+BLR_SETS=256
+-f dv/top.f
