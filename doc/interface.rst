@@ -544,8 +544,9 @@ holder may hold the line in E or M.
    * - WriteBack, Evict
      - None
      - None
-     - r removed and the unique bit cleared. The entry is freed when no
-       holder is left.
+     - r removed. The unique bit is cleared only when r was present, because
+       a requester that lost the line to an earlier snoop must not clear the
+       unique bit of the new owner. The entry is freed when no holder is left.
    * - WriteUnique
      - SnpUnique to every holder
      - None
