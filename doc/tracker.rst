@@ -1,0 +1,426 @@
+=====================================
+Bolster-LLC Tracker Table
+=====================================
+
+1 Design
+========
+
+The tracker table (``blr_tracker_table``) holds the 96 transaction trackers and the
+16-entry back-invalidation (BI) table of the slice. Every tracker and every BI entry is
+a node with a home ID (0 to 95 for trackers, 96 to 111 for BI entries). A node keeps
+its line address in the hazard CAM, a next pointer and a tail bit for its same-line
+chain, and a small state machine. Every node advances on its own events in every cycle,
+so there is no shared sequencer.
+
+Requests are allocated one per cycle in two stages. In A0 the lowest free tracker is
+taken. In A1 the CAM is searched with the new line, the tracker is appended behind the
+tail of that line's chain (or becomes the active head if there is none), its payload is
+written and the data-buffer line is cleared. Because A1 updates the CAM at the end of
+the cycle and the next A1 reads it, back-to-back requests to one line chain without a
+bypass path.
+
+Only the head of a chain is active. It alone may be picked for a tag-pipeline pass and
+send responses, with the single exception of DBIDResp. When a head retires, the node
+behind it becomes active.
+
+Payload fields that no CAM searches (source, TxnID, PartID, stash target and the
+cluster lookups) are kept in ``blr_ram_1r1w`` copies of 128 rows, one per reader: the
+pick, the RSP scheduler, the CompData scheduler and the snoop scheduler. The snoop copy
+holds the stash target cluster and the line address. The data-cancel flag, the reserved
+way and the WBB index arrive after allocation and are kept in flops.
+
+2 Ports
+=======
+
+All ports run on ``clk_i``. Pulses are valid for one cycle. Valid/ready outputs come
+from flops or FIFOs, so valid never depends on ready. The ports of ``blr_tracker_table``
+are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1, 1
+     - Clock and active-low asynchronous reset
+   * - ``node_id_i``
+     - in
+     - ``NODE_W``
+     - Home node ID, used as ``src_id`` of RSP flits and CompData requests
+   * - ``alloc_valid_i``, ``alloc_req_i``
+     - in
+     - 1, ``alloc_req_t``
+     - Request offered by the ingress, held until ready
+   * - ``alloc_ready_o``
+     - out
+     - 1
+     - A tracker is taken this cycle
+   * - ``alloc_id_o``
+     - out
+     - ``TRK_W``
+     - Tracker given, valid with the transfer
+   * - ``free_cnt_o``
+     - out
+     - ``TRK_CNT_W``
+     - Registered count of free trackers
+   * - ``held_cnt_i``
+     - in
+     - ``TRK_CNT_W``
+     - Trackers promised by PCrdGrant to resends
+   * - ``trk_wait_o``
+     - out
+     - 1
+     - Registered. Some pass sleeps waiting for a BI entry or an overflow tracker
+   * - ``dbuf_clear_o[1:0]``
+     - out
+     - ``id_pulse_t``
+     - Clear of a data-buffer line. Lane 0 for an allocation (in A1), lane 1 for a
+       new BI, one cycle after ``bi_create_i``
+   * - ``block_bank_i``
+     - in
+     - ``BANKS``
+     - Bank that the pass in P4 writes next cycle. The pick skips it
+   * - ``pick_o``
+     - out
+     - ``pick_t``
+     - Registered pick, valid in P1
+   * - ``pick_payload_o``
+     - out
+     - ``payload_t``
+     - Payload of the tracker picked, valid in P2
+   * - ``maint_pick_valid_i``, ``maint_pick_i``, ``maint_pick_ready_o``
+     - in, in, out
+     - 1, ``pick_t``, 1
+     - Maintenance pass request, one class of the pick
+   * - ``bw_set_i``
+     - in
+     - ``set_t``
+     - Busy-way CAM query, presented in P1
+   * - ``bw_mask_o``
+     - out
+     - ``WAYS``
+     - Ways of that set reserved by live nodes, registered, valid in P2
+   * - ``pass_result_i``
+     - in
+     - ``pass_result_t``
+     - Outcome of a pass in P5
+   * - ``bi_create_i``
+     - in
+     - ``bi_create_t``
+     - New BI in P5, with the home ID taken from the previous cycle's offer
+   * - ``bi_free_o``, ``bi_free_idx_o``
+     - out
+     - 1, ``HOME_ID_W``
+     - Offer of a BI entry or an overflow tracker for a pass now in P4
+   * - ``comp_ack_i[1:0]``
+     - in
+     - ``id_pulse_t``
+     - CompAck, one per RSP lane
+   * - ``data_arrival_i``
+     - in
+     - ``data_arrival_t``
+     - WriteData or CBWriteData written to the data buffer, with the cancel flag
+   * - ``snp_done_i``
+     - in
+     - ``snp_done_t``
+     - All snoops of a home ID answered
+   * - ``rd_done_i[BANKS-1:0]``
+     - in
+     - ``id_pulse_t``
+     - Data-array read into the data buffer finished, per bank
+   * - ``wr_done_i[BANKS-1:0]``
+     - in
+     - ``id_pulse_t``
+     - Data-array write finished, per bank
+   * - ``mem_rd_done_i``
+     - in
+     - ``mem_rd_done_t``
+     - Memory read or WBB forward landed in the data buffer, with RRESP error
+   * - ``wbb_done_i``
+     - in
+     - ``id_pulse_t``
+     - The WBB copied the line of a home ID
+   * - ``free_snp_q_i``, ``free_mem_rd_i``, ``free_wbb_i``
+     - in
+     - 1 each
+     - A snoop-queue slot, memory read tracker or WBB entry was freed
+   * - ``rsp_valid_o``, ``rsp_flit_o``, ``rsp_ready_i``
+     - out, out, in
+     - 1, ``rsp_flit_t``, 1
+     - Comp, CompDBIDResp and DBIDResp to the egress
+   * - ``dat_valid_o``, ``dat_req_o``, ``dat_ready_i``
+     - out, out, in
+     - 1, ``comp_data_req_t``, 1
+     - CompData header. The egress reads data-buffer line ``dbid``
+   * - ``wr_cmd_valid_o``, ``wr_cmd_o``, ``wr_cmd_ready_i``
+     - out, out, in
+     - ``BANKS``, ``bank_cmd_t``, ``BANKS``
+     - ``BANK_WRITE`` of a data-buffer line into a reserved way, one port per bank
+   * - ``wbb_cmd_valid_o``, ``wbb_cmd_o``, ``wbb_cmd_ready_i``
+     - out, out, in
+     - 1, ``wbb_copy_t``, 1
+     - Copy of a data-buffer line into a reserved WBB entry, or its release
+       (``no_data``)
+   * - ``trk_snp_valid_o``, ``trk_snp_req_o``, ``trk_snp_ready_i``
+     - out, out, in
+     - 1, ``snp_req_t``, 1
+     - SnpUnique of an active BI, SnpStash of a StashWrite
+   * - ``ev_retire_o``
+     - out
+     - 1
+     - Registered. At least one node retired
+   * - ``ev_bi_create_o``
+     - out
+     - 1
+     - Registered. A BI was created
+   * - ``idle_o``
+     - out
+     - 1
+     - Registered. No live tracker or BI entry and no request offered
+   * - ``err_report_o[2:0]``
+     - out
+     - ``err_report_t``
+     - Registered. Lanes 0 and 1 report ``ERR_BAD_RSP`` for CompAck lanes 0 and 1,
+       lane 2 reports ``ERR_BAD_DAT``. The home ID is in ``syndrome``
+
+3 Tracker States
+================
+
+Each tracker runs the state machine below. A lent tracker holds an overflow BI and uses
+the BI states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+     - Leaves when
+   * - ``TRK_FREE``
+     - Free
+     - Taken in A0, or lent to a BI by ``bi_create_i``
+   * - ``TRK_ALLOC``
+     - Taken, not yet in the CAM
+     - A1 joins the chain
+   * - ``TRK_PRE``
+     - Waiting to be picked. Ready when active and, for a write, its data has arrived
+     - Picked
+   * - ``TRK_SLEEP``
+     - Replayed, waiting for the resource named by ``wake_res``
+     - The resource frees
+   * - ``TRK_PASS``
+     - Picked, pass in the pipeline
+     - Result in P5
+   * - ``TRK_GATHER``
+     - Waiting for ``snp_done`` (if ``snp_sent``) and read data (if ``data_src`` is not
+       ``SRC_NONE``)
+     - Both have come
+   * - ``TRK_RESPOND``
+     - Comp or CompData queued for the scheduler
+     - Granted
+   * - ``TRK_STASH_SNP``, ``TRK_STASH_WAIT``, ``TRK_STASH_DATA``
+     - SnpStash queued, its answer awaited, CompData to the stash target queued
+     - Granted, answered, granted
+   * - ``TRK_DONE``
+     - Waiting for the data write and CompAck
+     - Retired
+   * - ``TRK_BI_WAIT``, ``TRK_BI_SNP``
+     - Overflow BI waiting to become active, then its SnpUnique queued
+     - Active, granted
+
+The requests follow the flows in the following table. A response counts as sent when
+its scheduler grants it, because the scheduler's FIFO delivers every granted entry in
+order, even after the tracker has retired.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Before the pass
+     - After the pass
+     - Retires after
+   * - ReadShared, ReadUnique, CleanUnique
+     - Active
+     - Gather, then CompData (or Comp when ``comp_only``) and the data write
+     - CompAck and the write
+   * - Evict
+     - Active
+     - Comp
+     - Comp
+   * - WriteBack
+     - CompDBIDResp once active, then CBWriteData
+     - Data write (none when cancelled)
+     - The write
+   * - WriteUnique
+     - DBIDResp at allocation, then WriteData and active
+     - Gather, then Comp and the data write
+     - The write
+   * - StashWrite
+     - As WriteUnique
+     - As WriteUnique, then SnpStash when ``stash_snp``. A pull sends CompData (E) to
+       the target with the home ID as TxnID. A decline makes a ``PASS_STASH_CLEAR``
+       pass
+     - The write, and CompAck after a pull or the second pass after a decline
+
+The data write of a complete line depends on the destination that the pass reserved.
+A tracker with ``wr_llc`` always writes its line to the reserved way. A tracker with
+``wr_wbb`` copies its line to the WBB entry when it carries write data or the snoop
+returned dirty data, and releases the entry otherwise. A BI writes only dirty snoop
+data. A BI with ``to_llc`` clear reserves a WBB entry only when ``excl`` is set (the
+victim was unique and not resident), and with neither it has no destination.
+
+4 Chain Rules
+=============
+
+One node of a line is active at a time. The chain is singly linked from the head to
+the tail, and every node except the head has exactly one predecessor. The chain
+changes in four ways, and all four may happen in one cycle.
+
+1. Append. A new tracker is linked behind the node whose line matches and whose tail
+   bit is set. With no match it becomes the active head. A tail that retires in the
+   same cycle leaves the new tracker active.
+2. BI placement. A BI for line Y goes right behind the head of Y if the head's pass is
+   done (a BI head counts as done). Otherwise it goes ahead of the head, which is no
+   longer active, for example a WriteBack that has CompDBIDResp but no data yet. With
+   no chain the BI is alone and active.
+3. Append and BI placement on one line in one cycle. The BI is placed first and the new
+   tracker goes behind the new tail.
+4. Retirement. A tail retires at once. A node with a successor retires through the
+   handoff port, one per cycle in round-robin order, which activates the node its next
+   pointer names. The head of a line that receives a BI in the same cycle waits one
+   cycle.
+
+A BI placed ahead of a head that the arbiter picks in the same cycle would leave two
+active transactions, so that pick is dropped (``pick_o`` stays invalid in the next
+cycle) and the tracker is picked again when it is the head. Passes already between P1
+and P4 on the BI's set are killed by the pipeline's same-set check and replay.
+
+5 Back-Invalidation and Retry
+=============================
+
+A BI entry is created by ``bi_create_i`` in P5 with the home ID that the table offered
+in P4 of the previous cycle. The table offers the lowest free BI entry. When all 16 are
+busy it offers the highest free tracker as an overflow BI, under these conditions:
+
+* ``free_cnt - held_cnt`` minus a tracker offered in the previous cycle is above zero,
+* fewer than ``RSVD_TRACKERS`` overflow BIs are live (their presence vectors and lines
+  are kept in that many slots),
+* the tracker is not the only free one while the ingress offers a request.
+
+The offer of one cycle is neither offered again nor allocated in the next, because P5
+may still take it. When no slot can be offered the pipeline replays the pass with
+``RES_BI`` or ``RES_TRACKER``. The tracker sleeps until ``bi_free_o`` is high again, and
+``trk_wait_o`` is high while any tracker sleeps this way, which stops admission and
+PCrdGrant in the ingress until a freed tracker has gone to the waiting pass. A BI sends
+its SnpUnique to its presence vector only once it is the head of its line, and retires
+after its write.
+
+A replay with ``RES_SET_BUSY``, ``RES_BANK_Q`` or ``RES_NONE`` makes the tracker ready
+at once. ``RES_SNP_Q``, ``RES_MEM_RD`` and ``RES_WBB`` wake on the matching free pulse.
+A pulse in the ``WAKE_WINDOW`` (4) cycles before the replay also wakes it, because the
+pulse may fall between the P4 decision and P5.
+
+6 Pick and Busy-Way CAM
+=======================
+
+The pick takes one pass per cycle, round robin over three classes: eviction (WriteBack
+and Evict trackers), normal (every other tracker, including stash-clear passes) and
+maintenance. Within a class a round-robin arbiter chooses among ready trackers whose
+bank is not in ``block_bank_i``. The maintenance request is skipped likewise and is
+never accepted in reset or in the first cycle after it. Maintenance picks must carry
+an ID of 112 or more, because results for tracker IDs are taken as tracker results.
+
+The busy-way CAM compares ``bw_set_i`` with the set of every node that holds a way
+reservation (a tracker with ``way_rsv`` from its P5 until it retires, a BI with
+``to_llc`` until it retires) and returns the mask one cycle later. Two nodes may
+reserve one way only if they are on the same line.
+
+7 Timing
+========
+
+The latencies at the ports are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Cycles
+   * - Allocation transfer (A0)
+     - ``dbuf_clear_o[0]``, CAM entry, payload write (A1)
+     - 1
+   * - A1
+     - Earliest pick of the new tracker (P0)
+     - 1
+   * - Pick (P0)
+     - ``pick_o`` (P1), ``pick_payload_o`` (P2)
+     - 1, 2
+   * - ``bw_set_i``
+     - ``bw_mask_o``
+     - 1
+   * - Scheduler grant
+     - RSP, CompData or snoop request at the output FIFO
+     - 3 (two-cycle payload read)
+   * - Scheduler grant
+     - Data-array write or WBB command at the output FIFO
+     - 1
+   * - Event pulse
+     - State change
+     - 1
+
+The deepest paths are the 112-entry CAM compare with the tail and head selection in A1
+and P5, the 96-entry pick with the line multiplexer and the BI drop compare, and the
+free count (a 96-bit population count of the next free vector).
+
+8 Errors
+========
+
+A CompAck for a home ID that is not waiting for one, a second CompAck for one ID in the
+same cycle, and data for a home ID that is not waiting for data are dropped and
+reported on ``err_report_o``. No tracker state changes. Snoop, read, write and WBB
+completions come from units inside the slice, so an unexpected one is caught by an
+assertion instead.
+
+9 Verification
+==============
+
+The testbench in ``dv/unit/tracker`` drives the table alone. Its reference model is
+written from the transaction flows: a queue per line in allocation order with BIs at
+their placement, the pass outcomes it chose, and the completions it sent. It checks
+every pick (head of its line, data present, bank not blocked, payload), every
+response, snoop request, data-array write and WBB command (due, once, correct fields),
+every retirement (head, all waits met), the busy-way mask, the data-buffer clears and
+the error reports. A cycle watchdog stops a test that makes no progress. The tests are
+listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``tracker_smoke``
+     - Each request type alone, then all at once
+   * - ``tracker_chain``
+     - 300 random requests to one line with replays
+   * - ``tracker_bi_place``
+     - BI alone, behind a passed head, ahead of a WriteBack waiting for data, then
+       random traffic on two lines for same-cycle append and dropped picks
+   * - ``tracker_dr1``
+     - WriteBack behind a ReadUnique waiting for snoops
+   * - ``tracker_stash``
+     - StashWrite pull, decline, and a BI behind a declined StashWrite
+   * - ``tracker_exhaust``
+     - 64 lines, full arrival rate, long latencies, many BIs, Retry and PCrdGrant
+   * - ``tracker_errors``
+     - Random traffic with unexpected CompAck and data
+   * - ``tracker_reset``
+     - Reset in mid-traffic and an access in the first cycle after it
+   * - ``tracker_random``, ``tracker_random_wide``
+     - Random traffic with back-pressure, replays, BIs and maintenance picks
+
+The testbench reads the retire vector and a few internal strobes of the design to time
+its retirement checks and to count coverage. Expected values come only from the
+model.

@@ -1,0 +1,545 @@
+// =============================================================================
+// tracker_tb.sv : tracker table testbench top
+// =============================================================================
+
+module tracker_tb;
+
+  import blr_pkg::*;
+  import tracker_tb_pkg::*;
+
+  // ===========================================================================
+  // Clock, interface and design
+  // ===========================================================================
+  logic clk = 1'b0;
+  always #5 clk = !clk;
+
+  tracker_tb_if vif (.clk(clk));
+
+  blr_tracker_table dut (
+      .clk_i             (clk),
+      .rst_ni            (vif.rst_n),
+      .node_id_i         (vif.node_id),
+      .alloc_valid_i     (vif.alloc_valid),
+      .alloc_req_i       (vif.alloc_req),
+      .alloc_ready_o     (vif.alloc_ready),
+      .alloc_id_o        (vif.alloc_id),
+      .free_cnt_o        (vif.free_cnt),
+      .held_cnt_i        (vif.held_cnt),
+      .trk_wait_o        (vif.trk_wait),
+      .dbuf_clear_o      (vif.dbuf_clear),
+      .block_bank_i      (vif.block_bank),
+      .pick_o            (vif.pick),
+      .pick_payload_o    (vif.pick_payload),
+      .maint_pick_valid_i(vif.maint_valid),
+      .maint_pick_i      (vif.maint_pick),
+      .maint_pick_ready_o(vif.maint_ready),
+      .bw_set_i          (vif.bw_set),
+      .bw_mask_o         (vif.bw_mask),
+      .pass_result_i     (vif.pass_result),
+      .bi_create_i       (vif.bi_create),
+      .bi_free_o         (vif.bi_free),
+      .bi_free_idx_o     (vif.bi_free_idx),
+      .comp_ack_i        (vif.comp_ack),
+      .data_arrival_i    (vif.data_arrival),
+      .snp_done_i        (vif.snp_done),
+      .rd_done_i         (vif.rd_done),
+      .wr_done_i         (vif.wr_done),
+      .mem_rd_done_i     (vif.mem_rd_done),
+      .wbb_done_i        (vif.wbb_done),
+      .free_snp_q_i      (vif.free_snp_q),
+      .free_mem_rd_i     (vif.free_mem_rd),
+      .free_wbb_i        (vif.free_wbb),
+      .rsp_valid_o       (vif.rsp_valid),
+      .rsp_flit_o        (vif.rsp_flit),
+      .rsp_ready_i       (vif.rsp_ready),
+      .dat_valid_o       (vif.dat_valid),
+      .dat_req_o         (vif.dat_req),
+      .dat_ready_i       (vif.dat_ready),
+      .wr_cmd_valid_o    (vif.wr_valid),
+      .wr_cmd_o          (vif.wr_cmd),
+      .wr_cmd_ready_i    (vif.wr_ready),
+      .wbb_cmd_valid_o   (vif.wbb_valid),
+      .wbb_cmd_o         (vif.wbb_cmd),
+      .wbb_cmd_ready_i   (vif.wbb_ready),
+      .trk_snp_valid_o   (vif.snp_valid),
+      .trk_snp_req_o     (vif.snp_req),
+      .trk_snp_ready_i   (vif.snp_ready),
+      .ev_retire_o       (vif.ev_retire),
+      .ev_bi_create_o    (vif.ev_bi_create),
+      .idle_o            (vif.idle),
+      .err_report_o      (vif.err_report)
+  );
+
+  // Observation points inside the design
+  assign vif.probe_retire    = dut.node_retire;
+  assign vif.probe_join_bi   = dut.u_chain.same_line;
+  assign vif.probe_pick_drop = dut.u_pick.drop && dut.u_pick.tracker_win;
+  assign vif.probe_handoff   = dut.u_chain.handoff;
+
+  // ===========================================================================
+  // Test object
+  // ===========================================================================
+  tb_cfg cfg;
+  tb_env env;
+  string test;
+  int unsigned seed;
+  bit done;
+
+  function void quiet_inputs();
+    vif.alloc_valid  = 1'b0;
+    vif.alloc_req    = '0;
+    vif.held_cnt     = '0;
+    vif.block_bank   = '0;
+    vif.maint_valid  = 1'b0;
+    vif.maint_pick   = '0;
+    vif.bw_set       = '0;
+    vif.pass_result  = '0;
+    vif.bi_create    = '0;
+    vif.comp_ack     = '0;
+    vif.data_arrival = '0;
+    vif.snp_done     = '0;
+    vif.rd_done      = '0;
+    vif.wr_done      = '0;
+    vif.mem_rd_done  = '0;
+    vif.wbb_done     = '0;
+    vif.free_snp_q   = 1'b0;
+    vif.free_mem_rd  = 1'b0;
+    vif.free_wbb     = 1'b0;
+    vif.rsp_ready    = 1'b0;
+    vif.dat_ready    = 1'b0;
+    vif.wr_ready     = '0;
+    vif.wbb_ready    = 1'b0;
+    vif.snp_ready    = 1'b0;
+  endfunction
+
+  // ===========================================================================
+  // Configurations
+  // ===========================================================================
+  function void configure();
+    cfg.name = test;
+    case (test)
+      "tracker_smoke": begin
+        cfg.random_stream = 0;
+        cfg.sets          = 2;
+        cfg.tags          = 4;
+        cfg.replay_pct    = 0;
+        cfg.bi_pct        = 0;
+        cfg.ready_pct     = 100;
+        cfg.maint_pct     = 0;
+      end
+      "tracker_chain": begin
+        cfg.sets        = 1;
+        cfg.tags        = 1;
+        cfg.requests    = 300;
+        cfg.arrival_pct = 60;
+        cfg.replay_pct  = 15;
+        cfg.bi_pct      = 0;
+      end
+      "tracker_bi_place": begin
+        cfg.random_stream = 0;
+        cfg.sets          = 1;
+        cfg.tags          = 3;
+        cfg.replay_pct    = 0;
+        cfg.bi_pct        = 0;
+        cfg.maint_pct     = 0;
+      end
+      "tracker_dr1", "tracker_stash": begin
+        cfg.random_stream = 0;
+        cfg.sets          = 1;
+        cfg.tags          = 3;
+        cfg.replay_pct    = 0;
+        cfg.bi_pct        = 0;
+        cfg.maint_pct     = 0;
+      end
+      "tracker_exhaust": begin
+        cfg.sets         = 16;
+        cfg.tags         = 4;
+        cfg.requests     = 4000;
+        cfg.arrival_pct  = 100;
+        cfg.delay_max    = 150;
+        cfg.snoop_max    = 200;
+        cfg.bi_pct       = 70;
+        cfg.bi_snoop_max = 900;
+        cfg.outstanding  = 8;
+        cfg.replay_pct   = 5;
+        cfg.ready_pct    = 60;
+        cfg.free_pct     = 3;
+      end
+      "tracker_errors": begin
+        cfg.requests = 1500;
+        cfg.err_pct  = 10;
+      end
+      "tracker_reset": begin
+        cfg.requests = 1500;
+        cfg.reset_at = 3000;
+      end
+      "tracker_random": begin
+        cfg.requests = 2500;
+      end
+      "tracker_random_wide": begin
+        cfg.sets      = 8;
+        cfg.tags      = 4;
+        cfg.requests  = 3000;
+        cfg.ready_pct = 50;
+        cfg.bi_pct    = 25;
+      end
+      default: $fatal(1, "unknown test %s", test);
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Directed helpers
+  // ===========================================================================
+  task automatic cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_retired(tb_item it, int unsigned limit = 20000);
+    int unsigned waited = 0;
+    while (it.retired_at == 0) begin
+      @(posedge clk);
+      if (++waited > limit) $fatal(1, "transaction %0d did not retire", it.uid);
+    end
+  endtask
+
+  task automatic wait_until_passed(tb_item it, int unsigned limit = 5000);
+    int unsigned waited = 0;
+    while (!it.passed) begin
+      @(posedge clk);
+      if (++waited > limit) $fatal(1, "transaction %0d made no pass", it.uid);
+    end
+  endtask
+
+  task automatic wait_drained(int unsigned limit = 50000);
+    int unsigned waited = 0;
+    while (!env.drained()) begin
+      @(posedge clk);
+      if (++waited > limit) $fatal(1, "traffic did not drain");
+    end
+  endtask
+
+  // Releases every held completion of one transaction
+  function automatic void release_held(tb_item it);
+    it.hold_data  = 0;
+    it.hold_snoop = 0;
+    it.hold_read  = 0;
+    foreach (env.snp_q[i])
+    if (env.snp_q[i].id == it.id && env.snp_q[i].due == HOLD) env.snp_q[i].due = env.cycle;
+    foreach (env.mem_q[i])
+    if (env.mem_q[i].id == it.id && env.mem_q[i].due == HOLD) env.mem_q[i].due = env.cycle;
+    foreach (env.data_q[i])
+    if (env.data_q[i].id == it.id && env.data_q[i].due == HOLD) env.data_q[i].due = env.cycle;
+    for (int b = 0; b < BANKS; b++) begin
+      foreach (env.rd_q[b][i])
+      if (env.rd_q[b][i].id == it.id && env.rd_q[b][i].due == HOLD) env.rd_q[b][i].due = env.cycle;
+    end
+  endfunction
+
+  function automatic tb_item request(req_op_e op, line_addr_t addr);
+    tb_item it;
+    it = env.new_request(op, addr);
+    it.no_replay = 1;
+    if (op == REQ_STASH_WRITE) begin
+      it.req.tgt_is_cluster = 1'b1;
+      it.req.tgt_cluster    = 4'd5;
+      it.req.flit.stash_tgt = NODE_W'(5);
+    end
+    return it;
+  endfunction
+
+  function automatic void expect_cover(string name);
+    if (env.count(name) == 0) env.fail($sformatf("case %s never happened", name));
+  endfunction
+
+  // ===========================================================================
+  // Directed scripts
+  // ===========================================================================
+  task automatic script_smoke();
+    tb_item items[$];
+    req_op_e ops[7] = '{
+        REQ_READ_SHARED,
+        REQ_READ_UNIQUE,
+        REQ_CLEAN_UNIQUE,
+        REQ_WRITE_BACK,
+        REQ_EVICT,
+        REQ_WRITE_UNIQUE,
+        REQ_STASH_WRITE
+    };
+    // One of each, one after the other
+    foreach (ops[o]) begin
+      tb_item it;
+      it = request(ops[o], env.pool[o%env.pool.size()]);
+      if (ops[o] == REQ_STASH_WRITE) begin
+        it.f_stash = 1;
+        it.f_pull  = 1;
+      end
+      env.submit(it);
+      wait_retired(it);
+    end
+    // All at once on separate lines
+    foreach (ops[o]) begin
+      tb_item it;
+      it = request(ops[o], env.pool[o]);
+      items.push_back(it);
+      env.submit(it);
+    end
+    foreach (items[i]) wait_retired(items[i]);
+    expect_cover("stash_pull_data");
+  endtask
+
+  task automatic script_bi_place();
+    line_addr_t x;
+    line_addr_t y;
+    tb_item     a;
+    tb_item     b;
+    tb_item     c;
+    x                 = env.pool[0];
+    y                 = env.pool[1];
+
+    // No chain on the victim line
+    a                 = request(REQ_READ_SHARED, x);
+    a.bi_victim_valid = 1;
+    a.bi_victim       = y;
+    env.submit(a);
+    wait_retired(a);
+    wait_drained();
+    expect_cover("bi_alone");
+
+    // Head passed, waiting for memory data
+    b             = request(REQ_READ_SHARED, y);
+    b.f_comp_only = 0;
+    b.f_src       = SRC_MEM;
+    b.hold_read   = 1;
+    env.submit(b);
+    wait_until_passed(b);
+    a                 = request(REQ_READ_UNIQUE, x);
+    a.f_comp_only     = 0;
+    a.bi_victim_valid = 1;
+    a.bi_victim       = y;
+    env.submit(a);
+    wait_retired(a);
+    cycles(50);
+    release_held(b);
+    wait_drained();
+    expect_cover("bi_after_head");
+
+    // Head not passed: a WriteBack that has CompDBIDResp but no data yet
+    c = request(REQ_WRITE_BACK, y);
+    c.hold_data = 1;
+    env.submit(c);
+    while (c.dbid_cnt == 0) @(posedge clk);
+    a                 = request(REQ_READ_SHARED, x);
+    a.f_comp_only     = 0;
+    a.bi_victim_valid = 1;
+    a.bi_victim       = y;
+    a.f_bi_excl       = 1;
+    a.f_bi_llc        = 1;
+    env.submit(a);
+    wait_retired(a);
+    cycles(50);
+    release_held(c);
+    wait_drained();
+    expect_cover("bi_before_head");
+    expect_cover("bi_before_wb");
+
+    // Random traffic on two lines of one set for the same-cycle cases
+    cfg.random_stream = 1;
+    cfg.requests      = env.requests_made + 700;
+    cfg.tags          = 2;
+    cfg.bi_pct        = 60;
+    cfg.arrival_pct   = 80;
+    cfg.replay_pct    = 5;
+    env.build_pool();
+    wait_drained(200000);
+    expect_cover("join_bi_same_cycle");
+    expect_cover("pick_drop");
+  endtask
+
+  task automatic script_dr1();
+    line_addr_t y;
+    tb_item     reader;
+    tb_item     wb;
+    y                  = env.pool[1];
+    reader             = request(REQ_READ_UNIQUE, y);
+    reader.f_comp_only = 0;
+    reader.f_snp       = 1;
+    reader.hold_snoop  = 1;
+    env.submit(reader);
+    wait_until_passed(reader);
+    wb = request(REQ_WRITE_BACK, y);
+    env.submit(wb);
+    cycles(300);
+    if (wb.dbid_cnt != 0) env.fail("CompDBIDResp sent to a chained WriteBack");
+    release_held(reader);
+    wait_retired(wb);
+    if (!(wb.dbid_at > reader.retired_at)) env.fail("CompDBIDResp before the older reader retired");
+    wait_drained();
+  endtask
+
+  task automatic script_stash();
+    line_addr_t x;
+    line_addr_t y;
+    tb_item     sw;
+    tb_item     reader;
+    x = env.pool[0];
+    y = env.pool[1];
+
+    // Pull
+    sw = request(REQ_STASH_WRITE, y);
+    sw.f_stash = 1;
+    sw.f_pull = 1;
+    env.submit(sw);
+    wait_retired(sw);
+    expect_cover("stash_pull_data");
+
+    // Decline, then the clearing pass
+    sw = request(REQ_STASH_WRITE, y);
+    sw.f_stash = 1;
+    sw.f_pull = 0;
+    env.submit(sw);
+    wait_retired(sw);
+    expect_cover("stash_clear_pass");
+
+    // Decline with a BI placed behind the StashWrite before its second pass
+    sw            = request(REQ_STASH_WRITE, y);
+    sw.f_stash    = 1;
+    sw.f_pull     = 0;
+    sw.f_snp      = 0;
+    sw.hold_snoop = 1;
+    env.submit(sw);
+    while (sw.stash_cnt == 0) @(posedge clk);
+    reader                 = request(REQ_READ_SHARED, x);
+    reader.f_comp_only     = 0;
+    reader.bi_victim_valid = 1;
+    reader.bi_victim       = y;
+    env.submit(reader);
+    wait_retired(reader);
+    release_held(sw);
+    wait_drained();
+    expect_cover("bi_after_head");
+    expect_cover("stash_decline");
+  endtask
+
+  // ===========================================================================
+  // Main loop
+  // ===========================================================================
+  task automatic run_cycles();
+    forever begin
+      @(negedge clk);
+      if (!vif.rst_n) begin
+        quiet_inputs();
+        continue;
+      end
+      env.drive();
+      #1;
+      env.sample();
+      env.check_hang();
+      if (env.cycle > cfg.cycle_limit) $fatal(1, "cycle limit reached");
+    end
+  endtask
+
+  // Reset is asserted and released in the middle of the clock-high phase, so
+  // the drive and sample steps at the falling edge never straddle it.
+  task automatic apply_reset(int unsigned length);
+    @(posedge clk);
+    #2;
+    vif.rst_n = 1'b0;
+    repeat (length) begin
+      @(posedge clk);
+      #1;
+      if (vif.alloc_ready || vif.maint_ready || vif.bi_free) env.fail("port ready in reset");
+      if (vif.rsp_valid || vif.dat_valid || vif.snp_valid || vif.wbb_valid || |vif.wr_valid ||
+          vif.pick.valid) begin
+        env.fail("output valid in reset");
+      end
+    end
+    env.reset_model();
+    #1;
+    vif.rst_n = 1'b1;
+  endtask
+
+  task automatic script_reset();
+    while (env.cycle < cfg.reset_at || env.by_id.size() == 0) @(posedge clk);
+    // The whole domain resets: requesters forget their requests as well
+    foreach (env.all_items[i]) if (env.all_items[i].retired_at == 0) env.all_items[i].abandoned = 1;
+    env.hit("reset_in_traffic");
+    apply_reset(6);
+    // An access in the first cycle after reset, then more traffic
+    env.submit(env.new_request(REQ_READ_SHARED, env.pool[0]));
+    cfg.requests = env.requests_made + 800;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test)) test = "tracker_random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cfg = new();
+    configure();
+    vif.node_id = NODE_W'(50);
+    env = new(vif, cfg);
+    env.build_pool();
+    // A falling edge on the reset, so the asynchronous reset takes effect
+    // before the first clock edge
+    vif.rst_n = 1'b1;
+    quiet_inputs();
+    #1;
+    vif.rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    vif.rst_n = 1'b1;
+
+    fork
+      run_cycles();
+      begin
+        case (test)
+          "tracker_smoke":    script_smoke();
+          "tracker_bi_place": script_bi_place();
+          "tracker_dr1":      script_dr1();
+          "tracker_stash":    script_stash();
+          "tracker_reset": begin
+            script_reset();
+            wait_drained(500000);
+          end
+          default:            wait_drained(cfg.cycle_limit);
+        endcase
+        cycles(20);
+      end
+    join_any
+
+    // Test-specific cases
+    case (test)
+      "tracker_chain": begin
+        expect_cover("chained");
+        expect_cover("long_chain");
+        expect_cover("handoff");
+      end
+      "tracker_exhaust": begin
+        expect_cover("retry");
+        expect_cover("pcrd_grant");
+        expect_cover("bi_overflow");
+        expect_cover("trk_wait");
+        expect_cover("bi_replay");
+      end
+      "tracker_errors": begin
+        expect_cover("err_rsp");
+        expect_cover("err_dat");
+      end
+      "tracker_reset": expect_cover("reset_in_traffic");
+      "tracker_random", "tracker_random_wide": begin
+        expect_cover("bi_created");
+        expect_cover("stash_pull");
+        expect_cover("stash_decline");
+        expect_cover("wb_cancel");
+        expect_cover("chained");
+      end
+      default: ;
+    endcase
+
+    env.final_checks();
+    env.report();
+    if (env.errors == 0) $display("TEST PASSED %s seed %0d", test, seed);
+    else $display("TEST FAILED %s seed %0d: %0d errors", test, seed, env.errors);
+    $finish;
+  end
+
+endmodule

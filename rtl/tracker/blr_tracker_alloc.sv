@@ -1,0 +1,257 @@
+// =============================================================================
+// blr_tracker_alloc.sv : tracker allocation and BI slot offer
+// =============================================================================
+
+`include "blr_assert.svh"
+
+module blr_tracker_alloc
+  import blr_pkg::*;
+  import blr_tracker_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Ingress
+    input  logic                       alloc_valid_i,
+    input  alloc_req_t                 alloc_req_i,
+    output logic                       alloc_ready_o,
+    output logic       [    TRK_W-1:0] alloc_id_o,
+    input  logic       [TRK_CNT_W-1:0] held_cnt_i,
+    output logic       [TRK_CNT_W-1:0] free_cnt_o,
+
+    // Trackers
+    input  logic [TRACKERS-1:0] free_i,
+    input  logic [TRACKERS-1:0] retire_i,
+    output logic [TRACKERS-1:0] take_o,
+
+    // Allocation stage A1
+    output logic                   join_valid_o,
+    output logic       [TRK_W-1:0] join_id_o,
+    output alloc_req_t             join_req_o,
+
+    // BI slots
+    input  logic       [BI_ENTRIES-1:0] bi_entry_free_i,
+    input  logic       [       OVF_W:0] ovf_free_cnt_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the BI's valid and home ID are needed here
+    input  bi_create_t                  bi_create_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                        bi_free_o,
+    output logic       [ HOME_ID_W-1:0] bi_free_idx_o
+);
+
+  // ===========================================================================
+  // Out of reset
+  // ===========================================================================
+  // Free trackers decode as free during reset, so allocation and the BI offer
+  // wait for this flop.
+  logic alive_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Offer held from the previous cycle
+  // ===========================================================================
+  // The pipeline reads the offer in P4 and may use it in P5, one cycle later,
+  // so last cycle's offer is neither offered again nor allocated.
+  logic                  pend_valid_q;
+  logic [ HOME_ID_W-1:0] pend_id_q;
+  logic                  pend_trk;
+  logic [  TRACKERS-1:0] pend_trk_mask;
+  logic [BI_ENTRIES-1:0] pend_bi_mask;
+
+  assign pend_trk = pend_valid_q && (pend_id_q < HOME_ID_W'(TRACKERS));
+
+  always_comb begin
+    pend_trk_mask = '0;
+    pend_bi_mask  = '0;
+    if (pend_trk) begin
+      pend_trk_mask[pend_id_q[TRK_W-1:0]] = 1'b1;
+    end else if (pend_valid_q) begin
+      pend_bi_mask[BI_W'(pend_id_q-HOME_ID_W'(TRACKERS))] = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Free trackers
+  // ===========================================================================
+  logic [TRACKERS-1:0] trk_cand;
+  logic [TRACKERS-1:0] low_onehot;
+  logic [   TRK_W-1:0] low_index;
+  logic                low_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The reversed one-hot is not needed, only its index
+  logic [TRACKERS-1:0] high_onehot_rev;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [   TRK_W-1:0] high_index_rev;
+  logic                high_valid;
+  logic [   TRK_W-1:0] high_index;
+  logic                single;
+
+  assign trk_cand = alive_q ? (free_i & ~pend_trk_mask) : '0;
+
+  blr_prio_enc #(
+      .N(TRACKERS)
+  ) u_low (
+      .in_i    (trk_cand),
+      .onehot_o(low_onehot),
+      .index_o (low_index),
+      .valid_o (low_valid)
+  );
+
+  // Highest free tracker, so that an overflow offer and an allocation only
+  // meet when a single tracker is free
+  blr_prio_enc #(
+      .N(TRACKERS)
+  ) u_high (
+      .in_i    ({<<{trk_cand}}),
+      .onehot_o(high_onehot_rev),
+      .index_o (high_index_rev),
+      .valid_o (high_valid)
+  );
+
+  assign high_index = TRK_W'(TRACKERS - 1) - high_index_rev;
+  assign single     = low_index == high_index;
+
+  // ===========================================================================
+  // BI offer
+  // ===========================================================================
+  logic        [BI_ENTRIES-1:0] bi_cand;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the index of the free BI entry is offered
+  logic        [BI_ENTRIES-1:0] bi_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [      BI_W-1:0] bi_index;
+  logic                         bi_valid;
+  logic signed [ TRK_CNT_W+1:0] spare;
+  logic                         ovf_ok;
+
+  assign bi_cand = alive_q ? (bi_entry_free_i & ~pend_bi_mask) : '0;
+
+  blr_prio_enc #(
+      .N(BI_ENTRIES)
+  ) u_bi (
+      .in_i    (bi_cand),
+      .onehot_o(bi_onehot),
+      .index_o (bi_index),
+      .valid_o (bi_valid)
+  );
+
+  // An overflow tracker is offered only while free_cnt - held_cnt stays above
+  // zero, and never the last free tracker while the ingress offers a request.
+  assign spare = $signed(
+      {2'b00, free_cnt_o}
+  ) - $signed(
+      {2'b00, held_cnt_i}
+  ) - $signed(
+      (TRK_CNT_W + 2)'(pend_trk)
+  );
+  assign ovf_ok = !bi_valid && high_valid && (spare > 0) &&
+      (ovf_free_cnt_i > (OVF_W + 1)'(pend_trk)) && !(alloc_valid_i && single);
+
+  assign bi_free_o = bi_valid || ovf_ok;
+  assign bi_free_idx_o = bi_valid ? HOME_ID_W'(TRACKERS) + HOME_ID_W'(bi_index) :
+      HOME_ID_W'(high_index);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_valid_q <= 1'b0;
+      pend_id_q    <= '0;
+    end else begin
+      pend_valid_q <= bi_free_o;
+      pend_id_q    <= bi_free_idx_o;
+    end
+  end
+
+  // ===========================================================================
+  // Allocation stage A0
+  // ===========================================================================
+  logic fire;
+
+  assign alloc_ready_o = low_valid && !(ovf_ok && single);
+  assign alloc_id_o    = low_index;
+  assign fire          = alloc_valid_i && alloc_ready_o;
+  assign take_o        = fire ? low_onehot : '0;
+
+  // ===========================================================================
+  // Allocation stage A1
+  // ===========================================================================
+  logic                   join_valid_q;
+  logic       [TRK_W-1:0] join_id_q;
+  alloc_req_t             join_req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      join_valid_q <= 1'b0;
+      join_id_q    <= '0;
+    end else begin
+      join_valid_q <= fire;
+      if (fire) begin
+        join_id_q <= low_index;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fire) begin
+      join_req_q <= alloc_req_i;
+    end
+  end
+
+  assign join_valid_o = join_valid_q;
+  assign join_id_o    = join_id_q;
+  assign join_req_o   = join_req_q;
+
+  // ===========================================================================
+  // Free count
+  // ===========================================================================
+  logic [ TRACKERS-1:0] lend_mask;
+  logic [ TRACKERS-1:0] free_next;
+  logic [TRK_CNT_W-1:0] free_cnt_q;
+
+  always_comb begin
+    lend_mask = '0;
+    if (bi_create_i.valid && bi_create_i.id < HOME_ID_W'(TRACKERS)) begin
+      lend_mask[bi_create_i.id[TRK_W-1:0]] = 1'b1;
+    end
+  end
+
+  assign free_next = (free_i & ~take_o & ~lend_mask) | retire_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_cnt_q <= TRK_CNT_W'(TRACKERS);
+    end else begin
+      free_cnt_q <= TRK_CNT_W'($countones(free_next));
+    end
+  end
+
+  assign free_cnt_o = free_cnt_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  // The macros read rst_ni in disable iff, which Verilator counts as a
+  // synchronous use of the asynchronous reset.
+  /* verilator lint_off SYNCASYNCNET */
+  `BLR_ASSERT(AllocReqStable, alloc_valid_i && !alloc_ready_o |=> alloc_valid_i && $stable
+                              (alloc_req_i))
+  `BLR_ASSERT(TakeOnlyFree, (take_o & ~free_i) == '0)
+  `BLR_ASSERT(TakeOneHot, $onehot0(take_o))
+  `BLR_ASSERT(LendOnlyFree, (lend_mask & ~free_i) == '0)
+  `BLR_ASSERT(LendWasOffered, bi_create_i.valid |-> pend_valid_q && bi_create_i.id == pend_id_q)
+  `BLR_ASSERT(LendNotTaken, (lend_mask & take_o) == '0)
+  `BLR_ASSERT(RetireNotFree, (retire_i & free_i) == '0)
+  `BLR_ASSERT(FreeCountExact, free_cnt_q == TRK_CNT_W'($countones(free_i)))
+  `BLR_ASSERT(OfferNotPending, bi_free_o |-> !(pend_valid_q && bi_free_idx_o == pend_id_q))
+  `BLR_ASSERT_KNOWN(ReadyKnown, alloc_ready_o)
+  `BLR_ASSERT(NothingInReset, !rst_ni |-> !alloc_ready_o && !bi_free_o, clk_i, 1'b1)
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
