@@ -177,8 +177,9 @@ The ports of ``blr_maint`` are listed below.
    * - ``maint_pick_o``
      - out
      - ``pick_t``
-     - The pass: kind ``PASS_INIT``, home ID 0, opcode ``REQ_READ_SHARED``, and a line
-       address whose ``set_of()`` is the set being initialized.
+     - The pass: kind ``PASS_INIT``, home ID 112 (owned by no tracker or BI entry),
+       opcode ``REQ_READ_SHARED``, and a line address whose ``set_of()`` is the set
+       being initialized.
    * - ``init_done_o``
      - out
      - 1

@@ -18,6 +18,14 @@
   name : assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(sig)) \
     else $error("%m: %s is unknown", `"sig`");
 
+// Property that must hold while reset is asserted. It samples at the falling
+// clock edge: a simulator applies an asynchronous reset that was already low at
+// time zero only at the first rising edge, which a rising-edge sample would see
+// before the reset takes effect.
+`define BLR_ASSERT_IN_RESET(name, prop, clk = clk_i) \
+  name : assert property (@(negedge clk) (prop)) \
+    else $error("%m: assertion %s failed", `"name`");
+
 // Cover point
 `define BLR_COVER(name, prop, clk = clk_i, rst_n = rst_ni) \
   name : cover property (@(posedge clk) disable iff (!rst_n) (prop));
@@ -26,6 +34,7 @@
 
 `define BLR_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni)
 `define BLR_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni)
+`define BLR_ASSERT_IN_RESET(name, prop, clk = clk_i)
 `define BLR_COVER(name, prop, clk = clk_i, rst_n = rst_ni)
 
 `endif

@@ -33,6 +33,10 @@ module blr_maint
   localparam int unsigned DrainW = $clog2(DrainCycles + 1);
   localparam set_t LastSet = set_t'(SETS - 1);
 
+  // Home IDs below HOME_IDS belong to trackers and BI entries, whose owners
+  // take any pass result with their ID as their own.
+  localparam logic [HOME_ID_W-1:0] MaintId = HOME_ID_W'(HOME_IDS);
+
   typedef enum logic [1:0] {
     SWEEP_SETS  = 2'd0,
     SWEEP_DRAIN = 2'd1,
@@ -87,6 +91,7 @@ module blr_maint
     maint_pick_o        = '0;
     maint_pick_o.valid  = state_q == SWEEP_SETS;
     maint_pick_o.kind   = PASS_INIT;
+    maint_pick_o.id     = MaintId;
     maint_pick_o.addr   = addr_of(tag_t'(0), set_q);
     maint_pick_o.opcode = REQ_READ_SHARED;
   end
@@ -117,6 +122,7 @@ module blr_maint
   `BLR_ASSERT(PickStable,
               maint_pick_valid_o && !maint_pick_ready_i |=> maint_pick_valid_o && $stable
               (maint_pick_o))
+  `BLR_ASSERT(PickIdUnowned, maint_pick_valid_o |-> maint_pick_o.id >= HOME_ID_W'(HOME_IDS))
   `BLR_ASSERT(PickSetMatches, maint_pick_valid_o |-> set_of(maint_pick_o.addr) == set_q)
   `BLR_ASSERT(InitDoneHeld, init_done_o |=> init_done_o)
   `BLR_ASSERT(NoPickAfterSweep, init_done_o |-> !maint_pick_valid_o)
