@@ -10,7 +10,7 @@ FILELIST   ?= rtl/blr_slice.f
 CONFIGS    := 2048 256
 JOBS       ?= $(shell nproc)
 
-.PHONY: all lint test elab model regs-check clean
+.PHONY: all lint test elab mutants model regs-check clean
 
 all: lint test elab
 
@@ -35,6 +35,10 @@ regs-check:
 # -----------------------------------------------------------------------------
 test:
 	@bash dv/scripts/run_suite.sh dv/tests.txt $(JOBS) dv/unit/common/negative.txt
+
+# Deliberate test bugs, each applied to a copy, for the units whose own tests pass
+mutants:
+	@MUTANT_JOBS=$$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )) bash mutants/run.sh
 
 # -----------------------------------------------------------------------------
 # Protocol models (outside CI)

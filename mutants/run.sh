@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run.sh : apply each enabled mutant to a copy and run its test
+# run.sh : run the enabled mutant rows
 # =============================================================================
 # usage: run.sh [ID...]   (default: every row whose unit is in mutants/enabled.txt)
 # These are deliberate test bugs, applied only to copies under build/mutants.
@@ -25,66 +25,22 @@ if [ -z "$rows" ]; then
   exit 1
 fi
 
-run_row() {
-  id=$1
-  test=$2
-  copy=build/mutants/$id
-  rm -rf "$copy"
-  mkdir -p "$copy"
-  cp -r rtl dv "$copy/"
-  if ! python3 - "$id" "$copy" <<'PY'
-import csv, sys
-mid, copy = sys.argv[1], sys.argv[2]
-rows = csv.DictReader(l for l in open("mutants/table.csv") if not l.startswith("#"))
-row = next(r for r in rows if r["id"] == mid)
-path = f"{copy}/{row['file']}"
-lines = open(path).read().split("\n")
-index = int(row["line"]) - 1
-if index >= len(lines) or lines[index].strip() != row["old"]:
-    sys.exit(1)
-lines[index] = lines[index].replace(row["old"], row["new"])
-open(path, "w").write("\n".join(lines))
-PY
-  then
-    echo "GONE $id (line changed since the draw)"
-    return
-  fi
-  spec=$(grep -E "^$test\s" dv/tests.txt | head -1)
-  if [ -z "$spec" ]; then
-    echo "FAIL $id: test $test is not in dv/tests.txt"
-    return
-  fi
-  read -r _ key flist top seed plusargs <<<"$spec"
-  if ! (cd "$copy" && BUILD_JOBS=2 bash dv/scripts/build_sim.sh "$key" "$flist" "$top" >/dev/null); then
-    echo "BUILD-ERROR $id (not a kill)"
-    return
-  fi
-  log=$copy/run.log
-  # shellcheck disable=SC2086
-  timeout "${MUTANT_TIMEOUT:-900}" "$copy/build/sim/$key/V$top" +verilator+rand+reset+2 \
-    +verilator+seed+"$seed" +seed="$seed" $plusargs >"$log" 2>&1
-  rc=$?
-  if [ $rc = 124 ]; then
-    echo "TIMEOUT $id (wall clock, not a kill)"
-  elif [ $rc != 0 ] || ! grep -q "TEST PASSED" "$log"; then
-    echo "KILLED $id by $test"
-  else
-    echo "SURVIVED $id ($test passed)"
-  fi
-  rm -rf "$copy/build/sim"
-}
-export -f run_row
+echo "$rows" | xargs -P "${MUTANT_JOBS:-4}" -L 1 bash mutants/run_one.sh | tee build/mutants/results.txt
 
-echo "$rows" | xargs -P "${MUTANT_JOBS:-4}" -L 1 bash -c 'run_row "$@"' _ | tee build/mutants/results.txt
-killed=$(grep -c "^KILLED" build/mutants/results.txt)
+# Every row must give a result; only a kill, a changed line or a waiver passes.
 total=$(echo "$rows" | wc -l)
-waived=$(grep -v '^#' mutants/waived.txt 2>/dev/null | grep -c .)
-echo "mutants: $killed killed of $total run, $waived waived"
+done_rows=$(grep -cE "^(KILLED|SURVIVED|GONE|BUILD-ERROR|TIMEOUT|NOTEST) " build/mutants/results.txt)
+killed=$(grep -c "^KILLED" build/mutants/results.txt)
 bad=0
-while read -r status id _; do
-  [ "$status" = KILLED ] && continue
-  [ "$status" = GONE ] && continue
-  grep -q "^$id\b" mutants/waived.txt 2>/dev/null && continue
+if [ "$done_rows" != "$total" ]; then
+  echo "FAIL $done_rows results for $total rows"
   bad=1
+fi
+while read -r status id _; do
+  case "$status" in
+    KILLED | GONE) ;;
+    *) grep -q "^$id\b" mutants/waived.txt 2>/dev/null || bad=1 ;;
+  esac
 done <build/mutants/results.txt
+echo "mutants: $killed killed of $total run"
 [ "$bad" = 0 ]

@@ -27,7 +27,7 @@ build_fail=0
 while read -r key flist top; do
   echo "$key $flist $top"
 done <"$out/builds" | xargs -P "$jobs" -L 1 bash -c \
-  'BUILD_JOBS=2 bash dv/scripts/build_sim.sh "$0" "$1" "$2"' | tee "$out/build.log"
+  'BUILD_JOBS=4 bash dv/scripts/build_sim.sh "$0" "$1" "$2"' | tee "$out/build.log"
 grep -q "^FAIL build" "$out/build.log" && build_fail=1
 
 # Run
