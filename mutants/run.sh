@@ -39,7 +39,16 @@ fi
 while read -r status id _; do
   case "$status" in
     KILLED | GONE) ;;
-    *) grep -q "^$id\b" mutants/waived.txt 2>/dev/null || bad=1 ;;
+    SURVIVED)
+      if grep -q "^$id\b" mutants/waived.txt 2>/dev/null; then
+        echo "WAIVED $id (mutants/waived.txt)"
+      elif bash mutants/proofs/prove.sh "$id" | tail -1 | grep -q "^PROVED $id"; then
+        echo "EQUIVALENT $id (proved by mutants/proofs/prove.sh)"
+      else
+        bad=1
+      fi
+      ;;
+    *) bad=1 ;;
   esac
 done <build/mutants/results.txt
 echo "mutants: $killed killed of $total run"

@@ -225,7 +225,7 @@ module blr_ram_1r1w #(
   `BLR_ASSERT(NoAccessInSleep, re_i || we_i |-> !sleep_i)
   `BLR_ASSERT(NoAccessInWake, re_i || we_i |-> !$past(sleep_i) && !$past(sleep_i, 2))
   `BLR_ASSERT(NoAccessGated, re_i || we_i |-> !pgate_i)
-  `BLR_ASSERT_IN_RESET(NoAccessInReset, !rst_ni |-> !(re_i || we_i))
+  `BLR_ASSERT_IN_RESET(NoAccessInReset, !(re_i || we_i))
   `BLR_COVER(ReadWriteSameCycle, re_i && we_i)
   `BLR_COVER(AccessAtWake, (re_i || we_i) && $past(sleep_i, 3))
   /* verilator lint_on SYNCASYNCNET */

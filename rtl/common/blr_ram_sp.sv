@@ -215,7 +215,7 @@ module blr_ram_sp #(
   `BLR_ASSERT(NoAccessInSleep, req_i |-> !sleep_i)
   `BLR_ASSERT(NoAccessInWake, req_i |-> !$past(sleep_i) && !$past(sleep_i, 2))
   `BLR_ASSERT(NoAccessGated, req_i |-> !pgate_i)
-  `BLR_ASSERT_IN_RESET(NoAccessInReset, !rst_ni |-> !req_i)
+  `BLR_ASSERT_IN_RESET(NoAccessInReset, !req_i)
   `BLR_COVER(AccessAtWake, req_i && $past(sleep_i, 3))
   /* verilator lint_on SYNCASYNCNET */
 

@@ -32,7 +32,7 @@ module blr_reset_sync (
   // as a synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
   `BLR_ASSERT(ReleaseAfterHighEdge, $rose(rst_no) |-> $past(rst_ni))
-  `BLR_ASSERT_IN_RESET(LowInReset, !rst_ni |-> !rst_no)
+  `BLR_ASSERT_IN_RESET(LowInReset, !rst_no)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

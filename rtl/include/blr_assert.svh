@@ -18,12 +18,13 @@
   name : assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(sig)) \
     else $error("%m: %s is unknown", `"sig`");
 
-// Property that must hold while reset is asserted. It samples at the falling
-// clock edge: a simulator applies an asynchronous reset that was already low at
-// time zero only at the first rising edge, which a rising-edge sample would see
-// before the reset takes effect.
-`define BLR_ASSERT_IN_RESET(name, prop, clk = clk_i) \
-  name : assert property (@(negedge clk) (prop)) \
+// Expression that must hold while reset is asserted. It samples at the
+// falling clock edge: a simulator applies an asynchronous reset that was
+// already low at time zero only at the first rising edge, which a rising-edge
+// sample would see before the reset takes effect. Time zero is skipped
+// because the clock's first value can look like a falling edge.
+`define BLR_ASSERT_IN_RESET(name, expr, clk = clk_i, rst_n = rst_ni) \
+  name : assert property (@(negedge clk) ($time != 0) && !(rst_n) |-> (expr)) \
     else $error("%m: assertion %s failed", `"name`");
 
 // Cover point
@@ -34,7 +35,7 @@
 
 `define BLR_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni)
 `define BLR_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni)
-`define BLR_ASSERT_IN_RESET(name, prop, clk = clk_i)
+`define BLR_ASSERT_IN_RESET(name, expr, clk = clk_i, rst_n = rst_ni)
 `define BLR_COVER(name, prop, clk = clk_i, rst_n = rst_ni)
 
 `endif

@@ -507,9 +507,10 @@ module blr_slice
   );
 
   // A WBB copy is performed once the memory port has taken it: the buffer
-  // line is read in that cycle.
+  // line is read in that cycle. A release carries no data and is complete
+  // when granted, so it gets no completion.
   always_comb begin
-    wbb_done_d.valid = wbb_copy_valid && wbb_copy_ready;
+    wbb_done_d.valid = wbb_copy_valid && wbb_copy_ready && !wbb_copy.no_data;
     wbb_done_d.id    = wbb_copy.id;
   end
 

@@ -251,7 +251,7 @@ module blr_tracker_alloc
   `BLR_ASSERT(FreeCountExact, free_cnt_q == TRK_CNT_W'($countones(free_i)))
   `BLR_ASSERT(OfferNotPending, bi_free_o |-> !(pend_valid_q && bi_free_idx_o == pend_id_q))
   `BLR_ASSERT_KNOWN(ReadyKnown, alloc_ready_o)
-  `BLR_ASSERT_IN_RESET(NothingInReset, !rst_ni |-> !alloc_ready_o && !bi_free_o)
+  `BLR_ASSERT_IN_RESET(NothingInReset, !alloc_ready_o && !bi_free_o)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

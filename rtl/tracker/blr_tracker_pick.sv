@@ -238,7 +238,7 @@ module blr_tracker_pick
   // synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
   `BLR_ASSERT(GrantIsReady, (grant_o & ~ready_i) == '0)
-  `BLR_ASSERT_IN_RESET(NoMaintInReset, !rst_ni |-> !maint_ready_o)
+  `BLR_ASSERT_IN_RESET(NoMaintInReset, !maint_ready_o)
   `BLR_ASSERT(GrantOneHot, $onehot0(grant_o))
   `BLR_ASSERT(GrantBankOpen, (grant_o & ~open_bank) == '0)
   `BLR_ASSERT(ClassHasRequest, win |-> class_req[win_class])
