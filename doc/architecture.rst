@@ -339,3 +339,19 @@ The slice follows Bolster-LLC Slice Architecture with the changes below.
    * - A SnpResp with ``pull`` set from a node that is not the stash target is
        logged as a protocol error.
      - Only the stash target may pull.
+   * - Maintenance passes carry home ID 112, which no tracker or BI entry
+       owns.
+     - The pipeline returns a result for every pass, and a tracker takes
+       every result that carries its own ID.
+   * - The BI table must hold at least one entry. Its size is not a
+       configuration option.
+     - The protocol model deadlocks without it (``protocol_old_bi_trackers``):
+       with every tracker taken, a pass waiting for a BI tracker and an
+       eviction chained behind it can never free one.
+   * - ReadUnique's CompData and CleanUnique's Comp wait for every snoop
+       response, not only that of a unique holder.
+     - Otherwise E is granted while S copies still exist.
+   * - WriteBack and Evict clear the SF unique bit only when the requester was
+       present.
+     - A requester that lost the line to an earlier snoop must not clear the
+       unique bit of the new owner.

@@ -32,28 +32,30 @@ Microarchitecture. The findings are listed below.
      - High
      - CompDBIDResp is sent only when the WriteBack becomes the active
        transaction of its line.
-     - Not yet written
+     - ``tracker_dr1`` and ``dir_dr1`` (pass); ``protocol_old_wb_early``
+       fails as required (``make model``)
    * - DR-2
      - A partial WriteUnique or StashWrite that misses the LLC and gets no
        dirty snoop data is written with stale bytes around it.
      - High
      - The pass reserves a memory read (checking the WBB) and the fill is
        merged under the inverse byte enables.
-     - Not yet written
+     - ``dir_write_unique`` (pass); partial writes in the ``top_random*``
+       tests (listed as failing)
    * - DR-3
      - An AXI read error on a fill leaves the new tag valid over the victim's
        old data, so a later hit returns another line's data without poison.
      - High
      - The reserved way is written with every granule poisoned, and the line
        stays allocated.
-     - Not yet written
+     - ``dir_dr3`` (pass)
    * - DR-4
      - A Comp sent just before RETENTION has its credit returned while the
        egress is unclocked. The credit is lost and the slice eventually hangs.
      - High
      - The link front (inbound queues, credit returns, outbound credit
        counters) is always on.
-     - Not yet written
+     - None yet: retention is not built
    * - DR-5
      - A reset of the slice alone in mid-traffic leaves the mesh with extra
        credits, reuses a live AXI ID for a new read, and empties the SF while
@@ -62,47 +64,50 @@ Microarchitecture. The findings are listed below.
      - The mesh stop and the memory subordinate must be reset with the slice.
        AXI responses with no outstanding ID are dropped and logged. See also
        SR-4.
-     - Not yet written
+     - ``dir_reset`` (listed as failing)
    * - DR-6
      - One pass picks line Y's LLC way as its victim and Y as its SF victim.
        The BI's dirty data and the fill both write that way, and one is lost.
      - High
      - Y's LLC way is removed from the same pass's victim candidates.
-     - Not yet written
+     - ``tagpipe_dr6`` (pass), ``dir_dr6`` (listed as failing);
+       ``pipeline_old_sf_victim_way`` fails as required (``make model``)
    * - DR-7
      - A partition at its quota whose mask shrinks to ways holding none of its
        lines can never allocate again, and its old lines are never replaced.
      - Medium
      - A partition at its quota replaces its own lines in any way that is not
        gated, draining or reserved, whatever its mask.
-     - Not yet written
+     - ``tagpipe_quota_mask`` (pass)
    * - DR-8
      - An AXI write error arrives after the dirty data has left the WBB. Later
        reads see the memory's old value.
      - Medium
      - None in the design, because the data is no longer held. The error is
        logged as fatal data loss with its address and raises the interrupt.
-     - Not yet written
+     - ``dir_errors`` (listed as failing)
    * - DR-9
      - A drain pass that needs eight WBB entries at once starves under
        write-heavy traffic, and the PMU request is never answered.
      - Medium
      - A drain pass evicts as many lines as WBB entries are free (at least one)
        and revisits the set. The WBB serves drain and other passes in turn.
-     - Not yet written
+     - None yet: way drain is not built
    * - DR-10
      - Clusters that send an Evict for every clean eviction double the REQ
        flits and passes per line, capping hits near 0.5 per cycle.
      - High
      - The throughput tests use clusters that drop clean lines silently, as
        MESI allows. The Evict variant is measured and reported as a figure.
-     - Not yet written
+     - ``top_hit_rate_evict`` and ``top_miss_rate_evict`` (listed as
+       failing)
    * - DR-11
      - With a plain-bit slice hash (for example slice = a[7:6]) every line of
        a slice falls in one bank and a quarter of the sets.
      - High
      - The set index is a[16:6] XOR a[27:17].
-     - Not yet written
+     - ``top_hit_rate`` bank balance and ``top_random_hash1`` (listed as
+       failing)
    * - DR-12
      - Under backlog, normal requests hold all 92 general trackers and BIs are
        left with 4, so misses fall to about 0.13 per cycle. With Retry
@@ -110,21 +115,25 @@ Microarchitecture. The findings are listed below.
      - High
      - BIs run in a 16-entry BI table that joins the hazard CAM. A freed
        tracker goes to a waiting pass before any PCrdGrant.
-     - Not yet written
+     - ``tracker_exhaust`` and ``dir_retry`` (pass);
+       ``protocol_old_bi_trackers`` deadlocks as required (``make
+       model``); ``top_miss_rate`` (listed as failing)
    * - DR-13
      - Under overload each request is retried once, adding a Retry round trip
        to each tracker's life and doubling REQ in and RSP out flits.
      - Medium
      - The budget was recomputed with the BI table: 84 of 92 trackers at the
        miss target, even with one Retry per request.
-     - Not yet written
+     - ``top_miss_rate`` (listed as failing)
    * - DR-14
      - The 256-set layout configuration keeps all the control logic, about
        80,000 to 100,000 cells, more than the machine routes.
      - Medium
      - Layout runs unit by unit at the reduced size. The tracker payload moves
        into a RAM wrapper, and the tracker table stays under 40,000 cells.
-     - Not yet written
+     - A one-off synthesis of the tracker table gave 101,044 cells, over
+       the 40,000-cell budget (Bolster-LLC Known Issues); ``make synth``
+       and ``make pnr`` are not written
    * - DR-15
      - An SF victim held in M by a cluster is resident clean in the LLC. The
        BI writes the dirty data into that way but its tag stays clean, so a
@@ -132,7 +141,8 @@ Microarchitecture. The findings are listed below.
      - High
      - A pass that reserves a way for possibly dirty snoop data sets that
        way's dirty bit in the row it writes.
-     - Not yet written
+     - ``tagpipe_dr15`` (pass), ``dir_dr15`` (listed as failing);
+       ``pipeline_old_bi_dirty_bit`` fails as required (``make model``)
    * - DR-16
      - A ReadShared that snoops a unique holder and also reads the LLC gets
        the snoop's dirty data first. The later LLC read overwrites it, and the
@@ -141,7 +151,7 @@ Microarchitecture. The findings are listed below.
      - The data buffer fills by priority (write bytes, snoop data, then LLC or
        memory data) whatever the arrival order. CompData waits for the snoop
        response.
-     - Not yet written
+     - ``dir_dr16`` (pass)
    * - DR-17
      - Two WBB entries for one line (a write without allocation and a later
        BI) drain out of order and leave the older data in memory. A read can
@@ -150,7 +160,7 @@ Microarchitecture. The findings are listed below.
      - At most one WBB entry per line, overwritten in place. A write whose old
        data has left waits for B. The address is matched from the
        reservation.
-     - Not yet written
+     - ``dir_dr17`` (pass); the formal property is not written
 
 2 Second review
 ===============
@@ -176,28 +186,34 @@ below.
      - High
      - A stash target declines while it has any request outstanding for the
        line, not only a WriteBack or an Evict.
-     - Not yet written
+     - ``protocol_old_stash_decline`` fails as required (``make model``);
+       ``dir_stash`` (pass). The directed collision test
+       ``dir_stash_decline_outstanding_read`` is not written
    * - SR-2
      - False presence after a decline. The StashWrite's pass records the
        target as present and unique in case it pulls. After a decline the
-       target stays recorded as the unique holder of a line it does not have,
-       so later readers snoop it needlessly, none is granted E, and the entry
-       holds an SF way until a BI removes it.
-     - Medium
+       target stays recorded as a holder of a line it does not have, so its
+       chained CleanUnique is answered with Comp and no data. The target then
+       waits for data forever or completes its store on its old copy, which
+       destroys the I/O write.
+     - High
      - The home clears the declined target's presence and unique bit with a
        second pass before the StashWrite retires. This is the one exception to
        the one-pass rule.
-     - Not yet written
+     - ``protocol_old_stash_presence`` fails as required (``make
+       model``); ``tracker_stash`` (pass)
    * - SR-3
-     - BI data losing its WBB entry. A BI reserves the WBB entry that already
-       holds older data for its line. The older data is sent to memory, the
+     - Data losing its WBB entry. A BI (or a WriteBack without allocation, or
+       a dirty victim) reserves the WBB entry that already holds older data
+       for its line. The older data is sent to memory, the
        entry is freed and reused for another line, and the BI's dirty data
        then has no entry or lands in the wrong one.
      - High
      - A WBB entry reserved for data still to come stays allocated to its
        line until that data or a clean snoop response arrives, even if its
        older data is sent to memory meanwhile.
-     - Not yet written
+     - ``pipeline_old_wbb_release`` fails as required (``make model``);
+       ``dir_sr3`` (listed as failing)
    * - SR-4
      - Reset of the slice alone. The SF is lost while clusters still hold
        lines, so those lines are never snooped again. Two clusters can then
@@ -207,7 +223,7 @@ below.
        specification requires every requester to be reset with its L2
        invalidated, and the mesh stop and the memory subordinate to be reset
        with the slice.
-     - Not yet written
+     - ``dir_reset`` (listed as failing)
    * - SR-5
      - Scrub overwriting a newer write. The scrub reads a line with a
        correctable error, a write to the line completes, and the scrub then
@@ -215,4 +231,4 @@ below.
      - High
      - A correctable error found by the scrub is repaired by a transaction in
        the line's hazard chain that re-reads, corrects and writes.
-     - Not yet written
+     - None yet: patrol scrub is not built

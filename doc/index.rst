@@ -26,18 +26,20 @@ The slice is documented in the files below, listed from the ports inwards.
    * - `Common blocks <common.rst>`_
      - RAM wrappers, clock gate, reset synchronizer, FIFOs, arbiters, SECDED
    * - `Front end <front_end.rst>`_
-     - Ingress and egress
+     - Ingress, egress and registers
    * - `Tracker table <tracker.rst>`_
      - Trackers, BI table, hazard CAM and chains
    * - `Tag pipeline <tagpipe.rst>`_
      - Pipeline stages, lookup, replacement and reservation
    * - `Datapath <datapath.rst>`_
-     - Data array and data buffer
+     - Snoop engine, data array and data buffer
    * - `Memory port <memport.rst>`_
      - AXI4 manager and write-back buffer
    * - `Models <models.rst>`_
-     - Murphi models of the protocol
+     - Murphi models of the protocol and of the tag pipeline
+   * - `Verification <verification.rst>`_
+     - Top-level testbench, reference model, scoreboard and test plan
    * - `Design review <design_review.rst>`_
      - Review findings, fixes and covering tests
    * - `Known issues <known_issues.rst>`_
-     - Features not built, checks not run and weaknesses
+     - Failing tests, open targets, features not built and weaknesses

@@ -1,0 +1,104 @@
+# Bolster-LLC
+
+Bolster-LLC is a last-level cache slice in SystemVerilog: 2 MiB in 2,048 sets of 16
+ways with 64-byte lines, a 32K-entry inclusive snoop filter, 96 transaction trackers
+and 16 back-invalidation entries, 32 cache partitions and I/O stashing. It is the home
+node for the lines that the requesters' address hash sends it, speaks a credited
+four-channel fabric protocol (REQ, SNP, RSP with two inbound lanes, 512-bit DAT), and
+reaches memory through a 512-bit AXI4 manager. Registers sit behind APB4, and a
+four-phase handshake connects it to the PMU. The target is ASAP7 at 384 MHz on one
+clock.
+
+## Block diagram
+
+```
+            REQ  RSP-in x2  DAT-in                         SNP  RSP  DAT-out
+              |      |        |                             ^    ^      ^
+         +----v------v--------v----+                  +-----+----+------+--+
+         |         Ingress         |----------------->|       Egress       |
+         | credits, Retry, routing |                  |  outbound credits  |
+         +----+-------------+------+                  +--^-------^------^--+
+              | alloc       | CompAck, data                |       |      |
+         +----v-------------v------+   SnpUnique/Stash  +----+-----+--+   |
+         |      Tracker table      |------------------->| Snoop engine |   |
+         | 96 trackers, 16 BI, CAM |                    +--------------+   |
+         +----+-------------^------+                            ^          |
+         pick |             | pass result            snoop req  |          |
+         +----v-------------+------+---------------------------+          |
+         |   Tag pipeline P0-P5    |<--> Partition unit                   |
+         | tag + SF banks, SECDED  |<--> Memory port (AXI4, 16-entry WBB) |
+         +----+--------------------+                 ^                    |
+         read |                                      | fill, copy         |
+         +----v--------------------+          +------+--------------------+---+
+         |  Data array, 4 banks    |<-------->|  Data buffer, 112 lines       |
+         |  SECDED (72,64), poison |          |  fill by source priority      |
+         +-------------------------+          +-------------------------------+
+   Registers (APB4), power controller (PMU), maintenance engine (init sweep)
+```
+
+## Features
+
+What is built and connected at the top level (`rtl/top/blr_slice.sv`):
+
+| Unit | Built |
+| --- | --- |
+| Ingress | Credited REQ, RSP (two lanes) and DAT queues; classification; Retry, owed credits, PCrdGrant and held trackers; error completion |
+| Tracker table | 96 trackers for all seven request types, 16-entry BI table, hazard CAM with same-line chains, busy-way CAM, pick arbiter, payload RAM |
+| Tag pipeline | P0 to P5 over four banks of tag and snoop-filter macros, SECDED, partition-aware SRRIP, SF victim and BI creation, reservation and replay |
+| Snoop engine | One SNP flit per target cluster, response collection per home ID |
+| Data array | Four banks of way-group macros, in-order queues, SECDED (72,64) with poison, light sleep, bank clock gates |
+| Data buffer | One line per home ID, filled by source priority |
+| Memory port | AXI4 manager, 64 read and 48 write slots, 16-entry WBB with one entry per line |
+| Partition unit | Way masks, quotas, occupancy counters, bandwidth monitors |
+| Registers | APB4 configuration, error syndrome log, interrupts, event counters, monitors; C header `sw/include/blr_regs.h` |
+| Maintenance engine | Array initialization sweep |
+| Power controller | PMU handshake for the ON state |
+
+The features that are specified but not built yet, and every failing test and missed
+or unmeasured target, are listed in `doc/known_issues.rst`.
+
+## Running
+
+The test command, which CI runs through `.ci/run`:
+
+```
+make lint elab mutants test
+```
+
+| Target | What it runs |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the whole slice at 2,048 and 256 sets, and the register-header check |
+| `make elab` | Yosys (`read_slang`) elaboration at both sizes: no latch, combinational loop, undriven or multiply driven net |
+| `make mutants` | The mutant rows of the units whose own tests pass (common library, tracker table, tag pipeline), each applied to a copy and run against its test; a surviving row must be waived with a reason or proved equivalent |
+| `make test` | Unit tests of the common library, the tag pipeline and the tracker table, and the four-slice top-level tests in `dv/tests.txt`; tests named in `dv/known_failures.txt` may fail without failing the suite |
+| `make model` | The Murphi protocol and pipeline models with rumur (outside CI) |
+
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys for the mutant
+equivalence proofs, and rumur (installed by `make model` from Debian's packages).
+
+## Layout
+
+| Folder | Contents |
+| --- | --- |
+| `rtl/` | RTL, one folder per unit; `rtl/blr_slice.f` lists the whole slice |
+| `dv/` | Unit testbenches, the four-slice top-level environment, tests and test list |
+| `model/` | Murphi models |
+| `doc/` | Specification (`interface.rst`), architecture, unit datasheets, review tables, known issues |
+| `syn/` | Lint and elaboration scripts, macro blackboxes |
+| `sw/` | C register header and its generator |
+| `mutants/` | Mutant table, draw and run scripts |
+
+## Results
+
+The table below gives what the listed make targets showed on this release.
+
+| Check | Result | Target that ran it |
+| --- | --- | --- |
+| Lint and elaboration at 2,048 and 256 sets | clean | `make lint`, `make elab` |
+| Common library, tracker table and tag pipeline unit tests | pass | `make test` |
+| Top-level directed flows (ReadShared, ReadUnique, CleanUnique, WriteBack, Evict, WriteUnique, StashWrite, Retry, DR-1, DR-3, DR-16, DR-17) on four slices | pass | `make test` |
+| Protocol and pipeline models, every old rule failing on its own property | pass | `make model` |
+| Hit and miss throughput, energy, drain | not measured | `make test` (failing tests listed) |
+
+The throughput and energy targets of the requirements have not been met or
+measured yet; `doc/known_issues.rst` lists every failing test and open target.
