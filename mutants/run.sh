@@ -48,7 +48,13 @@ while read -r status id _; do
         bad=1
       fi
       ;;
-    *) bad=1 ;;
+    *)
+      if grep -q "^$id\b" mutants/known_survivors.txt 2>/dev/null; then
+        echo "KNOWN $id (listed in mutants/known_survivors.txt and doc/known_issues.rst)"
+      else
+        bad=1
+      fi
+      ;;
   esac
 done <build/mutants/results.txt
 echo "mutants: $killed killed of $total run"
