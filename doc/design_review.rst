@@ -70,7 +70,7 @@ Microarchitecture. The findings are listed below.
        The BI's dirty data and the fill both write that way, and one is lost.
      - High
      - Y's LLC way is removed from the same pass's victim candidates.
-     - ``tagpipe_dr6`` (pass), ``dir_dr6`` (listed as failing);
+     - ``tagpipe_dr6`` (pass), ``dir_dr6`` (pass);
        ``pipeline_old_sf_victim_way`` fails as required (``make model``)
    * - DR-7
      - A partition at its quota whose mask shrinks to ways holding none of its
@@ -99,15 +99,16 @@ Microarchitecture. The findings are listed below.
      - High
      - The throughput tests use clusters that drop clean lines silently, as
        MESI allows. The Evict variant is measured and reported as a figure.
-     - ``top_hit_rate_evict`` and ``top_miss_rate_evict`` (listed as
-       failing)
+     - ``top_hit_rate_evict`` and ``top_miss_rate_evict`` report 0.47 hits
+       and 0.25 miss lines per cycle per slice (``make test``)
    * - DR-11
      - With a plain-bit slice hash (for example slice = a[7:6]) every line of
        a slice falls in one bank and a quarter of the sets.
      - High
      - The set index is a[16:6] XOR a[27:17].
-     - ``top_hit_rate`` bank balance and ``top_random_hash1`` (listed as
-       failing)
+     - ``top_hit_rate`` and ``top_hit_rate_hash1`` report bank balance of
+       0.86 to 0.97 with two hashes (``make test``); ``top_random_hash1``
+       (listed as failing)
    * - DR-12
      - Under backlog, normal requests hold all 92 general trackers and BIs are
        left with 4, so misses fall to about 0.13 per cycle. With Retry
@@ -141,7 +142,7 @@ Microarchitecture. The findings are listed below.
      - High
      - A pass that reserves a way for possibly dirty snoop data sets that
        way's dirty bit in the row it writes.
-     - ``tagpipe_dr15`` (pass), ``dir_dr15`` (listed as failing);
+     - ``tagpipe_dr15`` (pass), ``dir_dr15`` (pass);
        ``pipeline_old_bi_dirty_bit`` fails as required (``make model``)
    * - DR-16
      - A ReadShared that snoops a unique holder and also reads the LLC gets
@@ -213,7 +214,7 @@ below.
        line until that data or a clean snoop response arrives, even if its
        older data is sent to memory meanwhile.
      - ``pipeline_old_wbb_release`` fails as required (``make model``);
-       ``dir_sr3`` (listed as failing)
+       ``dir_sr3`` (pass)
    * - SR-4
      - Reset of the slice alone. The SF is lost while clusters still hold
        lines, so those lines are never snooped again. Two clusters can then

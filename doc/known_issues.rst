@@ -36,19 +36,15 @@ suite. Each keeps its checks unchanged.
      - The scoreboard reports a cluster store to a line while a WriteUnique to
        that line is pending. It is not yet known whether the slice or the
        scoreboard's ordering rule is at fault.
-   * - ``dir_dr6``, ``dir_dr15``, ``dir_sr3``
-     - A back-invalidation entry received a WBB completion for a release. The
-       top level now completes only WBB copies that carry data; these tests
-       are listed until a full run shows them passing.
-   * - ``top_hit_rate*``, ``top_miss_rate*``
-     - The throughput tests have not passed on the RTL, so the hit and miss
-       targets are not measured.
+   * - ``top_hit_rate``, ``top_hit_rate_hash1``, ``top_miss_rate``
+     - The hit and miss targets are missed (section 2).
 
 2 Targets not met or not measured
 =================================
 
-The targets are the requirements' figures. None of them has been measured on
-the RTL yet.
+The targets are the requirements' figures. The throughput figures were
+measured by ``make test`` at the 256-set configuration with four slices, a
+10-cycle fabric and cluster caches scaled in proportion (first measurement).
 
 .. list-table:: Targets
    :header-rows: 1
@@ -57,9 +53,14 @@ the RTL yet.
    * - Target
      - State
    * - At least 0.85 read hits per cycle per slice
-     - Not measured (``top_hit_rate`` fails, ``make test``).
+     - Missed: 0.48 with silently dropping clusters (``top_hit_rate``,
+       ``make test``); 0.47 with Evict notices (``top_hit_rate_evict``,
+       reported as a figure). Bank balance (min/max reads per bank) 0.86 to
+       0.97.
    * - At least 0.5 lines per cycle of streaming misses per slice
-     - Not measured (``top_miss_rate`` fails, ``make test``).
+     - Missed: 0.25 with silently dropping clusters (``top_miss_rate``,
+       ``make test``); 0.25 with Evict notices (``top_miss_rate_evict``,
+       reported as a figure).
    * - A read hit enables exactly one data macro, a miss none before fill
      - Not met in ``dir_energy`` (``make test``).
    * - Gated ways see zero enables; bank clock enables off 70 % at 20 % load

@@ -96,9 +96,11 @@ The table below gives what the listed make targets showed on this release.
 | --- | --- | --- |
 | Lint and elaboration at 2,048 and 256 sets | clean | `make lint`, `make elab` |
 | Common library, tracker table and tag pipeline unit tests | pass | `make test` |
-| Top-level directed flows (ReadShared, ReadUnique, CleanUnique, WriteBack, Evict, WriteUnique, StashWrite, Retry, DR-1, DR-3, DR-16, DR-17) on four slices | pass | `make test` |
+| Top-level directed flows (ReadShared, ReadUnique, CleanUnique, WriteBack, Evict, WriteUnique, StashWrite, Retry, DR-1, DR-3, DR-6, DR-15, DR-16, DR-17, SR-3) on four slices | pass | `make test` |
 | Protocol and pipeline models, every old rule failing on its own property | pass | `make model` |
-| Hit and miss throughput, energy, drain | not measured | `make test` (failing tests listed) |
+| Read hits per cycle per slice, target 0.85 (256 sets, silent drop) | 0.48, missed | `make test` (`top_hit_rate`) |
+| Streaming miss lines per cycle per slice, target 0.5 (256 sets, silent drop) | 0.25, missed | `make test` (`top_miss_rate`) |
+| Same with Evict notices (figures only) | 0.47 hits, 0.25 misses | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
+| Energy and drain targets | not met or not measured | `make test` (failing tests listed) |
 
-The throughput and energy targets of the requirements have not been met or
-measured yet; `doc/known_issues.rst` lists every failing test and open target.
+`doc/known_issues.rst` lists every failing test and open target.
