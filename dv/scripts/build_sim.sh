@@ -10,10 +10,15 @@ top=$3
 cd "$(dirname "$0")/../.." || exit 1
 obj=build/sim/$key
 mkdir -p "$obj"
+
+# Compiler cache
+if [ -z "${OBJCACHE+x}" ] && command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+fi
 if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-initial unique --x-assign unique \
     -Irtl/include -Idv/include -f "$flist" --top-module "$top" \
-    -Mdir "$obj" -o "V$top" --build-jobs "${BUILD_JOBS:-2}" ${VFLAGS:-} \
+    -Mdir "$obj" -o "V$top" --build-jobs "${BUILD_JOBS:-2}" --output-groups 0 ${VFLAGS:-} \
     >"$obj/build.log" 2>&1; then
   echo "BUILT $key"
   exit 0
