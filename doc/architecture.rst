@@ -339,8 +339,8 @@ The slice follows Bolster-LLC Slice Architecture with the changes below.
    * - A SnpResp with ``pull`` set from a node that is not the stash target is
        logged as a protocol error.
      - Only the stash target may pull.
-   * - Maintenance passes carry home ID 112, which no tracker or BI entry
-       owns.
+   * - Maintenance passes carry home IDs 112 to 117, which no tracker or BI
+       entry owns. The ID names the pass's line selection.
      - The pipeline returns a result for every pass, and a tracker takes
        every result that carries its own ID.
    * - The BI table must hold at least one entry. Its size is not a

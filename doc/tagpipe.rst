@@ -279,7 +279,8 @@ no way, a WBB entry is reserved for the line (``wr_wbb``). A write that misses a
 cannot allocate goes to a WBB entry of the line. ``PASS_STASH_CLEAR`` removes the
 target cluster from the line's SF entry as Evict does for r. ``PASS_INIT`` writes both
 rows with every way invalid (all-zero entries, valid ECC) and changes no counter.
-``PASS_MAINT`` and ``PASS_SCRUB`` return a replay with no effect.
+``PASS_MAINT`` is described in section 3.4. ``PASS_SCRUB`` returns a replay with no
+effect.
 
 3.2 Replacement and partitions
 ------------------------------
@@ -306,6 +307,65 @@ candidates. When Y is also unique, the BI's data goes to that way (``to_llc``) a
 way's dirty bit is set in this pass's row. When Y is unique and not resident, a WBB
 entry is reserved for it on lane 1. A BI of a non-unique Y has no data destination.
 
+3.4 Maintenance passes
+----------------------
+
+A ``PASS_MAINT`` pass cleans and invalidates LLC lines of its set for the maintenance
+engine (section 9). Its home ID names the selection, and the tag field of its address
+carries the argument, as listed below. The tracker table owns no home ID from
+``HOME_IDS`` up, so it ignores these results.
+
+.. list-table:: Maintenance selections
+   :header-rows: 1
+
+   * - Selection
+     - Home ID
+     - Tag field of the address
+     - Lines selected
+   * - ``MSEL_INIT``
+     - 112
+     - 0
+     - Initialization sweep, a ``PASS_INIT`` pass
+   * - ``MSEL_LINE``
+     - 113
+     - Tag of the line
+     - The valid line with that tag
+   * - ``MSEL_WAY``
+     - 114
+     - Way number
+     - The valid line in that way
+   * - ``MSEL_PART``
+     - 115
+     - PartID
+     - Valid lines of that partition
+   * - ``MSEL_ALL``
+     - 116
+     - 0
+     - Every valid line, and every valid SF entry
+   * - ``MSEL_GROUPS``
+     - 117
+     - Way-group mask, bit g for group g
+     - Valid lines in the ways of those groups
+
+Of the selected lines whose way is not busy, the lowest-numbered way is taken. It is
+written invalid (an all-zero entry), its partition's counter is decremented, and a
+dirty line is read from the bank into a WBB entry on lane 0, as for a dirty victim, and
+counted in ``PART_BW_WR`` of the line's partition. A dirty line needs a bank-queue slot
+and a free WBB entry. Without them it stays valid for a later pass. One line per pass
+is the limit because the partition unit takes one decrement per cycle.
+
+Under ``MSEL_ALL`` the pass also frees the lowest valid SF entry that is not the entry
+of the line taken in the same pass. The entry is written invalid, and a BI is created
+for it exactly as for an SF victim Y (section 3.3): to the LLC way when the line is
+resident and unique, else to a WBB entry on lane 1 when unique. It needs a BI entry or
+overflow tracker, and a second WBB entry when lane 0 is in use.
+
+The result sets ``revisit`` when any selected line or SF entry is left, because its way
+is busy or a resource was short, and on a replay. A maintenance pass is replayed only
+when the same-set check kills it. It allocates nothing, sends no snoop and reads no
+line from memory. Tag and SF errors found by the pass are corrected and reported as for
+a request.
+
 4 Resources and Replay
 ======================
 
@@ -319,7 +379,7 @@ The first failing cause in the order below sets ``wake_res``.
      - ``wake_res``
    * - Same set in P2 to P5 at P1, or the hit way must be reserved and is busy
      - ``RES_SET_BUSY``
-   * - ``PASS_MAINT`` or ``PASS_SCRUB``
+   * - ``PASS_SCRUB``
      - ``RES_NONE``
    * - Bank read (hit data or dirty victim) and no free slot in the set's bank queue
      - ``RES_BANK_Q``
@@ -361,9 +421,9 @@ pass reports nothing and writes nothing, and an initialization pass reports noth
 ==============
 
 The tag row is written when the pass hits with a request that uses data, allocates,
-sets Y's dirty bit, or found an error in the row. The SF row is written when the line's
-entry changes or is allocated, or the row had an error. Both rows are written by
-``PASS_INIT``.
+sets Y's dirty bit, invalidates a line for maintenance, or found an error in the row.
+The SF row is written when the line's entry changes or is allocated, an entry is freed
+for a full flush, or the row had an error. Both rows are written by ``PASS_INIT``.
 
 7 Timing
 ========
@@ -409,8 +469,172 @@ until an uncorrectable tag error has dropped a line.
    * - ``tagpipe_ecc``
      - Single and double errors in tag and SF ways, a check-bit error, two errors in one
        row, an error held over a replay.
-   * - ``tagpipe_random``, ``tagpipe_random_errors``, ``tagpipe_random_tight``
+   * - ``tagpipe_maint``
+     - A set filled with four clean lines held unique and twelve dirty lines in three
+       partitions, then each selection run until a pass leaves nothing to revisit: by
+       line, by way, by partition, by way group, and the full flush with its BIs. The
+       test checks that exactly the selected lines left and that the counters are zero
+       after the flush.
+   * - ``tagpipe_random``, ``tagpipe_random_errors``, ``tagpipe_random_tight``,
+       ``tagpipe_random_maint``
      - Random traffic on eight sets. The second adds error injection and mask and quota
-       changes, the third scarce resources, busy ways and two masked partitions.
+       changes, the third scarce resources, busy ways and two masked partitions. The
+       fourth makes 15% of the passes maintenance passes of random selection and
+       argument, with error injection.
 
 The sequences of the directed tests also check that the intended case happened.
+
+9 Maintenance Engine
+====================
+
+9.1 Design
+----------
+
+The maintenance engine (``blr_maint``) runs the initialization sweep, the software
+operations of ``MAINT_CMD``, the way drain for WAYS_REDUCED and the full flush for OFF
+as walks over the sets. Each walk sends ``PASS_MAINT`` passes (``PASS_INIT`` for the
+sweep) through the maintenance class of the pick, so they meet requests in the
+same-set check and the busy-way CAM like any pass. One job runs at a time.
+
+Sets leave a cursor at up to one per cycle. A pass that returns ``revisit`` or a replay
+puts its set into a 16-entry revisit FIFO, which goes ahead of the cursor. At most 16
+sets circulate between the offered pick, P1 to P5 and the FIFO, so the FIFO cannot
+overflow, and a set that waits for a busy way or a WBB entry never holds up the next
+set. The result carries only the home ID, so the engine keeps the set of each pass in
+a five-stage delay line that matches the pipeline's fixed latency. A job ends when the
+cursor has passed the last set and no pass is offered, in flight or waiting in the
+FIFO.
+
+9.2 Ports
+---------
+
+The ports of ``blr_maint`` are listed below. All run on ``clk_i`` with the
+active-low asynchronous reset ``rst_ni``.
+
+.. list-table:: blr_maint ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``maint_pick_valid_o``, ``maint_pick_o``, ``maint_pick_ready_i``
+     - out, out, in
+     - 1, ``pick_t``, 1
+     - Pass offered to the pick. It is held until taken.
+   * - ``pass_result_i``
+     - in
+     - ``pass_result_t``
+     - Every pass result. Results with home IDs 112 to 117 belong to the engine.
+   * - ``tracker_idle_i``
+     - in
+     - 1
+     - No tracker or BI entry is live.
+   * - ``init_done_o``
+     - out
+     - 1
+     - The initialization sweep has ended (``STATUS.init_done``).
+   * - ``maint_start_i``, ``maint_op_i``, ``maint_part_i``, ``maint_addr_i``,
+       ``maint_set_i``, ``maint_way_i``
+     - in
+     - 1, ``maint_op_e``, ``PART_W``, ``line_addr_t``, ``set_t``, ``way_t``
+     - Software command pulse and its arguments from the registers.
+   * - ``maint_busy_o``
+     - out
+     - 1
+     - A software operation, drain or flush runs (``STATUS.maint_busy``).
+   * - ``maint_done_o``
+     - out
+     - 1
+     - Pulse at the end of a software operation (``IRQ_STATUS[3]``).
+   * - ``sw_busy_o``
+     - out
+     - 1
+     - A software operation runs. The power controller denies WAYS_REDUCED while it
+       is high.
+   * - ``drain_req_i``, ``drain_groups_i``
+     - in
+     - 1, ``WAY_GROUPS``
+     - Drain the groups while the level is high. The groups are stable meanwhile.
+   * - ``drain_done_o``
+     - out
+     - 1
+     - No valid line in the groups and no drain pass in flight. Held while
+       ``drain_req_i`` is high.
+   * - ``flush_req_i``
+     - in
+     - 1
+     - Full flush while high. Dropping it stops the flush.
+   * - ``flush_done_o``
+     - out
+     - 1
+     - Every LLC line invalid and every SF entry back-invalidated, and every BI
+       retired. Held while ``flush_req_i`` is high.
+   * - ``init_req_i``
+     - in
+     - 1
+     - Pulse that reruns the initialization sweep. ``init_done_o`` drops at once.
+
+9.3 Jobs
+--------
+
+The jobs are listed below in priority order. A job starts only when none runs. A
+software command that arrives while a job runs, or while a drain or flush is requested
+and not done, is dropped.
+
+.. list-table:: Jobs
+   :header-rows: 1
+
+   * - Job
+     - Started by
+     - Selection
+     - Sets
+   * - Initialization sweep
+     - Reset, ``init_req_i``
+     - ``MSEL_INIT``
+     - All
+   * - Full flush for OFF
+     - ``flush_req_i``
+     - ``MSEL_ALL``
+     - All
+   * - Way drain for WAYS_REDUCED
+     - ``drain_req_i``
+     - ``MSEL_GROUPS`` with ``drain_groups_i``
+     - All
+   * - Operation 1, by address
+     - ``MAINT_CMD``
+     - ``MSEL_LINE`` with the tag of ``MAINT_ADDR``
+     - The line's set
+   * - Operation 2, by set and way
+     - ``MAINT_CMD``
+     - ``MSEL_WAY`` with the way of ``MAINT_ADDR_HI``
+     - The set of ``MAINT_ADDR_HI``
+   * - Operation 3, by partition
+     - ``MAINT_CMD``
+     - ``MSEL_PART`` with ``MAINT_CMD.part``
+     - All
+   * - Operation 4, full flush
+     - ``MAINT_CMD``
+     - ``MSEL_ALL``
+     - All
+
+The full flush for OFF ends when its walk has ended and, three cycles later, the
+tracker table reports idle, so every BI that the flush created has retired. Operation 4
+ends with its walk, and the BIs that it created retire afterwards. A drain or flush
+whose request drops stops loading sets at once. The pass already offered cannot be
+withdrawn, so it completes, and the revisits of passes in flight are dropped. Lines
+already invalidated stay invalid.
+
+The drain relies on the power controller to drive the tag pipeline's draining-way mask
+from the same cycle as ``drain_req_i``, so that no pass allocates in a draining way
+after the walk has visited its set.
+
+9.4 Verification and limits
+---------------------------
+
+The pass rules are checked by the tag pipeline tests of section 8. The engine is
+exercised at the top level by ``top_maint_bringup`` (``make test``), which runs
+operations 1 to 4 on four slices and checks ``PART_OCC``, ``IRQ_STATUS[3]``, the
+memory contents and the clusters' states. The drain and the flush for OFF have no test
+yet, because the power controller does not drive their requests. The patrol scrub is
+not built.

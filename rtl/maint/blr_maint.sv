@@ -1,11 +1,12 @@
 // =============================================================================
-// blr_maint.sv : maintenance engine and array initialization sweep
+// blr_maint.sv : maintenance engine, initialization sweep, drain and flush
 // =============================================================================
 
 `include "blr_assert.svh"
 
 module blr_maint
   import blr_pkg::*;
+  import blr_maint_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -14,6 +15,13 @@ module blr_maint
     output logic  maint_pick_valid_o,
     output pick_t maint_pick_o,
     input  logic  maint_pick_ready_i,
+
+    // Pass outcome and tracker state
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The engine reads the ID and the replay and revisit flags only
+    input pass_result_t pass_result_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         tracker_idle_i,
 
     output logic init_done_o,
 
@@ -25,108 +33,294 @@ module blr_maint
     input  set_t                    maint_set_i,
     input  way_t                    maint_way_i,
     output logic                    maint_busy_o,
-    output logic                    maint_done_o
+    output logic                    maint_done_o,
+    output logic                    sw_busy_o,
+
+    // Power controller
+    input  logic                  drain_req_i,
+    input  logic [WAY_GROUPS-1:0] drain_groups_i,
+    output logic                  drain_done_o,
+    input  logic                  flush_req_i,
+    output logic                  flush_done_o,
+    input  logic                  init_req_i
 );
 
-  // Cycles from the pick handshake in P0 to the first cycle after P5
-  localparam int unsigned DrainCycles = 6;
-  localparam int unsigned DrainW = $clog2(DrainCycles + 1);
   localparam set_t LastSet = set_t'(SETS - 1);
 
-  // Home IDs below HOME_IDS belong to trackers and BI entries, whose owners
-  // take any pass result with their ID as their own.
-  localparam logic [HOME_ID_W-1:0] MaintId = HOME_ID_W'(HOME_IDS);
-
-  typedef enum logic [1:0] {
-    SWEEP_SETS  = 2'd0,
-    SWEEP_DRAIN = 2'd1,
-    SWEEP_DONE  = 2'd2
-  } sweep_state_e;
-
   // ===========================================================================
-  // Initialization sweep
+  // Job start
   // ===========================================================================
-  sweep_state_e              state_q;
-  set_t                      set_q;
-  logic         [DrainW-1:0] drain_q;
-  logic                      init_done_q;
-  logic                      pick_take;
+  maint_job_e  job_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The first set is needed at the start only
+  maint_walk_t walk_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        init_pending_q;
+  logic        init_done_q;
+  logic        drain_done_q;
+  logic        flush_done_q;
+  logic        job_end;
+  logic        job_aborted;
 
-  assign pick_take = maint_pick_valid_o && maint_pick_ready_i;
+  logic        start_init, start_flush, start_drain, start_sw;
+  maint_job_e  start_job;
+  maint_walk_t start_walk;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q     <= SWEEP_SETS;
-      set_q       <= '0;
-      drain_q     <= '0;
-      init_done_q <= 1'b0;
-    end else begin
-      unique case (state_q)
-        SWEEP_SETS: begin
-          if (pick_take) begin
-            if (set_q == LastSet) begin
-              state_q <= SWEEP_DRAIN;
-              drain_q <= DrainW'(DrainCycles - 1);
-            end else begin
-              set_q <= set_q + 1'b1;
-            end
-          end
+  // Initialization goes first, then the power controller's requests, and a
+  // software command that meets any of them is dropped.
+  assign start_init  = (job_q == JOB_NONE) && init_pending_q;
+  assign start_flush = (job_q == JOB_NONE) && !init_pending_q && init_done_q && flush_req_i &&
+      !flush_done_q;
+  assign start_drain = (job_q == JOB_NONE) && !init_pending_q && init_done_q && !flush_req_i &&
+      drain_req_i && !drain_done_q;
+  assign start_sw = (job_q == JOB_NONE) && !init_pending_q && init_done_q && !flush_req_i &&
+      !(drain_req_i && !drain_done_q) && maint_start_i && (maint_op_i != MAINT_NONE);
+
+  always_comb begin
+    start_job  = JOB_NONE;
+    start_walk = '{sel: MSEL_ALL, arg: '0, first: '0, last: LastSet};
+    if (start_init) begin
+      start_job      = JOB_INIT;
+      start_walk.sel = MSEL_INIT;
+    end else if (start_flush) begin
+      start_job = JOB_FLUSH;
+    end else if (start_drain) begin
+      start_job      = JOB_DRAIN;
+      start_walk.sel = MSEL_GROUPS;
+      start_walk.arg = tag_t'(drain_groups_i);
+    end else if (start_sw) begin
+      start_job = JOB_SW;
+      unique case (maint_op_i)
+        MAINT_ADDR: begin
+          start_walk.sel   = MSEL_LINE;
+          start_walk.arg   = tag_of(maint_addr_i);
+          start_walk.first = set_of(maint_addr_i);
+          start_walk.last  = set_of(maint_addr_i);
         end
-        SWEEP_DRAIN: begin
-          drain_q <= drain_q - 1'b1;
-          if (drain_q == DrainW'(1)) begin
-            state_q     <= SWEEP_DONE;
-            init_done_q <= 1'b1;
-          end
+        MAINT_SET_WAY: begin
+          start_walk.sel   = MSEL_WAY;
+          start_walk.arg   = tag_t'(maint_way_i);
+          start_walk.first = maint_set_i;
+          start_walk.last  = maint_set_i;
+        end
+        MAINT_PART: begin
+          start_walk.sel = MSEL_PART;
+          start_walk.arg = tag_t'(maint_part_i);
         end
         default: begin
-          state_q <= SWEEP_DONE;
+          start_walk.sel = MSEL_ALL;
         end
       endcase
     end
   end
 
-  // The address has a zero tag, so set_of() of it is the set itself
+  // ===========================================================================
+  // Set walk
+  // ===========================================================================
+  // Sets leave the cursor one per cycle. A pass that leaves lines behind, or
+  // is replayed, returns its set to the revisit FIFO, which goes ahead of the
+  // cursor. MAINT_SLOTS bounds the sets in circulation, so the FIFO never
+  // fills and the walk never waits for memory before the next set.
+  set_t                    cursor_q;
+  logic                    walk_open_q;
+  logic                    offer_valid_q;
+  set_t                    offer_set_q;
+  logic [MAINT_SLOT_W-1:0] inflight_q;
+  logic                    stop;
+
+  logic                    take, result_mine, revisit_push, slot_free;
+  logic                    load_fifo, load_walk;
+  logic                    fifo_in_ready, fifo_out_valid, fifo_pop;
+  set_t                    fifo_out_set;
+  logic [MAINT_SLOT_W-1:0] fifo_count;
+  logic [MAINT_SLOT_W+1:0] circulating;
+
+  assign take = maint_pick_valid_o && maint_pick_ready_i;
+  assign result_mine = pass_result_i.valid && (pass_result_i.id >= HOME_ID_W'(HOME_IDS)) &&
+      (pass_result_i.id < maint_id(maint_sel_e'(MAINT_SELS - 1)) + 1'b1);
+  assign revisit_push = result_mine && (pass_result_i.replay || pass_result_i.revisit) && !stop;
+
+  // A drain or flush whose request drops stops at once. The offered pass
+  // cannot be withdrawn, so it goes on, and its revisit is dropped.
+  assign stop = ((job_q == JOB_DRAIN) && !drain_req_i) || ((job_q == JOB_FLUSH) && !flush_req_i);
+
+  assign circulating = (MAINT_SLOT_W + 2)'(fifo_count) + (MAINT_SLOT_W + 2)'(inflight_q) +
+      (MAINT_SLOT_W + 2)'(offer_valid_q);
+  assign slot_free = !offer_valid_q || take;
+  assign load_fifo = slot_free && fifo_out_valid && !stop;
+  assign load_walk = slot_free && !fifo_out_valid && walk_open_q && !stop &&
+      (circulating < (MAINT_SLOT_W + 2)'(MAINT_SLOTS));
+  assign fifo_pop = fifo_out_valid && (load_fifo || stop);
+
+  // The result carries the home ID only, so the set of each pass travels
+  // alongside the pipeline, which returns every result PASS_LATENCY cycles
+  // after the pick.
+  logic [PASS_LATENCY-1:0] track_valid_q;
+  set_t [PASS_LATENCY-1:0] track_set_q;
+  set_t                    result_set;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_valid_q <= '0;
+      track_set_q   <= '0;
+    end else begin
+      track_valid_q <= {track_valid_q[PASS_LATENCY-2:0], take};
+      track_set_q   <= {track_set_q[PASS_LATENCY-2:0], offer_set_q};
+    end
+  end
+
+  assign result_set = track_set_q[PASS_LATENCY-1];
+
+  blr_fifo #(
+      .WIDTH(SET_W),
+      .DEPTH(MAINT_SLOTS)
+  ) u_revisit (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (revisit_push),
+      .in_ready_o (fifo_in_ready),
+      .in_data_i  (result_set),
+      .out_valid_o(fifo_out_valid),
+      .out_ready_i(fifo_pop),
+      .out_data_o (fifo_out_set),
+      .count_o    (fifo_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cursor_q      <= '0;
+      walk_open_q   <= 1'b0;
+      offer_valid_q <= 1'b0;
+      offer_set_q   <= '0;
+      inflight_q    <= '0;
+    end else begin
+      if (start_job != JOB_NONE) begin
+        cursor_q    <= start_walk.first;
+        walk_open_q <= 1'b1;
+      end else if (stop) begin
+        walk_open_q <= 1'b0;
+      end else if (load_walk) begin
+        cursor_q    <= cursor_q + 1'b1;
+        walk_open_q <= cursor_q != walk_q.last;
+      end
+
+      if (load_fifo) begin
+        offer_valid_q <= 1'b1;
+        offer_set_q   <= fifo_out_set;
+      end else if (load_walk) begin
+        offer_valid_q <= 1'b1;
+        offer_set_q   <= cursor_q;
+      end else if (take) begin
+        offer_valid_q <= 1'b0;
+      end
+
+      inflight_q <= inflight_q + MAINT_SLOT_W'(take) - MAINT_SLOT_W'(result_mine);
+    end
+  end
+
+  // ===========================================================================
+  // Job state
+  // ===========================================================================
+  logic                      walk_idle;
+  logic [FLUSH_SETTLE_W-1:0] settle_q;
+  logic                      walked_q;
+
+  assign walk_idle = !walk_open_q && !offer_valid_q && (inflight_q == '0) && (fifo_count == '0) &&
+      (start_job == JOB_NONE);
+
+  // A full flush ends once the BIs that it created have retired.
+  assign job_end = (job_q != JOB_NONE) && walk_idle &&
+      ((job_q != JOB_FLUSH) || stop || (walked_q && (settle_q == '0) && tracker_idle_i));
+  assign job_aborted = stop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_q          <= JOB_NONE;
+      walk_q         <= '{sel: MSEL_INIT, arg: '0, first: '0, last: LastSet};
+      init_pending_q <= 1'b1;
+      init_done_q    <= 1'b0;
+      drain_done_q   <= 1'b0;
+      flush_done_q   <= 1'b0;
+      settle_q       <= '0;
+      walked_q       <= 1'b0;
+    end else begin
+      if (start_job != JOB_NONE) begin
+        job_q    <= start_job;
+        walk_q   <= start_walk;
+        settle_q <= FLUSH_SETTLE_W'(FLUSH_SETTLE);
+        walked_q <= 1'b0;
+      end else if (job_end) begin
+        job_q <= JOB_NONE;
+      end else if (walk_idle) begin
+        walked_q <= 1'b1;
+        if (walked_q && (settle_q != '0)) settle_q <= settle_q - 1'b1;
+      end
+
+      if (init_req_i) begin
+        init_pending_q <= 1'b1;
+        init_done_q    <= 1'b0;
+      end else if (start_init) begin
+        init_pending_q <= 1'b0;
+      end else if (job_end && (job_q == JOB_INIT)) begin
+        init_done_q <= 1'b1;
+      end
+
+      if (!drain_req_i) drain_done_q <= 1'b0;
+      else if (job_end && (job_q == JOB_DRAIN) && !job_aborted) drain_done_q <= 1'b1;
+
+      if (!flush_req_i) flush_done_q <= 1'b0;
+      else if (job_end && (job_q == JOB_FLUSH) && !job_aborted) flush_done_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
   always_comb begin
     maint_pick_o        = '0;
-    maint_pick_o.valid  = state_q == SWEEP_SETS;
-    maint_pick_o.kind   = PASS_INIT;
-    maint_pick_o.id     = MaintId;
-    maint_pick_o.addr   = addr_of(tag_t'(0), set_q);
+    maint_pick_o.valid  = offer_valid_q;
+    maint_pick_o.kind   = (walk_q.sel == MSEL_INIT) ? PASS_INIT : PASS_MAINT;
+    maint_pick_o.id     = maint_id(walk_q.sel);
+    maint_pick_o.addr   = addr_of(walk_q.arg, offer_set_q);
     maint_pick_o.opcode = REQ_READ_SHARED;
   end
 
-  assign maint_pick_valid_o = state_q == SWEEP_SETS;
+  assign maint_pick_valid_o = offer_valid_q;
   assign init_done_o        = init_done_q;
-
-  // ===========================================================================
-  // Software operations
-  // ===========================================================================
-  // Clean and invalidate by address, set and way or partition, the patrol
-  // scrub, the way drain and the full flush are not built. A command is
-  // ignored and busy reads as zero.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_command;
-  assign unused_command = ^{maint_start_i, maint_op_i, maint_part_i, maint_addr_i, maint_set_i,
-                            maint_way_i};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign maint_busy_o = 1'b0;
-  assign maint_done_o = 1'b0;
+  assign maint_busy_o       = (job_q == JOB_SW) || (job_q == JOB_DRAIN) || (job_q == JOB_FLUSH);
+  assign sw_busy_o          = job_q == JOB_SW;
+  assign maint_done_o       = job_end && (job_q == JOB_SW);
+  assign drain_done_o       = drain_done_q && drain_req_i;
+  assign flush_done_o       = flush_done_q && flush_req_i;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
   /* verilator lint_off SYNCASYNCNET */
   `BLR_ASSERT_KNOWN(ReadyKnown, maint_pick_ready_i)
+  `BLR_ASSERT_KNOWN(ResultKnown, pass_result_i.valid)
   `BLR_ASSERT(PickStable,
               maint_pick_valid_o && !maint_pick_ready_i |=> maint_pick_valid_o && $stable
               (maint_pick_o))
   `BLR_ASSERT(PickIdUnowned, maint_pick_valid_o |-> maint_pick_o.id >= HOME_ID_W'(HOME_IDS))
-  `BLR_ASSERT(PickSetMatches, maint_pick_valid_o |-> set_of(maint_pick_o.addr) == set_q)
-  `BLR_ASSERT(InitDoneHeld, init_done_o |=> init_done_o)
-  `BLR_ASSERT(NoPickAfterSweep, init_done_o |-> !maint_pick_valid_o)
+  `BLR_ASSERT(PickSetMatches, maint_pick_valid_o |-> set_of(maint_pick_o.addr) == offer_set_q)
+  `BLR_ASSERT(PickOnlyInJob, maint_pick_valid_o |-> job_q != JOB_NONE)
+  `BLR_ASSERT(RevisitAccepted, revisit_push |-> fifo_in_ready)
+  `BLR_ASSERT(ResultHasPass, result_mine |-> inflight_q != '0)
+  `BLR_ASSERT(CirculationBound, circulating <= (MAINT_SLOT_W + 2)'(MAINT_SLOTS))
+  `BLR_ASSERT(WalkInRange, walk_open_q |-> cursor_q <= walk_q.last)
+  `BLR_ASSERT(ResultOnTime, result_mine == track_valid_q[PASS_LATENCY-1])
+  `BLR_ASSERT(DoneIsPulse, maint_done_o |=> !maint_done_o)
+  `BLR_ASSERT(DrainDoneHeld, drain_done_o && drain_req_i |=> drain_done_o || !drain_req_i)
+  `BLR_ASSERT(FlushDoneHeld, flush_done_o && flush_req_i |=> flush_done_o || !flush_req_i)
+  `BLR_ASSERT(NoInitPassAfterSweep, init_done_o |-> !(maint_pick_valid_o &&
+                                                     maint_pick_o.kind == PASS_INIT))
   `BLR_COVER(SweepFinished, init_done_o && !$past(init_done_o))
+  `BLR_COVER(RevisitUsed, load_fifo)
+  `BLR_COVER(SoftwareDone, maint_done_o)
+  `BLR_COVER(DrainDone, drain_done_o && !$past(drain_done_o))
+  `BLR_COVER(FlushDone, flush_done_o && !$past(flush_done_o))
+  `BLR_COVER(FlushAborted, job_end && job_aborted && job_q == JOB_FLUSH)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

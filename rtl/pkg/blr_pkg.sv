@@ -375,6 +375,7 @@ package blr_pkg;
     logic [BI_W-1:0]      bi_idx;
     logic                 stash_snp;
     logic                 err_fatal;
+    logic                 revisit;
   } pass_result_t;
 
   // Back-invalidation created in P5 for an SF victim
@@ -550,6 +551,25 @@ package blr_pkg;
     MAINT_PART     = 3'd3,
     MAINT_FLUSH    = 3'd4
   } maint_op_e;
+
+  // Line selection of a maintenance pass. Each selection has its own home ID
+  // above the tracker and BI range (HOME_IDS + selection), and the tag field
+  // of the pass address carries its argument: the way, the PartID or the way
+  // groups.
+  typedef enum logic [2:0] {
+    MSEL_INIT   = 3'd0,
+    MSEL_LINE   = 3'd1,
+    MSEL_WAY    = 3'd2,
+    MSEL_PART   = 3'd3,
+    MSEL_ALL    = 3'd4,
+    MSEL_GROUPS = 3'd5
+  } maint_sel_e;
+
+  localparam int unsigned MAINT_SELS = 6;
+
+  function automatic logic [HOME_ID_W-1:0] maint_id(input maint_sel_e sel);
+    return HOME_ID_W'(HOME_IDS) + HOME_ID_W'(sel);
+  endfunction
 
   localparam int unsigned QUOTA_W       = 17;
   localparam int unsigned SCRUB_INTVL_W = 24;

@@ -46,7 +46,7 @@ module blr_tag_pipe_decide
   // ===========================================================================
   // Request decode
   // ===========================================================================
-  logic is_req, is_init, is_clear, is_later;
+  logic is_req, is_init, is_clear, is_maint, is_later;
   logic is_rs, is_ru, is_cu, is_wb, is_ev, is_wu, is_sw;
   logic [CLUSTERS-1:0] req_vec, tgt_vec;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -58,7 +58,8 @@ module blr_tag_pipe_decide
   assign is_req = pass_i.kind == PASS_REQ;
   assign is_init = pass_i.kind == PASS_INIT;
   assign is_clear = pass_i.kind == PASS_STASH_CLEAR;
-  assign is_later = !(is_req || is_init || is_clear);
+  assign is_maint = pass_i.kind == PASS_MAINT;
+  assign is_later = !(is_req || is_init || is_clear || is_maint);
 
   assign is_rs = is_req && (pass_i.opcode == REQ_READ_SHARED);
   assign is_ru = is_req && (pass_i.opcode == REQ_READ_UNIQUE);
@@ -376,6 +377,118 @@ module blr_tag_pipe_decide
   assign bi_entry = bi_free_idx_i >= HOME_ID_W'(TRACKERS);
 
   // ===========================================================================
+  // Maintenance lines
+  // ===========================================================================
+  // A maintenance pass cleans and invalidates one selected line that no live
+  // transaction reserves. The partition unit takes one decrement per cycle,
+  // so one line per pass is the limit. A dirty line needs a bank-queue slot
+  // and a WBB entry, and without them it is left for the revisit.
+  maint_sel_e maint_sel;
+  tag_t maint_arg;
+  way_vec_t m_select, m_free, m_onehot, m_taken, m_left;
+  way_t m_way;
+  logic m_found, m_dirty, m_take;
+  tag_entry_t m_entry;
+
+  assign maint_sel = maint_sel_e'(3'(pass_i.id - HOME_ID_W'(HOME_IDS)));
+  assign maint_arg = tag_of(pass_i.addr);
+
+  always_comb begin
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      unique case (maint_sel)
+        MSEL_LINE:   m_select[w] = lookup_i.llc_hit[w];
+        MSEL_WAY:    m_select[w] = maint_arg[WAY_W-1:0] == way_t'(w);
+        MSEL_PART:   m_select[w] = lookup_i.tag[w].part == maint_arg[PART_W-1:0];
+        MSEL_ALL:    m_select[w] = 1'b1;
+        MSEL_GROUPS: m_select[w] = maint_arg[w/(WAYS/WAY_GROUPS)];
+        default:     m_select[w] = 1'b0;
+      endcase
+      m_select[w] = is_maint && lookup_i.tag[w].valid && m_select[w];
+    end
+  end
+
+  assign m_free = m_select & ~ctx_i.busy;
+
+  blr_prio_enc #(
+      .N(WAYS)
+  ) u_maint_way (
+      .in_i    (m_free),
+      .onehot_o(m_onehot),
+      .index_o (m_way),
+      .valid_o (m_found)
+  );
+
+  always_comb begin
+    m_entry = '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      if (m_onehot[w]) m_entry = m_entry | lookup_i.tag[w];
+    end
+  end
+
+  assign m_dirty = m_found && m_entry.dirty;
+  assign m_take  = m_found && (!m_dirty || (bankq_free_i[bank_of(pass_i.set)] && wbb_first_ok));
+  assign m_taken = m_take ? m_onehot : '0;
+  assign m_left  = m_select & ~m_taken;
+
+  // ===========================================================================
+  // Full-flush SF entry
+  // ===========================================================================
+  // Under a full flush one valid SF entry is back-invalidated per pass. The
+  // entry of the line invalidated in the same pass waits for the revisit, so
+  // its BI never writes into the way that the pass frees.
+  logic flush_sf, f_found, f_take, f_resident, f_to_llc, f_wbb, f_wbb_ok;
+  way_vec_t f_cand, f_onehot, f_llc, f_llc_onehot, f_left;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The SF way is used one-hot only
+  way_t f_way;
+  /* verilator lint_on UNUSEDSIGNAL */
+  way_t f_llc_way;
+  sf_entry_t f_entry;
+
+  assign flush_sf = is_maint && (maint_sel == MSEL_ALL);
+
+  always_comb begin
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      f_cand[w] = flush_sf && lookup_i.sf[w].valid &&
+          !(m_found && (lookup_i.sf[w].tag == m_entry.tag));
+    end
+  end
+
+  blr_prio_enc #(
+      .N(WAYS)
+  ) u_flush_sf_way (
+      .in_i    (f_cand),
+      .onehot_o(f_onehot),
+      .index_o (f_way),
+      .valid_o (f_found)
+  );
+
+  always_comb begin
+    f_entry = '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      if (f_onehot[w]) f_entry = f_entry | lookup_i.sf[w];
+    end
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      f_llc[w] = f_found && lookup_i.tag[w].valid && (lookup_i.tag[w].tag == f_entry.tag);
+    end
+  end
+
+  blr_prio_enc #(
+      .N(WAYS)
+  ) u_flush_llc_way (
+      .in_i    (f_llc),
+      .onehot_o(f_llc_onehot),
+      .index_o (f_llc_way),
+      .valid_o (f_resident)
+  );
+
+  assign f_to_llc = f_resident && f_entry.excl;
+  assign f_wbb    = f_found && f_entry.excl && !f_resident;
+  assign f_wbb_ok = !f_wbb || ((m_take && m_dirty) ? wbb_second_ok : wbb_first_ok);
+  assign f_take   = f_found && bi_free_i && f_wbb_ok;
+  assign f_left   = f_cand & ~(f_take ? f_onehot : '0);
+
+  // ===========================================================================
   // Replay
   // ===========================================================================
   logic replay, complete;
@@ -417,6 +530,8 @@ module blr_tag_pipe_decide
         tag_row[w].tag   = tag_of(pass_i.addr);
       end
       if (y_to_llc && y_onehot[w]) tag_row[w].dirty = 1'b1;
+      if (f_take && f_to_llc && f_llc_onehot[w]) tag_row[w].dirty = 1'b1;
+      if (m_taken[w]) tag_row[w] = '0;
       if (is_init) tag_row[w] = '0;
     end
   end
@@ -431,6 +546,7 @@ module blr_tag_pipe_decide
       sf_row[w] = lookup_i.sf[w];
       if (need_bi) sf_row[w].rrpv = lookup_i.sf[w].rrpv + lookup_i.sf_age;
       if (sf_line_write && (sf_hit ? lookup_i.sf_hit[w] : lookup_i.sf_slot[w])) sf_row[w] = sf_new;
+      if (f_take && f_onehot[w]) sf_row[w] = '0;
       if (is_init) sf_row[w] = '0;
     end
   end
@@ -465,9 +581,10 @@ module blr_tag_pipe_decide
     if (complete && !is_init) effect_o.result.err_fatal = lookup_i.fatal;
 
     // Rows
-    effect_o.tag_we = complete && (is_init || hit_use || alloc || y_to_llc || lookup_i.tag_err);
+    effect_o.tag_we = complete && (is_init || hit_use || alloc || y_to_llc || m_take ||
+                                   (f_take && f_to_llc) || lookup_i.tag_err);
     effect_o.tag_row = tag_row;
-    effect_o.sf_we = complete && (is_init || sf_line_write || lookup_i.sf_err);
+    effect_o.sf_we = complete && (is_init || sf_line_write || f_take || lookup_i.sf_err);
     effect_o.sf_row = sf_row;
 
     // Bank command
@@ -530,6 +647,32 @@ module blr_tag_pipe_decide
     effect_o.tag_report.valid = complete && !is_init && lookup_i.tag_report.valid;
     effect_o.sf_report = lookup_i.sf_report;
     effect_o.sf_report.valid = complete && !is_init && lookup_i.sf_report.valid;
+
+    // Maintenance pass
+    if (is_maint) begin
+      effect_o.result.revisit               = replay || ((m_left | f_left) != '0);
+      effect_o.bank_valid                   = complete && m_take && m_dirty;
+      effect_o.bank_cmd.op                  = BANK_READ_WBB;
+      effect_o.bank_cmd.way                 = m_way;
+      effect_o.wbb_rsv[WBB_LANE_LINE].valid = complete && m_take && m_dirty;
+      effect_o.wbb_rsv[WBB_LANE_LINE].reuse = 1'b0;
+      effect_o.wbb_rsv[WBB_LANE_LINE].from_bank = 1'b1;
+      effect_o.wbb_rsv[WBB_LANE_LINE].idx = wbb_first_idx;
+      effect_o.wbb_rsv[WBB_LANE_LINE].addr = addr_of(m_entry.tag, pass_i.set);
+      effect_o.wbb_rsv[WBB_LANE_BI].valid = complete && f_take && f_wbb;
+      effect_o.wbb_rsv[WBB_LANE_BI].idx = (m_take && m_dirty) ? wbb_second_idx : wbb_first_idx;
+      effect_o.wbb_rsv[WBB_LANE_BI].addr = addr_of(f_entry.tag, pass_i.set);
+      effect_o.bi.valid = complete && f_take;
+      effect_o.bi.addr = addr_of(f_entry.tag, pass_i.set);
+      effect_o.bi.presence = f_entry.presence;
+      effect_o.bi.excl = f_entry.excl;
+      effect_o.bi.to_llc = f_to_llc;
+      effect_o.bi.way = f_llc_way;
+      effect_o.held.occ_dec = complete && m_take;
+      effect_o.held.occ_dec_part = m_entry.part;
+      effect_o.bw_wr = complete && m_take && m_dirty;
+      effect_o.bw_wr_part = m_entry.part;
+    end
   end
 
   // ===========================================================================
@@ -543,11 +686,20 @@ module blr_tag_pipe_decide
   `BLR_COVER(c_quota_over, valid_i && dec_here && !inc_here)
   `BLR_COVER(c_two_wbb_entries, complete && need_wbb_line && need_wbb_bi)
   `BLR_COVER(c_overflow_tracker, complete && need_bi && !bi_entry)
+  `BLR_COVER(c_maint_dirty, complete && m_take && m_dirty)
+  `BLR_COVER(c_maint_busy_left, complete && is_maint && ((m_select & ctx_i.busy) != '0))
+  `BLR_COVER(c_maint_wbb_short, complete && m_found && !m_take)
+  `BLR_COVER(c_flush_bi_to_llc, complete && f_take && f_to_llc)
+  `BLR_COVER(c_flush_bi_wbb, complete && f_take && f_wbb && m_take && m_dirty)
 
   `BLR_ASSERT(a_y_onehot, !valid_i || is_init || $onehot0(y_llc))
   `BLR_ASSERT(
       a_victim_legal,
       !(complete && alloc) || ((victim & (ctx_i.busy | gated_ways_i | drain_ways_i | y_llc)) == '0))
+  `BLR_ASSERT(a_maint_not_busy, !(complete && m_take) || ((m_onehot & ctx_i.busy) == '0))
+  `BLR_ASSERT(a_maint_sel_known, !(valid_i && is_maint) || (32'(maint_sel) < MAINT_SELS))
+  `BLR_ASSERT(a_maint_no_request_effect,
+              !(valid_i && is_maint) || !(alloc || need_bi || need_snp || need_mem))
   `BLR_ASSERT(a_read_from_cluster,
               !(valid_i && (is_rs || is_ru || is_cu || is_wb || is_ev)) || payload.src_is_cluster)
 

@@ -159,6 +159,13 @@ module blr_slice
   logic                                       maint_pick_valid;
   pick_t                                      maint_pick;
   logic                                       maint_pick_ready;
+  logic                                       maint_sw_busy;
+  logic                                       drain_req;
+  logic      [   WAY_GROUPS-1:0]              drain_groups;
+  logic                                       drain_done;
+  logic                                       flush_req;
+  logic                                       flush_done;
+  logic                                       init_req;
 
   // Allocation
   logic                                       alloc_valid;
@@ -377,8 +384,12 @@ module blr_slice
   );
 
   // Way gating and drain come with the power states beyond ON.
-  assign gated_ways = '0;
-  assign drain_ways = '0;
+  assign gated_ways   = '0;
+  assign drain_ways   = '0;
+  assign drain_req    = 1'b0;
+  assign drain_groups = '0;
+  assign flush_req    = 1'b0;
+  assign init_req     = 1'b0;
 
   // ===========================================================================
   // Maintenance engine
@@ -389,6 +400,8 @@ module blr_slice
       .maint_pick_valid_o(maint_pick_valid),
       .maint_pick_o      (maint_pick),
       .maint_pick_ready_i(maint_pick_ready),
+      .pass_result_i     (pass_result),
+      .tracker_idle_i    (tracker_idle),
       .init_done_o       (init_done),
       .maint_start_i     (maint_start),
       .maint_op_i        (maint_op),
@@ -397,7 +410,14 @@ module blr_slice
       .maint_set_i       (maint_set),
       .maint_way_i       (maint_way),
       .maint_busy_o      (maint_busy),
-      .maint_done_o      (maint_done)
+      .maint_done_o      (maint_done),
+      .sw_busy_o         (maint_sw_busy),
+      .drain_req_i       (drain_req),
+      .drain_groups_i    (drain_groups),
+      .drain_done_o      (drain_done),
+      .flush_req_i       (flush_req),
+      .flush_done_o      (flush_done),
+      .init_req_i        (init_req)
   );
 
   // ===========================================================================
@@ -847,9 +867,10 @@ module blr_slice
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_status;
   assign unused_status = ^{alloc_id, scrub_en, scrub_interval, gate_groups, part_at_quota,
-                           ev_retire, ev_bi_create, tracker_idle, bank_clk_en, bank_asleep,
+                           ev_retire, ev_bi_create, bank_clk_en, bank_asleep,
                            dat_wr_done, egr_rd_data_valid, mem_dbuf_rd_data_valid,
-                           ingress_busy, egress_busy, mem_idle};
+                           ingress_busy, egress_busy, mem_idle, maint_sw_busy, drain_done,
+                           flush_done};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================

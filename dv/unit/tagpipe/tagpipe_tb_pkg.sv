@@ -200,6 +200,11 @@ package tagpipe_tb_pkg;
       res_e wake;
       bit   replay;
       int   bank;
+      bit is_maint, m_dirty, m_take, f_take, f_to_llc, f_wbb;
+      maint_sel_e msel;
+      tag_t marg;
+      ways_t m_vec, f_vec;
+      int m_way, f_slot, f_way;
 
       e = '{default: '0};
       foreach (e.tag_row[w]) begin
@@ -232,7 +237,8 @@ package tagpipe_tb_pkg;
       is_req   = p.pick.kind == PASS_REQ;
       is_init  = p.pick.kind == PASS_INIT;
       is_clear = p.pick.kind == PASS_STASH_CLEAR;
-      later    = !(is_req || is_init || is_clear);
+      is_maint = p.pick.kind == PASS_MAINT;
+      later    = !(is_req || is_init || is_clear || is_maint);
       rs = is_req && p.pick.opcode == REQ_READ_SHARED;
       ru = is_req && p.pick.opcode == REQ_READ_UNIQUE;
       cu = is_req && p.pick.opcode == REQ_CLEAN_UNIQUE;
@@ -395,12 +401,55 @@ package tagpipe_tb_pkg;
       else if (need_bi && !p.bi_free) wake = RES_BI;
       else replay = 0;
 
+      // Maintenance: the lowest selected way that no live transaction holds
+      // is cleaned and invalidated; a dirty one needs a bank slot and a WBB
+      // entry. A full flush also frees the lowest valid SF entry of another
+      // line through a BI.
+      msel = maint_sel_e'(3'(int'(p.pick.id) - HOME_IDS));
+      marg = tag_of(p.pick.addr);
+      m_vec = '0;
+      f_vec = '0;
+      m_way = -1;
+      f_slot = -1;
+      f_way = -1;
+      for (int w = 0; w < WAYS; w++) begin
+        bit chosen;
+        case (msel)
+          MSEL_LINE: chosen = tag[w].tag == marg;
+          MSEL_WAY: chosen = w == int'(marg[WAY_W-1:0]);
+          MSEL_PART: chosen = tag[w].part == marg[PART_W-1:0];
+          MSEL_ALL: chosen = 1;
+          MSEL_GROUPS: chosen = marg[w/4];
+          default: chosen = 0;
+        endcase
+        m_vec[w] = is_maint && tag[w].valid && chosen;
+      end
+      for (int w = WAYS - 1; w >= 0; w--) if (m_vec[w] && !p.busy[w]) m_way = w;
+      m_dirty = m_way >= 0 && tag[m_way].dirty;
+      m_take = m_way >= 0 && (!m_dirty || (p.bankq_free[bank] && first >= 0));
+      if (m_take) m_vec[m_way] = 0;
+      if (is_maint && msel == MSEL_ALL) begin
+        for (int w = 0; w < WAYS; w++)
+        f_vec[w] = sf[w].valid && !(m_way >= 0 && sf[w].tag == tag[m_way].tag);
+      end
+      for (int w = WAYS - 1; w >= 0; w--) if (f_vec[w]) f_slot = w;
+      if (f_slot >= 0) begin
+        for (int w = WAYS - 1; w >= 0; w--)
+        if (tag[w].valid && tag[w].tag == sf[f_slot].tag) f_way = w;
+      end
+      f_to_llc = f_way >= 0 && sf[f_slot].excl;
+      f_wbb = f_slot >= 0 && sf[f_slot].excl && f_way < 0;
+      f_take = f_slot >= 0 && p.bi_free &&
+          (!f_wbb || ((m_take && m_dirty) ? second >= 0 : first >= 0));
+      if (f_take) f_vec[f_slot] = 0;
+
       // Result
       e.result.valid    = 1;
       e.result.id       = p.pick.id;
       e.result.replay   = replay;
       e.result.wake_res = replay ? wake : RES_NONE;
       e.replay          = replay;
+      e.result.revisit  = is_maint && (replay || m_vec != 0 || f_vec != 0);
       if (replay) return e;
 
       if (is_req) begin
@@ -438,7 +487,10 @@ package tagpipe_tb_pkg;
         e.tag_row[victim].tag   = tag_of(p.pick.addr);
       end
       if (y_to_llc) e.tag_row[y_way].dirty = 1;
-      e.tag_we = is_init || (llc_hit && uses_data) || alloc || y_to_llc || any_tag_err;
+      if (f_take && f_to_llc) e.tag_row[f_way].dirty = 1;
+      if (m_take) e.tag_row[m_way] = '0;
+      e.tag_we = is_init || (llc_hit && uses_data) || alloc || y_to_llc || any_tag_err || m_take ||
+          (f_take && f_to_llc);
 
       // SF row
       for (int w = 0; w < WAYS; w++) begin
@@ -450,7 +502,8 @@ package tagpipe_tb_pkg;
         else if (need_bi) e.sf_row[y_slot] = new_sf;
         else e.sf_row[free_slot] = new_sf;
       end
-      e.sf_we = is_init || sf_write || any_sf_err;
+      if (f_take) e.sf_row[f_slot] = '0;
+      e.sf_we = is_init || sf_write || any_sf_err || f_take;
       if (is_init) begin
         foreach (e.tag_row[w]) begin
           e.tag_row[w] = '0;
@@ -466,6 +519,19 @@ package tagpipe_tb_pkg;
         e.bank_cmd.way     = (src == SRC_LLC) ? way_t'(hit_way) : way_t'(victim);
         e.bank_cmd.id      = p.pick.id;
         e.bank_cmd.wbb_idx = (src == SRC_LLC) ? '0 : p.given_idx[0];
+      end
+
+      if (m_take && m_dirty) begin
+        e.bank_valid       = BANKS'(1) << bank;
+        e.bank_cmd.op      = BANK_READ_WBB;
+        e.bank_cmd.row     = row_of(set_t'(s));
+        e.bank_cmd.way     = way_t'(m_way);
+        e.bank_cmd.id      = p.pick.id;
+        e.bank_cmd.wbb_idx = p.given_idx[0];
+        e.wbb[0].valid     = 1;
+        e.wbb[0].from_bank = 1;
+        e.wbb[0].idx       = WBB_W'(first);
+        e.wbb[0].addr      = addr_of(tag[m_way].tag, set_t'(s));
       end
 
       // Snoop
@@ -506,6 +572,22 @@ package tagpipe_tb_pkg;
         e.y_way_excluded = y_res;
       end
 
+      if (f_take) begin
+        e.bi.valid    = 1;
+        e.bi.id       = p.bi_free_idx;
+        e.bi.addr     = addr_of(sf[f_slot].tag, set_t'(s));
+        e.bi.presence = sf[f_slot].presence;
+        e.bi.excl     = sf[f_slot].excl;
+        e.bi.to_llc   = f_to_llc;
+        e.bi.way      = (f_way >= 0) ? way_t'(f_way) : '0;
+        e.bi.wbb_idx  = f_wbb ? p.given_idx[1] : '0;
+        if (f_wbb) begin
+          e.wbb[1].valid = 1;
+          e.wbb[1].idx   = WBB_W'((m_take && m_dirty) ? second : first);
+          e.wbb[1].addr  = addr_of(sf[f_slot].tag, set_t'(s));
+        end
+      end
+
       // Occupancy, bandwidth, events
       e.occ_inc      = alloc;
       e.occ_inc_part = p.part;
@@ -520,6 +602,12 @@ package tagpipe_tb_pkg;
       e.wr_hit       = (wb_data || write_line) && llc_hit;
       e.wr_miss      = (wb_data || write_line) && !llc_hit;
       e.evict        = vict_valid;
+      if (m_take) begin
+        e.occ_dec      = 1;
+        e.occ_dec_part = tag[m_way].part;
+        e.bw_wr        = m_dirty;
+        e.bw_wr_part   = m_dirty ? tag[m_way].part : '0;
+      end
 
       // Error reports: first uncorrectable way, else first corrected way
       if (!is_init) begin

@@ -271,6 +271,7 @@ module tb_tagpipe;
   // Statistics
   int n_pass, n_replay, n_kill, n_hit, n_miss, n_bi, n_bi_llc, n_ce, n_ue, n_evict;
   int n_dirty_victim, n_y_excluded, n_fwd, n_wbb_line, n_no_alloc;
+  int n_maint, n_maint_line, n_maint_dirty, n_maint_bi, n_maint_revisit;
   int wake_count[8];
   int bw_rd_model[PARTS], bw_wr_model[PARTS];
   int lost_lines;
@@ -415,6 +416,13 @@ module tb_tagpipe;
     int s;
     s = int'(set_of(rec.pick.addr));
     n_pass++;
+    if (rec.pick.kind == PASS_MAINT) begin
+      n_maint++;
+      if (e.result.revisit) n_maint_revisit++;
+      if (!e.replay && e.occ_dec) n_maint_line++;
+      if (!e.replay && e.bw_wr) n_maint_dirty++;
+      if (!e.replay && e.bi.valid) n_maint_bi++;
+    end
     if (e.replay) begin
       n_replay++;
       wake_count[int'(e.result.wake_res)]++;
@@ -787,6 +795,12 @@ module tb_tagpipe;
     r = $urandom_range(99);
     if (r < p_later) item.kind = (r & 1) ? PASS_MAINT : PASS_SCRUB;
     else if (r < p_later + p_clear) item.kind = PASS_STASH_CLEAR;
+    if (item.kind == PASS_MAINT) begin
+      maint_sel_e sel;
+      sel = maint_sel_e'($urandom_range(int'(MSEL_LINE), int'(MSEL_GROUPS)));
+      item.id = maint_id(sel);
+      if (sel != MSEL_LINE) item.addr = addr_of(tag_t'($urandom_range(15)), set_t'(s));
+    end
     r = $urandom_range(99);
     if (r < 30) item.opcode = REQ_READ_SHARED;
     else if (r < 45) item.opcode = REQ_READ_UNIQUE;
@@ -829,6 +843,13 @@ module tb_tagpipe;
     plan.push_back(item);
     next_label++;
     return item.label;
+  endfunction
+
+  function automatic int push_maint(maint_sel_e sel, tag_t arg, int s);
+    int label;
+    label = push(PASS_MAINT, addr_of(arg, set_t'(s)), REQ_READ_SHARED, '0);
+    plan[$].id = maint_id(sel);
+    return label;
   endfunction
 
   task automatic settle(int cycles);
@@ -1200,9 +1221,82 @@ module tb_tagpipe;
             "error still reported after a replay");
     // Stash clear and passes that come later
     void'(push(PASS_STASH_CLEAR, line(s, 5), REQ_STASH_WRITE, from_cluster(5, 0)));
-    void'(push(PASS_MAINT, line(pool_sets[1], 5), REQ_READ_SHARED, '0));
+    void'(push_maint(MSEL_LINE, tag_of(line(pool_sets[1], 5)), pool_sets[1]));
     void'(push(PASS_SCRUB, line(pool_sets[2], 5), REQ_READ_SHARED, '0));
     settle(10);
+  endtask
+
+  // Runs one selection on a set until a pass leaves nothing to revisit
+  task automatic maint_until_done(maint_sel_e sel, tag_t arg, int s, output int passes);
+    int label;
+    passes = 0;
+    do begin
+      label = push_maint(sel, arg, s);
+      settle(12);
+      passes++;
+    end while (passes < 64 && !(seen(label) && !observed[label].result.revisit));
+    require(passes < 64, $sformatf("selection %s finished within 64 passes", sel.name()));
+  endtask
+
+  function automatic bit line_valid(int s, line_addr_t addr);
+    foreach (model.sets[s].tag[w])
+    if (model.sets[s].tag[w].valid && model.sets[s].tag[w].tag == tag_of(addr)) return 1;
+    return 0;
+  endfunction
+
+  // Four lines held unique with clean LLC copies, then twelve dirty lines
+  // written back, spread over three partitions
+  task automatic fill_set(int s);
+    for (int i = 0; i < 4; i++) begin
+      void'(push(PASS_REQ, line(s, i), REQ_READ_UNIQUE, from_cluster(i, i % 3)));
+      settle(12);
+    end
+    for (int i = 4; i < WAYS; i++) begin
+      void'(push(PASS_REQ, line(s, i), REQ_WRITE_BACK, from_cluster(9, i % 3)));
+      settle(12);
+    end
+  endtask
+
+  task automatic test_maint();
+    int s, passes, valid_before, dirty_before;
+    ways_t ways_left;
+    s = pool_sets[0];
+    fill_set(s);
+    valid_before = 0;
+    foreach (model.sets[s].tag[w]) if (model.sets[s].tag[w].valid) valid_before++;
+    require(valid_before == WAYS, "set filled");
+
+    // By address: that line only
+    maint_until_done(MSEL_LINE, tag_of(line(s, 6)), s, passes);
+    require(!line_valid(s, line(s, 6)), "line 6 invalidated by address");
+    require(line_valid(s, line(s, 5)) && line_valid(s, line(s, 7)), "neighbours of line 6 kept");
+
+    // By set and way
+    foreach (model.sets[s].tag[w]) ways_left[w] = model.sets[s].tag[w].valid;
+    maint_until_done(MSEL_WAY, tag_t'(3), s, passes);
+    require(!model.sets[s].tag[3].valid, "way 3 invalidated");
+    for (int w = 0; w < WAYS; w++)
+    if (w != 3) require(model.sets[s].tag[w].valid == ways_left[w], "other ways kept");
+
+    // By partition
+    maint_until_done(MSEL_PART, tag_t'(1), s, passes);
+    foreach (model.sets[s].tag[w]) begin
+      if (model.sets[s].tag[w].valid) require(model.sets[s].tag[w].part != 1, "partition 1 gone");
+    end
+    require(model.valid_lines(0) > 0 && model.valid_lines(2) > 0, "partitions 0 and 2 kept");
+
+    // Way group 2 (ways 8 to 11)
+    maint_until_done(MSEL_GROUPS, tag_t'(4'b0100), s, passes);
+    for (int w = 8; w < 12; w++) require(!model.sets[s].tag[w].valid, "group 2 drained");
+
+    // Full flush, with SF entries to back-invalidate
+    dirty_before = n_dirty_victim;
+    maint_until_done(MSEL_ALL, '0, s, passes);
+    foreach (model.sets[s].tag[w]) require(!model.sets[s].tag[w].valid, "LLC set flushed");
+    foreach (model.sets[s].sf[w]) require(!model.sets[s].sf[w].valid, "SF set flushed");
+    require(n_bi >= 4, "SF entries back-invalidated");
+    require(n_dirty_victim > dirty_before, "dirty lines written through the WBB");
+    for (int p = 0; p < 3; p++) require(model.occ[p] == 0, "occupancy back to zero");
   endtask
 
   function automatic void random_knobs();
@@ -1225,6 +1319,10 @@ module tb_tagpipe;
     require(n_kill > 0, "same-set kills");
     require(n_evict > 0, "LLC evictions");
     if (p_inject > 0) require(n_ce > 0 && n_ue > 0, "corrected and uncorrectable errors");
+    if (p_later >= 10) begin
+      require(n_maint_line > 0 && n_maint_dirty > 0, "maintenance passes cleaning dirty lines");
+      require(n_maint_bi > 0 && n_maint_revisit > 0, "flush BIs and revisits");
+    end
   endtask
 
   // ===========================================================================
@@ -1331,6 +1429,7 @@ module tb_tagpipe;
       "tagpipe_resource_replay": test_resource_replay();
       "tagpipe_quota_mask": test_quota_mask();
       "tagpipe_ecc": test_ecc();
+      "tagpipe_maint": test_maint();
       "tagpipe_random": begin
         random_knobs();
         test_random(cycles);
@@ -1339,6 +1438,12 @@ module tb_tagpipe;
         random_knobs();
         p_inject = 8;
         p_mask_change = 1;
+        test_random(cycles);
+      end
+      "tagpipe_random_maint": begin
+        random_knobs();
+        p_later = 30;
+        p_inject = 4;
         test_random(cycles);
       end
       "tagpipe_random_tight": begin
@@ -1377,6 +1482,8 @@ module tb_tagpipe;
     $display("RESULT hits %0d misses %0d evictions %0d dirty_victims %0d", n_hit, n_miss, n_evict,
              n_dirty_victim);
     $display("RESULT bi %0d bi_to_llc %0d y_way_excluded %0d", n_bi, n_bi_llc, n_y_excluded);
+    $display("RESULT maint %0d lines %0d dirty %0d bi %0d revisit %0d", n_maint, n_maint_line,
+             n_maint_dirty, n_maint_bi, n_maint_revisit);
     $display("RESULT ce %0d ue %0d wbb_forward %0d wbb_line %0d no_alloc %0d", n_ce, n_ue, n_fwd,
              n_wbb_line, n_no_alloc);
     $display("RESULT wakes set_busy %0d bank_q %0d snp_q %0d mem_rd %0d wbb %0d bi %0d none %0d",

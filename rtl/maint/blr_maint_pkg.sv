@@ -1,0 +1,37 @@
+// =============================================================================
+// blr_maint_pkg.sv : maintenance engine types
+// =============================================================================
+
+package blr_maint_pkg;
+
+  import blr_pkg::*;
+
+  // Sets in circulation: the offered pass, passes in P1 to P5 and revisits
+  localparam int unsigned MAINT_SLOTS = 16;
+  localparam int unsigned MAINT_SLOT_W = $clog2(MAINT_SLOTS + 1);
+
+  // Cycles from the pick handshake to the pass result in P5
+  localparam int unsigned PASS_LATENCY = 5;
+
+  // Cycles from the end of a flush walk to the first look at the tracker
+  // table's idle flag, which lags a BI created by the last pass
+  localparam int unsigned FLUSH_SETTLE = 3;
+  localparam int unsigned FLUSH_SETTLE_W = $clog2(FLUSH_SETTLE + 1);
+
+  typedef enum logic [2:0] {
+    JOB_NONE  = 3'd0,
+    JOB_INIT  = 3'd1,
+    JOB_SW    = 3'd2,
+    JOB_DRAIN = 3'd3,
+    JOB_FLUSH = 3'd4
+  } maint_job_e;
+
+  // A walk visits the sets from first to last with one selection
+  typedef struct packed {
+    maint_sel_e sel;
+    tag_t       arg;
+    set_t       first;
+    set_t       last;
+  } maint_walk_t;
+
+endpackage
