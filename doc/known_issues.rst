@@ -29,6 +29,13 @@ suite. Each keeps its checks unchanged.
    * - ``dir_pmu``
      - Power states other than ON are not built, so RETENTION is denied while
        the slice is idle.
+   * - ``dir_write_back``
+     - The test loads exactly as many lines as the cluster set has ways after
+       storing line a, and the cluster model picks its victim at random among
+       the resident lines, so a is written back with probability one half.
+       Seeds 1, 3 and 4 keep a in M and fail, seeds 2, 5 and 6 pass. The
+       test, not the slice, must change: nothing in the slice decides which
+       line a cluster evicts.
    * - ``dir_energy``
      - A read hit was seen to enable more or fewer than one data macro. Not
        yet debugged.

@@ -57,7 +57,7 @@ class blr_test_maint_bringup extends blr_test;
   virtual task body();
     line_addr_t written[4][$];
     line_addr_t held[4][$];
-    int unsigned before[PARTS], after[PARTS];
+    int unsigned occ_before[PARTS], occ_after[PARTS];
     line_addr_t la;
     set_t set;
     int part;
@@ -81,45 +81,45 @@ class blr_test_maint_bringup extends blr_test;
 
     // By address
     la = written[0][0];
-    read_occ(0, before);
+    read_occ(0, occ_before);
     env.apb[0].write(RegAddrLo, la[31:0]);
     env.apb[0].write(RegAddrHi, 32'(la[LA_W-1:32]));
     run_command(0, 32'd1, "clean and invalidate by address");
-    read_occ(0, after);
-    check(total(after) + 1 == total(before), "by address: PART_OCC did not drop by one");
+    read_occ(0, occ_after);
+    check(total(occ_after) + 1 == total(occ_before), "by address: PART_OCC did not drop by one");
     expect_memory(la, "by address");
 
     // By set and way, every way of the set of one written line
     la  = written[1][0];
     set = set_of(la);
-    read_occ(1, before);
+    read_occ(1, occ_before);
     for (int w = 0; w < WAYS; w++) begin
       env.apb[1].write(RegAddrHi, (32'(set) << 16) | (32'(w) << 28));
       run_command(1, 32'd2, $sformatf("clean and invalidate set %0d way %0d", set, w));
     end
-    read_occ(1, after);
-    check(total(after) < total(before), "by set and way: PART_OCC did not drop");
+    read_occ(1, occ_after);
+    check(total(occ_after) < total(occ_before), "by set and way: PART_OCC did not drop");
     expect_memory(la, "by set and way");
 
     // By partition: the first partition with lines in slice 2
-    read_occ(2, before);
+    read_occ(2, occ_before);
     part = -1;
-    for (int p = PARTS - 1; p >= 0; p--) if (before[p] != 0) part = p;
+    for (int p = PARTS - 1; p >= 0; p--) if (occ_before[p] != 0) part = p;
     check(part >= 0, "slice 2 holds no line");
     if (part >= 0) begin
       run_command(2, 32'd3 | (32'(part) << 8), $sformatf("clean and invalidate partition %0d", part));
-      read_occ(2, after);
+      read_occ(2, occ_after);
       for (int p = 0; p < PARTS; p++) begin
-        if (p == part) check(after[p] == 0, "by partition: lines of the partition remain");
-        else check(after[p] == before[p], "by partition: another partition changed");
+        if (p == part) check(occ_after[p] == 0, "by partition: lines of the partition remain");
+        else check(occ_after[p] == occ_before[p], "by partition: another partition changed");
       end
     end
 
     // Full flush of every slice
     for (int s = 0; s < 4; s++) begin
       run_command(s, 32'd4, "full flush");
-      read_occ(s, after);
-      check(total(after) == 0, $sformatf("slice %0d: lines remain after the full flush", s));
+      read_occ(s, occ_after);
+      check(total(occ_after) == 0, $sformatf("slice %0d: lines remain after the full flush", s));
       foreach (written[s][n]) expect_memory(written[s][n], "full flush");
       foreach (held[s][c]) expect_state(c + 4 * s, held[s][c], ST_I, "after the full flush");
     end
