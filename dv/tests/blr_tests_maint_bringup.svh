@@ -115,9 +115,11 @@ class blr_test_maint_bringup extends blr_test;
       end
     end
 
-    // Full flush of every slice
+    // Full flush of every slice. The operation ends with its walk, and the
+    // BIs it created finish afterwards.
     for (int s = 0; s < 4; s++) begin
       run_command(s, 32'd4, "full flush");
+      env.wait_quiet();
       read_occ(s, occ_after);
       check(total(occ_after) == 0, $sformatf("slice %0d: lines remain after the full flush", s));
       foreach (written[s][n]) expect_memory(written[s][n], "full flush");

@@ -486,7 +486,13 @@ module blr_tag_pipe_decide
   assign f_wbb    = f_found && f_entry.excl && !f_resident;
   assign f_wbb_ok = !f_wbb || ((m_take && m_dirty) ? wbb_second_ok : wbb_first_ok);
   assign f_take   = f_found && bi_free_i && f_wbb_ok;
-  assign f_left   = f_cand & ~(f_take ? f_onehot : '0);
+
+  // The entry held back for the line taken in this pass is left too.
+  always_comb begin
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      f_left[w] = flush_sf && lookup_i.sf[w].valid && !(f_take && f_onehot[w]);
+    end
+  end
 
   // ===========================================================================
   // Replay

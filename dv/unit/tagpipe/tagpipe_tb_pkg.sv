@@ -441,6 +441,9 @@ package tagpipe_tb_pkg;
       f_wbb = f_slot >= 0 && sf[f_slot].excl && f_way < 0;
       f_take = f_slot >= 0 && p.bi_free &&
           (!f_wbb || ((m_take && m_dirty) ? second >= 0 : first >= 0));
+      // Every valid SF entry that this pass does not free is left for later,
+      // including the entry of the line taken in the same pass.
+      if (is_maint && msel == MSEL_ALL) for (int w = 0; w < WAYS; w++) f_vec[w] = sf[w].valid;
       if (f_take) f_vec[f_slot] = 0;
 
       // Result

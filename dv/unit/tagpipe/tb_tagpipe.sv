@@ -1297,6 +1297,14 @@ module tb_tagpipe;
     require(n_bi >= 4, "SF entries back-invalidated");
     require(n_dirty_victim > dirty_before, "dirty lines written through the WBB");
     for (int p = 0; p < 3; p++) require(model.occ[p] == 0, "occupancy back to zero");
+
+    // One resident line whose SF entry waits for the pass after the line
+    void'(push(PASS_REQ, line(s, 30), REQ_READ_UNIQUE, from_cluster(2, 0)));
+    settle(12);
+    maint_until_done(MSEL_ALL, '0, s, passes);
+    require(passes >= 2, "SF entry of the flushed line revisited");
+    require(!line_valid(s, line(s, 30)), "resident line flushed");
+    foreach (model.sets[s].sf[w]) require(!model.sets[s].sf[w].valid, "its SF entry flushed");
   endtask
 
   function automatic void random_knobs();
