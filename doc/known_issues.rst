@@ -73,7 +73,8 @@ measured by ``make test`` at the 256-set configuration with four slices, a
    * - Gated ways see zero enables; bank clock enables off 70 % at 20 % load
      - Not measured: way gating is not built.
    * - Drain of 16,384 dirty lines within 48,000 cycles
-     - Not measured: way drain is not built.
+     - Not measured: the maintenance engine's drain walk is built, but the
+       power controller does not request it yet, so no test runs a drain.
    * - Tracker table under 40,000 cells
      - Missed: a flat Yosys and ABC synthesis of the tracker table alone gave
        101,044 cells (12,559 flops). It was a one-off run; no make target
@@ -97,13 +98,10 @@ measured by ``make test`` at the 256-set configuration with four slices, a
        retention clock gating, ``pmu_active_o``
      - The power controller answers the handshake and denies every target
        other than the current state.
-   * - Maintenance operations by address, by set and way, by partition, and
-       full flush
-     - The engine runs only the initialization sweep; a command has no
-       effect and busy reads 0.
    * - Patrol scrub and the scrub repair transaction of the second review
        (SR-5)
-     - Not written.
+     - Not written. ``PASS_SCRUB`` passes return a replay with no effect,
+       and ``CTRL.scrub_en`` and ``SCRUB_INTVL`` have no effect.
    * - Tag and SF RAM light sleep and power gating
      - The inputs exist and are tied off at the top level.
    * - Per-stage clock gating
@@ -161,6 +159,26 @@ measured by ``make test`` at the 256-set configuration with four slices, a
        ``NODE_MAP`` write under traffic are not detected.
      - These are requester or software rule violations with undefined
        outcome.
+   * - A maintenance pass cleans one line, where Bolster-LLC Slice Interface
+       Specification section 10.2 has a drain pass evict as many draining
+       dirty lines as WBB entries are free.
+     - The partition unit takes one occupancy decrement per cycle. A set
+       with eight dirty draining lines needs eight passes, which the revisit
+       FIFO interleaves with other sets. Whether this meets the drain target
+       is not measured.
+   * - A full flush back-invalidates one SF entry per pass, not as many as
+       BI entries are free.
+     - The pipeline creates one BI per pass. The set is revisited until no
+       SF entry is left.
+   * - Operation 4 (full flush by ``MAINT_CMD``) ends with its walk.
+     - ``MAINT_CMD.busy`` drops and ``IRQ_STATUS[3]`` is set while the last
+       BIs it created may still be snooping. Only the flush for OFF waits
+       for the tracker table to be idle, because under traffic it may never
+       be.
+   * - A set whose selected line stays reserved is revisited about every
+       seven cycles.
+     - Each revisit takes a maintenance slot of the pick until the
+       transaction retires.
    * - The DAT-in queue and the data buffer use more macro area than their
        data needs.
      - The 1R1W macros available are 64 bits wide and 32 to 128 rows deep.

@@ -33,7 +33,7 @@ clock.
          |  Data array, 4 banks    |<-------->|  Data buffer, 112 lines       |
          |  SECDED (72,64), poison |          |  fill by source priority      |
          +-------------------------+          +-------------------------------+
-   Registers (APB4), power controller (PMU), maintenance engine (init sweep)
+   Registers (APB4), power controller (PMU), maintenance engine (sweep, flush)
 ```
 
 ## Features
@@ -51,7 +51,7 @@ What is built and connected at the top level (`rtl/top/blr_slice.sv`):
 | Memory port | AXI4 manager, 64 read and 48 write slots, 16-entry WBB with one entry per line |
 | Partition unit | Way masks, quotas, occupancy counters, bandwidth monitors |
 | Registers | APB4 configuration, error syndrome log, interrupts, event counters, monitors; C header `sw/include/blr_regs.h` |
-| Maintenance engine | Array initialization sweep |
+| Maintenance engine | Initialization sweep; clean and invalidate by address, by set and way and by partition; full flush with back-invalidation; way drain and flush for OFF when requested (the power controller does not request them yet) |
 | Power controller | PMU handshake for the ON state |
 
 The features that are specified but not built yet, and every failing test and missed
@@ -96,7 +96,8 @@ The table below gives what the listed make targets showed on this release.
 | --- | --- | --- |
 | Lint and elaboration at 2,048 and 256 sets | clean | `make lint`, `make elab` |
 | Common library, tracker table and tag pipeline unit tests | pass | `make test` |
-| Top-level directed flows (ReadShared, ReadUnique, CleanUnique, WriteBack, Evict, WriteUnique, StashWrite, Retry, DR-1, DR-3, DR-6, DR-15, DR-16, DR-17, SR-3) on four slices | pass | `make test` |
+| Top-level directed flows (ReadShared, ReadUnique, CleanUnique, Evict, WriteUnique, StashWrite, Retry, DR-1, DR-3, DR-6, DR-15, DR-16, DR-17, SR-3) on four slices | pass | `make test` |
+| Maintenance operations 1 to 4 on four slices (`top_maint_bringup`) | pass | `make test` |
 | Protocol and pipeline models, every old rule failing on its own property | pass | `make model` |
 | Read hits per cycle per slice, target 0.85 (256 sets, silent drop) | 0.48, missed | `make test` (`top_hit_rate`) |
 | Streaming miss lines per cycle per slice, target 0.5 (256 sets, silent drop) | 0.25, missed | `make test` (`top_miss_rate`) |
