@@ -15,11 +15,15 @@ mkdir -p "$obj"
 if [ -z "${OBJCACHE+x}" ] && command -v ccache >/dev/null; then
   export OBJCACHE=ccache
 fi
-if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+
+# Verilate, then compile in a separate step so that Verilator's memory is freed
+# before the C++ compiler starts.
+if verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-initial unique --x-assign unique \
     -Irtl/include -Idv/include -f "$flist" --top-module "$top" \
-    -Mdir "$obj" -o "V$top" --build-jobs "${BUILD_JOBS:-2}" --output-groups 0 ${VFLAGS:-} \
-    >"$obj/build.log" 2>&1; then
+    -Mdir "$obj" -o "V$top" --output-groups 0 ${VFLAGS:-} \
+    >"$obj/build.log" 2>&1 &&
+  make -C "$obj" -f "V$top.mk" -j "${BUILD_JOBS:-2}" >>"$obj/build.log" 2>&1; then
   echo "BUILT $key"
   exit 0
 fi
