@@ -123,13 +123,6 @@ measured by ``make test`` at the 256-set configuration with four slices, a
        corrected single-bit error and lose its poison.
      - The poison pattern inverts seven check bits; about half of the double
        flips on top of it land on a single-error syndrome.
-   * - Mutant row M23 (the state test of ``wait_bi_o`` in
-       ``blr_tracker_entry`` inverted) is not killed.
-     - Its tests run past the 900 s wall-clock limit instead of stopping on
-       the tracker testbench's cycle watchdog, and a wall-clock time-out is
-       not a kill. The miter in ``mutants/proofs`` shows the row is not
-       equivalent. It is listed in ``mutants/known_survivors.txt``, so
-       ``make mutants`` reports it without failing.
    * - The tag pipeline's reference model was written by the pipeline's
        designer.
      - A misreading shared by both would not be caught by its testbench.

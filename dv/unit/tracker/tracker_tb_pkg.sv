@@ -52,7 +52,7 @@ package tracker_tb_pkg;
     int unsigned wait_bound       = 5000;
     int unsigned maint_bound      = 2000;
     int unsigned watchdog         = 20000;
-    int unsigned cycle_limit      = 2000000;
+    int unsigned cycle_limit      = 200000;
     int unsigned reset_at         = 0;
     bit          random_stream    = 1'b1;
   endclass
