@@ -206,6 +206,57 @@ Tracker payload            96 x 37      flops, or one fakeregfile_128x64
 Simulation uses the flop model for every size unless ``BLR_RAM_MACROS`` is
 defined, which selects the tiled view with testbench models of the macros.
 
+2.6 Test backdoor
+-----------------
+
+The flop model of both wrappers has two functions that a testbench calls by
+hierarchical reference, for example to inject ECC errors or to read a tag row
+without an access. They are compiled only when ``SYNTHESIS`` is not defined
+and sit in the ``g_flop`` generate block, so the synthesized design cannot
+reach them. The tiled macro view (``BLR_RAM_MACROS``) has the same two
+functions in its ``g_macro`` block, and a call there stops the simulation
+with ``$fatal``, because those arrays live in the macro models.
+
+The functions are listed below.
+
+===============================================  ===============================
+Call                                             Effect
+===============================================  ===============================
+``<ram>.g_flop.backdoor_flip(row, bit)``         Inverts bit ``bit`` of row
+                                                 ``row`` at once
+``<ram>.g_flop.backdoor_read(row)``              Returns row ``row`` as stored,
+                                                 ``WIDTH`` bits, check bits
+                                                 included
+===============================================  ===============================
+
+Both arguments are ``int unsigned``. A row at or above ``DEPTH`` or a bit at
+or above ``WIDTH`` stops the simulation with ``$fatal``. A flip takes effect
+between clock edges, so a read whose data the wrapper has not yet captured
+(the cycle after its address) returns the flipped row. Flips are not counted
+in the enable counters and are not checked against sleep or power gating.
+
+The slice's tag, SF and data arrays are reached by the paths below, relative
+to the slice instance (``blr_tb_top.g_slice[s].u_slice`` in the top-level
+testbench). Set ``set`` is held in bank ``b = set[1:0]`` at row
+``r = set >> 2``. Way ``w`` of a data line is in way group ``g = w >> 2`` at
+macro row ``{r, w[1:0]}``, that is ``4 * r + w % 4``.
+
+==================  ============================================================
+Array               Path
+==================  ============================================================
+Tag bank ``b``      ``u_tag_pipe.g_bank[b].u_tag_ram``
+SF bank ``b``       ``u_tag_pipe.g_bank[b].u_sf_ram``
+Data group ``g``    ``u_data_array.g_bank[b].u_bank.g_group[g].u_macro``
+==================  ============================================================
+
+A tag row holds the codewords of the 16 ways, way ``w`` in bits
+``[w*TAG_CW +: TAG_CW]``. Each codeword carries the ``tag_entry_t`` in its low
+``TAG_ENTRY_W`` bits and the ``TAG_ECC_W`` check bits above. An SF row is laid
+out the same way with ``SF_CW``, ``sf_entry_t`` and ``SF_ECC_W``. A data row
+holds eight (72,64) granule codewords, granule ``k`` in bits
+``[72*k +: 72]``, each with its 64 data bits low and the eight check bits
+above. The widths at both sizes come from ``blr_pkg``.
+
 3 Clock gate
 ============
 
@@ -403,7 +454,10 @@ Test                       Checks
                            with access at the first legal cycle, power gating
                            with loss of contents, three resets in traffic
                            with an access in the first cycle after each, and
-                           the enable counters
+                           the enable counters. In two more wrappers (24x70,
+                           one of each kind) the backdoor read against port
+                           writes, and 400 rounds of backdoor flips seen by a
+                           port read and a backdoor read
 ``common_ram_macro``       The same checks on the tiled macro view of eight
                            wrappers, with testbench macro models that scramble
                            read data in every cycle without a read, and the

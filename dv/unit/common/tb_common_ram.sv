@@ -4,7 +4,7 @@
 
 module tb_common_ram;
 
-  localparam int unsigned Checkers = 7;
+  localparam int unsigned Checkers = 8;
   localparam int unsigned WatchdogCycles = 40000;
 
   logic                clk;
@@ -78,6 +78,16 @@ module tb_common_ram;
   ) u_1r1w_tiny (
       .clk_i (clk),
       .done_o(done[6])
+  );
+
+  // Backdoor
+  tb_ram_backdoor_check #(
+      .DEPTH (24),
+      .WIDTH (70),
+      .STREAM(8)
+  ) u_backdoor (
+      .clk_i (clk),
+      .done_o(done[7])
   );
 
   // ===========================================================================
