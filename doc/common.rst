@@ -255,7 +255,17 @@ A tag row holds the codewords of the 16 ways, way ``w`` in bits
 out the same way with ``SF_CW``, ``sf_entry_t`` and ``SF_ECC_W``. A data row
 holds eight (72,64) granule codewords, granule ``k`` in bits
 ``[72*k +: 72]``, each with its 64 data bits low and the eight check bits
-above. The widths at both sizes come from ``blr_pkg``.
+above. The widths at both sizes, from ``blr_pkg``, are listed below.
+
+================  ================  ==========  ========  ========
+Row               Entry type        Entry bits  Codeword  Row bits
+================  ================  ==========  ========  ========
+Tag, 2,048 sets   ``tag_entry_t``   40          47        752
+Tag, 256 sets     ``tag_entry_t``   43          50        800
+SF, 2,048 sets    ``sf_entry_t``    51          58        928
+SF, 256 sets      ``sf_entry_t``    54          61        976
+Data, any size    granule           64          72        576
+================  ================  ==========  ========  ========
 
 3 Clock gate
 ============
