@@ -2,7 +2,10 @@
 # =============================================================================
 # apply.py : apply one mutant row to a copy of the tree
 # =============================================================================
-"""Usage: apply.py ID COPY. Exits 2 when the row's line has changed."""
+"""Usage: apply.py ID COPY. Exits 2 when the row's line is gone.
+
+A line that other edits have moved is found by its text, as long as exactly one
+line of the file carries it."""
 import csv
 import sys
 
@@ -17,7 +20,10 @@ def main():
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        sys.exit(2)
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            sys.exit(2)
+        index = matches[0]
     lines[index] = lines[index].replace(row["old"], row["new"])
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
