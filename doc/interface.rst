@@ -440,6 +440,14 @@ This order is the line's coherence order: a read returns the data of the last
 write ahead of it in that order, whether that write came from a WriteUnique, a
 StashWrite, a WriteBack, or dirty data taken from a cluster by a snoop.
 
+A store by a cluster that holds the line in E or M takes its place in this
+order when it is made. A WriteUnique or StashWrite is accepted and may receive
+DBIDResp and send its data while it waits behind the line's chain, but it is
+ordered only when its pass invalidates the holders. A store made before the
+write's SnpUnique reaches the holder is therefore ordered before the write.
+The snoop returns the stored data, and the write's bytes are merged over it
+(section 5.5).
+
 The home snoops a cluster for a line only from a transaction that is at the
 front of the line's order. Because a transaction that sends CompData or Comp
 retires only after its CompAck arrives, a cluster never receives a snoop for a
@@ -1408,6 +1416,12 @@ must accept both.
    * - Two StashWrites or WriteUniques for one line
      - Served in order of acceptance. DBIDResp of both may be sent at once,
        and both sets of data are held until each becomes active.
+   * - Store by a cluster holding the line in E or M while a WriteUnique or
+       StashWrite for the line waits behind the line's chain
+     - Legal. The store is ordered before the write, which is ordered when its
+       pass snoops the holders (section 5.2). The write's SnpUnique takes the
+       stored data, and a partial write keeps the stored bytes where its byte
+       enables are clear.
    * - Two passes for different lines of one set
      - Never overlap. The younger is replayed with no side effect, so the
        order between them is free.

@@ -67,10 +67,19 @@ The components are listed below.
 touched line it keeps the golden value (the last write in the line's coherence
 order), the granules that may carry poison, and the WriteUniques and
 StashWrites that have received DBIDResp but not yet Comp, in the order of their
-DBIDResp. A cluster store updates the golden value at once, because single
-writer makes it the next write in the order. A read may return the golden value
-or that value with any prefix of the pending writes applied. A read that shows a
-pending write commits it, and a Comp commits its write and every one before it.
+DBIDResp. A read may return the golden value or that value with any prefix of
+the pending writes applied. A read that shows a pending write commits it, and a
+Comp commits its write and every one before it.
+
+A cluster store updates the golden value at once, ahead of every pending write
+of the line. This follows the ordering rule of the specification (section 5.2):
+a WriteUnique or StashWrite is ordered only when its pass invalidates the
+holders, so a cluster that still holds the line in E or M has not been reached
+by any pending write, and its store comes before all of them. A pending write
+that has already been ordered cannot be followed by such a store without a
+grant in between, and that grant's CompData shows the write and commits it
+first. The count of stores made while a write was pending is printed
+(``STORE_BEFORE_WRITE``).
 
 The scoreboard and agents check the items below.
 
@@ -285,6 +294,35 @@ Event                  Counted when
 ``retry_ack``          A RetryAck is received
 ``domain_reset``       The whole domain is reset
 =====================  ========================================================
+
+Every random test (``top_smoke`` and ``top_random*``) also prints one
+``COUNT`` line per event below after its end check, and fails when any of them
+is zero. The events are seen at the ports, as listed in the table below.
+
+=====================  ========================================================
+Count                  Counted when
+=====================  ========================================================
+``REQ_*``              A request of that type completes (seven counts,
+                       ``REQ_READ_SHARED`` to ``REQ_STASH_WRITE``)
+``RETRY_ACK``          A requester receives RetryAck
+``BI_SNOOP``           A slice sends a snoop with a home ID of 96 to 111
+``WBB_FORWARD``        A CompData for a read carries the data of an AXI write
+                       of the line that was still between W and the B handshake
+                       at some time while the read was outstanding, and no AXI
+                       read of the line was issued meanwhile
+``AXI_ERROR``          The memory answers with an RRESP or BRESP error
+=====================  ========================================================
+
+The stimulus is shaped to reach these counts on every fixed seed. Each test
+adds 24 lines of one set of one slice to its 96 hot lines, so that set
+overflows both its 16 LLC ways and its 16 SF ways (dirty LLC victims, BIs, and
+reads of lines still in the WBB). A quarter of the operations run as a storm in
+which every cluster issues every cycle, with up to 8 requests outstanding, to
+160 lines of that slice, which exhausts its trackers. Clusters send Evict for
+20 % of their clean drops (all of them in ``top_random_evict``), and the memory
+answers 0.5 % of reads and 0.2 % of writes with an error (more in
+``top_random_err``). ``STORE_BEFORE_WRITE`` (section 2) is printed but not
+required.
 
 5 Targets
 =========

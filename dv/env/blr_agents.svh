@@ -39,6 +39,7 @@ virtual class blr_requester extends blr_node;
   blr_req                retry_q[4][2][$];
   int                    pcrd[4][2];
   longint                completed;
+  longint                done_by_op[16];
   longint                retry_acks;
   longint                pcrd_grants;
   longint                latency_sum;
@@ -101,6 +102,7 @@ virtual class blr_requester extends blr_node;
     by_txn.delete(r.txn);
     free_txn.push_back(r.txn);
     completed++;
+    done_by_op[r.op]++;
     latency_sum += tb_cycle - r.t_issue;
     tb_last_progress = tb_cycle;
   endfunction
@@ -304,7 +306,7 @@ class blr_cluster extends blr_requester;
     end else begin
       set_state(v, ST_I, "at clean drop");
       slot_del(v);
-      if (cfg.evict_notice) begin
+      if (cfg.evict_notice || chance(cfg.evict_pm)) begin
         r = new_req(REQ_EVICT, v);
         by_line[v] = r;
         issue(r);
@@ -510,7 +512,8 @@ class blr_cluster extends blr_requester;
     int unsigned key = s * 256 + f.dbid;
     if (!check_src(s, f.tgt_id, f.src_id, "CompData")) return;
     if (f.resp_err != ((f.poison != '0) ? RESP_DERR : RESP_OK))
-      tb_error($sformatf("%s: CompData resp_err %s with poison %02h", name, f.resp_err.name(), f.poison));
+      tb_error($sformatf("%s: CompData from slice %0d txn %0d dbid %0d (%s) resp_err %s with poison %02h",
+                         name, s, f.txn_id, f.dbid, describe(s, f), f.resp_err.name(), f.poison));
 
     // Stash data
     if (pulls.exists(key) && f.txn_id == TXN_W'(f.dbid)) begin
@@ -537,6 +540,7 @@ class blr_cluster extends blr_requester;
     if (r.op == REQ_READ_SHARED ? !(f.grant inside {ST_S, ST_E}) : f.grant != ST_E)
       tb_error($sformatf("%s: %s of 0x%011h granted %s", name, r.op.name(), r.la, f.grant.name()));
     sb.check_read(r.la, f.data, f.poison, $sformatf("%s %s", name, r.op.name()));
+    sb.note_read_served(r.la, r.t_issue, f.data);
     if (r.op == REQ_CLEAN_UNIQUE) cu_data++;
     if (f.poison != '0) poison_seen++;
     if (f.grant == ST_S) shared_grants++;
@@ -545,6 +549,15 @@ class blr_cluster extends blr_requester;
     finish(r);
     by_line.delete(r.la);
     if (r.store) do_store(r.la);
+  endfunction
+
+  function string describe(int unsigned s, dato_flit_t f);
+    if (pulls.exists(s * 256 + f.dbid) && f.txn_id == TXN_W'(f.dbid))
+      return $sformatf("stash of 0x%011h", pulls[s * 256 + f.dbid]);
+    if (by_txn.exists(f.txn_id))
+      return $sformatf("%s of 0x%011h issued at %0d", by_txn[f.txn_id].op.name(), by_txn[f.txn_id].la,
+                       by_txn[f.txn_id].t_issue);
+    return "unknown request";
   endfunction
 
   function void install(line_addr_t la, line_state_e g, dato_flit_t f);

@@ -37,6 +37,8 @@ class blr_axi_mem;
 
   longint                reads;
   longint                writes;
+  longint                read_errors;
+  longint                write_errors;
   int unsigned           rd_outstanding_max;
 
   function new(blr_tb_cfg cfg, blr_scoreboard sb, int unsigned slice);
@@ -111,10 +113,13 @@ class blr_axi_mem;
         r_cur.resp   = 2'b00;
         if (chance(cfg.rerr_pm)) begin
           r_cur.resp = 2'b10;
+          read_errors++;
+          $display("NOTE [%0d] memory %0d: RRESP error for line 0x%011h", tb_cycle, slice, r_cur.la);
           sb.note_mem_poison(r_cur.la, '1);
         end else if (chance(cfg.poison_pm)) begin
           logic [GRANULES-1:0] m = GRANULES'(1) << urand(0, GRANULES - 1);
           r_cur.poison |= m;
+          $display("NOTE [%0d] memory %0d: RUSER poison %02h for line 0x%011h", tb_cycle, slice, m, r_cur.la);
           sb.note_mem_poison(r_cur.la, m);
         end
         r_active = 1;
@@ -139,7 +144,11 @@ class blr_axi_mem;
         if (b_cur.resp == 2'b00) begin
           mem[b_cur.la]        = b_cur.data;
           mem_poison[b_cur.la] = b_cur.poison;
-        end else sb.mark_unknown(b_cur.la);
+        end else begin
+          write_errors++;
+          $display("NOTE [%0d] memory %0d: BRESP error for line 0x%011h", tb_cycle, slice, b_cur.la);
+          sb.mark_unknown(b_cur.la);
+        end
         b_active = 1;
       end
     end
@@ -163,6 +172,7 @@ class blr_axi_mem;
       void'(check_line(x.la, "read"));
       x.due = due(cfg.rd_lat);
       rd_pend.push_back(x);
+      sb.note_axi_read(x.la);
       reads++;
       if (rd_pend.size() > rd_outstanding_max) rd_outstanding_max = rd_pend.size();
       tb_last_progress = tb_cycle;
@@ -188,6 +198,7 @@ class blr_axi_mem;
       void'(w_q.pop_front());
       x.due    = due(cfg.wr_lat);
       wr_pend.push_back(x);
+      sb.note_axi_write(x.la, x.data);
     end
 
     if (r_active && vif.rready === 1'b1) begin
@@ -200,6 +211,7 @@ class blr_axi_mem;
       b_active = 0;
       wr_id_busy[b_cur.id] = 0;
       line_done(b_cur.la);
+      sb.note_axi_write_done(b_cur.la);
       tb_last_progress = tb_cycle;
     end
   endfunction

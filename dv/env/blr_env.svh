@@ -210,6 +210,32 @@ class blr_env;
              lines.size(), sb.reads_checked, sb.writes_committed, sb.stores, sb.skipped_unknown);
   endtask
 
+  // ===========================================================================
+  // Event counts that every random test must reach
+  // ===========================================================================
+  function void check_counts();
+    longint  n[string];
+    req_op_e op;
+    op = op.first();
+    forever begin
+      n[op.name()] = io.done_by_op[op];
+      for (int c = 0; c < CLUSTERS; c++) n[op.name()] += cl[c].done_by_op[op];
+      if (op == op.last()) break;
+      op = op.next();
+    end
+    n["RETRY_ACK"] = io.retry_acks;
+    for (int c = 0; c < CLUSTERS; c++) n["RETRY_ACK"] += cl[c].retry_acks;
+    n["BI_SNOOP"]    = mesh.bi_snoops;
+    n["WBB_FORWARD"] = sb.wbb_forwards;
+    n["AXI_ERROR"]   = 0;
+    for (int s = 0; s < cfg.slices; s++) n["AXI_ERROR"] += mem[s].read_errors + mem[s].write_errors;
+    foreach (n[k]) begin
+      $display("COUNT %-20s %0d", k, n[k]);
+      if (n[k] == 0) tb_error($sformatf("count %s is zero", k));
+    end
+    $display("COUNT %-20s %0d", "STORE_BEFORE_WRITE", sb.stores_before_write);
+  endfunction
+
   function void report();
     longint counts[string];
     longint done = 0;

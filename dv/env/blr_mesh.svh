@@ -53,6 +53,7 @@ class blr_mesh;
   longint                 dato_count[4];
   longint                 rsp_count[4][8];
   longint                 snp_count[4];
+  longint                 bi_snoops;
   longint                 bank_reads[4][BANKS];
   bit                     measure = 1'b1;
 
@@ -211,6 +212,7 @@ class blr_mesh;
         take(s, 0, "SNP");
         snp_q[s].push_back('{due(s, CH_SNP), v.snp_flit});
         if (measure) snp_count[s]++;
+        if (v.snp_flit.txn_id >= HOME_ID_W'(TRACKERS)) bi_snoops++;
       end
       if (v.rsp_valid === 1'b1) begin
         take(s, 1, "RSP");

@@ -37,6 +37,14 @@ class blr_scoreboard;
   longint              writes_committed;
   longint              stores;
   longint              skipped_unknown;
+  longint              stores_before_write;
+  longint              wbb_forwards;
+
+  // AXI traffic per line, for the write-back-buffer forwarding count
+  longint              axi_read_at[line_addr_t];
+  longint              axi_write_done_at[line_addr_t];
+  logic [LINE_W-1:0]   axi_write_open[line_addr_t];
+  logic [LINE_W-1:0]   axi_write_last[line_addr_t];
 
   function new(blr_tb_cfg cfg);
     this.cfg = cfg;
@@ -138,11 +146,11 @@ class blr_scoreboard;
     check_holders(w.la, "after WriteUnique Comp");
   endfunction
 
-  // Store by the single writer
+  // Store by the single writer. A pending write has not snooped this holder
+  // yet, so it is still unordered and the store goes ahead of it.
   function void store(line_addr_t la, int unsigned gran, logic [63:0] value, int unsigned cluster);
     void'(get(la));
-    if (pend.exists(la) && pend[la].size() != 0)
-      tb_error($sformatf("cluster %0d stores to 0x%011h while a WriteUnique is pending", cluster, la));
+    if (pend.exists(la) && pend[la].size() != 0) stores_before_write++;
     gold[la].data[64*gran+:64] = value;
     gold[la].maybe_poison[gran] = 1'b0;
     stores++;
@@ -185,6 +193,34 @@ class blr_scoreboard;
   endfunction
 
   // ===========================================================================
+  // Write-back-buffer forwarding seen at the ports
+  // ===========================================================================
+  function void note_axi_read(line_addr_t la);
+    axi_read_at[la] = tb_cycle;
+  endfunction
+
+  function void note_axi_write(line_addr_t la, logic [LINE_W-1:0] data);
+    axi_write_open[la] = data;
+  endfunction
+
+  function void note_axi_write_done(line_addr_t la);
+    if (!axi_write_open.exists(la)) return;
+    axi_write_last[la]    = axi_write_open[la];
+    axi_write_done_at[la] = tb_cycle;
+    axi_write_open.delete(la);
+  endfunction
+
+  // A read counts as forwarded when its data equals a write of the line that
+  // memory had not completed while the read was outstanding, and no AXI read
+  // of the line was issued meanwhile
+  function void note_read_served(line_addr_t la, longint issued, logic [LINE_W-1:0] data);
+    if (axi_read_at.exists(la) && axi_read_at[la] >= issued) return;
+    if (axi_write_open.exists(la) && axi_write_open[la] === data) wbb_forwards++;
+    else if (axi_write_done_at.exists(la) && axi_write_done_at[la] >= issued
+             && axi_write_last[la] === data) wbb_forwards++;
+  endfunction
+
+  // ===========================================================================
   // Reset of the whole domain: memory holds the truth from here on
   // ===========================================================================
   function void resync(line_addr_t la, logic [LINE_W-1:0] data, logic [GRANULES-1:0] poison);
@@ -193,6 +229,7 @@ class blr_scoreboard;
 
   function void clear_pending();
     pend.delete();
+    axi_write_open.delete();
   endfunction
 
 endclass

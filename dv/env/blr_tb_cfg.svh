@@ -108,6 +108,7 @@ class blr_tb_cfg;
   int unsigned c_sets      = 4;
   int unsigned c_ways      = 2;
   bit          evict_notice = 0;
+  int unsigned evict_pm    = 0;
   int unsigned c_max_out   = 8;
   int unsigned c_issue_pm  = 200;
   int unsigned store_pm    = 400;
@@ -117,6 +118,7 @@ class blr_tb_cfg;
 
   // Stimulus
   int unsigned lines       = 64;
+  int unsigned set_lines   = 0;
   int unsigned ops         = 2000;
   int unsigned watchdog    = 20000;
   int unsigned seed        = 1;
@@ -134,6 +136,11 @@ class blr_tb_cfg;
     void'($value$plusargs("ops=%d", ops));
     void'($value$plusargs("lines=%d", lines));
     void'($value$plusargs("evict_notice=%d", evict_notice));
+    void'($value$plusargs("evict_pm=%d", evict_pm));
+    void'($value$plusargs("set_lines=%d", set_lines));
+    void'($value$plusargs("c_max_out=%d", c_max_out));
+    void'($value$plusargs("rerr=%d", rerr_pm));
+    void'($value$plusargs("berr=%d", berr_pm));
     void'($value$plusargs("watchdog=%d", watchdog));
     void'($value$plusargs("max_errors=%d", tb_max_errors));
   endfunction

@@ -5,25 +5,54 @@
 class blr_test_random extends blr_test;
 
   int unsigned resets = 0;
+  line_addr_t  hot[$];
+  line_addr_t  storm[$];
+  int unsigned storm_slice;
 
   virtual function void configure(blr_tb_cfg cfg);
     cfg.c_sets    = 4;
     cfg.c_ways    = 2;
     cfg.lines     = 96;
+    cfg.set_lines = 24;
     cfg.ops       = 3000;
     cfg.c_max_out = 4;
+    cfg.evict_pm  = 200;
+    cfg.rerr_pm   = 10;
+    cfg.berr_pm   = 3;
   endfunction
 
-  // Hot lines spread over every slice, some sharing cluster sets
+  // ===========================================================================
+  // Address pools
+  // ===========================================================================
+  // Hot lines spread over every slice, some sharing cluster sets, and a group
+  // of lines in one set of one slice that overflows its LLC and SF ways
   function void make_pool();
     line_addr_t la = 42'h2_0000 + line_addr_t'(urand(0, 4095)) * 64;
+    line_addr_t group[$];
+    set_t       set = set_t'(urand(0, SETS - 1));
+
+    storm_slice = urand(0, cfg.slices - 1);
     for (int i = 0; i < cfg.lines; i++) begin
-      env.io.pool.push_back(la);
-      for (int c = 0; c < CLUSTERS; c++) env.cl[c].pool.push_back(la);
+      hot.push_back(la);
       la += line_addr_t'(urand(1, 3));
     end
+    if (cfg.set_lines != 0) lines_in_set(storm_slice, set, cfg.set_lines, group, urand(16'h4000, 16'h7000));
+    foreach (group[i]) hot.push_back(group[i]);
+
+    // Storm: many lines of one slice, to exhaust its trackers
+    foreach (hot[i]) if (cfg.slice_of(hot[i]) == storm_slice) storm.push_back(hot[i]);
+    for (int i = 0; storm.size() < 160; i++) storm.push_back(line_of(storm_slice, i, 42'h30_0000));
+    use_pool(hot);
   endfunction
 
+  function void use_pool(ref line_addr_t q[$]);
+    env.io.pool = q;
+    for (int c = 0; c < CLUSTERS; c++) env.cl[c].pool = q;
+  endfunction
+
+  // ===========================================================================
+  // Traffic
+  // ===========================================================================
   task traffic(longint ops);
     longint target = total_completed() + ops;
     for (int c = 0; c < CLUSTERS; c++) env.cl[c].mode = blr_cluster::MODE_RANDOM;
@@ -31,17 +60,35 @@ class blr_test_random extends blr_test;
     while (total_completed() < target) env.cycles(100);
   endtask
 
+  // Every cluster issues at full rate to one slice for a while
+  task storm_traffic(longint ops);
+    int unsigned issue_pm = cfg.c_issue_pm;
+    int unsigned max_out  = cfg.c_max_out;
+    use_pool(storm);
+    cfg.c_issue_pm = 1000;
+    cfg.c_max_out  = 8;
+    traffic(ops);
+    cfg.c_issue_pm = issue_pm;
+    cfg.c_max_out  = max_out;
+    use_pool(hot);
+  endtask
+
   virtual task body();
+    longint share;
     start();
     make_pool();
+    share = cfg.ops / (resets + 1);
     for (int r = 0; r <= resets; r++) begin
-      traffic(cfg.ops / (resets + 1));
+      traffic(share / 2);
+      storm_traffic(share / 4);
+      traffic(share - share / 2 - share / 4);
       if (r < resets) begin
         env.reset_domain(urand(2, 10));
         env.wait_ready();
       end
     end
     env.final_check();
+    env.check_counts();
   endtask
 
 endclass
@@ -74,8 +121,8 @@ class blr_test_random_err extends blr_test_random;
   virtual function void configure(blr_tb_cfg cfg);
     super.configure(cfg);
     cfg.poison_pm = 20;
-    cfg.rerr_pm   = 10;
-    cfg.berr_pm   = 5;
+    cfg.rerr_pm   = 20;
+    cfg.berr_pm   = 8;
   endfunction
 endclass
 
