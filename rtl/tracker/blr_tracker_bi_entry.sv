@@ -131,8 +131,8 @@ module blr_tracker_bi_entry
 
       BI_GATHER: begin
         if (!need_snp_d) begin
-          wr_kind_d = write_kind(dest_q, dirty_d, 1'b1, 1'b0);
-          wr_req_d  = write_kind(dest_q, dirty_d, 1'b1, 1'b0) != WR_NONE;
+          wr_kind_d = write_kind(dest_q, dirty_d, 1'b1, 1'b0, 1'b0);
+          wr_req_d  = write_kind(dest_q, dirty_d, 1'b1, 1'b0, 1'b0) != WR_NONE;
           state_d   = BI_DONE;
         end
       end

@@ -278,8 +278,8 @@ module blr_tracker_entry
 
       TRK_GATHER: begin
         if (gathered) begin
-          wr_kind_d = write_kind(dest_q, dirty_d, is_bi_q, has_data);
-          wr_req_d  = write_kind(dest_q, dirty_d, is_bi_q, has_data) != WR_NONE;
+          wr_kind_d = write_kind(dest_q, dirty_d, is_bi_q, has_data, rd_llc_q);
+          wr_req_d  = write_kind(dest_q, dirty_d, is_bi_q, has_data, rd_llc_q) != WR_NONE;
           state_d   = (is_bi_q || op_q == REQ_WRITE_BACK) ? TRK_DONE : TRK_RESPOND;
         end
       end

@@ -86,11 +86,12 @@ package blr_tracker_pkg;
 
   // A BI writes only dirty snoop data. A tracker always writes a fill or its
   // own write data, and sends possibly dirty snoop data to the WBB only when
-  // it came.
+  // it came. A read that hit rewrites its way only when dirty snoop data came,
+  // so a clean hit enables no data macro after its read.
   function automatic write_e write_kind(input dest_e dest, input logic dirty, input logic is_bi,
-                                        input logic own_data);
+                                        input logic own_data, input logic from_llc);
     unique case (dest)
-      DEST_LLC: return (dirty || !is_bi) ? WR_LLC : WR_NONE;
+      DEST_LLC: return (dirty || (!is_bi && (own_data || !from_llc))) ? WR_LLC : WR_NONE;
       DEST_WBB: return (dirty || (!is_bi && own_data)) ? WR_WBB : WR_RELEASE;
       default:  return WR_NONE;
     endcase

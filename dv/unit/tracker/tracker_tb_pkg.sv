@@ -341,7 +341,11 @@ package tracker_tb_pkg;
     endfunction
 
     function write_kind_e write_kind(tb_item it);
-      if (it.dest == DEST_LLC) return (it.is_bi && !it.dirty) ? WRITE_NONE : WRITE_LLC;
+      if (it.dest == DEST_LLC) begin
+        if (it.dirty) return WRITE_LLC;
+        if (it.is_bi) return WRITE_NONE;
+        return (op_writes(it.op) || !it.rd_llc) ? WRITE_LLC : WRITE_NONE;
+      end
       if (it.dest == DEST_WBB) begin
         if (it.dirty || (!it.is_bi && op_writes(it.op))) return WRITE_WBB;
         return WRITE_RELEASE;
