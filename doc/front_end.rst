@@ -446,10 +446,10 @@ other type is an assertion failure.
    * - Class (ERR_LOG index)
      - Types
    * - 0 corrected
-     - ``ERR_TAG_CE``, ``ERR_SF_CE``, ``ERR_DATA_CE``, ``ERR_POISON_IN``
+     - ``ERR_TAG_CE``, ``ERR_SF_CE``, ``ERR_DATA_CE``
    * - 1 fatal
      - ``ERR_TAG_UE``, ``ERR_SF_UE``, ``ERR_DATA_UE``, ``ERR_AXI_RRESP``,
-       ``ERR_AXI_BRESP``
+       ``ERR_AXI_BRESP``, ``ERR_POISON_IN``
    * - 2 protocol
      - ``ERR_AXI_BAD_ID``, ``ERR_BAD_REQ``, ``ERR_BAD_RSP``, ``ERR_BAD_DAT``
 
@@ -458,7 +458,9 @@ reports of one cycle the lowest port wins. Every report adds one to the 16-bit c
 which saturates. Overflow is set by any report after the captured one, including a
 second report in the capture cycle. Writing 1 to ERR_STATUS bit 0 clears valid,
 overflow and count, and the captured fields keep their values. A report in the cycle
-of the clear is logged as the new first error.
+of the clear is logged as the new first error. The syndrome and the way read zero
+unless the captured type is a tag, SF or data ECC error, because the other units
+use those report fields for diagnostic values that the register map does not show.
 
 4.5 Interrupts and counters
 ---------------------------

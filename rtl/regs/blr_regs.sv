@@ -175,13 +175,18 @@ module blr_regs
 
   function automatic logic [ERR_CLASSES-1:0] err_class(input err_type_e etype);
     case (etype)
-      ERR_TAG_CE, ERR_SF_CE, ERR_DATA_CE, ERR_POISON_IN: return ERR_CLASSES'(1 << CLASS_CORRECTED);
-      ERR_TAG_UE, ERR_SF_UE, ERR_DATA_UE, ERR_AXI_RRESP, ERR_AXI_BRESP:
+      ERR_TAG_CE, ERR_SF_CE, ERR_DATA_CE: return ERR_CLASSES'(1 << CLASS_CORRECTED);
+      ERR_TAG_UE, ERR_SF_UE, ERR_DATA_UE, ERR_AXI_RRESP, ERR_AXI_BRESP, ERR_POISON_IN:
       return ERR_CLASSES'(1 << CLASS_FATAL);
       ERR_AXI_BAD_ID, ERR_BAD_REQ, ERR_BAD_RSP, ERR_BAD_DAT:
       return ERR_CLASSES'(1 << CLASS_PROTOCOL);
       default: return '0;
     endcase
+  endfunction
+
+  // Syndrome and way have a meaning only for array errors
+  function automatic logic err_has_syndrome(input err_type_e etype);
+    return etype inside {ERR_TAG_CE, ERR_TAG_UE, ERR_SF_CE, ERR_SF_UE, ERR_DATA_CE, ERR_DATA_UE};
   endfunction
 
   function automatic logic writable(input reg_e sel);
@@ -373,7 +378,9 @@ module blr_regs
         read_data[0]                               = log_valid[err_index];
         read_data[1]                               = log_overflow[err_index];
         read_data[ERR_TYPE_LSB+:$bits(err_type_e)] = log_first[err_index].etype;
-        read_data[ERR_SYNDROME_LSB+:8]             = log_first[err_index].syndrome;
+        if (err_has_syndrome(log_first[err_index].etype)) begin
+          read_data[ERR_SYNDROME_LSB+:8] = log_first[err_index].syndrome;
+        end
         read_data[ERR_COUNT_LSB+:ERR_COUNT_W]      = log_count[err_index];
       end
       REG_ERR_ADDR_LO: read_data = log_first[err_index].addr[MAINT_ADDR_LO_W-1:0];
@@ -381,7 +388,9 @@ module blr_regs
       read_data[LA_W-MAINT_ADDR_LO_W-1:0] = log_first[err_index].addr[LA_W-1:MAINT_ADDR_LO_W];
       REG_ERR_LOC: begin
         read_data[SET_W-1:0]          = log_first[err_index].set;
-        read_data[ERR_WAY_LSB+:WAY_W] = log_first[err_index].way;
+        if (err_has_syndrome(log_first[err_index].etype)) begin
+          read_data[ERR_WAY_LSB+:WAY_W] = log_first[err_index].way;
+        end
       end
       REG_IRQ_STATUS: read_data[IRQS-1:0] = irq_status_q;
       REG_IRQ_ENABLE: read_data[IRQS-1:0] = irq_enable_q;
