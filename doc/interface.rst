@@ -938,20 +938,25 @@ saturating.
      - [16:0]
      - RO
      - 0
-     - Valid LLC lines whose PartID is p.
+     - Valid LLC lines whose PartID is p. A line lost to a tag double-bit
+       error stays counted (section 11).
    * - ``PART_BW_RD[p]``
      - [31:0]
      - RO
      - 0
-     - AXI reads issued for requests of partition p. A StashWrite counts in
-       the stash partition.
+     - AXI reads issued for requests of partition p, counted when the read
+       address is accepted. A StashWrite counts in the stash partition. A read
+       served from the WBB issues no AXI read and is not counted.
    * - ``PART_BW_WR[p]``
      - [31:0]
      - RO
      - 0
      - AXI writes charged to partition p. A write of an LLC line is charged to
        the line's PartID. Any other write is charged to the partition of the
-       request whose pass reserved the WBB entry.
+       request whose pass reserved the WBB entry. A WBB entry written again in
+       place before its write is issued makes one AXI write, charged to the
+       reservation that was the entry's latest when its newest data arrived.
+       A WBB entry released without data makes none.
    * - ``ERR_STATUS[k]``
      - [0]
      - W1C
@@ -1224,7 +1229,11 @@ Every error is logged in the log of its class (section 8.3) and counted by
      - ``ERR_TAG_UE``
      - 1
      - The way is treated as invalid and the row rewritten clean. Fatal: a
-       dirty line may be lost and its partition's ``PART_OCC`` is then inexact.
+       dirty line may be lost. The PartID of the way cannot be trusted, so no
+       ``PART_OCC`` is decremented. When the way held a valid line, the
+       ``PART_OCC`` of that line's partition stays one above its count of
+       valid lines until the next reset, which is the only recovery. An
+       invalid way with the error leaves every ``PART_OCC`` exact.
    * - SF double-bit error
      - ``ERR_SF_UE``
      - 1

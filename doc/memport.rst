@@ -308,8 +308,10 @@ entry, so a write tracker frees one cycle after its B handshake.
 6 Errors
 ========
 
-Each error is reported for one cycle on ``err_o``. The syndrome holds the AXI ID in
-bits [7:2] and the response in bits [1:0]. The errors are listed below.
+Each error is reported for one cycle on ``err_o``. For the AXI errors the syndrome
+holds the AXI ID in bits [7:2] and the response in bits [1:0], and for poison it holds
+the poisoned granules. The registers show none of these values. The errors are listed
+below.
 
 .. list-table:: Errors
    :header-rows: 1
@@ -326,6 +328,11 @@ bits [7:2] and the response in bits [1:0]. The errors are listed below.
      - 1
      - SLVERR or DECERR on B. The line's data is lost, since it has left the WBB. The
        address is reported.
+   * - ``ERR_POISON_IN``
+     - 0
+     - OKAY on R with ``m_axi_ruser_i`` nonzero. The marked granules are filled as
+       poison. The address is reported. A read error reports ``ERR_AXI_RRESP``
+       only.
    * - ``ERR_AXI_BAD_ID``
      - 0 or 1
      - R or B whose ID has no outstanding transfer. The beat is taken and dropped. No

@@ -164,6 +164,8 @@ active-low asynchronous reset ``rst_ni``. P5 outputs are pulses.
      - out
      - 1, ``PART_W``
      - Line fill with ``SRC_MEM``, and dirty victim sent to the WBB, by partition.
+       The slice leaves these unused and takes the bandwidth pulses from the
+       memory port (section 2.2).
    * - ``evt_rd_hit_o``, ``evt_rd_miss_o``, ``evt_wr_hit_o``, ``evt_wr_miss_o``,
        ``evt_evict_o``, ``evt_bi_o``, ``evt_replay_o``
      - out
@@ -201,7 +203,7 @@ The ports of ``blr_partition`` are listed below.
    * - ``bw_rd_valid_i``, ``bw_rd_part_i``, ``bw_wr_valid_i``, ``bw_wr_part_i``
      - in
      - 1, ``PART_W``
-     - Memory read and write pulses.
+     - Memory read and write pulses from the memory port.
    * - ``lookup_part_i``
      - in
      - ``PART_W``
@@ -224,6 +226,15 @@ The quota flags are registered from the next counter value and the quota of the
 previous cycle, so in P4 they include every delta up to the pass now in P5. The
 pipeline adds that pass's own delta by taking the near flag when it inserts a line of
 the same partition and the over flag when it evicts one.
+
+The memory port drives the bandwidth pulses. A read pulse follows each AXI read
+address handshake, with the partition that the read's P5 request carried, so a read
+served from a WBB entry is not counted. A write pulse follows each launch of a WBB
+entry to the write trackers, with the partition of the reservation that was the
+entry's latest when its data was written. A dirty victim carries the victim's PartID, and every other reservation
+(no-allocate write, possible dirty snoop data, BI data) carries the partition of the
+pass that made it. An entry overwritten in place before it drains is therefore
+counted once.
 
 3 Decision Rules
 ================

@@ -97,7 +97,13 @@ module blr_mem_port
     output err_report_t [MEM_ERR_PORTS-1:0] err_o,
     output logic                            evt_mem_read_o,
     output logic                            evt_mem_write_o,
-    output logic                            idle_o
+    output logic                            idle_o,
+
+    // Partition bandwidth monitors
+    output logic                            bw_rd_valid_o,
+    output logic              [ PART_W-1:0] bw_rd_part_o,
+    output logic                            bw_wr_valid_o,
+    output logic              [ PART_W-1:0] bw_wr_part_o
 );
 
   localparam int unsigned Queries = 3;
@@ -132,6 +138,7 @@ module blr_mem_port
 
   logic                                       launch_valid;
   line_addr_t                                 launch_addr;
+  logic       [     PART_W-1:0]               launch_part;
   logic                                       launch_ready;
   logic                                       wdata_valid;
   logic       [     LINE_W-1:0]               rdata;
@@ -181,6 +188,7 @@ module blr_mem_port
       .fwd_data_id_o     (fwd_data_id),
       .launch_valid_o    (launch_valid),
       .launch_addr_o     (launch_addr),
+      .launch_part_o     (launch_part),
       .launch_ready_i    (launch_ready),
       .wdata_valid_o     (wdata_valid),
       .rdata_o           (rdata),
@@ -243,6 +251,8 @@ module blr_mem_port
       .mem_rd_done_o   (mem_rd_done_o),
       .err_o           (err_o[ErrRead]),
       .evt_read_o      (evt_mem_read_o),
+      .bw_rd_valid_o   (bw_rd_valid_o),
+      .bw_rd_part_o    (bw_rd_part_o),
       .busy_o          (rd_busy)
   );
 
@@ -289,6 +299,21 @@ module blr_mem_port
       .evt_write_o    (evt_mem_write_o),
       .busy_o         (wr_busy)
   );
+
+  // ===========================================================================
+  // Write bandwidth
+  // ===========================================================================
+  // A launch is the write's issue, so an entry overwritten in place before it
+  // drains is charged once.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bw_wr_valid_o <= 1'b0;
+      bw_wr_part_o  <= '0;
+    end else begin
+      bw_wr_valid_o <= launch_valid && launch_ready;
+      bw_wr_part_o  <= launch_part;
+    end
+  end
 
   // ===========================================================================
   // Idle flag

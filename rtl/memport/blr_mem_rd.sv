@@ -66,8 +66,10 @@ module blr_mem_rd
     input  logic         dbuf_wr_ready_i,
     output mem_rd_done_t mem_rd_done_o,
 
-    output err_report_t err_o,
-    output logic        evt_read_o,
+    output err_report_t       err_o,
+    output logic              evt_read_o,
+    output logic              bw_rd_valid_o,
+    output logic [PART_W-1:0] bw_rd_part_o,
     output logic        busy_o
 );
 
@@ -123,6 +125,7 @@ module blr_mem_rd
   slot_state_e [        Slots-1:0]                state_d;
   logic        [        Slots-1:0][HOME_ID_W-1:0] home_q;
   line_addr_t  [        Slots-1:0]                addr_q;
+  logic        [        Slots-1:0][   PART_W-1:0] part_q;
   logic        [        Slots-1:0][    WBB_W-1:0] idx_q;
   logic        [        Slots-1:0][ AXI_ID_W-1:0] wait_id_q;
   logic        [MEM_RD_FREE_W-1:0]                free_count_q;
@@ -504,6 +507,7 @@ module blr_mem_rd
     if (alloc) begin
       home_q[alloc_idx] <= mem_rd_i.id;
       addr_q[alloc_idx] <= mem_rd_i.addr;
+      part_q[alloc_idx] <= mem_rd_i.part;
       idx_q[alloc_idx]  <= wbb_read_idx_i;
     end
   end
@@ -525,7 +529,9 @@ module blr_mem_rd
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_q      <= '0;
-      evt_read_o <= 1'b0;
+      evt_read_o    <= 1'b0;
+      bw_rd_valid_o <= 1'b0;
+      bw_rd_part_o  <= '0;
     end else begin
       err_q <= '0;
       if (r_q.valid && !r_known) begin
@@ -538,8 +544,16 @@ module blr_mem_rd
         err_q.addr     <= addr_q[r_q.id];
         err_q.set      <= set_of(addr_q[r_q.id]);
         err_q.syndrome <= {r_q.id, r_q.resp};
+      end else if (r_retire && (r_q.user != '0)) begin
+        err_q.valid    <= 1'b1;
+        err_q.etype    <= ERR_POISON_IN;
+        err_q.addr     <= addr_q[r_q.id];
+        err_q.set      <= set_of(addr_q[r_q.id]);
+        err_q.syndrome <= r_q.user;
       end
-      evt_read_o <= m_axi_arvalid_o && m_axi_arready_i;
+      evt_read_o    <= m_axi_arvalid_o && m_axi_arready_i;
+      bw_rd_valid_o <= m_axi_arvalid_o && m_axi_arready_i;
+      bw_rd_part_o  <= part_q[ar_out.id];
     end
   end
 
@@ -601,6 +615,7 @@ module blr_mem_rd
   `BLR_COVER(ReadWaitsForB, ar_hold)
   `BLR_COVER(ForwardIssued, fwd_issue)
   `BLR_COVER(ReadError, r_retire && r_error)
+  `BLR_COVER(ReadPoison, r_retire && !r_error && (r_q.user != '0))
   `BLR_COVER(UnknownRid, r_q.valid && !r_known)
   `BLR_COVER(FillContention, r_out_valid && f_out_valid)
   /* verilator lint_on SYNCASYNCNET */

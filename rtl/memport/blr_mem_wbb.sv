@@ -58,8 +58,9 @@ module blr_mem_wbb
 
     // Drain to the write trackers
     output logic       launch_valid_o,
-    output line_addr_t launch_addr_o,
-    input  logic       launch_ready_i,
+    output line_addr_t        launch_addr_o,
+    output logic [PART_W-1:0] launch_part_o,
+    input  logic              launch_ready_i,
     output logic       wdata_valid_o,
 
     // Entry data, two cycles after a forward or a launch
@@ -106,6 +107,8 @@ module blr_mem_wbb
   // ===========================================================================
   logic       [Entries-1:0]               alloc_q;
   line_addr_t [Entries-1:0]               addr_q;
+  logic       [Entries-1:0][  PART_W-1:0] part_q;
+  logic       [Entries-1:0][  PART_W-1:0] data_part_q;
   logic       [Entries-1:0][    RsvW-1:0] rsv_q;
   logic       [Entries-1:0]               victim_q;
   logic       [Entries-1:0]               drop_q;
@@ -145,6 +148,7 @@ module blr_mem_wbb
   logic       [Entries-1:0]              lane_victim;
   logic       [Entries-1:0][   RsvW-1:0] lane_count;
   line_addr_t [Entries-1:0]              lane_addr;
+  logic       [Entries-1:0][ PART_W-1:0] lane_part;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_target
     assign lane_valid[l] = wbb_rsv_i[l].valid;
@@ -169,6 +173,7 @@ module blr_mem_wbb
     lane_victim = '0;
     lane_count  = '0;
     lane_addr   = addr_q;
+    lane_part   = part_q;
     for (int unsigned e = 0; e < Entries; e++) begin
       for (int unsigned l = 0; l < Lanes; l++) begin
         if (lane_onehot[l][e]) begin
@@ -176,6 +181,7 @@ module blr_mem_wbb
           lane_victim[e] = lane_victim[e] || wbb_rsv_i[l].from_bank;
           lane_count[e]  = lane_count[e] + 1'b1;
           lane_addr[e]   = wbb_rsv_i[l].addr;
+          lane_part[e]   = wbb_rsv_i[l].part;
         end
       end
     end
@@ -322,6 +328,7 @@ module blr_mem_wbb
 
   assign launch_valid_o = drain_ready && !fwd_go;
   assign launch_addr_o = drain_addr_q;
+  assign launch_part_o = data_part_q[drain_idx_q];
   assign launch = launch_valid_o && launch_ready_i;
   assign launch_onehot = decode(launch, drain_idx_q);
 
@@ -488,8 +495,16 @@ module blr_mem_wbb
     end
   end
 
+  // Data written into an entry takes the partition of the entry's latest
+  // reservation, and its write is charged to that partition.
   always_ff @(posedge clk_i) begin
     addr_q <= addr_d;
+    part_q <= lane_part;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (write_onehot[e]) begin
+        data_part_q[e] <= part_q[e];
+      end
+    end
   end
 
   // ===========================================================================

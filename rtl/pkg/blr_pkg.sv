@@ -588,11 +588,13 @@ package blr_pkg;
   // Error report ports: read side, write side
   localparam int unsigned MEM_ERR_PORTS = 2;
 
-  // Memory read issued in P5, served from the WBB when the line is there
+  // Memory read issued in P5, served from the WBB when the line is there.
+  // part is charged in PART_BW_RD when the AXI read is issued.
   typedef struct packed {
     logic                 valid;
     logic [HOME_ID_W-1:0] id;
     line_addr_t           addr;
+    logic [PART_W-1:0]    part;
   } mem_rd_req_t;
 
   typedef struct packed {
@@ -602,13 +604,15 @@ package blr_pkg;
   } mem_rd_done_t;
 
   // WBB reservation in P5. idx is the free entry proposed in P4, unless reuse
-  // names the line's own entry from the P2 match.
+  // names the line's own entry from the P2 match. part is charged in
+  // PART_BW_WR when the entry's write is issued.
   typedef struct packed {
-    logic             valid;
-    logic             reuse;
-    logic             from_bank;
-    logic [WBB_W-1:0] idx;
-    line_addr_t       addr;
+    logic              valid;
+    logic              reuse;
+    logic              from_bank;
+    logic [WBB_W-1:0]  idx;
+    line_addr_t        addr;
+    logic [PART_W-1:0] part;
   } wbb_lane_t;
 
   // WBB and write-tracker match of the P1 line, registered in P2

@@ -487,6 +487,7 @@ module blr_tag_pipe_decide
     effect_o.mem_rd.valid = complete && need_mem;
     effect_o.mem_rd.id = pass_i.id;
     effect_o.mem_rd.addr = pass_i.addr;
+    effect_o.mem_rd.part = ctx_i.part;
 
     // WBB reservations
     effect_o.wbb_rsv[WBB_LANE_LINE].valid = complete && (wr_wbb || victim_dirty);
@@ -495,9 +496,11 @@ module blr_tag_pipe_decide
     effect_o.wbb_rsv[WBB_LANE_LINE].idx = (wr_wbb && ctx_i.mem.hit) ? ctx_i.mem.idx : wbb_first_idx;
     effect_o.wbb_rsv[WBB_LANE_LINE].addr = victim_dirty ? addr_of(victim_entry.tag, pass_i.set) :
         pass_i.addr;
+    effect_o.wbb_rsv[WBB_LANE_LINE].part = victim_dirty ? victim_entry.part : ctx_i.part;
     effect_o.wbb_rsv[WBB_LANE_BI].valid = complete && y_wbb;
     effect_o.wbb_rsv[WBB_LANE_BI].idx = need_wbb_line ? wbb_second_idx : wbb_first_idx;
     effect_o.wbb_rsv[WBB_LANE_BI].addr = addr_of(y_entry.tag, pass_i.set);
+    effect_o.wbb_rsv[WBB_LANE_BI].part = ctx_i.part;
 
     // Back-invalidation
     effect_o.bi.valid = complete && need_bi;

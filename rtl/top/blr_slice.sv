@@ -221,6 +221,10 @@ module blr_slice
   logic      [       PART_W-1:0]              occ_inc_part;
   logic                                       occ_dec_valid;
   logic      [       PART_W-1:0]              occ_dec_part;
+  logic                                       pass_bw_rd_valid;
+  logic      [       PART_W-1:0]              pass_bw_rd_part;
+  logic                                       pass_bw_wr_valid;
+  logic      [       PART_W-1:0]              pass_bw_wr_part;
   logic                                       bw_rd_valid;
   logic      [       PART_W-1:0]              bw_rd_part;
   logic                                       bw_wr_valid;
@@ -565,10 +569,10 @@ module blr_slice
       .occ_inc_part_o     (occ_inc_part),
       .occ_dec_valid_o    (occ_dec_valid),
       .occ_dec_part_o     (occ_dec_part),
-      .bw_rd_valid_o      (bw_rd_valid),
-      .bw_rd_part_o       (bw_rd_part),
-      .bw_wr_valid_o      (bw_wr_valid),
-      .bw_wr_part_o       (bw_wr_part),
+      .bw_rd_valid_o      (pass_bw_rd_valid),
+      .bw_rd_part_o       (pass_bw_rd_part),
+      .bw_wr_valid_o      (pass_bw_wr_valid),
+      .bw_wr_part_o       (pass_bw_wr_part),
       .evt_rd_hit_o       (evt_rd_hit),
       .evt_rd_miss_o      (evt_rd_miss),
       .evt_wr_hit_o       (evt_wr_hit),
@@ -781,7 +785,11 @@ module blr_slice
       .err_o           (err_report[ErrMemPort+:MEM_ERR_PORTS]),
       .evt_mem_read_o  (evt_mem_read),
       .evt_mem_write_o (evt_mem_write),
-      .idle_o          (mem_idle)
+      .idle_o          (mem_idle),
+      .bw_rd_valid_o   (bw_rd_valid),
+      .bw_rd_part_o    (bw_rd_part),
+      .bw_wr_valid_o   (bw_wr_valid),
+      .bw_wr_part_o    (bw_wr_part)
   );
 
   // ===========================================================================
@@ -850,6 +858,15 @@ module blr_slice
                            ev_retire, ev_bi_create, tracker_idle, bank_clk_en, bank_asleep,
                            dat_wr_done, egr_rd_data_valid, mem_dbuf_rd_data_valid,
                            ingress_busy, egress_busy, mem_idle};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The memory port charges the bandwidth monitors when a transfer is issued.
+  // The pass strobes are left unused, because a pass cannot tell whether its
+  // read is served from the WBB or its WBB entry is overwritten before it
+  // drains.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_pass_bw;
+  assign unused_pass_bw = ^{pass_bw_rd_valid, pass_bw_rd_part, pass_bw_wr_valid, pass_bw_wr_part};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================

@@ -486,11 +486,13 @@ package tagpipe_tb_pkg;
         e.wbb[0].from_bank = vict_dirty;
         e.wbb[0].idx       = (wr_wbb && p.mem.hit) ? p.mem.idx : WBB_W'(first);
         e.wbb[0].addr      = vict_dirty ? addr_of(tag[victim].tag, set_t'(s)) : p.pick.addr;
+        e.wbb[0].part      = vict_dirty ? tag[victim].part : p.part;
       end
       if (y_wbb) begin
         e.wbb[1].valid = 1;
         e.wbb[1].idx   = WBB_W'(need_wbb_line ? second : first);
         e.wbb[1].addr  = addr_of(sf[y_slot].tag, set_t'(s));
+        e.wbb[1].part  = p.part;
       end
 
       // Back-invalidation

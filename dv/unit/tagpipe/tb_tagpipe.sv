@@ -373,6 +373,7 @@ module tb_tagpipe;
     if (e.mem_rd) begin
       `CHECK_EQ("mem_rd.id", mem_rd.id, rec.pick.id)
       `CHECK_EQ("mem_rd.addr", mem_rd.addr, rec.pick.addr)
+      `CHECK_EQ("mem_rd.part", mem_rd.part, rec.part)
     end
     for (int lane = 0; lane < WBB_LANES; lane++) begin
       `CHECK_EQ($sformatf("wbb_rsv[%0d].valid", lane), wbb_rsv[lane].valid, e.wbb[lane].valid)
