@@ -216,3 +216,46 @@ valid/ready ports. CompData requests come from the tracker table with the header
 the egress reads the data-buffer line and sends ``dato_flit_t``. SNP flits come from
 the snoop engine. Each channel sends at most one flit per cycle and only with an
 outbound credit.
+
+8 Partition unit
+================
+
+The partition unit keeps one occupancy counter per partition and never reads the tag
+array. Every pass that changes whether a way holds a valid line reports that change in
+its P5 cycle, together with the tag row write, and takes the PartID from the row that
+the same pass read in P3 (the corrected entry in ``lookup_t.tag``). The PartID of a
+request or of a register is never used for a line that is already in the array. The
+two report ports are listed below.
+
+.. list-table:: Occupancy reports
+   :header-rows: 1
+
+   * - Signal
+     - Type
+     - Driven when
+   * - ``occ_inc_valid``, ``occ_inc_part``
+     - 1, ``PART_W``
+     - A request pass allocates a way. The part is the pass's partition (the stash
+       partition for a StashWrite).
+   * - ``occ_dec_valid``, ``occ_dec_part``
+     - 1, ``PART_W``
+     - A pass writes a valid way invalid or over. For a request pass this is the
+       victim of its allocation. For a maintenance, drain, flush or scrub pass it is
+       the line the pass invalidates. The part is that way's PartID as read.
+
+The following rules apply to every pass kind.
+
+1. A pass invalidates at most one valid line, because the port takes one decrement
+   per cycle. A maintenance pass allocates nothing, so it never needs the increment
+   and the decrement of one pass for two different lines.
+2. A way read as invalid reports nothing, which includes a way with a tag
+   double-bit error (Bolster-LLC Slice Interface Specification, section 11).
+3. A replayed pass reports nothing.
+4. The decrement travels in ``held_t`` like a victim's, so the P4 quota correction
+   also sees a maintenance pass that is in P5.
+
+The bandwidth monitors count at the memory port. Each ``mem_rd_req_t`` carries the
+partition of the request, and each ``wbb_lane_t`` reservation carries the partition
+that its write is charged to. A reservation for an LLC line (dirty victim, maintenance
+clean, drain or flush) gives the line's PartID as read by the pass. Any other
+reservation gives the pass's partition.
