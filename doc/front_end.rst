@@ -378,7 +378,7 @@ sets the number of error report inputs.
    * - ``maint_start_o``
      - out
      - 1
-     - Pulse when MAINT_CMD is written with an operation other than none
+     - Pulse when MAINT_CMD is written with operation 1 to 4 while not busy
    * - ``maint_op_o``, ``maint_part_o``
      - out
      - ``maint_op_e``, ``PART_W``
@@ -426,13 +426,14 @@ normally. The following accesses end with PSLVERR and have no effect:
 
 * an address that is not mapped or not word aligned,
 * a write to a register with no writable field,
-* a write with PSTRB not all ones,
-* a write to MAINT_CMD with an operation code above 4,
-* a write to MAINT_CMD, MAINT_ADDR_LO or MAINT_ADDR_HI from the start pulse until
-  ``maint_busy_i`` falls,
-* a write to MAINT_ADDR_HI whose set field is not below ``SETS``.
+* a write with PSTRB not all ones.
 
-A read with PSLVERR returns zero.
+A read with PSLVERR returns zero. A write to MAINT_CMD, MAINT_ADDR_LO or
+MAINT_ADDR_HI from the start pulse until ``maint_busy_i`` falls completes without
+an error and is ignored, so a running operation never sees its registers change. A
+MAINT_CMD operation code of 5 to 7 is stored and starts nothing. The set field of
+MAINT_ADDR_HI keeps all 12 written bits, and only the low ``SET_W`` bits go to the
+maintenance engine.
 
 4.4 Error logs
 --------------

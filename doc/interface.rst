@@ -898,7 +898,9 @@ saturating.
      - [31:0]
      - RW
      - 0
-     - Line address bits [31:0] (a[37:6]) for operation 1.
+     - Line address bits [31:0] (a[37:6]) for operation 1. Like every
+       ``MAINT_ADDR_LO`` and ``MAINT_ADDR_HI`` field, it ignores a write while
+       ``MAINT_CMD.busy`` is set.
    * - ``MAINT_ADDR_HI``
      - [9:0]
      - RW
@@ -908,7 +910,8 @@ saturating.
      - [27:16]
      - RW
      - 0
-     - Set for operation 2. Only the low ``SET_W`` bits are used.
+     - Set for operation 2. All 12 bits are stored and read back, and only
+       the low ``SET_W`` bits are used.
    * -
      - [31:28]
      - RW

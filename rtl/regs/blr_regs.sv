@@ -231,7 +231,7 @@ module blr_regs
   maint_op_e                                        maint_op_q;
   logic        [       PART_W-1:0]                  maint_part_q;
   line_addr_t                                       maint_addr_q;
-  set_t                                             maint_set_q;
+  logic        [MAINT_SET_FIELD_W-1:0]              maint_set_q;
   way_t                                             maint_way_q;
 
   logic        [         IRQS-1:0]                  irq_status_q;
@@ -312,28 +312,27 @@ module blr_regs
   // ===========================================================================
   // Access check
   // ===========================================================================
-  // The maintenance registers are locked from the start pulse until the
-  // engine drops busy, so that a running operation never sees them change.
+  // Writes to the maintenance registers are ignored from the start pulse
+  // until the engine drops busy, so that a running operation never sees them
+  // change. They complete without an error.
+  logic maint_locked;
+  logic maint_go;
+
   assign err_index = reg_index[ERR_INDEX_W-1:0];
   assign maint_busy = maint_busy_i | maint_start_q;
   assign access = apb_psel_i & apb_penable_i & ~pready_q;
 
-  always_comb begin
-    write_legal = writable(reg_sel) && apb_pstrb_i == '1;
-    case (reg_sel)
-      REG_MAINT_CMD:
-      write_legal = write_legal && !maint_busy &&
-          apb_pwdata_i[$bits(maint_op_e)-1:0] <= MAINT_FLUSH;
-      REG_MAINT_ADDR_LO: write_legal = write_legal && !maint_busy;
-      REG_MAINT_ADDR_HI:
-      write_legal = write_legal && !maint_busy &&
-                    apb_pwdata_i[MAINT_SET_LSB+:MAINT_SET_FIELD_W] < MAINT_SET_FIELD_W'(SETS);
-      default: ;
-    endcase
-  end
+  assign write_legal = writable(reg_sel) && apb_pstrb_i == '1;
+  assign maint_locked = maint_busy &&
+      (reg_sel inside {REG_MAINT_CMD, REG_MAINT_ADDR_LO, REG_MAINT_ADDR_HI});
 
   assign error = (reg_sel == REG_NONE) || (apb_pwrite_i && !write_legal);
-  assign write = access && apb_pwrite_i && !error;
+  assign write = access && apb_pwrite_i && !error && !maint_locked;
+
+  // Operation codes 5 to 7 are stored but start nothing
+  assign maint_go = write && reg_sel == REG_MAINT_CMD &&
+      apb_pwdata_i[$bits(maint_op_e)-1:0] != MAINT_NONE &&
+      apb_pwdata_i[$bits(maint_op_e)-1:0] <= MAINT_FLUSH;
 
   // ===========================================================================
   // Read mux
@@ -362,7 +361,7 @@ module blr_regs
       REG_MAINT_ADDR_LO: read_data = maint_addr_q[MAINT_ADDR_LO_W-1:0];
       REG_MAINT_ADDR_HI: begin
         read_data[LA_W-MAINT_ADDR_LO_W-1:0] = maint_addr_q[LA_W-1:MAINT_ADDR_LO_W];
-        read_data[MAINT_SET_LSB+:SET_W]     = maint_set_q;
+        read_data[MAINT_SET_LSB+:MAINT_SET_FIELD_W] = maint_set_q;
         read_data[MAINT_WAY_LSB+:WAY_W]     = maint_way_q;
       end
       REG_NODE_MAP: begin
@@ -499,9 +498,7 @@ module blr_regs
       maint_set_q   <= '0;
       maint_way_q   <= '0;
     end else begin
-      maint_start_q <= write && reg_sel == REG_MAINT_CMD && apb_pwdata_i[$bits(
-          maint_op_e
-      )-1:0] != MAINT_NONE;
+      maint_start_q <= maint_go;
       if (write) begin
         case (reg_sel)
           REG_MAINT_CMD: begin
@@ -511,7 +508,7 @@ module blr_regs
           REG_MAINT_ADDR_LO: maint_addr_q[MAINT_ADDR_LO_W-1:0] <= apb_pwdata_i;
           REG_MAINT_ADDR_HI: begin
             maint_addr_q[LA_W-1:MAINT_ADDR_LO_W] <= apb_pwdata_i[LA_W-MAINT_ADDR_LO_W-1:0];
-            maint_set_q                          <= apb_pwdata_i[MAINT_SET_LSB+:SET_W];
+            maint_set_q <= apb_pwdata_i[MAINT_SET_LSB+:MAINT_SET_FIELD_W];
             maint_way_q                          <= apb_pwdata_i[MAINT_WAY_LSB+:WAY_W];
           end
           default:           ;
@@ -524,7 +521,7 @@ module blr_regs
   assign maint_op_o    = maint_op_q;
   assign maint_part_o  = maint_part_q;
   assign maint_addr_o  = maint_addr_q;
-  assign maint_set_o   = maint_set_q;
+  assign maint_set_o   = maint_set_q[SET_W-1:0];
   assign maint_way_o   = maint_way_q;
 
   // ===========================================================================
@@ -644,6 +641,8 @@ module blr_regs
   `BLR_ASSERT(ReadyOnlyInAccess_A, !apb_pready_o || (apb_psel_i && apb_penable_i))
   `BLR_ASSERT(ErrorOnlyWithReady_A, !apb_pslverr_o || apb_pready_o)
   `BLR_ASSERT(StartOnlyWhenIdle_A, !maint_start_o || !$past(maint_busy_i))
+  `BLR_ASSERT(StartHasOperation_A,
+              !maint_start_o || (maint_op_o != MAINT_NONE && maint_op_o <= MAINT_FLUSH))
   `BLR_ASSERT_KNOWN(ErrValidKnown_A, err_valid_vector(err_i))
   `BLR_ASSERT(ErrHasType_A, (err_valid_vector(err_i) & ~class_union(class_hit)) == '0)
   `BLR_ASSERT_KNOWN(IrqKnown_A, irq_o)
