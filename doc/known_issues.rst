@@ -21,7 +21,11 @@ suite. Each keeps its checks unchanged.
      - Reason
    * - ``dir_errors``
      - After an AXI write error the fatal-class error log reads zero and
-       ``irq_o`` stays low. Not yet debugged.
+       ``irq_o`` stays low. The test is at fault: it clears its B-error rate
+       when the testbench sees no traffic, which is before the slice issues
+       the write-back from its WBB, so the B response is OKAY. The poison
+       case of the same test was a slice fault (``ERR_POISON_IN`` was logged
+       as a corrected error) and is fixed.
    * - ``dir_apb``
      - The test expects PSLVERR at 0x0FC, which Bolster-LLC Slice Interface
        Specification maps to ``PART_MASK[31]``. The test or the specification
@@ -30,8 +34,12 @@ suite. Each keeps its checks unchanged.
      - Power states other than ON are not built, so RETENTION is denied while
        the slice is idle.
    * - ``dir_energy``
-     - A read hit was seen to enable more or fewer than one data macro. Not
-       yet debugged.
+     - The enable probe copies the RAM wrapper's counts on the wrapper's
+       gated clock, so a fill write is seen only at the bank's next access,
+       which is the hit that follows. The slice fault found on the way (a
+       read hit that snooped a unique holder rewrote its way after a clean
+       response) is fixed. A monitor on the ungated clock showed one write
+       per miss and one read per hit.
    * - ``dir_reset``, ``top_smoke`` and the ``top_random*`` tests
      - The scoreboard reports a cluster store to a line while a WriteUnique to
        that line is pending. It is not yet known whether the slice or the
@@ -62,7 +70,8 @@ measured by ``make test`` at the 256-set configuration with four slices, a
        ``make test``); 0.25 with Evict notices (``top_miss_rate_evict``,
        reported as a figure).
    * - A read hit enables exactly one data macro, a miss none before fill
-     - Not met in ``dir_energy`` (``make test``).
+     - Not measured: the probe of ``dir_energy`` (``make test``) is at fault
+       (section 1).
    * - Gated ways see zero enables; bank clock enables off 70 % at 20 % load
      - Not measured: way gating is not built.
    * - Drain of 16,384 dirty lines within 48,000 cycles
@@ -101,8 +110,6 @@ measured by ``make test`` at the 256-set configuration with four slices, a
      - The inputs exist and are tied off at the top level.
    * - Per-stage clock gating
      - Only the data banks have clock gates.
-   * - Bandwidth monitors for no-allocate writes and back-invalidation data
-     - ``PART_BW_WR`` counts dirty victims only.
    * - Coverage and formal targets, ``make synth``, ``make pnr``
      - Not written.
    * - Mutant rows of units without passing tests of their own (snoop, data,
@@ -145,9 +152,11 @@ measured by ``make test`` at the 256-set configuration with four slices, a
    * - A reset of the slice alone cannot be recovered from.
      - The SF and dirty lines are lost. The link partners and every requester
        must be reset with the slice.
-   * - A tag double-bit error can lose a dirty line and leave ``PART_OCC``
-       inexact.
-     - The way is treated as invalid. The error is logged as fatal.
+   * - A tag double-bit error can lose a dirty line, and a lost valid line
+       stays counted in its partition's ``PART_OCC``.
+     - The way is treated as invalid and its PartID cannot be trusted, so no
+       counter is decremented. The error is logged as fatal, and only a
+       reset makes the counter exact again.
    * - The energy proxy counts one enable per logical data macro.
      - The RAM wrapper spreads a 576-bit row over several physical macros.
    * - A resend without a PCrdGrant, a flit sent without a credit, and a
