@@ -1,1 +1,3 @@
+rtl/power/blr_power_pkg.sv
+rtl/power/blr_power_sleep.sv
 rtl/power/blr_power_ctrl.sv

@@ -405,6 +405,9 @@ module blr_tag_pipe
   `BLR_ASSERT(a_no_bank_clash, !(tag_write && pick_i.valid && (pick_bank == p5_bank)))
   `BLR_ASSERT(a_one_tag_write, $onehot0(tag_we))
   `BLR_ASSERT(a_one_sf_write, $onehot0(sf_we))
+  for (genvar w = 0; w < WAYS; w++) begin : g_gated_check
+    `BLR_ASSERT(a_gated_way_empty, !(tag_write && gated_ways_i[w] && out.tag_row[w].valid))
+  end
   `BLR_ASSERT(a_row_arrives, !p3_valid_q || tag_rvalid[bank_of(p3_q.set)])
   `BLR_ASSERT(a_sf_row_arrives, !p3_valid_q || sf_rvalid[bank_of(p3_q.set)])
 

@@ -159,6 +159,28 @@ module blr_slice
   logic                                       maint_pick_valid;
   pick_t                                      maint_pick;
   logic                                       maint_pick_ready;
+  logic                                       maint_drain_req;
+  logic      [   WAY_GROUPS-1:0]              maint_drain_groups;
+  logic                                       maint_drain_done;
+  logic                                       maint_flush_req;
+  logic                                       maint_flush_done;
+  logic                                       maint_init_req;
+  logic                                       maint_sw_busy;
+
+  // Clocks, sleep and gates
+  logic                                       core_clk;
+  logic                                       core_clk_en;
+  logic                                       link_run;
+  logic                                       pick_block;
+  logic      [   WAY_GROUPS-1:0]              draining_groups;
+  logic      [   WAY_GROUPS-1:0]              gated_groups;
+  logic      [   WAY_GROUPS-1:0]              data_group_gate;
+  logic                                       array_sleep;
+  logic                                       array_pgate;
+  logic                                       tag_activity;
+  logic                                       tag_sleep;
+  logic                                       tag_block;
+  logic      [        BANKS-1:0]              pick_block_bank;
 
   // Allocation
   logic                                       alloc_valid;
@@ -365,26 +387,86 @@ module blr_slice
   // Power controller
   // ===========================================================================
   blr_power_ctrl u_power_ctrl (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .init_done_i (init_done),
-      .pmu_req_i   (pmu_req_i),
-      .pmu_state_i (pmu_state_i),
-      .pmu_accept_o(pmu_accept_o),
-      .pmu_deny_o  (pmu_deny_o),
-      .pmu_active_o(pmu_active_o),
-      .pwr_state_o (pwr_state)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .init_done_i      (init_done),
+      .pmu_req_i        (pmu_req_i),
+      .pmu_state_i      (pmu_state_i),
+      .pmu_accept_o     (pmu_accept_o),
+      .pmu_deny_o       (pmu_deny_o),
+      .pmu_active_o     (pmu_active_o),
+      .pwr_state_o      (pwr_state),
+      .gate_groups_i    (gate_groups),
+      .trackers_idle_i  (tracker_idle),
+      .mem_idle_i       (mem_idle),
+      .link_busy_i      (ingress_busy),
+      .egress_busy_i    (egress_busy),
+      .maint_busy_i     (maint_busy),
+      .fabric_req_i     (req_valid_i),
+      .banks_busy_i     (bank_clk_en),
+      .drain_req_o      (maint_drain_req),
+      .drain_groups_o   (maint_drain_groups),
+      .drain_done_i     (maint_drain_done),
+      .flush_req_o      (maint_flush_req),
+      .flush_done_i     (maint_flush_done),
+      .init_req_o       (maint_init_req),
+      .sw_busy_i        (maint_sw_busy),
+      .link_run_o       (link_run),
+      .core_clk_en_o    (core_clk_en),
+      .pick_block_o     (pick_block),
+      .draining_groups_o(draining_groups),
+      .gated_groups_o   (gated_groups),
+      .array_sleep_o    (array_sleep),
+      .array_pgate_o    (array_pgate)
   );
 
-  // Way gating and drain come with the power states beyond ON.
-  assign gated_ways = '0;
-  assign drain_ways = '0;
+  // Driven by blr_maint once its drain, flush and sweep ports are connected
+  assign maint_drain_done = 1'b0;
+  assign maint_flush_done = 1'b0;
+  assign maint_sw_busy    = 1'b0;
+
+  // Way masks
+  for (genvar way = 0; way < WAYS; way++) begin : g_way_mask
+    assign gated_ways[way] = gated_groups[way/(WAYS/WAY_GROUPS)];
+    assign drain_ways[way] = draining_groups[way/(WAYS/WAY_GROUPS)];
+  end
+
+  assign data_group_gate = gated_groups | {WAY_GROUPS{array_pgate}};
+
+  // ===========================================================================
+  // Core clock
+  // ===========================================================================
+  // Everything but the power controller, the registers and the link front
+  // runs on the core clock, which stops in RETENTION and OFF.
+  blr_clock_gate u_core_clock_gate (
+      .clk_i    (clk_i),
+      .enable_i (core_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (core_clk)
+  );
+
+  // ===========================================================================
+  // Tag and SF light sleep
+  // ===========================================================================
+  assign tag_activity = ingress_busy || !tracker_idle || maint_pick_valid || pick.valid;
+
+  blr_power_sleep u_tag_sleep (
+      .clk_i       (core_clk),
+      .rst_ni      (rst_n),
+      .sleep_idle_i(sleep_idle),
+      .activity_i  (tag_activity),
+      .force_i     (array_sleep),
+      .sleep_o     (tag_sleep),
+      .block_o     (tag_block)
+  );
+
+  assign pick_block_bank = block_bank | {BANKS{tag_block || pick_block}};
 
   // ===========================================================================
   // Maintenance engine
   // ===========================================================================
   blr_maint u_maint (
-      .clk_i             (clk_i),
+      .clk_i             (core_clk),
       .rst_ni            (rst_n),
       .maint_pick_valid_o(maint_pick_valid),
       .maint_pick_o      (maint_pick),
@@ -408,7 +490,7 @@ module blr_slice
       .rst_ni             (rst_n),
       .node_id_i          (node_id_i),
       .init_done_i        (init_done),
-      .core_on_i          (1'b1),
+      .core_on_i          (link_run),
       .node_map_i         (node_map),
       .req_valid_i        (req_valid_i),
       .req_flit_i         (req_flit_i),
@@ -452,7 +534,7 @@ module blr_slice
   // Tracker table
   // ===========================================================================
   blr_tracker_table u_tracker_table (
-      .clk_i             (clk_i),
+      .clk_i             (core_clk),
       .rst_ni            (rst_n),
       .node_id_i         (node_id_i),
       .alloc_valid_i     (alloc_valid),
@@ -463,7 +545,7 @@ module blr_slice
       .held_cnt_i        (held_cnt),
       .trk_wait_o        (trk_wait),
       .dbuf_clear_o      (dbuf_clear),
-      .block_bank_i      (block_bank),
+      .block_bank_i      (pick_block_bank),
       .pick_o            (pick),
       .pick_payload_o    (pick_payload),
       .maint_pick_valid_i(maint_pick_valid),
@@ -514,7 +596,7 @@ module blr_slice
     wbb_done_d.id    = wbb_copy.id;
   end
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
+  always_ff @(posedge core_clk or negedge rst_n) begin
     if (!rst_n) begin
       wbb_done_q <= '0;
     end else begin
@@ -526,7 +608,7 @@ module blr_slice
   // Tag pipeline and partition unit
   // ===========================================================================
   blr_tag_pipe u_tag_pipe (
-      .clk_i              (clk_i),
+      .clk_i              (core_clk),
       .rst_ni             (rst_n),
       .pick_i             (pick),
       .pick_payload_i     (pick_payload),
@@ -578,14 +660,14 @@ module blr_slice
       .evt_replay_o       (evt_replay),
       .tag_err_o          (err_report[ErrTagPipe]),
       .sf_err_o           (err_report[ErrTagPipe+1]),
-      .tag_sleep_i        ('0),
-      .tag_pgate_i        ('0),
-      .sf_sleep_i         ('0),
-      .sf_pgate_i         ('0)
+      .tag_sleep_i        ({BANKS{tag_sleep}}),
+      .tag_pgate_i        ({BANKS{array_pgate}}),
+      .sf_sleep_i         ({BANKS{tag_sleep}}),
+      .sf_pgate_i         ({BANKS{array_pgate}})
   );
 
   blr_partition u_partition (
-      .clk_i              (clk_i),
+      .clk_i              (core_clk),
       .rst_ni             (rst_n),
       .part_mask_i        (part_mask),
       .part_quota_i       (part_quota),
@@ -621,7 +703,7 @@ module blr_slice
   // Snoop engine
   // ===========================================================================
   blr_snoop_engine u_snoop_engine (
-      .clk_i          (clk_i),
+      .clk_i          (core_clk),
       .rst_ni         (rst_n),
       .node_id_i      (node_id_i),
       .node_map_i     (node_map),
@@ -645,7 +727,7 @@ module blr_slice
   // Data array
   // ===========================================================================
   blr_data_array u_data_array (
-      .clk_i               (clk_i),
+      .clk_i               (core_clk),
       .rst_ni              (rst_n),
       .pass_cmd_valid_i    (pass_cmd_valid),
       .pass_cmd_bank_i     (pass_cmd_bank),
@@ -671,7 +753,7 @@ module blr_slice
       .err_o               (err_report[ErrData]),
       .sleep_idle_i        (sleep_idle),
       .bank_wake_i         (bank_wake),
-      .group_gate_i        ('0),
+      .group_gate_i        (data_group_gate),
       .bank_clk_en_o       (bank_clk_en),
       .bank_asleep_o       (bank_asleep)
   );
@@ -680,7 +762,7 @@ module blr_slice
   // Data buffer
   // ===========================================================================
   blr_dbuf u_dbuf (
-      .clk_i              (clk_i),
+      .clk_i              (core_clk),
       .rst_ni             (rst_n),
       .clear_i            (dbuf_clear),
       .dat_wr_valid_i     (dat_wr_valid),
@@ -717,7 +799,7 @@ module blr_slice
   // Memory port
   // ===========================================================================
   blr_mem_port u_mem_port (
-      .clk_i           (clk_i),
+      .clk_i           (core_clk),
       .rst_ni          (rst_n),
       .init_done_i     (init_done),
       .match_valid_i   (mem_match_valid),
@@ -790,7 +872,7 @@ module blr_slice
   blr_egress u_egress (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
-      .core_on_i          (1'b1),
+      .core_on_i          (link_run),
       .snp_valid_i        (snp_out_valid),
       .snp_flit_i         (snp_out_flit),
       .snp_ready_o        (snp_out_ready),
@@ -843,18 +925,31 @@ module blr_slice
   // ===========================================================================
   // Unused status
   // ===========================================================================
-  // Kept for the power states beyond ON, which use them for idle and gating.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_status;
-  assign unused_status = ^{alloc_id, scrub_en, scrub_interval, gate_groups, part_at_quota,
-                           ev_retire, ev_bi_create, tracker_idle, bank_clk_en, bank_asleep,
-                           dat_wr_done, egr_rd_data_valid, mem_dbuf_rd_data_valid,
-                           ingress_busy, egress_busy, mem_idle};
+  assign unused_status = ^{alloc_id, scrub_en, scrub_interval, part_at_quota, ev_retire,
+                           ev_bi_create, bank_asleep, dat_wr_done, egr_rd_data_valid,
+                           mem_dbuf_rd_data_valid};
+
+  // Read by blr_maint once its drain, flush and sweep ports are connected
+  logic unused_maint;
+  assign unused_maint = ^{maint_drain_req, maint_drain_groups, maint_flush_req, maint_init_req};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
   `BLR_ASSERT(egress_read_aligned, $past(egr_rd_valid && egr_rd_ready, 2) == egr_rd_data_valid)
+  `BLR_ASSERT(core_clock_off_idle, !core_clk_en |->
+              tracker_idle && mem_idle && bank_clk_en == '0 && !pick.valid, clk_i, rst_n)
+  `BLR_ASSERT(core_clock_off_link_stopped, !core_clk_en |-> !link_run && !alloc_valid, clk_i, rst_n)
+  for (genvar lane = 0; lane < PASS_BANK_CMDS; lane++) begin : g_pass_cmd_check
+    `BLR_ASSERT(pass_cmd_not_gated, !(pass_cmd_valid[lane] && gated_ways[pass_cmd[lane].way]),
+                core_clk, rst_n)
+  end
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_write_cmd_check
+    `BLR_ASSERT(write_cmd_not_gated, !(trk_wr_valid[bank] && gated_ways[trk_wr_cmd[bank].way]),
+                core_clk, rst_n)
+  end
 
 endmodule
