@@ -209,6 +209,13 @@ module blr_power_ctrl
       CTRL_QUIESCE: begin
         if (count_q != '0) begin
           count_d = count_q - 1'b1;
+        end else if (!trackers_idle_i || !mem_idle_i) begin
+          // A pass that was in flight at the decode (a scrub repair) took a
+          // tracker, so the slice is no longer idle.
+          ctrl_d       = CTRL_ANSWER;
+          deny_d       = 1'b1;
+          link_run_d   = 1'b1;
+          pick_block_d = 1'b0;
         end else if (banks_quiet) begin
           ctrl_d = CTRL_GATE;
           if (target_q == PWR_OFF) begin

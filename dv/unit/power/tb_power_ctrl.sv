@@ -95,6 +95,7 @@ module tb_power_ctrl;
   int unsigned                  errors;
   bit                           in_sequence;
   bit                           hold_status;
+  bit                           quiesce_busy;
   bit                           expect_drain;
   bit                           expect_flush;
   bit                           expect_init;
@@ -112,6 +113,7 @@ module tb_power_ctrl;
   int unsigned                  deny_sw;
   int unsigned                  deny_abort_flush;
   int unsigned                  deny_abort_settle;
+  int unsigned                  deny_quiesce;
   int unsigned                  sweep_requests;
 
   function automatic void fail(input string message);
@@ -137,7 +139,7 @@ module tb_power_ctrl;
       link_busy     <= 1'b0;
     end else begin
       if (!link_run) begin
-        trackers_idle <= 1'b1;
+        trackers_idle <= !quiesce_busy;
         mem_idle      <= 1'b1;
         egress_busy   <= 1'b0;
         maint_busy    <= 1'b0;
@@ -371,7 +373,7 @@ module tb_power_ctrl;
         end
         PWR_WAYS_REDUCED: begin
           if (target == PWR_ON) accept_expected = 1'b1;
-          else accept_expected = idle && (target == PWR_RETENTION || abort == 0);
+          else accept_expected = idle && abort == 0;
         end
         PWR_RETENTION: accept_expected = (target == model_ret_from);
         PWR_OFF:       accept_expected = (target == PWR_ON);
@@ -400,6 +402,9 @@ module tb_power_ctrl;
       fabric_req = 1'b0;
       // PWR_CFG counts only at the arrival
       if ($urandom_range(9) == 0) gate_groups = WAY_GROUPS'($urandom());
+      // A tracker taken during the quiesce, as by a scrub repair
+      if (abort == 3 && !link_run && core_clk_en && !array_sleep && !array_pgate)
+        quiesce_busy = 1'b1;
       if (expect_flush && abort == 1 && flush_req) begin
         flush_cycles++;
         if (flush_cycles == 1) fabric_req = 1'b1;
@@ -421,6 +426,7 @@ module tb_power_ctrl;
     end
     fabric_req = 1'b0;
     hold_status = 1'b0;
+    quiesce_busy = 1'b0;
 
     is_deny = pmu_deny;
     if ($test$plusargs("verbose"))
@@ -461,6 +467,7 @@ module tb_power_ctrl;
       if (from == PWR_ON && target == PWR_WAYS_REDUCED) deny_sw++;
       else if (expect_flush && abort == 1) deny_abort_flush++;
       else if (expect_flush && abort == 2) deny_abort_settle++;
+      else if (idle && abort == 3) deny_quiesce++;
       else if (!idle) deny_busy++;
     end
     if (expect_init && !is_deny && inits_seen != inits_before + 1)
@@ -520,6 +527,8 @@ module tb_power_ctrl;
     gate_groups         = 4'hC;
     fabric_req          = 1'b0;
     sw_busy             = 1'b0;
+    deny_quiesce        = 0;
+    quiesce_busy        = 1'b0;
 
     rst_n               = 1'b0;
     repeat (3) @(posedge clk);
@@ -551,7 +560,8 @@ module tb_power_ctrl;
       if (model_state == PWR_RETENTION && $urandom_range(3) != 0) target = model_ret_from;
       if (model_state == PWR_OFF && $urandom_range(2) != 0) target = PWR_ON;
       abort = 0;
-      if (target == PWR_OFF && $urandom_range(3) == 0) abort = 1 + $urandom_range(1);
+      if (target == PWR_OFF && $urandom_range(3) == 0) abort = 1 + $urandom_range(2);
+      if (target == PWR_RETENTION && $urandom_range(7) == 0) abort = 3;
       request(target, $urandom_range(3) != 0, abort);
     end
 
@@ -561,6 +571,7 @@ module tb_power_ctrl;
         accepts[3][0] == 0 || accepts[0][0] == 0)
       fail("an accepted transition was never reached");
     if (deny_busy == 0 || deny_sw == 0 || deny_abort_flush == 0 || deny_abort_settle == 0 ||
+        deny_quiesce == 0 ||
         denies[3][2] + denies[3][1] == 0 || denies[2][3] == 0)
       fail($sformatf(
            "deny cases: busy %0d, software %0d, flush abort %0d, settle abort %0d",
@@ -572,9 +583,9 @@ module tb_power_ctrl;
     if (active_cycles == 0) fail("pmu_active never raised");
 
     $display(
-        "power: %0d requests, %0d drains, %0d flushes, %0d sweeps, denies busy %0d sw %0d abort %0d/%0d",
+        "power: %0d requests, %0d drains, %0d flushes, %0d sweeps, denies busy %0d sw %0d abort %0d/%0d quiesce %0d",
         Requests, drains_done, flushes_done, inits_seen, deny_busy, deny_sw, deny_abort_flush,
-        deny_abort_settle);
+        deny_abort_settle, deny_quiesce);
     for (int from = 0; from < 4; from ++) begin
       for (int to = 0; to < 4; to++) begin
         $display("power: %-16s -> %-16s accepted %0d, denied %0d", pwr_state_e'(from),
