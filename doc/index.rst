@@ -35,6 +35,8 @@ The slice is documented in the files below, listed from the ports inwards.
      - Snoop engine, data array and data buffer
    * - `Memory port <memport.rst>`_
      - AXI4 manager and write-back buffer
+   * - `Power <power.rst>`_
+     - Power controller, clock domains, way gating and array sleep
    * - `Models <models.rst>`_
      - Murphi models of the protocol and of the tag pipeline
    * - `Verification <verification.rst>`_

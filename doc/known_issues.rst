@@ -26,9 +26,6 @@ suite. Each keeps its checks unchanged.
      - The test expects PSLVERR at 0x0FC, which Bolster-LLC Slice Interface
        Specification maps to ``PART_MASK[31]``. The test or the specification
        must change.
-   * - ``dir_pmu``
-     - Power states other than ON are not built, so RETENTION is denied while
-       the slice is idle.
    * - ``dir_energy``
      - A read hit was seen to enable more or fewer than one data macro. Not
        yet debugged.
@@ -64,7 +61,8 @@ measured by ``make test`` at the 256-set configuration with four slices, a
    * - A read hit enables exactly one data macro, a miss none before fill
      - Not met in ``dir_energy`` (``make test``).
    * - Gated ways see zero enables; bank clock enables off 70 % at 20 % load
-     - Not measured: way gating is not built.
+     - Not measured: way gating needs the maintenance engine's drain, which
+       is not connected to the power controller yet (section 3).
    * - Drain of 16,384 dirty lines within 48,000 cycles
      - Not measured: way drain is not built.
    * - Tracker table under 40,000 cells
@@ -86,10 +84,14 @@ measured by ``make test`` at the 256-set configuration with four slices, a
 
    * - Feature
      - State
-   * - Power states WAYS_REDUCED, RETENTION and OFF, way gating with drain,
-       retention clock gating, ``pmu_active_o``
-     - The power controller answers the handshake and denies every target
-       other than the current state.
+   * - Drain, flush and sweep of the power transitions to WAYS_REDUCED and
+       OFF and back to ON
+     - The power controller drives the maintenance engine's drain, flush and
+       sweep ports (Bolster-LLC Power Controller and Array Sleep, section 2.3),
+       but the engine does not have them yet. The slice top ties
+       ``drain_done``, ``flush_done`` and ``sw_busy`` low, so a request for
+       WAYS_REDUCED, or for OFF while idle, is never answered, and a software
+       operation does not deny WAYS_REDUCED.
    * - Maintenance operations by address, by set and way, by partition, and
        full flush
      - The engine runs only the initialization sweep; a command has no
@@ -97,10 +99,13 @@ measured by ``make test`` at the 256-set configuration with four slices, a
    * - Patrol scrub and the scrub repair transaction of the second review
        (SR-5)
      - Not written.
-   * - Tag and SF RAM light sleep and power gating
-     - The inputs exist and are tied off at the top level.
-   * - Per-stage clock gating
-     - Only the data banks have clock gates.
+   * - Clock gates per tag-pipeline stage, for the snoop engine and for the
+       memory port
+     - Only the core clock gate (off in RETENTION and OFF) and the data bank
+       gates are built. The P5 outputs of the tag pipeline come from the P5
+       flops without being qualified by the stage valid, so the payload flops
+       cannot be gated until the outputs are. The snoop engine has no busy
+       output to gate on.
    * - Bandwidth monitors for no-allocate writes and back-invalidation data
      - ``PART_BW_WR`` counts dirty victims only.
    * - Coverage and formal targets, ``make synth``, ``make pnr``
@@ -150,3 +155,16 @@ measured by ``make test`` at the 256-set configuration with four slices, a
    * - The DAT-in queue and the data buffer use more macro area than their
        data needs.
      - The 1R1W macros available are 64 bits wide and 32 to 128 rows deep.
+   * - A ``MAINT_CMD`` write in RETENTION or OFF is lost.
+     - The register block pulses the start to the maintenance engine, whose
+       clock is stopped. No operation runs and no interrupt is raised.
+   * - The accept of WAYS_REDUCED waits until every data bank has been empty
+       in one cycle after the drain.
+     - This keeps a queued read of a drained line from meeting a gated macro.
+       Traffic that never lets a bank empty delays the answer without bound.
+   * - An accepted request for the current state sets no power interrupt.
+     - ``IRQ_STATUS[4]`` is set when the state changes, which is how the
+       register block reads the specification.
+   * - The tag and SF macros of all four banks sleep and wake together.
+     - The wake comes from slice-wide activity, so one busy bank keeps all
+       eight macros awake.

@@ -52,7 +52,7 @@ What is built and connected at the top level (`rtl/top/blr_slice.sv`):
 | Partition unit | Way masks, quotas, occupancy counters, bandwidth monitors |
 | Registers | APB4 configuration, error syndrome log, interrupts, event counters, monitors; C header `sw/include/blr_regs.h` |
 | Maintenance engine | Array initialization sweep |
-| Power controller | PMU handshake for the ON state |
+| Power controller | PMU handshake, RETENTION with the core clock stopped and the link front on, tag and SF light sleep; the WAYS_REDUCED and OFF sequences wait for the maintenance engine's drain and flush ports |
 
 The features that are specified but not built yet, and every failing test and missed
 or unmeasured target, are listed in `doc/known_issues.rst`.
