@@ -165,9 +165,12 @@ T+1. The pick is therefore blocked in every bank while sleep is high and in
 the cycle after it falls. A tracker or BI picked in T was live or allocated in
 T-1, so activity holds in T and sleep cannot rise in T+1. The 8-cycle floor
 covers the P5 row write of a pass, which may be a maintenance pass with no
-tracker behind it. The wake is hidden for requests, because a REQ flit is
-queued for more than two cycles before its tracker is picked, and a
-maintenance pick after sleep waits two cycles.
+tracker behind it. A REQ flit that arrives in cycle T is at the head of the
+ingress queue, and so counts as activity, in T+1. Its tracker is allocated in
+T+1 at the earliest and picked two cycles later, in T+3, when the pick is
+open again, so the wake costs a request nothing. A maintenance pick after
+sleep waits two cycles. These figures follow from the documented latencies
+of the ingress and the tracker table and were not measured.
 
 3 Ports
 =======
