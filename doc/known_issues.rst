@@ -99,13 +99,11 @@ measured by ``make test`` at the 256-set configuration with four slices, a
    * - Patrol scrub and the scrub repair transaction of the second review
        (SR-5)
      - Not written.
-   * - Clock gates per tag-pipeline stage, for the snoop engine and for the
-       memory port
-     - Only the core clock gate (off in RETENTION and OFF) and the data bank
-       gates are built. The P5 outputs of the tag pipeline come from the P5
-       flops without being qualified by the stage valid, so the payload flops
-       cannot be gated until the outputs are. The snoop engine has no busy
-       output to gate on.
+   * - Clock gates for the snoop engine and the memory port
+     - Not built. The core clock gate (off in RETENTION and OFF), the data
+       bank gates and the tag pipeline's stage gates are. Neither unit has a
+       combinational busy output that covers every flop it would change, and
+       the memory port's idle flag is one cycle late.
    * - Bandwidth monitors for no-allocate writes and back-invalidation data
      - ``PART_BW_WR`` counts dirty victims only.
    * - Coverage and formal targets, ``make synth``, ``make pnr``

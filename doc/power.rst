@@ -23,8 +23,14 @@ top level. The always-on part runs on ``clk_i``: the power controller, the
 registers, the reset synchronizer, the ingress and the egress. Every other
 unit (maintenance engine, tracker table, tag pipeline, partition unit, snoop
 engine, data array, data buffer, memory port) and the tag sleep module run on
-the core clock, which stops in RETENTION and OFF. The data banks keep their
-own clock gates behind the core clock gate.
+the core clock, which stops in RETENTION and OFF. Behind the core clock gate,
+each data bank has its own gate (Bolster-LLC Snoop Engine, Data Array and
+Data Buffer, section 3.5), and the tag pipeline has one gate per stage for
+the payload flops of P2 to P5. A stage's gate is enabled in the cycle in
+which the stage before it holds a pass (``pick_i.valid`` for P2), so the
+payload of an empty stage holds its last value. The stage valids stay on the
+core clock, and every use of a payload is qualified by its valid. The snoop
+engine and the memory port have no gate of their own.
 
 The modules are listed below.
 
@@ -319,6 +325,9 @@ window and while gated (Bolster-LLC Common Block Library, section 2.3).
      - Top level: no data-bank command names a gated way
    * - ``a_gated_way_empty``
      - Tag pipeline: a row written in P5 holds no valid line in a gated way
+   * - ``a_stage_clock_p2`` to ``a_stage_clock_p5``
+     - Tag pipeline: a stage that holds a pass had its gate open when the
+       pass entered it
 
 5 Verification
 ==============
@@ -339,8 +348,11 @@ with picks taken only while the pick is open and a check that no picked pass
 reads or writes a macro that was asleep in the cycle of the access or the
 two before.
 
-The drain, flush and sweep of the real maintenance engine are not exercised
-by this test. At the top level the directed test ``dir_pmu`` checks the
+The tag pipeline's stage gates were run with the twelve tag pipeline unit
+tests of ``dv/tests.txt``, which all passed, and a copy with the P5 gate
+enabled from the wrong stage failed ``tagpipe_random_s1`` on
+``a_result_id``. The drain, flush and sweep of the real maintenance engine
+are not exercised by the power controller's unit test. At the top level the directed test ``dir_pmu`` checks the
 denials of RETENTION and OFF with a read live, and RETENTION and the return
 to ON while idle, with ``STATUS.power_state`` and ``IRQ_STATUS[4]``.
 WAYS_REDUCED, OFF and ``pmu_active_o`` are not yet exercised at the top level

@@ -227,13 +227,40 @@ module blr_tag_pipe
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    p2_q        <= p1;
-    p3_q        <= p2_q;
-    p3_ctx_q    <= p2_ctx;
+  // Stage clock gates. A stage's payload flops load only when the stage
+  // before it holds a pass, and every reader qualifies them with the valid.
+  localparam int unsigned GatedStages = 4;
+
+  logic [GatedStages-1:0] stage_load;
+  logic [GatedStages-1:0] stage_clk;
+
+  assign stage_load = {p4_valid_q, p3_valid_q, p2_valid_q, pick_i.valid};
+
+  for (genvar stage = 0; stage < GatedStages; stage++) begin : g_stage_gate
+    blr_clock_gate u_clock_gate (
+        .clk_i    (clk_i),
+        .enable_i (stage_load[stage]),
+        .test_en_i(1'b0),
+        .clk_o    (stage_clk[stage])
+    );
+  end
+
+  always_ff @(posedge stage_clk[0]) begin
+    p2_q <= p1;
+  end
+
+  always_ff @(posedge stage_clk[1]) begin
+    p3_q     <= p2_q;
+    p3_ctx_q <= p2_ctx;
+  end
+
+  always_ff @(posedge stage_clk[2]) begin
     p4_q        <= p3_q;
     p4_ctx_q    <= p3_ctx_q;
     p4_lookup_q <= p3_lookup;
+  end
+
+  always_ff @(posedge stage_clk[3]) begin
     p5_q        <= p4_q;
     p5_effect_q <= p4_effect;
   end
@@ -478,6 +505,12 @@ module blr_tag_pipe
   `BLR_ASSERT(a_result_id,
               !result_checked || !pass_result_o.valid || (pass_result_o.id == pick_id_q[3]))
   `BLR_ASSERT(a_pick_skips_block, !pick_i.valid || !block_bank_prev_q[pick_bank])
+
+  // A stage that holds a pass had its clock on when the pass entered it
+  `BLR_ASSERT(a_stage_clock_p2, !p2_valid_q || $past(stage_load[0]))
+  `BLR_ASSERT(a_stage_clock_p3, !p3_valid_q || $past(stage_load[1]))
+  `BLR_ASSERT(a_stage_clock_p4, !p4_valid_q || $past(stage_load[2]))
+  `BLR_ASSERT(a_stage_clock_p5, !p5_valid_q || $past(stage_load[3]))
   `BLR_ASSERT(a_complete_flag, out.complete == (p5_valid_q && !out.result.replay))
 `endif
 

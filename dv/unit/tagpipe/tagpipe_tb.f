@@ -3,6 +3,7 @@ rtl/common/blr_ram_pkg.sv
 rtl/common/blr_secded_pkg.sv
 rtl/common/blr_ram_sp_macro.sv
 rtl/common/blr_ram_sp.sv
+rtl/common/blr_clock_gate.sv
 rtl/common/blr_onehot_to_bin.sv
 rtl/common/blr_prio_enc.sv
 rtl/common/blr_secded_enc.sv
