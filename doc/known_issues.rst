@@ -30,9 +30,6 @@ suite. Each keeps its checks unchanged.
      - The test expects PSLVERR at 0x0FC, which Bolster-LLC Slice Interface
        Specification maps to ``PART_MASK[31]``. The test or the specification
        must change.
-   * - ``dir_pmu``
-     - Power states other than ON are not built, so RETENTION is denied while
-       the slice is idle.
    * - ``dir_write_back``
      - The test loads exactly as many lines as the cluster set has ways after
        storing line a, and the cluster model picks its victim at random among
@@ -80,10 +77,11 @@ measured by ``make test`` at the 256-set configuration with four slices, a
      - Not measured: the probe of ``dir_energy`` (``make test``) is at fault
        (section 1).
    * - Gated ways see zero enables; bank clock enables off 70 % at 20 % load
-     - Not measured: way gating is not built.
+     - Not measured: no test measures them yet.
    * - Drain of 16,384 dirty lines within 48,000 cycles
-     - Not measured: the maintenance engine's drain walk is built, but the
-       power controller does not request it yet, so no test runs a drain.
+     - Not measured: no test drains 16,384 dirty lines yet. By the budget
+       arithmetic it is likely missed, because a drain pass cleans one line
+       (section 4).
    * - Tracker table under 40,000 cells
      - Missed: a flat Yosys and ABC synthesis of the tracker table alone gave
        101,044 cells (12,559 flops). It was a one-off run; no make target
@@ -103,18 +101,17 @@ measured by ``make test`` at the 256-set configuration with four slices, a
 
    * - Feature
      - State
-   * - Power states WAYS_REDUCED, RETENTION and OFF, way gating with drain,
-       retention clock gating, ``pmu_active_o``
-     - The power controller answers the handshake and denies every target
-       other than the current state.
    * - Patrol scrub and the scrub repair transaction of the second review
        (SR-5)
      - Not written. ``PASS_SCRUB`` passes return a replay with no effect,
        and ``CTRL.scrub_en`` and ``SCRUB_INTVL`` have no effect.
-   * - Tag and SF RAM light sleep and power gating
-     - The inputs exist and are tied off at the top level.
-   * - Per-stage clock gating
-     - Only the data banks have clock gates.
+   * - Clock gates for the snoop engine and the memory port
+     - Not built. The core clock gate (off in RETENTION and OFF), the data
+       bank gates and the tag pipeline's stage gates are. Neither unit has a
+       combinational busy output that covers every flop it would change, and
+       the memory port's idle flag is one cycle late.
+   * - Bandwidth monitors for no-allocate writes and back-invalidation data
+     - ``PART_BW_WR`` counts dirty victims only.
    * - Coverage and formal targets, ``make synth``, ``make pnr``
      - Not written.
    * - Mutant rows of units without passing tests of their own (snoop, data,
@@ -184,3 +181,16 @@ measured by ``make test`` at the 256-set configuration with four slices, a
    * - The DAT-in queue and the data buffer use more macro area than their
        data needs.
      - The 1R1W macros available are 64 bits wide and 32 to 128 rows deep.
+   * - A ``MAINT_CMD`` write in RETENTION or OFF is lost.
+     - The register block pulses the start to the maintenance engine, whose
+       clock is stopped. No operation runs and no interrupt is raised.
+   * - The accept of WAYS_REDUCED waits until every data bank has been empty
+       in one cycle after the drain.
+     - This keeps a queued read of a drained line from meeting a gated macro.
+       Traffic that never lets a bank empty delays the answer without bound.
+   * - An accepted request for the current state sets no power interrupt.
+     - ``IRQ_STATUS[4]`` is set when the state changes, which is how the
+       register block reads the specification.
+   * - The tag and SF macros of all four banks sleep and wake together.
+     - The wake comes from slice-wide activity, so one busy bank keeps all
+       eight macros awake.
