@@ -668,9 +668,12 @@ module blr_tag_pipe_decide
       effect_o.wbb_rsv[WBB_LANE_LINE].from_bank = 1'b1;
       effect_o.wbb_rsv[WBB_LANE_LINE].idx = wbb_first_idx;
       effect_o.wbb_rsv[WBB_LANE_LINE].addr = addr_of(m_entry.tag, pass_i.set);
+      effect_o.wbb_rsv[WBB_LANE_LINE].part = m_entry.part;
       effect_o.wbb_rsv[WBB_LANE_BI].valid = complete && f_take && f_wbb;
       effect_o.wbb_rsv[WBB_LANE_BI].idx = (m_take && m_dirty) ? wbb_second_idx : wbb_first_idx;
       effect_o.wbb_rsv[WBB_LANE_BI].addr = addr_of(f_entry.tag, pass_i.set);
+      // A flush BI has no requester, so its write is charged to partition 0.
+      effect_o.wbb_rsv[WBB_LANE_BI].part = '0;
       effect_o.bi.valid = complete && f_take;
       effect_o.bi.addr = addr_of(f_entry.tag, pass_i.set);
       effect_o.bi.presence = f_entry.presence;

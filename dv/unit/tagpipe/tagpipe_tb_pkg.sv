@@ -535,6 +535,7 @@ package tagpipe_tb_pkg;
         e.wbb[0].from_bank = 1;
         e.wbb[0].idx       = WBB_W'(first);
         e.wbb[0].addr      = addr_of(tag[m_way].tag, set_t'(s));
+        e.wbb[0].part      = tag[m_way].part;
       end
 
       // Snoop
