@@ -160,11 +160,14 @@ measured by ``make test`` at the 256-set configuration with four slices, a
        outcome.
    * - A maintenance pass cleans one line, where Bolster-LLC Slice Interface
        Specification section 10.2 has a drain pass evict as many draining
-       dirty lines as WBB entries are free.
-     - The partition unit takes one occupancy decrement per cycle. A set
-       with eight dirty draining lines needs eight passes, which the revisit
-       FIFO interleaves with other sets. Whether this meets the drain target
-       is not measured.
+       dirty lines as WBB entries are free. This departs from the
+       specification and is not resolved.
+     - The partition unit takes one occupancy decrement per cycle, and the
+       pass has one victim lane. Draining 16,384 dirty lines needs at least
+       16,384 passes, about 0.34 per cycle over 48,000 cycles, against the
+       architecture's budget of under 10% of the passes. The revisit FIFO
+       interleaves sets, so the walk never waits for memory, but the drain
+       target is not shown to hold.
    * - A full flush back-invalidates one SF entry per pass, not as many as
        BI entries are free.
      - The pipeline creates one BI per pass. The set is revisited until no

@@ -646,6 +646,12 @@ after the walk has visited its set.
 The pass rules are checked by the tag pipeline tests of section 8. The engine is
 exercised at the top level by ``top_maint_bringup`` (``make test``), which runs
 operations 1 to 4 on four slices and checks ``PART_OCC``, ``IRQ_STATUS[3]``, the
-memory contents and the clusters' states. The drain and the flush for OFF have no test
-yet, because the power controller does not drive their requests. The patrol scrub is
-not built.
+memory contents and the clusters' states. No test of this unit drives the drain or
+the flush for OFF, which the power controller requests. The patrol scrub is not built.
+
+A pass cleans one line, where Bolster-LLC Slice Interface Specification section 10.2
+has a drain pass evict as many draining dirty lines of its set as WBB entries are free.
+Draining 16,384 dirty lines then takes at least 16,384 passes, about 0.34 passes per
+cycle over the 48,000-cycle target, against the architecture's budget of under 10% of
+the passes. The drain target is therefore not shown to hold and is listed as an open
+issue.
