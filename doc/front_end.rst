@@ -316,8 +316,9 @@ is passed over at most once. Flits of one source leave in order.
 A CompData header is accepted together with its data buffer read, with the DAT credit
 taken at that point. The line (``dbid``) returns two cycles later and the flit leaves in
 the following cycle, so one CompData per cycle is sustained. The flit carries the
-buffer's poison bits. A header with ``RESP_OK`` is sent with ``RESP_DERR`` when any
-granule is poisoned, and any other ``resp_err`` is kept.
+buffer's poison bits, and ``RESP_DERR`` exactly when one of them is set. A header's
+``RESP_DERR`` is therefore dropped when higher sources have replaced every poisoned
+granule, and ``RESP_NDERR`` would be kept.
 
 4 Registers
 ===========

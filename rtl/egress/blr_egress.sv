@@ -187,9 +187,16 @@ module blr_egress
 
   assign header = read_req_q[READ_LATENCY-1];
 
-  // A poisoned granule turns an OK response into DERR
-  assign resp_err = (header.resp_err == RESP_OK && dbuf_rd_poison_i != '0) ? RESP_DERR :
-      header.resp_err;
+  // DERR follows the poison of the line as sent. A read error whose granules
+  // were all replaced by higher sources leaves clean data, which goes out OK.
+  always_comb begin
+    resp_err = header.resp_err;
+    if (dbuf_rd_poison_i != '0) begin
+      resp_err = RESP_DERR;
+    end else if (header.resp_err == RESP_DERR) begin
+      resp_err = RESP_OK;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -228,6 +235,8 @@ module blr_egress
   `BLR_ASSERT_KNOWN(IngressRspValidKnown_A, ingress_rsp_valid_i)
   `BLR_ASSERT_KNOWN(TrackerRspValidKnown_A, tracker_rsp_valid_i)
   `BLR_ASSERT_KNOWN(CompDataValidKnown_A, comp_data_valid_i)
+  `BLR_ASSERT(DerrIffPoison_A,
+              !dato_valid_q || ((dato_flit_q.resp_err == RESP_DERR) == (dato_flit_q.poison != '0)))
   `BLR_ASSERT_KNOWN(ReadReadyKnown_A, dbuf_rd_ready_i)
   `BLR_ASSERT(SnpHeld_A, snp_valid_i && !snp_ready_o |=> snp_valid_i && $stable(snp_flit_i))
   `BLR_ASSERT(IngressRspHeld_A, ingress_rsp_valid_i && !ingress_rsp_ready_o |=> ingress_rsp_valid_i)
