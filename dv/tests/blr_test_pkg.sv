@@ -11,6 +11,7 @@ package blr_test_pkg;
   `include "blr_tests_directed.svh"
   `include "blr_tests_random.svh"
   `include "blr_tests_perf.svh"
+  `include "blr_tests_mainpath.svh"
 
   // ===========================================================================
   // Test selection by name
@@ -46,6 +47,7 @@ package blr_test_pkg;
       "hit_rate":       begin blr_test_hit_rate     t = new(); return t; end
       "miss_rate":      begin blr_test_miss_rate    t = new(); return t; end
       "energy":         begin blr_test_energy       t = new(); return t; end
+      "part_bw":        begin blr_test_part_bw      t = new(); return t; end
       default:          return null;
     endcase
   endfunction
