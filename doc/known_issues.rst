@@ -150,6 +150,11 @@ measured by ``make test`` at the 256-set configuration with four slices, a
      - The way is treated as invalid and its PartID cannot be trusted, so no
        counter is decremented. The error is logged as fatal, and only a
        reset makes the counter exact again.
+   * - The cluster agents send WriteBack and Evict with an unset PartID.
+     - A WriteBack that misses allocates, or is charged in ``PART_BW_WR``,
+       in whatever partition the flit names, so the random tests move the
+       monitors of arbitrary partitions. ``dir_part_bw`` therefore uses only
+       WriteBacks that hit.
    * - The energy proxy counts one enable per logical data macro.
      - The RAM wrapper spreads a 576-bit row over several physical macros.
    * - A resend without a PCrdGrant, a flit sent without a credit, and a
