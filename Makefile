@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elab and model targets
+# Makefile : lint, test, elab, synth and model targets
 # =============================================================================
 
 SHELL      := /bin/bash
@@ -9,8 +9,10 @@ TOP        ?= blr_slice
 FILELIST   ?= rtl/blr_slice.f
 CONFIGS    := 2048 256
 JOBS       ?= $(shell nproc)
+SYNTH_TOP  ?= blr_slice
+SYNTH_SETS ?= 2048
 
-.PHONY: all lint test elab mutants model regs-check clean
+.PHONY: all lint test elab mutants synth model regs-check clean
 
 all: lint test elab
 
@@ -39,6 +41,12 @@ test:
 # Deliberate test bugs, each applied to a copy, for the units whose own tests pass
 mutants:
 	@MUTANT_JOBS=$$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )) bash mutants/run.sh
+
+# -----------------------------------------------------------------------------
+# ASAP7 synthesis and slow-corner timing (outside CI)
+# -----------------------------------------------------------------------------
+synth:
+	@bash syn/synth.sh $(SYNTH_TOP) $(SYNTH_SETS)
 
 # -----------------------------------------------------------------------------
 # Protocol models (outside CI)

@@ -1,0 +1,43 @@
+# =============================================================================
+# config.mk : OpenROAD flow settings for synthesis on ASAP7
+# =============================================================================
+# synth.sh sets SYN_TOP, SYN_NAME, SYN_FILES, SYN_SETS and SYN_ROOT.
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = $(SYN_TOP)
+export DESIGN_NICKNAME  = $(SYN_NAME)
+
+# Sources
+export VERILOG_FILES        = $(SYN_FILES)
+export VERILOG_INCLUDE_DIRS = $(SYN_ROOT)/rtl/include
+export VERILOG_DEFINES      = -D BLR_SETS=$(SYN_SETS) -D BLR_NO_SVA
+export SDC_FILE             = $(SYN_ROOT)/syn/constraint.sdc
+
+# Front end and mapping
+export SYNTH_HDL_FRONTEND      = slang
+export SYNTH_ARGS              = -noabc
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 2000
+export ABC_CLOCK_PERIOD_IN_PS  = 2604
+export ADDER_MAP_FILE          =
+
+# The hazard CAM's line array is searched every cycle, so it stays in flops,
+# and Yosys reports it as a 5,376-bit memory. Every array is listed in the log.
+export SYNTH_MEMORY_MAX_BITS   = 8192
+
+# RAM macros behind the wrappers
+MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
+         fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 \
+         fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+# Slow corner for timing, fast corner for hold
+export CORNER        = WC
+export CORNERS       = WC BC
+export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Layout settings, unused by the synthesis step
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*

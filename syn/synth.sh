@@ -1,0 +1,96 @@
+#!/usr/bin/env bash
+# =============================================================================
+# synth.sh : ASAP7 synthesis, cell counts and static timing
+# =============================================================================
+# usage: synth.sh [TOP] [SETS]   (default blr_slice 2048)
+set -u
+top=${1:-blr_slice}
+sets=${2:-2048}
+cd "$(dirname "$0")/.." || exit 1
+root=$(pwd)
+name=${top}_$sets
+work=$root/build/synth/$name
+results=$work/results/asap7/$name/base
+mkdir -p "$work"
+# ABC can hang with a long TMPDIR or a dumb terminal
+export TMPDIR=/tmp
+case "${TERM:-dumb}" in dumb) export TERM=xterm ;; esac
+
+if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
+  echo "FAIL synth: FLOW_HOME does not point at the OpenROAD flow"
+  exit 1
+fi
+for tool in yosys sta python3; do
+  command -v "$tool" >/dev/null || { echo "FAIL synth: missing tool $tool"; exit 1; }
+done
+
+# Source list, nested file lists expanded
+expand() {
+  while read -r entry rest; do
+    case "$entry" in
+      "" | "#"* | "//"*) ;;
+      -f) expand "$rest" ;;
+      *) echo "$root/$entry" ;;
+    esac
+  done <"$1"
+}
+files=$(expand rtl/blr_slice.f | tr '\n' ' ')
+
+# Synthesis, skipped with SYN_REUSE=1 when a netlist exists
+echo "synthesizing $top at $sets sets in build/synth/$name"
+if [ "${SYN_REUSE:-0}" = 1 ] && [ -s "$results/1_2_yosys.v" ]; then
+  echo "reusing the netlist of the last run"
+elif ! make -C "$FLOW_HOME" --no-print-directory \
+    DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
+    SYN_TOP="$top" SYN_NAME="$name" SYN_SETS="$sets" SYN_ROOT="$root" SYN_FILES="$files" \
+    NUM_CORES="$(nproc)" \
+    "$results/1_2_yosys.v" >"$work/flow.log" 2>&1; then
+  grep -E "ERROR|Error|error:" "$work/flow.log" | head -20
+  tail -n 20 "$work/flow.log"
+  echo "FAIL synth: synthesis of $top"
+  exit 1
+fi
+log=$work/logs/asap7/$name/base/1_2_yosys.log
+echo "== Synthesis"
+grep -hE "Peak memory" "$log" | tail -1
+sed -n '/^Memories found/,/^- Status/p' "$log"
+
+# Library list of the slow corner, as the flow resolves it
+libs=$(make -C "$FLOW_HOME" --no-print-directory \
+  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
+  SYN_TOP="$top" SYN_NAME="$name" SYN_SETS="$sets" SYN_ROOT="$root" SYN_FILES="$files" \
+  print-LIB_FILES 2>/dev/null | sed -n 's/^LIB_FILES: //p')
+if [ -z "$libs" ]; then
+  echo "FAIL synth: no liberty files from the flow"
+  exit 1
+fi
+
+# Cells per unit
+if ! yosys -q -l "$work/stat.log" -p "
+    $(for lib in $libs; do echo "read_liberty -lib $lib;"; done)
+    read_verilog $results/1_2_yosys.v;
+    hierarchy -top $top;
+    tee -q -o $work/stat.json stat -json" >/dev/null 2>&1; then
+  tail -n 20 "$work/stat.log"
+  echo "FAIL synth: cell statistics"
+  exit 1
+fi
+python3 syn/cells.py "$work/stat.json" "$top" | tee "$work/cells.txt"
+[ "${PIPESTATUS[0]}" = 0 ] || { echo "FAIL synth: cell report"; exit 1; }
+
+# Static timing at the slow corner
+STA_LIBS="$libs" STA_NETLIST="$results/1_2_yosys.v" STA_TOP="$top" \
+  STA_SDC="$root/syn/constraint.sdc" STA_PATHS="${STA_PATHS:-40}" \
+  sta -no_init -no_splash -exit syn/sta.tcl >"$work/sta.log" 2>&1
+python3 syn/timing.py "$work/sta.log" | tee "$work/timing.txt"
+[ "${PIPESTATUS[0]}" = 0 ] || { echo "FAIL synth: timing report"; exit 1; }
+wns=$(sed -n 's/^WNS \(-\?[0-9]*\) ps$/\1/p' "$work/timing.txt")
+if [ -z "$wns" ]; then
+  echo "FAIL synth: no WNS in the timing summary"
+  exit 1
+fi
+if [ "$wns" -lt 0 ]; then
+  echo "FAIL synth $top sets=$sets: 2,604 ps not met, WNS $wns ps"
+  exit 1
+fi
+echo "PASS synth $top sets=$sets"
