@@ -15,12 +15,13 @@ mkdir -p "$obj"
 if [ -z "${OBJCACHE+x}" ] && command -v ccache >/dev/null; then
   export OBJCACHE=ccache
 fi
+start=$(date +%s)
 if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-initial unique --x-assign unique \
     -Irtl/include -Idv/include -f "$flist" --top-module "$top" \
     -Mdir "$obj" -o "V$top" --build-jobs "${BUILD_JOBS:-2}" --output-groups 0 ${VFLAGS:-} \
     >"$obj/build.log" 2>&1; then
-  echo "BUILT $key"
+  echo "BUILT $key ($(( $(date +%s) - start )) s)"
   exit 0
 fi
 tail -n 30 "$obj/build.log"

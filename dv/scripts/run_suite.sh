@@ -21,14 +21,20 @@ if [ ! -s "$out/tests" ]; then
   exit 1
 fi
 
-# Build each simulation once
-awk '{print $2, $3, $4}' "$out/tests" | sort -u >"$out/builds"
+# Build each simulation once, the four-slice models first because they take
+# longest. BUILD_PARALLEL builds run at a time, each compiling BUILD_JOBS files.
+build_parallel=${BUILD_PARALLEL:-3}
+build_jobs=${BUILD_JOBS:-$(( jobs / 2 > 0 ? jobs / 2 : 1 ))}
+awk '{print $2, $3, $4}' "$out/tests" | sort -u |
+  awk '{print ($3 == "blr_tb_top" ? 0 : 1), $0}' | sort -s -k1,1n | cut -d' ' -f2- >"$out/builds"
+build_start=$(date +%s)
 build_fail=0
 while read -r key flist top; do
   echo "$key $flist $top"
-done <"$out/builds" | xargs -P "$jobs" -L 1 bash -c \
-  'BUILD_JOBS=4 bash dv/scripts/build_sim.sh "$0" "$1" "$2"' | tee "$out/build.log"
+done <"$out/builds" | BUILD_JOBS=$build_jobs xargs -P "$build_parallel" -L 1 bash -c \
+  'bash dv/scripts/build_sim.sh "$0" "$1" "$2"' | tee "$out/build.log"
 grep -q "^FAIL build" "$out/build.log" && build_fail=1
+echo "builds took $(( $(date +%s) - build_start )) s"
 
 # Run
 run_one() {
@@ -52,7 +58,9 @@ run_one() {
   fi
 }
 export -f run_one
+run_start=$(date +%s)
 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$out/tests"
+echo "tests took $(( $(date +%s) - run_start )) s"
 
 # Tests that must stop on a named assertion
 passed=0
