@@ -11,6 +11,10 @@ cd "$(dirname "$0")/../.." || exit 1
 obj=build/sim/$key
 mkdir -p "$obj"
 
+# The model is compiled at -O1, which builds faster than Verilator's -Os and
+# ran the tracker testbench faster too. SIM_OPT overrides it.
+opt=${SIM_OPT:--O1}
+
 # Compiler cache
 if [ -z "${OBJCACHE+x}" ] && command -v ccache >/dev/null; then
   export OBJCACHE=ccache
@@ -19,7 +23,8 @@ start=$(date +%s)
 if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-initial unique --x-assign unique \
     -Irtl/include -Idv/include -f "$flist" --top-module "$top" \
-    -Mdir "$obj" -o "V$top" --build-jobs "${BUILD_JOBS:-2}" --output-groups 0 ${VFLAGS:-} \
+    -Mdir "$obj" -o "V$top" --build-jobs "${BUILD_JOBS:-2}" --output-groups 0 \
+    -MAKEFLAGS "OPT_FAST=$opt" ${VFLAGS:-} \
     >"$obj/build.log" 2>&1; then
   echo "BUILT $key ($(( $(date +%s) - start )) s)"
   exit 0
