@@ -7,6 +7,7 @@ import json
 import re
 import sys
 from collections import Counter
+from pathlib import Path
 
 FLOP = re.compile(r"^(ASYNC_DFF|DFF|SDF)")
 LATCH = re.compile(r"^(DHL|DLL)")
@@ -22,6 +23,11 @@ def fail(message):
 def main():
     if len(sys.argv) < 3:
         fail("usage: cells.py STAT_JSON TOP [DEPTH]")
+    # Folder of rtl/ that holds each module, for the per-unit sums
+    folder = {}
+    for source in Path(__file__).resolve().parent.parent.glob("rtl/*/*.sv"):
+        for match in re.finditer(r"^module\s+(\w+)", source.read_text(), re.M):
+            folder[match.group(1)] = source.parent.name
     stat_path, top = sys.argv[1], sys.argv[2]
     depth = int(sys.argv[3]) if len(sys.argv) > 3 else 2
     try:
@@ -104,7 +110,27 @@ def main():
     if whole["cells"] == 0:
         fail(f"{top} has no cells")
 
+    # Kept modules below the top, summed by the rtl/ folder they come from.
+    # Units that synthesis flattened count as the top's own logic.
+    units = {}
+    for kind, count in modules[top]["num_cells_by_type"].items():
+        kind = kind.lstrip("\\")
+        if kind not in modules:
+            continue
+        unit = folder.get(label(kind))
+        if unit is None:
+            fail(f"no rtl folder holds module {label(kind)}")
+        counts = units.setdefault(unit, Counter())
+        for key, value in total(kind).items():
+            counts[key] += value * count
     print("== Cells per unit")
+    print(f"{'Unit':<44}{'cells':>10}{'flops':>9}{'macros':>8}{'ICGs':>7}")
+    for unit, counts in sorted(units.items(), key=lambda item: -item[1]["cells"]):
+        row("", unit, 1, counts)
+    row("", "(own logic of the top)", 1, own(top))
+    row("", "total", 1, whole)
+
+    print("== Hierarchy")
     print(f"{'Instance':<44}{'cells':>10}{'flops':>9}{'macros':>8}{'ICGs':>7}")
     row("", top, 1, whole)
     walk(top, 0, 1)

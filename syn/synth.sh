@@ -53,7 +53,11 @@ fi
 log=$work/logs/asap7/$name/base/1_2_yosys.log
 echo "== Synthesis"
 grep -hE "Peak memory" "$log" | tail -1
-sed -n '/^Memories found/,/^- Status/p' "$log"
+if ! memories=$(python3 "$FLOW_HOME/scripts/mem_dump.py" --max-bits 8192 "$results/mem.json"); then
+  echo "FAIL synth: no memory summary"
+  exit 1
+fi
+echo "$memories" | sed -n '/^Summary/,$p'
 
 # Library list of the slow corner, as the flow resolves it
 libs=$(make -C "$FLOW_HOME" --no-print-directory \
@@ -80,7 +84,7 @@ python3 syn/cells.py "$work/stat.json" "$top" | tee "$work/cells.txt"
 
 # Static timing at the slow corner
 STA_LIBS="$libs" STA_NETLIST="$results/1_2_yosys.v" STA_TOP="$top" \
-  STA_SDC="$root/syn/constraint.sdc" STA_PATHS="${STA_PATHS:-40}" \
+  STA_SDC="$root/syn/constraint.sdc" STA_PATHS="${STA_PATHS:-3000}" \
   sta -no_init -no_splash -exit syn/sta.tcl >"$work/sta.log" 2>&1
 python3 syn/timing.py "$work/sta.log" | tee "$work/timing.txt"
 [ "${PIPESTATUS[0]}" = 0 ] || { echo "FAIL synth: timing report"; exit 1; }

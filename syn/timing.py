@@ -16,8 +16,13 @@ def fail(message):
 
 
 def unit_of(pin):
-    # Kept hierarchy shows as a path with slashes; flattened logic has none
-    return pin.split("/")[0] if pin.count("/") > 1 else "(top level)"
+    # Kept boundaries print as slashes and flattened ones as dots
+    if "/" not in pin:
+        return "(top-level ports)"
+    head = pin.split("/")[0]
+    if "$_" in head:
+        return "(top-level flops)"
+    return head.split(".")[0]
 
 
 def main():
@@ -77,11 +82,11 @@ def main():
     # Violating endpoints per unit
     per_unit = defaultdict(lambda: [0, 0.0])
     for line in body["Violating endpoints"]:
-        fields = line.split()
-        if len(fields) == 4 and re.match(r"^-[\d.]+$", fields[3]):
-            entry = per_unit[unit_of(fields[0])]
+        match = re.match(r"^(\S+)( \(.*\))?\s+-?\d+\s+-?\d+\s+(-\d+) \(VIOLATED\)$", line)
+        if match:
+            entry = per_unit[unit_of(match.group(1))]
             entry[0] += 1
-            entry[1] = min(entry[1], float(fields[3]))
+            entry[1] = min(entry[1], float(match.group(3)))
     violating = sum(count for count, _ in per_unit.values())
     if wns < 0 and violating == 0:
         fail("negative WNS but no violating endpoint parsed")
@@ -98,8 +103,14 @@ def main():
         print(f"{'Unit':<40}{'endpoints':>10}{'worst ps':>10}")
         for unit, (count, worst) in sorted(per_unit.items(), key=lambda item: item[1][1]):
             print(f"{unit:<40}{count:>10}{worst:>10.0f}")
-    print("== Worst paths")
-    for start, end, slack in paths[:20]:
+    # Paths that differ only in bit, row or column indices form one family
+    print("== Worst path families")
+    families = {}
+    for start, end, slack in paths:
+        key = (re.sub(r"\[\d+\]", "[*]", start), re.sub(r"\[\d+\]", "[*]", end))
+        if key not in families:
+            families[key] = slack
+    for (start, end), slack in list(families.items())[:25]:
         print(f"{slack:>7.0f}  {start}  ->  {end}")
 
 
