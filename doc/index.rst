@@ -37,6 +37,8 @@ The slice is documented in the files below, listed from the ports inwards.
      - AXI4 manager and write-back buffer
    * - `Models <models.rst>`_
      - Murphi models of the protocol and of the tag pipeline
+   * - `Synthesis and timing <synthesis.rst>`_
+     - ASAP7 synthesis flow, constraints, reports and results
    * - `Verification <verification.rst>`_
      - Top-level testbench, reference model, scoreboard and test plan
    * - `Design review <design_review.rst>`_

@@ -68,11 +68,16 @@ measured by ``make test`` at the 256-set configuration with four slices, a
    * - Drain of 16,384 dirty lines within 48,000 cycles
      - Not measured: way drain is not built.
    * - Tracker table under 40,000 cells
-     - Missed: a flat Yosys and ABC synthesis of the tracker table alone gave
-       101,044 cells (12,559 flops). It was a one-off run; no make target
-       measures it yet.
+     - Missed: 138,602 cells (13,658 flops) in the hierarchical synthesis of
+       the slice (``make synth``). The hazard CAM and chains take 55,391.
+       Storage is not the cause (Bolster-LLC Synthesis and Timing, section 5).
    * - 384 MHz on ASAP7
-     - Not measured: ``make synth`` and ``make pnr`` do not exist yet.
+     - Missed before placement at the slow corner: WNS -706 ps, TNS
+       -182,731 ps, 1,516 failing endpoints (``make synth``). Every failing
+       path starts at the DAT-in skid buffer of the ingress and ends in the
+       data buffer, the data array or the memory port. The fast corner and
+       the timing after placement are not measured, because ``make pnr`` does
+       not exist yet.
    * - CI within ten minutes
      - Missed: a full ``.ci/run`` took about 20 to 35 minutes on 8 cores,
        most of it in building the four-slice testbench.
@@ -103,7 +108,7 @@ measured by ``make test`` at the 256-set configuration with four slices, a
      - Only the data banks have clock gates.
    * - Bandwidth monitors for no-allocate writes and back-invalidation data
      - ``PART_BW_WR`` counts dirty victims only.
-   * - Coverage and formal targets, ``make synth``, ``make pnr``
+   * - Coverage and formal targets, ``make pnr``
      - Not written.
    * - Mutant rows of units without passing tests of their own (snoop, data,
        partition, memory port, ingress, top)
@@ -136,9 +141,15 @@ measured by ``make test`` at the 256-set configuration with four slices, a
    * - The Murphi protocol model runs three requests per start state.
      - Bigger runs exceed five minutes; Bolster-LLC Protocol Models lists
        what is left out.
-   * - No static timing analysis has been run.
-     - The deepest paths (hazard CAM, 96-way pick, P4 decision) are judged by
-       eye only.
+   * - Static timing runs on the netlist before placement only.
+     - Nets that cross a kept module boundary are not buffered, wires have no
+       delay, and recovery and removal on the reset tree are not checked. The
+       hazard CAM, the 96-way pick and the P4 decision pass at this stage,
+       which says nothing yet about them after layout.
+   * - Yosys spends most of the slice's synthesis time in ABC on the hazard
+       CAM and chains.
+     - The tracker table alone had not finished after more than an hour on a
+       shared machine, so its figures come from the slice run.
    * - An AXI write error loses the line's data (DR-8).
      - The data has left the WBB when the error arrives. It is logged as fatal
        and raises the interrupt.

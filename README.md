@@ -72,9 +72,12 @@ make lint elab mutants test
 | `make mutants` | The mutant rows of the units whose own tests pass (common library, tracker table, tag pipeline), each applied to a copy and run against its test; a surviving row must be waived with a reason or proved equivalent |
 | `make test` | Unit tests of the common library, the tag pipeline and the tracker table, and the four-slice top-level tests in `dv/tests.txt`; tests named in `dv/known_failures.txt` may fail without failing the suite |
 | `make model` | The Murphi protocol and pipeline models with rumur (outside CI) |
+| `make synth` | ASAP7 synthesis of the slice through the OpenROAD flow's synthesis step, cells per unit and OpenSTA setup timing at 384 MHz at the slow corner (outside CI); `SYNTH_TOP` selects one unit |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys for the mutant
-equivalence proofs, and rumur (installed by `make model` from Debian's packages).
+equivalence proofs, rumur (installed by `make model` from Debian's packages), and
+for `make synth` the OpenROAD flow in `$FLOW_HOME` with OpenSTA. `.ci/run` installs
+ccache from Debian when it is missing and prints the time of each stage.
 
 ## Layout
 
@@ -102,5 +105,52 @@ The table below gives what the listed make targets showed on this release.
 | Streaming miss lines per cycle per slice, target 0.5 (256 sets, silent drop) | 0.25, missed | `make test` (`top_miss_rate`) |
 | Same with Evict notices (figures only) | 0.47 hits, 0.25 misses | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
 | Energy and drain targets | not met or not measured | `make test` (failing tests listed) |
+| 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | missed: WNS -706 ps, TNS -182,731 ps, 1,516 failing endpoints | `make synth` |
+| Cells of the slice at 2,048 sets | 620,082 cells, 81,879 flops, 355 macros | `make synth` |
+| Tracker table under 40,000 cells | missed: 138,602 cells | `make synth` |
 
 `doc/known_issues.rst` lists every failing test and open target.
+
+## Synthesis
+
+The table below gives the cells of each unit in the hierarchical synthesis of the
+2,048-set slice by `make synth` (ASAP7, slow corner). The units that synthesis did
+not keep as modules (egress, snoop issue, power controller, maintenance engine and
+the unit top levels) are counted in the slice's own logic.
+
+| Unit | Cells | Flops | Macros |
+| --- | ---: | ---: | ---: |
+| Tracker table | 138,602 | 13,658 | 4 |
+| Data array | 111,374 | 19,537 | 240 |
+| Memory port (read, write, WBB) | 97,916 | 13,020 | 9 |
+| Tag pipeline | 90,455 | 10,729 | 56 |
+| Data buffer | 57,100 | 9,640 | 36 |
+| Ingress | 36,983 | 6,429 | 10 |
+| Snoop engine (collection) | 31,773 | 2,533 | 0 |
+| Partition unit | 24,902 | 2,700 | 0 |
+| Registers | 20,020 | 2,102 | 0 |
+| FIFO of a flattened unit | 2,831 | 548 | 0 |
+| Flattened into the slice | 8,126 | 983 | 0 |
+| Slice | 620,082 | 81,879 | 355 |
+
+The tracker table's sub-modules are listed below. The 96 tracker entries and the ID
+decoders were flattened into the table's own logic.
+
+| Tracker sub-module | Cells | Flops | Macros |
+| --- | ---: | ---: | ---: |
+| Hazard CAM and chains (`blr_tracker_chain`) | 55,391 | 5,935 | 0 |
+| Pick (`blr_tracker_pick`) | 14,907 | 288 | 1 |
+| Responses and snoop requests (`blr_tracker_resp`) | 11,924 | 981 | 3 |
+| Data writes and WBB commands (`blr_tracker_write`) | 10,282 | 436 | 0 |
+| Busy-way CAM (`blr_tracker_busy_way`) | 5,195 | 16 | 0 |
+| BI table (`blr_tracker_bi_table`) | 4,720 | 856 | 0 |
+| Allocation (`blr_tracker_alloc`) | 2,577 | 109 | 0 |
+| Entries, decoders and status (own logic) | 33,606 | 5,037 | 0 |
+
+Every failing endpoint starts at the read pointer of the DAT-in skid buffer in the
+ingress and ends in the data buffer (299 endpoints, worst -706 ps), the data array
+(1,071, worst -492 ps) or the memory port (146, worst -319 ps). The tracker table and
+the tag pipeline have no failing endpoint, and the tag pipeline alone
+(`make synth SYNTH_TOP=blr_tag_pipe`) has 836 ps of slack. Before placement the nets
+that cross a kept module boundary are not buffered, and on the worst path five of
+them carry slews of 640 to 1,490 ps. `doc/synthesis.rst` describes the flow.
