@@ -440,6 +440,14 @@ This order is the line's coherence order: a read returns the data of the last
 write ahead of it in that order, whether that write came from a WriteUnique, a
 StashWrite, a WriteBack, or dirty data taken from a cluster by a snoop.
 
+A store by a cluster that holds the line in E or M takes its place in this
+order when it is made. A WriteUnique or StashWrite is accepted and may receive
+DBIDResp and send its data while it waits behind the line's chain, but it is
+ordered only when its pass invalidates the holders. A store made before the
+write's SnpUnique reaches the holder is therefore ordered before the write.
+The snoop returns the stored data, and the write's bytes are merged over it
+(section 5.5).
+
 The home snoops a cluster for a line only from a transaction that is at the
 front of the line's order. Because a transaction that sends CompData or Comp
 retires only after its CompAck arrives, a cluster never receives a snoop for a
@@ -898,7 +906,9 @@ saturating.
      - [31:0]
      - RW
      - 0
-     - Line address bits [31:0] (a[37:6]) for operation 1.
+     - Line address bits [31:0] (a[37:6]) for operation 1. Like every
+       ``MAINT_ADDR_LO`` and ``MAINT_ADDR_HI`` field, it ignores a write while
+       ``MAINT_CMD.busy`` is set.
    * - ``MAINT_ADDR_HI``
      - [9:0]
      - RW
@@ -908,7 +918,8 @@ saturating.
      - [27:16]
      - RW
      - 0
-     - Set for operation 2. Only the low ``SET_W`` bits are used.
+     - Set for operation 2. All 12 bits are stored and read back, and only
+       the low ``SET_W`` bits are used.
    * -
      - [31:28]
      - RW
@@ -938,20 +949,25 @@ saturating.
      - [16:0]
      - RO
      - 0
-     - Valid LLC lines whose PartID is p.
+     - Valid LLC lines whose PartID is p. A line lost to a tag double-bit
+       error stays counted (section 11).
    * - ``PART_BW_RD[p]``
      - [31:0]
      - RO
      - 0
-     - AXI reads issued for requests of partition p. A StashWrite counts in
-       the stash partition.
+     - AXI reads issued for requests of partition p, counted when the read
+       address is accepted. A StashWrite counts in the stash partition. A read
+       served from the WBB issues no AXI read and is not counted.
    * - ``PART_BW_WR[p]``
      - [31:0]
      - RO
      - 0
      - AXI writes charged to partition p. A write of an LLC line is charged to
        the line's PartID. Any other write is charged to the partition of the
-       request whose pass reserved the WBB entry.
+       request whose pass reserved the WBB entry. A WBB entry written again in
+       place before its write is issued makes one AXI write, charged to the
+       reservation that was the entry's latest when its newest data arrived.
+       A WBB entry released without data makes none.
    * - ``ERR_STATUS[k]``
      - [0]
      - W1C
@@ -1224,7 +1240,11 @@ Every error is logged in the log of its class (section 8.3) and counted by
      - ``ERR_TAG_UE``
      - 1
      - The way is treated as invalid and the row rewritten clean. Fatal: a
-       dirty line may be lost and its partition's ``PART_OCC`` is then inexact.
+       dirty line may be lost. The PartID of the way cannot be trusted, so no
+       ``PART_OCC`` is decremented. When the way held a valid line, the
+       ``PART_OCC`` of that line's partition stays one above its count of
+       valid lines until the next reset, which is the only recovery. An
+       invalid way with the error leaves every ``PART_OCC`` exact.
    * - SF double-bit error
      - ``ERR_SF_UE``
      - 1
@@ -1408,6 +1428,12 @@ must accept both.
    * - Two StashWrites or WriteUniques for one line
      - Served in order of acceptance. DBIDResp of both may be sent at once,
        and both sets of data are held until each becomes active.
+   * - Store by a cluster holding the line in E or M while a WriteUnique or
+       StashWrite for the line waits behind the line's chain
+     - Legal. The store is ordered before the write, which is ordered when its
+       pass snoops the holders (section 5.2). The write's SnpUnique takes the
+       stored data, and a partial write keeps the stored bytes where its byte
+       enables are clear.
    * - Two passes for different lines of one set
      - Never overlap. The younger is replayed with no side effect, so the
        order between them is free.
