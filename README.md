@@ -114,7 +114,9 @@ The table below gives what the listed make targets showed on this release.
 ## Synthesis
 
 The table below gives the cells of each unit in the hierarchical synthesis of the
-2,048-set slice by `make synth` (ASAP7, slow corner). The units that synthesis did
+2,048-set slice by `make synth` (ASAP7, slow corner). It was run before the main-path
+fixes of this release were merged (snoop engine rewrite, poison logging, bandwidth
+counters, register writes), so the units they touch may have moved since. The units that synthesis did
 not keep as modules (egress, snoop issue, power controller, maintenance engine and
 the unit top levels) are counted in the slice's own logic.
 
