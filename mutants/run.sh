@@ -25,7 +25,26 @@ if [ -z "$rows" ]; then
   exit 1
 fi
 
-echo "$rows" | xargs -P "${MUTANT_JOBS:-4}" -L 1 bash mutants/run_one.sh | tee build/mutants/results.txt
+# Rows whose test runs on the four-slice testbench rebuild that model, and each
+# verilation holds about 2 GB, so they run MUTANT_TOP_JOBS at a time after the
+# unit rows. Their unchanged C++ files come from the compiler cache when the
+# tests have been built first.
+four_slice=$(awk '$4 == "blr_tb_top" {print $1}' dv/tests.txt)
+unit_rows=$(echo "$rows" | while read -r id test; do
+  echo "$four_slice" | grep -qx "$test" || echo "$id $test"
+done)
+top_rows=$(echo "$rows" | while read -r id test; do
+  echo "$four_slice" | grep -qx "$test" && echo "$id $test"
+done)
+: >build/mutants/results.txt
+if [ -n "$unit_rows" ]; then
+  echo "$unit_rows" | xargs -P "${MUTANT_JOBS:-4}" -L 1 bash mutants/run_one.sh |
+    tee -a build/mutants/results.txt
+fi
+if [ -n "$top_rows" ]; then
+  echo "$top_rows" | xargs -P "${MUTANT_TOP_JOBS:-1}" -L 1 bash mutants/run_one.sh |
+    tee -a build/mutants/results.txt
+fi
 
 # Every row must give a result; only a kill, a changed line or a waiver passes.
 total=$(echo "$rows" | wc -l)
