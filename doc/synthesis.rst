@@ -101,10 +101,12 @@ rerun alone.
 The figures below were measured by ``make synth`` on the 2,048-set slice and by
 ``make synth SYNTH_TOP=blr_tag_pipe`` on the tag pipeline alone. The cells of every
 unit are listed in the README. The run predates the merge of the snoop engine
-rewrite and of the poison, bandwidth-counter and register-write fixes. Synthesis of the slice took 62 minutes on a shared
-machine (3,198 s of CPU), with a Yosys peak of 1.9 GB. Reading the netlist back for
-the cell statistics peaked at 5.7 GB. Most of the synthesis time went into ABC on
-``blr_tracker_chain``.
+rewrite and of the poison, bandwidth-counter and register-write fixes.
+
+Synthesis of the slice took 62 minutes on a shared machine (53 minutes of CPU), with
+a Yosys peak of 1.9 GB. About 25 of those CPU minutes went into ABC on
+``blr_tracker_chain``. Reading the netlist back for the cell statistics peaked at
+5.7 GB.
 
 .. list-table:: Results at 2,604 ps, slow corner, before placement
    :header-rows: 1
