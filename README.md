@@ -62,7 +62,7 @@ or unmeasured target, are listed in `doc/known_issues.rst`.
 The test command, which CI runs through `.ci/run`:
 
 ```
-make lint elab mutants test
+make lint elab test mutants
 ```
 
 | Target | What it runs |
