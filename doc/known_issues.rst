@@ -78,7 +78,8 @@ measured by ``make test`` at the 256-set configuration with four slices, a
      - Not measured: way drain is not built.
    * - Tracker table under 40,000 cells
      - Missed: 138,602 cells (13,658 flops) in the hierarchical synthesis of
-       the slice (``make synth``). The hazard CAM and chains take 55,391.
+       the slice (``make synth``) and 135,558 alone (``make synth
+       SYNTH_TOP=blr_tracker_table``). The hazard CAM and chains take 55,391.
        Storage is not the cause (Bolster-LLC Synthesis and Timing, section 5).
    * - 384 MHz on ASAP7
      - Missed before placement at the slow corner: WNS -706 ps, TNS
@@ -146,10 +147,9 @@ measured by ``make test`` at the 256-set configuration with four slices, a
        delay, and recovery and removal on the reset tree are not checked. The
        hazard CAM, the 96-way pick and the P4 decision pass at this stage,
        which says nothing yet about them after layout.
-   * - Yosys spends most of the slice's synthesis time in ABC on the hazard
-       CAM and chains.
-     - The tracker table alone had not finished after more than an hour on a
-       shared machine, so its figures come from the slice run.
+   * - ABC takes about 25 minutes of CPU on the hazard CAM and chains.
+     - It is half of the slice's synthesis time, and the tracker table alone
+       took 38 CPU minutes.
    * - An AXI write error loses the line's data (DR-8).
      - The data has left the WBB when the error arrives. It is logged as fatal
        and raises the interrupt.

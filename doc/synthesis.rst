@@ -98,8 +98,8 @@ rerun alone.
 4 Results
 =========
 
-The figures below were measured by ``make synth`` on the 2,048-set slice and by
-``make synth SYNTH_TOP=blr_tag_pipe`` on the tag pipeline alone. The cells of every
+The figures below were measured by ``make synth`` on the 2,048-set slice and with
+``SYNTH_TOP=blr_tracker_table`` and ``SYNTH_TOP=blr_tag_pipe`` on those units alone. The cells of every
 unit are listed in the README. The run predates the merge of the snoop engine
 rewrite and of the poison, bandwidth-counter and register-write fixes.
 
@@ -120,6 +120,8 @@ a Yosys peak of 1.9 GB. About 25 of those CPU minutes went into ABC on
      - -706 ps (TNS -182,731 ps, 1,516 failing endpoints)
    * - Tracker table cells
      - 138,602, of which the hazard CAM and chains take 55,391
+   * - Tracker table alone, cells and worst slack
+     - 135,558, +594 ps
    * - Worst slack of the tag pipeline alone
      - +836 ps
 

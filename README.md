@@ -107,7 +107,7 @@ The table below gives what the listed make targets showed on this release.
 | Energy and drain targets | not met or not measured | `make test` (failing tests listed) |
 | 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | missed: WNS -706 ps, TNS -182,731 ps, 1,516 failing endpoints | `make synth` |
 | Cells of the slice at 2,048 sets | 620,082 cells, 81,879 flops, 355 macros | `make synth` |
-| Tracker table under 40,000 cells | missed: 138,602 cells | `make synth` |
+| Tracker table under 40,000 cells | missed: 138,602 cells in the slice, 135,558 alone | `make synth`, `make synth SYNTH_TOP=blr_tracker_table` |
 
 `doc/known_issues.rst` lists every failing test and open target.
 
@@ -135,8 +135,11 @@ the unit top levels) are counted in the slice's own logic.
 | Flattened into the slice | 8,126 | 983 | 0 |
 | Slice | 620,082 | 81,879 | 355 |
 
-The tracker table's sub-modules are listed below. The 96 tracker entries and the ID
-decoders were flattened into the table's own logic.
+The tracker table's sub-modules in the slice run are listed below. The 96 tracker
+entries and the ID decoders were flattened into the table's own logic. Synthesized
+alone (`make synth SYNTH_TOP=blr_tracker_table`), the table has 135,558 cells and
+13,658 flops, its sub-modules are within 1,800 cells of these figures, and its worst
+slack is +594 ps.
 
 | Tracker sub-module | Cells | Flops | Macros |
 | --- | ---: | ---: | ---: |
