@@ -148,7 +148,7 @@ measured by ``make test`` at the 256-set configuration with four slices, a
        hazard CAM, the 96-way pick and the P4 decision pass at this stage,
        which says nothing yet about them after layout.
    * - ABC takes about 25 minutes of CPU on the hazard CAM and chains.
-     - It is half of the slice's synthesis time, and the tracker table alone
+     - It is about half of the slice's synthesis time, and the tracker table alone
        took 38 CPU minutes.
    * - An AXI write error loses the line's data (DR-8).
      - The data has left the WBB when the error arrives. It is logged as fatal
