@@ -89,8 +89,14 @@ measured by ``make test`` at the 256-set configuration with four slices, a
        the timing after placement are not measured, because ``make pnr`` does
        not exist yet.
    * - CI within ten minutes
-     - Missed: a full ``.ci/run`` took about 20 to 35 minutes on 8 cores,
-       most of it in building the four-slice testbench.
+     - Missed before this release: a full ``.ci/run`` took about 20 to 35
+       minutes on 8 cores, most of it in building the four-slice testbench.
+       Not yet measured on an idle machine since the builds moved to -O1 and
+       the four-slice models were put first. Each four-slice model takes
+       about 2.4 CPU minutes to verilate and 14.7 to compile at -O1, against
+       an estimated 20 at -Os, so two of them need at least 4.3 minutes of
+       eight cores. Verilator emits the slice's logic once per slice
+       instance, and those four copies are 121 MB of the 175 MB of C++.
 
 3 Features not built
 ====================
