@@ -146,6 +146,12 @@ A flit that arrives while the sender holds no credit is a protocol error. An ass
 fires and the flit is dropped. The DAT skid entries are extra to the credited slots, so
 a DAT slot's credit is returned when the flit is read from the RAM.
 
+The route of a DAT flit (tracker write data, snoop data, cancel or drop) and its source
+cluster are decided as the flit leaves the RAM, and they travel with it through the skid
+FIFO. This keeps the node-map lookup off the path from the skid head into the data
+buffer. A NODE_MAP write under traffic is outside the specification, so a flit waiting
+in the skid FIFO keeps the route it was given.
+
 2.3 Classification
 ------------------
 

@@ -85,9 +85,13 @@ measured by ``make test`` at the 256-set configuration with four slices, a
      - Missed before placement at the slow corner: WNS -706 ps, TNS
        -182,731 ps, 1,516 failing endpoints (``make synth``). Every failing
        path starts at the DAT-in skid buffer of the ingress and ends in the
-       data buffer, the data array or the memory port. The fast corner and
-       the timing after placement are not measured, because ``make pnr`` does
-       not exist yet.
+       data buffer, the data array or the memory port. The route of a DAT
+       flit is now decided before the skid buffer, which moved the slowest
+       arrival at the ingress's ``dbuf_wr_valid_o`` from 878 to 638 ps in
+       the ingress alone (``make synth SYNTH_TOP=blr_ingress``). The slice has
+       not been synthesized again since, so its WNS after the change is not
+       measured. The fast corner and the timing after placement are not
+       measured, because ``make pnr`` does not exist yet.
    * - CI within ten minutes
      - Missed before this release: a full ``.ci/run`` took about 20 to 35
        minutes on 8 cores, most of it in building the four-slice testbench.

@@ -50,6 +50,17 @@ module blr_ingress_dat
     ACT_DROP
   } action_e;
 
+  // The route is worked out as the flit leaves the RAM and travels with it
+  typedef struct packed {
+    action_e              action;
+    logic                 to_tracker;
+    logic                 to_snoop;
+    logic [CLUSTER_W-1:0] src_cluster;
+    dati_flit_t           flit;
+  } skid_entry_t;
+
+  localparam int unsigned ENTRY_W = $bits(skid_entry_t);
+
   // ===========================================================================
   // Signals
   // ===========================================================================
@@ -64,7 +75,12 @@ module blr_ingress_dat
   logic        [SKID_COUNT_W-1:0] reserved_q;
   logic                           skid_ready;
   logic                           skid_valid;
+  skid_entry_t                    skid_in;
+  skid_entry_t                    skid_out;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The source and cancel bits were used by the route before the skid buffer
   dati_flit_t                     skid_flit;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                           skid_pop;
   logic        [SKID_COUNT_W-1:0] skid_count;
 
@@ -73,6 +89,9 @@ module blr_ingress_dat
   logic                           to_tracker;
   logic                           to_snoop;
   action_e                        action;
+  logic                           head_to_tracker;
+  logic                           head_to_snoop;
+  action_e                        head_action;
 
   logic                           wr_data_valid_q;
   logic        [   HOME_ID_W-1:0] wr_data_id_q;
@@ -97,7 +116,7 @@ module blr_ingress_dat
 
   // A slot is read only from the cycle after its write, so a read never meets
   // a write to the same row.
-  assign skid_pop = skid_valid && run_i && (action != ACT_WRITE || dbuf_wr_ready_i);
+  assign skid_pop = skid_valid && run_i && (head_action != ACT_WRITE || dbuf_wr_ready_i);
   assign read = run_i && filled_q != '0 && (reserved_q != SKID_FULL || skid_pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -136,39 +155,26 @@ module blr_ingress_dat
       .pgate_i (1'b0)
   );
 
-  blr_fifo #(
-      .WIDTH(FLIT_W),
-      .DEPTH(SKID_DEPTH)
-  ) u_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (ram_valid),
-      .in_ready_o (skid_ready),
-      .in_data_i  (ram_flit),
-      .out_valid_o(skid_valid),
-      .out_ready_i(skid_pop),
-      .out_data_o (skid_flit),
-      .count_o    (skid_count)
-  );
-
   // ===========================================================================
   // Routing
   // ===========================================================================
+  // The route is decided on the RAM output, ahead of the skid buffer, to keep
+  // the node-map lookup off the path from the skid head into the data buffer.
   blr_ingress_node_lookup u_src_lookup (
       .node_map_i  (node_map_i),
-      .node_i      (skid_flit.src_id),
+      .node_i      (ram_flit.src_id),
       .is_cluster_o(src_is_cluster),
       .cluster_o   (src_cluster)
   );
 
   // Write data goes to a tracker; snoop data may go to a BI entry as well
-  assign to_tracker = skid_flit.opcode inside {DATI_WRITE_DATA, DATI_CB_WRITE_DATA} &&
-      skid_flit.txn_id < HOME_ID_W'(TRACKERS);
-  assign to_snoop = skid_flit.opcode == DATI_SNP_RESP_DATA && src_is_cluster &&
-      skid_flit.txn_id < HOME_ID_W'(HOME_IDS);
+  assign to_tracker = ram_flit.opcode inside {DATI_WRITE_DATA, DATI_CB_WRITE_DATA} &&
+      ram_flit.txn_id < HOME_ID_W'(TRACKERS);
+  assign to_snoop = ram_flit.opcode == DATI_SNP_RESP_DATA && src_is_cluster &&
+      ram_flit.txn_id < HOME_ID_W'(HOME_IDS);
 
   always_comb begin
-    if (to_tracker && skid_flit.cancel) begin
+    if (to_tracker && ram_flit.cancel) begin
       action = ACT_CANCEL;
     end else if (to_tracker || to_snoop) begin
       action = ACT_WRITE;
@@ -177,10 +183,41 @@ module blr_ingress_dat
     end
   end
 
-  assign dbuf_wr_valid_o = skid_valid && run_i && action == ACT_WRITE;
+  assign skid_in = '{
+          action: action,
+          to_tracker: to_tracker,
+          to_snoop: to_snoop,
+          src_cluster: src_cluster,
+          flit: ram_flit
+      };
+
+  // ===========================================================================
+  // Skid buffer
+  // ===========================================================================
+  blr_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(SKID_DEPTH)
+  ) u_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ram_valid),
+      .in_ready_o (skid_ready),
+      .in_data_i  (skid_in),
+      .out_valid_o(skid_valid),
+      .out_ready_i(skid_pop),
+      .out_data_o (skid_out),
+      .count_o    (skid_count)
+  );
+
+  assign skid_flit = skid_out.flit;
+  assign head_action = skid_out.action;
+  assign head_to_tracker = skid_out.to_tracker;
+  assign head_to_snoop = skid_out.to_snoop;
+
+  assign dbuf_wr_valid_o = skid_valid && run_i && head_action == ACT_WRITE;
   assign dbuf_wr_o = '{
           id: skid_flit.txn_id,
-          src: to_snoop ? FILL_SNOOP : FILL_WRITE,
+          src: head_to_snoop ? FILL_SNOOP : FILL_WRITE,
           be: skid_flit.be,
           poison: skid_flit.poison,
           data: skid_flit.data
@@ -197,23 +234,23 @@ module blr_ingress_dat
       snp_dat_q        <= '0;
       err_q            <= '0;
     end else begin
-      wr_data_valid_q <= skid_pop && to_tracker;
+      wr_data_valid_q <= skid_pop && head_to_tracker;
       wr_data_id_q <= skid_flit.txn_id;
-      wr_data_cancel_q <= action == ACT_CANCEL;
+      wr_data_cancel_q <= head_action == ACT_CANCEL;
       snp_dat_q <= '{
-          valid: skid_pop && to_snoop,
+          valid: skid_pop && head_to_snoop,
           id: skid_flit.txn_id,
           src_is_cluster: 1'b1,
-          src_cluster: src_cluster,
+          src_cluster: skid_out.src_cluster,
           resp: skid_flit.resp,
           pull: 1'b0
       };
       err_q <= '0;
-      if (skid_pop && action == ACT_DROP) begin
+      if (skid_pop && head_action == ACT_DROP) begin
         err_q.valid    <= 1'b1;
         err_q.etype    <= ERR_BAD_DAT;
         err_q.syndrome <= {1'b0, skid_flit.txn_id};
-      end else if (skid_pop && action == ACT_WRITE && skid_flit.poison != '0) begin
+      end else if (skid_pop && head_action == ACT_WRITE && skid_flit.poison != '0) begin
         err_q.valid    <= 1'b1;
         err_q.etype    <= ERR_POISON_IN;
         err_q.syndrome <= skid_flit.poison;
