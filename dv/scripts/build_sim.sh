@@ -11,6 +11,10 @@ cd "$(dirname "$0")/../.." || exit 1
 obj=build/sim/$key
 mkdir -p "$obj"
 
+# The model is compiled at -O1, which builds faster than Verilator's -Os and
+# ran the tracker testbench faster too. SIM_OPT overrides it.
+opt=${SIM_OPT:--O1}
+
 # Compiler cache
 if [ -z "${OBJCACHE+x}" ] && command -v ccache >/dev/null; then
   export OBJCACHE=ccache
@@ -18,13 +22,14 @@ fi
 
 # Verilate, then compile in a separate step so that Verilator's memory is freed
 # before the C++ compiler starts.
+start=$(date +%s)
 if verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-initial unique --x-assign unique \
     -Irtl/include -Idv/include -f "$flist" --top-module "$top" \
     -Mdir "$obj" -o "V$top" --output-groups 0 ${VFLAGS:-} \
     >"$obj/build.log" 2>&1 &&
-  make -C "$obj" -f "V$top.mk" -j "${BUILD_JOBS:-2}" >>"$obj/build.log" 2>&1; then
-  echo "BUILT $key"
+  make -C "$obj" -f "V$top.mk" -j "${BUILD_JOBS:-2}" OPT_FAST="$opt" >>"$obj/build.log" 2>&1; then
+  echo "BUILT $key ($(( $(date +%s) - start )) s)"
   exit 0
 fi
 tail -n 30 "$obj/build.log"
