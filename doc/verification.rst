@@ -122,7 +122,52 @@ The scoreboard and agents check the items below.
 
 The model does not predict the SF contents, the choice of victims, or which
 snoops are sent. Those are checked only through their effect on the items
-above.
+above, and through the partition and stash checks below.
+
+The partition and stash tests add two scoreboards, ``blr_quota_sb`` and
+``blr_stash_sb``. Both read the tag and SF rows through a shadow that
+``blr_tag_shadow``, bound into every ``blr_ram_sp``, rebuilds from the
+wrapper's write port. The bank is taken from ``g_bank[b]`` in the instance
+path, the row is ``set >> 2`` and way w holds its codeword at
+``[w*TAG_CW +: TAG_CW]`` (``SF_CW`` for the SF), as Bolster-LLC Common Block
+Library gives them. Nothing inside the RAM model is read. A valid entry that
+does not name a line the test touched is reported, so a wrong layout fails.
+The checks run at quiescent points (traffic stopped, links and memories idle
+for 20 cycles) and at the end of each test. They are listed below.
+
+.. list-table:: Partition and stash checks
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - Occupancy
+     - ``PART_OCC[p]`` of every slice equals its count of valid tag entries
+       with PartID p.
+   * - Quota
+     - A partition holds no more lines than the largest quota it had since
+       the last check, or than it held at that check when it was already over.
+   * - Way mask
+     - A partition whose quota was never lowered holds lines only in ways
+       that some mask it had since reset allowed.
+   * - Gated ways
+     - In WAYS_REDUCED, no valid line sits in a group of ``PWR_CFG[3:0]``.
+       This cannot fire yet, because the state is not built.
+   * - SnpStash
+     - One SnpStash per StashWrite, to its target, after its WriteData, when
+       ``CTRL.stash_en`` is set and the target is a cluster, and none
+       otherwise.
+   * - Stash data
+     - Stash CompData only after a pull, granted E, carrying the StashWrite's
+       bytes under its byte enables.
+   * - Decline
+     - After a decline or an unsent SnpStash, and with no later request for
+       the line, the line is valid in the LLC or memory holds its golden
+       value, and a declined target's presence bit is clear.
+   * - Presence
+     - Every cluster holding a line has its presence bit set. A holder in E or
+       M is the only one present and has the unique bit. Every SF entry with
+       the unique bit has exactly one holder.
 
 3 Tests
 =======

@@ -130,6 +130,18 @@ module blr_tb_top;
     .read_count   (read_count),
     .write_count  (write_count)
   );
+
+  bind blr_ram_sp blr_tag_shadow #(
+    .WIDTH  (WIDTH),
+    .DEPTH  (DEPTH),
+    .ADDR_W (ADDR_W)
+  ) u_tb_shadow (
+    .clk_i   (clk_i),
+    .req_i   (req_i),
+    .we_i    (we_i),
+    .addr_i  (addr_i),
+    .wdata_i (wdata_i)
+  );
 `endif
 
   // ===========================================================================

@@ -11,6 +11,7 @@ package blr_test_pkg;
   `include "blr_tests_directed.svh"
   `include "blr_tests_random.svh"
   `include "blr_tests_perf.svh"
+  `include "blr_tests_part.svh"
 
   // ===========================================================================
   // Test selection by name
@@ -46,6 +47,13 @@ package blr_test_pkg;
       "hit_rate":       begin blr_test_hit_rate     t = new(); return t; end
       "miss_rate":      begin blr_test_miss_rate    t = new(); return t; end
       "energy":         begin blr_test_energy       t = new(); return t; end
+      "part_random":    begin blr_test_part_random t = new(); return t; end
+      "part_mask_shrink":          begin blr_test_part_mask_shrink t = new(); return t; end
+      "part_quota_full_set":       begin blr_test_part_quota_full_set t = new(); return t; end
+      "stash_evicting":            begin blr_test_stash_evicting t = new(); return t; end
+      "stash_decline_outstanding_read":
+        begin blr_test_stash_decline_outstanding_read t = new(); return t; end
+      "sf_evict_owner_wb":         begin blr_test_sf_evict_owner_wb t = new(); return t; end
       default:          return null;
     endcase
   endfunction

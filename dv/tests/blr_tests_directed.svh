@@ -250,9 +250,26 @@ endclass
 // Errors
 // =============================================================================
 class blr_test_errors extends blr_test;
+
+  // The write-back leaves the WBB some cycles after the cluster is done, so
+  // wait for its B response rather than for quiet links
+  task wait_mem_write(int unsigned s, longint writes0, int unsigned limit = 20000);
+    longint t0 = tb_cycle;
+    while (env.mem[s].writes == writes0 || env.mem[s].busy()) begin
+      env.cycles(1);
+      if (tb_cycle - t0 > limit) begin
+        tb_error($sformatf("memory %0d: no write completed in %0d cycles", s, limit));
+        return;
+      end
+    end
+    env.wait_quiet();
+    env.cycles(4);
+  endtask
+
   virtual task body();
     line_addr_t  a = line_of(0, 300);
     logic [31:0] d;
+    longint      writes0;
     start();
 
     // Bad opcode and a ReadShared from a node that is not a cluster
@@ -279,10 +296,11 @@ class blr_test_errors extends blr_test;
     env.cycles(2);
     check(env.vif[0].irq === 1'b0, "irq_o high with IRQ_STATUS clear");
     env.apb[0].write(12'h004, 32'h2);
-    cfg.berr_pm = 1000;
     store(2, line_of(0, 301));
+    writes0 = env.mem[0].writes;
+    cfg.berr_pm = 1000;
     env.cl[2].evict_line(line_of(0, 301));
-    env.wait_quiet();
+    wait_mem_write(0, writes0);
     cfg.berr_pm = 0;
     env.apb[0].expect_read(12'h310, {16'd0, 8'd0, 4'(ERR_AXI_BRESP), 4'b0001}, 32'h0000_00F1);
     env.apb[0].expect_read(12'h314, 32'(line_of(0, 301)));
@@ -298,47 +316,146 @@ endclass
 // Registers and power handshake
 // =============================================================================
 class blr_test_apb extends blr_test;
+
+  typedef enum int {
+    REG_NONE,
+    REG_RO,
+    REG_RW,
+    REG_W1C
+  } reg_kind_e;
+
+  typedef struct {
+    reg_kind_e   kind;
+    logic [31:0] reset;
+    logic [31:0] rw_bits;
+    logic [31:0] w1_bits;
+  } reg_spec_t;
+
+  // Register map of the specification, section 8.2 and 8.3
+  function reg_spec_t spec_of(logic [11:0] addr);
+    reg_spec_t r = '{REG_NONE, 32'h0, 32'h0, 32'h0};
+    int unsigned k;
+    if (addr[1:0] != 2'b00) return r;
+    case (addr)
+      12'h000: r = '{REG_RO, 32'h424C_5201, 32'h0, 32'h0};
+      12'h004: r = '{REG_RW, 32'h0000_0003, 32'h0000_0007, 32'h0};
+      12'h008: r = '{REG_RO, 32'h0000_0001, 32'h0, 32'h0};
+      12'h00C: r = '{REG_RW, 32'h0000_001F, 32'h0000_001F, 32'h0};
+      12'h010: r = '{REG_RW, 32'h0001_0000, 32'h00FF_FFFF, 32'h0};
+      12'h014: r = '{REG_RW, 32'h0000_400C, 32'h0000_FF0F, 32'h0};
+      12'h018: r = '{REG_RW, 32'h0000_0000, 32'h0000_1F07, 32'h0};
+      12'h01C: r = '{REG_RW, 32'h0000_0000, 32'hFFFF_FFFF, 32'h0};
+      12'h020: r = '{REG_RW, 32'h0000_0000, 32'hFFFF_03FF, 32'h0};
+      12'h340: r = '{REG_W1C, 32'h0, 32'h0, 32'h0000_001F};
+      12'h344: r = '{REG_RW, 32'h0, 32'h0000_001F, 32'h0};
+      12'h480: r = '{REG_RW, 32'h0, 32'h0000_0001, 32'h0};
+      default: ;
+    endcase
+    if (r.kind != REG_NONE) return r;
+    if (addr >= 12'h040 && addr < 12'h080) begin
+      k = (addr - 12'h040) / 4;
+      return '{REG_RW, 32'h8000_0000 + k, 32'h8000_003F, 32'h0};
+    end
+    if (addr >= 12'h080 && addr < 12'h100) return '{REG_RW, 32'h0000_FFFF, 32'h0000_FFFF, 32'h0};
+    if (addr >= 12'h100 && addr < 12'h180) return '{REG_RW, 32'h0000_8000, 32'h0001_FFFF, 32'h0};
+    if (addr >= 12'h180 && addr < 12'h300) return '{REG_RO, 32'h0, 32'h0, 32'h0};
+    if (addr >= 12'h300 && addr < 12'h330) begin
+      if (addr[3:0] == 4'h0) return '{REG_W1C, 32'h0, 32'h0, 32'h0000_0001};
+      return '{REG_RO, 32'h0, 32'h0, 32'h0};
+    end
+    if (addr >= 12'h400 && addr < 12'h440) return '{REG_RO, 32'h0, 32'h0, 32'h0};
+    return r;
+  endfunction
+
+  // MAINT_CMD must never be written with a nonzero op
+  function logic [31:0] safe(logic [11:0] addr, logic [31:0] v);
+    return addr == 12'h018 ? v & ~32'h7 : v;
+  endfunction
+
+  task check_all(blr_apb_agent a, string when);
+    for (int w = 0; w < 1024; w++) begin
+      logic [11:0] addr = 12'(4 * w);
+      reg_spec_t   r = spec_of(addr);
+      if (r.kind != REG_NONE) a.expect_read(addr, r.reset);
+    end
+    check(env.vif[a.slice].irq === 1'b0, $sformatf("irq_o high %s", when));
+  endtask
+
   virtual task body();
     logic [31:0] d;
+    logic [31:0] patterns[3] = '{32'hFFFF_FFFF, 32'h0, 32'hA5C3_5A3C};
+    blr_apb_agent a;
     start();
-    for (int s = 0; s < 4; s++) begin
-      blr_apb_agent a = env.apb[s];
-      a.expect_read(12'h000, 32'h424C_5201);
-      a.expect_read(12'h004, 32'h0000_0003);
-      a.expect_read(12'h008, 32'h0000_0001, 32'h0000_001D);
-      a.expect_read(12'h00C, 32'h0000_001F);
-      a.expect_read(12'h010, 32'h0001_0000);
-      a.expect_read(12'h014, 32'h0000_400C);
-      a.expect_read(12'h018, 32'h0);
-      for (int c = 0; c < CLUSTERS; c++) a.expect_read(12'h040 + 12'(4 * c), 32'h8000_0000 + c);
-      for (int p = 0; p < PARTS; p++) begin
-        a.expect_read(12'h080 + 12'(4 * p), 32'h0000_FFFF);
-        a.expect_read(12'h100 + 12'(4 * p), 32'h0000_8000);
-        a.expect_read(12'h180 + 12'(4 * p), 32'h0);
-      end
-      a.expect_read(12'h344, 32'h0);
 
-      // Read and write, unlisted bits read zero
-      a.write(12'h00C, 32'hFFFF_FFF5);
-      a.expect_read(12'h00C, 32'h0000_0015);
-      a.write(12'h00C, 32'h1F);
-      a.write(12'h090, 32'h1234_00F0);
-      a.expect_read(12'h090, 32'h0000_00F0);
-      a.write(12'h090, 32'hFFFF);
+    // Reset values of every slice
+    for (int s = 0; s < 4; s++) check_all(env.apb[s], "after reset");
 
-      // PSLVERR cases leave the registers unchanged
-      a.write(12'h000, 32'h0, 1);
-      a.expect_read(12'h000, 32'h424C_5201);
-      a.write(12'h180, 32'h5, 1);
-      a.read(12'h0FC, d, 1);
-      check(d == 0, "unmapped read returned nonzero");
-      a.write(12'h0FC, 32'h1, 1);
-      a.write(12'h004, 32'h0, 1, 4'b0001);
-      a.expect_read(12'h004, 32'h0000_0003);
-      a.write(12'h344, 32'hFFFF_FFFF);
-      a.expect_read(12'h344, 32'h0000_001F);
-      a.write(12'h344, 32'h0);
+    // Every word of the space on slice 0
+    a = env.apb[0];
+    for (int w = 0; w < 1024; w++) begin
+      logic [11:0] addr = 12'(4 * w);
+      reg_spec_t   r = spec_of(addr);
+      case (r.kind)
+        REG_NONE: begin
+          a.read(addr, d, 1);
+          check(d == 0, $sformatf("unmapped read of 0x%03h returned %08h", addr, d));
+          a.write(addr, 32'hFFFF_FFFF, 1);
+        end
+        REG_RO: begin
+          a.write(addr, ~r.reset, 1);
+          a.expect_read(addr, r.reset);
+        end
+        REG_RW: begin
+          foreach (patterns[i]) begin
+            logic [31:0] v = safe(addr, patterns[i]);
+            a.write(addr, v);
+            a.expect_read(addr, v & r.rw_bits);
+          end
+          a.write(addr, r.reset);
+          a.write(addr, safe(addr, ~r.reset), 1, 4'b0111);
+          a.write(addr, safe(addr, ~r.reset), 1, 4'b1000);
+          a.expect_read(addr, r.reset);
+        end
+        REG_W1C: begin
+          a.write(addr, 32'hFFFF_FFFF);
+          a.expect_read(addr, r.reset);
+          a.write(addr, 32'hFFFF_FFFF, 1, 4'b0001);
+        end
+        default: ;
+      endcase
     end
+    check_all(a, "after the sweep of every address");
+
+    // W1C with a logged protocol error: a zero or a partial write keeps it
+    env.cl[0].issue_illegal(4'd7, line_of(0, 100));
+    env.wait_quiet();
+    a.expect_read(12'h320, 32'h0000_0001, 32'h0000_0001);
+    a.expect_read(12'h340, 32'h0000_0004);
+    a.write(12'h320, 32'h0);
+    a.write(12'h320, 32'hFFFF_FFFE);
+    a.write(12'h320, 32'h1, 1, 4'b0001);
+    a.expect_read(12'h320, 32'h0000_0001, 32'h0000_0001);
+    a.write(12'h340, 32'h0000_001B);
+    a.write(12'h340, 32'h4, 1, 4'b0001);
+    a.expect_read(12'h340, 32'h0000_0004);
+    check(env.vif[0].irq === 1'b0, "irq_o high with IRQ_ENABLE clear");
+    a.write(12'h344, 32'h4);
+    env.cycles(2);
+    check(env.vif[0].irq === 1'b1, "irq_o low with IRQ_STATUS[2] and IRQ_ENABLE[2] set");
+    a.write(12'h320, 32'h1);
+    a.expect_read(12'h320, 32'h0);
+    a.write(12'h340, 32'h4);
+    a.expect_read(12'h340, 32'h0);
+    env.cycles(2);
+    check(env.vif[0].irq === 1'b0, "irq_o high after IRQ_STATUS was cleared");
+    a.write(12'h344, 32'h0);
+
+    // EVT_CTRL.clear is W1S and reads zero
+    a.expect_read(12'h420, 32'h1);
+    a.write(12'h480, 32'h3);
+    a.expect_read(12'h480, 32'h1);
+    a.write(12'h480, 32'h0);
+    for (int n = 0; n < 16; n++) a.expect_read(12'h400 + 12'(4 * n), 32'h0);
     env.final_check();
   endtask
 endclass
@@ -382,22 +499,108 @@ endclass
 // Reset of the whole domain in mid-traffic (DR-5, SR-4)
 // =============================================================================
 class blr_test_reset extends blr_test_random;
+
+  longint first_credit[4];
+  longint first_req[4];
+  longint last_not_done[4];
+  bit     watch_ports;
+
   virtual function void configure(blr_tb_cfg cfg);
     super.configure(cfg);
     cfg.ops = 1500;
   endfunction
-  virtual task body();
+
+  // Port states of section 12 from the fall of rst_ni to the first credit
+  task port_monitor();
+    bit in_reset_seen[4];
+    for (int s = 0; s < 4; s++) begin
+      first_credit[s]  = -1;
+      first_req[s]     = -1;
+      in_reset_seen[s] = 0;
+    end
+    while (watch_ports) begin
+      @(posedge env.vif[0].clk_i);
+      #8;
+      for (int s = 0; s < 4; s++) begin
+        virtual blr_slice_if v = env.vif[s];
+        if (v.rst_ni !== 1'b0 && !in_reset_seen[s]) continue;
+        if (v.rst_ni === 1'b0) begin
+          in_reset_seen[s] = 1;
+          if ({v.snp_valid, v.rsp_valid, v.dato_valid} !== 3'b000)
+            tb_error($sformatf("slice %0d: outbound valid high in reset", s));
+          if ({v.arvalid, v.awvalid, v.wvalid, v.rready, v.bready} !== 5'b00000)
+            tb_error($sformatf("slice %0d: AXI valid or ready high in reset", s));
+          if ({v.pmu_accept, v.pmu_deny, v.pmu_active} !== 3'b000)
+            tb_error($sformatf("slice %0d: PMU answer or pmu_active_o high in reset", s));
+          if (v.irq !== 1'b0) tb_error($sformatf("slice %0d: irq_o high in reset", s));
+          if (v.pready === 1'b1 && v.psel === 1'b1 && v.penable === 1'b1)
+            tb_error($sformatf("slice %0d: APB transfer completed in reset", s));
+          continue;
+        end
+        if (first_credit[s] < 0 && {v.req_crd, v.rspi_crd, v.dati_crd} !== 4'b0000)
+          first_credit[s] = tb_cycle;
+        if (first_credit[s] < 0 && {v.arvalid, v.awvalid, v.wvalid} !== 3'b000)
+          tb_error($sformatf("slice %0d: AXI valid high before the sweep ended", s));
+        if (first_req[s] < 0 && v.req_valid === 1'b1) first_req[s] = tb_cycle;
+      end
+    end
+  endtask
+
+  // STATUS read from the first cycle after reset until init_done
+  task poll_init(int unsigned s);
     logic [31:0] d;
+    longint      t0 = tb_cycle;
+    last_not_done[s] = -1;
+    forever begin
+      longint t = tb_cycle;
+      env.apb[s].read(12'h008, d);
+      if (d[0] === 1'b1) break;
+      last_not_done[s] = t;
+      if (tb_cycle - t0 > 100000) begin
+        tb_error($sformatf("slice %0d: STATUS.init_done not set in 100000 cycles", s));
+        break;
+      end
+    end
+  endtask
+
+  virtual task body();
     start();
     make_pool();
     traffic(cfg.ops / 2);
-    env.reset_domain(3);
 
-    // APB transfer started in the first cycle after reset
-    env.apb[0].max_wait = 2;
-    env.apb[0].expect_read(12'h000, 32'h424C_5201);
-    env.apb[0].max_wait = 1;
+    // Reset in mid-traffic, held three cycles
+    watch_ports = 1;
+    fork
+      port_monitor();
+    join_none
+    env.reset_hold = 3;
+    while (env.vif[0].rst_ni !== 1'b0) @(posedge env.vif[0].clk_i);
+    while (env.vif[0].rst_ni !== 1'b1) @(posedge env.vif[0].clk_i);
+
+    // This edge is the first after rst_ni rose, so the transfer below has its
+    // setup phase in the first cycle after reset
+    fork
+      env.apb[0].expect_read(12'h000, 32'h424C_5201);
+      poll_init(1);
+      poll_init(2);
+      poll_init(3);
+    join
+    poll_init(0);
+
+    // Requests queued before the first credit
+    for (int s = 0; s < 4; s++) load(4 * s + 1, line_of(s, 3), 0);
     env.wait_ready();
+    for (int s = 0; s < 4; s++) wait_line(4 * s + 1, line_of(s, 3));
+    watch_ports = 0;
+    for (int s = 0; s < 4; s++) begin
+      check(first_credit[s] >= 0, $sformatf("slice %0d returned no credit after reset", s));
+      if (last_not_done[s] >= 0)
+        check(first_credit[s] >= last_not_done[s] + 2,
+              $sformatf("slice %0d: credit returned in cycle %0d, STATUS.init_done still clear in the read started in cycle %0d",
+                        s, first_credit[s], last_not_done[s]));
+      $display("slice %0d: first credit in cycle %0d, first request sent in cycle %0d", s,
+               first_credit[s], first_req[s]);
+    end
     env.apb[1].expect_read(12'h008, 32'h1, 32'h1);
     traffic(cfg.ops / 2);
     env.final_check();
@@ -603,6 +806,77 @@ class blr_test_sr3 extends blr_test;
       load(9, q[0]);
     end
     env.apb[s].write(12'h004, 32'h3);
+    env.final_check();
+  endtask
+endclass
+
+// =============================================================================
+// Data-array enables of a read miss and a read hit
+// =============================================================================
+class blr_test_energy extends blr_test;
+
+  longint unsigned reads0;
+  longint unsigned writes0;
+
+  task mark();
+    env.wait_quiet();
+    env.cycles(20);
+    reads0  = data_reads(0);
+    writes0 = data_writes(0);
+  endtask
+
+  task measure(string what, int unsigned i, output longint unsigned reads, output longint unsigned writes);
+    env.wait_quiet();
+    env.cycles(20);
+    reads  = data_reads(0) - reads0;
+    writes = data_writes(0) - writes0;
+    $display("energy %-12s line %0d: %0d data reads, %0d data writes", what, i, reads, writes);
+  endtask
+
+  // Per line: a miss on an empty set, a hit that snoops the unique holder,
+  // and a hit with shared holders that needs no snoop
+  virtual task body();
+    longint unsigned r;
+    longint unsigned w;
+    longint unsigned miss_reads = 0;
+    longint unsigned miss_writes = 0;
+    longint unsigned snooped_reads = 0;
+    longint unsigned snooped_writes = 0;
+    longint unsigned plain_reads = 0;
+    longint unsigned plain_writes = 0;
+    int unsigned     n = 8;
+    start();
+    check(probe_count != 0, "no data-array RAM wrapper found for the enable counts");
+    for (int i = 0; i < n; i++) begin
+      line_addr_t q[$];
+      lines_in_set(0, set_t'(100 + 7 * i), 1, q);
+      mark();
+      load(0, q[0]);
+      measure("miss", i, r, w);
+      miss_reads  += r;
+      miss_writes += w;
+      mark();
+      load(1, q[0]);
+      measure("snooped hit", i, r, w);
+      snooped_reads  += r;
+      snooped_writes += w;
+      mark();
+      load(2, q[0]);
+      measure("plain hit", i, r, w);
+      plain_reads  += r;
+      plain_writes += w;
+    end
+    $display("RESULT data_reads_per_miss_before_fill %0.3f target 0", real'(miss_reads) / n);
+    $display("RESULT data_writes_per_miss %0.3f (the fill)", real'(miss_writes) / n);
+    $display("RESULT data_enables_per_plain_hit %0.3f target 1 (reads %0.3f, writes %0.3f)",
+             real'(plain_reads + plain_writes) / n, real'(plain_reads) / n, real'(plain_writes) / n);
+    $display("RESULT data_enables_per_snooped_hit %0.3f target 1 (reads %0.3f, writes %0.3f)",
+             real'(snooped_reads + snooped_writes) / n, real'(snooped_reads) / n, real'(snooped_writes) / n);
+    check(miss_reads == 0, "a read miss enabled a data macro before its fill");
+    check(miss_writes == n, "a read miss on an empty set did not write its fill once");
+    check(plain_reads == n && plain_writes == 0, "a read hit without a snoop did not enable exactly one data macro");
+    check(snooped_reads == n && snooped_writes == 0,
+          "a read hit that snooped a clean unique holder did not enable exactly one data macro");
     env.final_check();
   endtask
 endclass

@@ -1,0 +1,361 @@
+// =============================================================================
+// blr_tests_part.svh : partition and stash tests with their scoreboards
+// =============================================================================
+
+class blr_test_part extends blr_test_random;
+
+  blr_quota_sb qsb;
+  blr_stash_sb ssb;
+
+  task start_part();
+    start();
+    qsb = new(env);
+    ssb = new(env);
+    fork
+      ssb.run();
+    join_none
+  endtask
+
+  // Traffic stopped, links and memories quiet, then both scoreboards
+  task quiet_check(string when);
+    env.stop_traffic();
+    env.cycles(20);
+    qsb.check(when);
+    ssb.check(when);
+  endtask
+
+  task end_checks();
+    env.final_check();
+    quiet_check("at the end");
+    ssb.running = 0;
+    ssb.report();
+    $display("COVER quota_checks             %0d", qsb.checks);
+    $display("COVER quota_lines_counted      %0d", qsb.lines_seen);
+  endtask
+
+  function int way_of(int unsigned s, line_addr_t la);
+    return llc_way_of(s, la);
+  endfunction
+
+  task wait_mem_read(int unsigned s, line_addr_t la, int unsigned limit = 5000);
+    longint t0 = tb_cycle;
+    forever begin
+      foreach (env.mem[s].rd_pend[i]) if (env.mem[s].rd_pend[i].la == la) return;
+      env.cycles(1);
+      if (tb_cycle - t0 > limit) begin
+        tb_error($sformatf("memory %0d: no read of 0x%011h in %0d cycles", s, la, limit));
+        return;
+      end
+    end
+  endtask
+
+  function bit mem_read_pending(int unsigned s, line_addr_t la);
+    foreach (env.mem[s].rd_pend[i]) if (env.mem[s].rd_pend[i].la == la) return 1;
+    return env.mem[s].r_active && env.mem[s].r_cur.la == la;
+  endfunction
+
+  virtual task body();
+    start_part();
+    end_checks();
+  endtask
+
+endclass
+
+// =============================================================================
+// Random traffic while masks, quotas and the stash partition change
+// =============================================================================
+class blr_test_part_random extends blr_test_part;
+
+  int unsigned phases = 6;
+  bit          busy;
+
+  virtual function void configure(blr_tb_cfg cfg);
+    super.configure(cfg);
+    cfg.ops         = 3000;
+    cfg.io_issue_pm = 120;
+    cfg.stash_pm    = 500;
+    void'($value$plusargs("phases=%d", phases));
+  endfunction
+
+  function logic [WAYS-1:0] rand_mask();
+    case (urand(0, 9))
+      0:       return '0;
+      1, 2:    return '1;
+      3:       return WAYS'(1) << urand(0, WAYS - 1);
+      default: return WAYS'($urandom);
+    endcase
+  endfunction
+
+  function int unsigned rand_quota();
+    case (urand(0, 7))
+      0:       return 0;
+      1, 2:    return urand(1, 8);
+      3, 4:    return urand(9, 64);
+      default: return 32768;
+    endcase
+  endfunction
+
+  // Partitions in use: clusters 0 to 15, the I/O agent's 1, and the stash
+  // partition, which every slice starts at 31
+  task reprogram();
+    while (busy) begin
+      int unsigned s = urand(0, 3);
+      int unsigned p = chance(200) ? 31 : urand(0, CLUSTERS - 1);
+      env.cycles(urand(20, 300));
+      case (urand(0, 4))
+        0, 1: qsb.set_mask(s, p, rand_mask());
+        2, 3: qsb.set_quota(s, p, rand_quota());
+        default: env.apb[s].write(12'h00C, chance(500) ? 32'd31 : 32'(urand(0, PARTS - 1)));
+      endcase
+    end
+  endtask
+
+  virtual task body();
+    start_part();
+    make_pool();
+    for (int ph = 0; ph < phases; ph++) begin
+      busy = 1;
+      fork
+        begin
+          traffic(cfg.ops / phases);
+          busy = 0;
+        end
+        reprogram();
+      join
+      quiet_check($sformatf("after phase %0d", ph));
+    end
+    end_checks();
+  endtask
+
+endclass
+
+// =============================================================================
+// Way mask shrinking while a fill to the removed way is in flight
+// =============================================================================
+class blr_test_part_mask_shrink extends blr_test_part;
+
+  virtual task body();
+    line_addr_t  q[$];
+    int unsigned s = 0;
+    int unsigned p = 2;
+    longint      reads0;
+    tag_entry_t  e;
+    start_part();
+    lines_in_set(s, set_t'(10), 3, q);
+
+    // Fill of way 0, the lowest invalid way, held in memory
+    cfg.rd_lat = 400;
+    load(p, q[0], 0);
+    wait_mem_read(s, q[0]);
+    qsb.set_mask(s, p, 16'hFFFE);
+    check(mem_read_pending(s, q[0]), "the fill was no longer in flight when the mask shrank");
+    wait_line(p, q[0]);
+    cfg.rd_lat = 40;
+    env.wait_quiet();
+    check(way_of(s, q[0]) == 0, $sformatf("fill in flight ended in way %0d, not its reserved way 0", way_of(s, q[0])));
+    qsb.check("after the fill");
+
+    // The line outside the new mask still hits and keeps its partition
+    env.cl[p].evict_line(q[0]);
+    reads0 = env.mem[s].reads;
+    load(3, q[0]);
+    env.wait_quiet();
+    check(env.mem[s].reads == reads0, "a line outside its partition's new mask missed");
+    if (way_of(s, q[0]) >= 0) begin
+      e = tag_entry_at(s, set_of(q[0]), way_of(s, q[0]));
+      check(e.part == p, $sformatf("line hit by another partition moved to partition %0d", e.part));
+    end
+
+    // The next miss of the partition takes way 1
+    load(p, q[1]);
+    env.wait_quiet();
+    check(way_of(s, q[1]) == 1, $sformatf("miss under mask FFFE allocated way %0d, expected 1", way_of(s, q[1])));
+
+    // Empty mask: served without allocation
+    qsb.set_mask(s, p, 16'h0000);
+    load(p, q[2]);
+    env.wait_quiet();
+    check(way_of(s, q[2]) < 0, "miss with an empty mask allocated");
+    qsb.check("after the empty mask");
+    end_checks();
+  endtask
+
+endclass
+
+// =============================================================================
+// Quota reached with every way of the set owned by other partitions
+// =============================================================================
+class blr_test_part_quota_full_set extends blr_test_part;
+
+  virtual task body();
+    line_addr_t  q[$];
+    tag_entry_t  prior[WAYS];
+    int unsigned s = 1;
+    int unsigned a = 5;
+    int unsigned b = 6;
+    int          own_way;
+    longint      reads0;
+    start_part();
+    lines_in_set(s, set_t'(30), WAYS + 2, q);
+
+    // Partition a at its quota of two lines in other sets
+    qsb.set_quota(s, a, 2);
+    load(a, line_of(s, 500));
+    load(a, line_of(s, 501));
+    env.wait_quiet();
+    check(way_of(s, line_of(s, 500)) >= 0 && way_of(s, line_of(s, 501)) >= 0,
+          "partition below its quota did not allocate");
+
+    // Partition b owns the whole set
+    for (int i = 0; i < WAYS; i++) load(b, q[i]);
+    env.wait_quiet();
+    for (int w = 0; w < WAYS; w++) begin
+      prior[w] = tag_entry_at(s, set_t'(30), w);
+      check(prior[w].valid && prior[w].part == b, $sformatf("way %0d of the full set is not partition %0d's", w, b));
+    end
+    qsb.check("with the set full");
+
+    // Partition a at quota, none of its lines in the set: no allocation
+    reads0 = env.mem[s].reads;
+    load(a, q[WAYS]);
+    env.wait_quiet();
+    check(way_of(s, q[WAYS]) < 0, "partition at its quota allocated in a set with none of its lines");
+    for (int w = 0; w < WAYS; w++)
+      check(tag_entry_at(s, set_t'(30), w) == prior[w], $sformatf("way %0d changed by a partition at its quota", w));
+    env.cl[a].evict_line(q[WAYS]);
+    load(a, q[WAYS]);
+    env.wait_quiet();
+    check(env.mem[s].reads == reads0 + 2, "the line of a partition at its quota was not read from memory twice");
+    qsb.check("after the refused allocation");
+
+    // One line of its own in the set: that line is the one replaced
+    qsb.set_quota(s, a, 3);
+    env.cl[a].evict_line(q[WAYS]);
+    load(a, q[WAYS]);
+    env.wait_quiet();
+    own_way = way_of(s, q[WAYS]);
+    check(own_way >= 0, "partition below its quota did not replace a line of the full set");
+    load(a, q[WAYS + 1]);
+    env.wait_quiet();
+    check(own_way >= 0 && way_of(s, q[WAYS + 1]) == own_way,
+          $sformatf("partition at its quota put its line in way %0d, its own line was in way %0d",
+                    way_of(s, q[WAYS + 1]), own_way));
+    check(way_of(s, q[WAYS]) < 0, "own line not replaced");
+    qsb.check("after the own-line replacement");
+    end_checks();
+  endtask
+
+endclass
+
+// =============================================================================
+// StashWrite to a cluster that is evicting the same line
+// =============================================================================
+class blr_test_stash_evicting extends blr_test_part;
+
+  virtual task body();
+    start_part();
+    for (int i = 0; i < 16; i++) begin
+      line_addr_t y = line_of(2, 1000 + i);
+      store(10, y);
+      if (i < 12) begin
+        env.cl[10].evict_line(y);
+        env.cycles(i);
+        io_write(y, env.io.rand_be(), 10, 0);
+      end else begin
+        io_write(y, env.io.rand_be(), 10, 0);
+        env.cycles(i - 12);
+        env.cl[10].evict_line(y);
+      end
+      wait_line(10, y);
+      io_wait(y);
+      env.wait_quiet();
+      if (env.cl[10].state_of(y) == ST_I) load(11, y);
+      if (i % 4 == 3) quiet_check($sformatf("after round %0d", i));
+    end
+    check(ssb.declines > 0, "no round had the target decline");
+    end_checks();
+  endtask
+
+endclass
+
+// =============================================================================
+// Stash target with its own read of the line outstanding (SR-1)
+// =============================================================================
+class blr_test_stash_decline_outstanding_read extends blr_test_part;
+
+  virtual task body();
+    int unsigned t = 8;
+    start_part();
+    for (int i = 0; i < 8; i++) begin
+      line_addr_t y = line_of(3, 1100 + i);
+      longint     declines0 = env.cl[t].declines;
+
+      // StashWrite held behind a slow ReadUnique, the target's read behind it
+      cfg.rd_lat = 300;
+      store(4, y, 0);
+      env.cycles(30);
+      io_write(y, env.io.rand_be(), t, 0);
+      env.cycles(20 + 4 * i);
+      load(t, y, 0);
+      wait_line(4, y);
+      io_wait(y);
+      wait_line(t, y);
+      cfg.rd_lat = 40;
+      env.wait_quiet();
+
+      check(env.cl[t].declines == declines0 + 1,
+            $sformatf("round %0d: the target saw %0d SnpStash declines with its read outstanding", i,
+                      env.cl[t].declines - declines0));
+      check(env.cl[t].state_of(y) != ST_I && env.cl[t].cdata[y] === env.sb.get(y).data,
+            $sformatf("round %0d: the target's read did not return the stashed data", i));
+      quiet_check($sformatf("after round %0d", i));
+    end
+    end_checks();
+  endtask
+
+endclass
+
+// =============================================================================
+// SF eviction whose owner is mid-WriteBack
+// =============================================================================
+class blr_test_sf_evict_owner_wb extends blr_test_part;
+
+  virtual task body();
+    line_addr_t  q[$];
+    int unsigned s = 0;
+    longint      cancels0;
+    start_part();
+    cancels0 = env.cl[0].wb_cancelled;
+    for (int i = 0; i < 16; i++) begin
+      line_addr_t y;
+      lines_in_set(s, set_t'(40 + i), WAYS + 1, q);
+      y = q[0];
+
+      // Y held M by cluster 0, the SF set filled behind it
+      store(0, y);
+      for (int k = 1; k < WAYS; k++) load(k, q[k]);
+
+      // The seventeenth line evicts Y from the SF around the WriteBack
+      if (i < 8) begin
+        env.cl[0].evict_line(y);
+        env.cycles(i);
+        load(15, q[WAYS], 0);
+      end else begin
+        load(15, q[WAYS], 0);
+        env.cycles(i - 8);
+        env.cl[0].evict_line(y);
+      end
+      wait_line(0, y);
+      wait_line(15, q[WAYS]);
+      env.wait_quiet();
+      load(2, y);
+      check(env.cl[2].cdata.exists(y) && env.cl[2].cdata[y] === env.sb.get(y).data,
+            $sformatf("round %0d: the line read after the SF eviction is not the written-back data", i));
+      if (i % 4 == 3) quiet_check($sformatf("after round %0d", i));
+    end
+    $display("COVER write_back_cancel_by_bi   %0d", env.cl[0].wb_cancelled - cancels0);
+    check(env.cl[0].wb_cancelled > cancels0, "no round had the BI meet the WriteBack in flight");
+    end_checks();
+  endtask
+
+endclass
