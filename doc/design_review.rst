@@ -78,7 +78,8 @@ Microarchitecture. The findings are listed below.
      - Medium
      - A partition at its quota replaces its own lines in any way that is not
        gated, draining or reserved, whatever its mask.
-     - ``tagpipe_quota_mask`` (pass)
+     - ``tagpipe_quota_mask`` (pass); ``dir_part_quota_full_set`` (listed as
+       failing), ``dir_part_mask_shrink``
    * - DR-8
      - An AXI write error arrives after the dirty data has left the WBB. Later
        reads see the memory's old value.
@@ -188,8 +189,8 @@ below.
      - A stash target declines while it has any request outstanding for the
        line, not only a WriteBack or an Evict.
      - ``protocol_old_stash_decline`` fails as required (``make model``);
-       ``dir_stash`` (pass). The directed collision test
-       ``dir_stash_decline_outstanding_read`` is not written
+       ``dir_stash`` (pass); ``dir_stash_decline_outstanding_read``
+       (listed as failing)
    * - SR-2
      - False presence after a decline. The StashWrite's pass records the
        target as present and unique in case it pulls. After a decline the

@@ -205,16 +205,29 @@ the end check of section 2. The tests are listed below.
        WriteBacks behind the backlog.
    * - ``dir_errors``
      - Bad opcode and ReadShared from the I/O node (``ERR_BAD_REQ``), poison
-       in WriteData forwarded (``ERR_POISON_IN``), BRESP error logged with its
-       address and raising ``irq_o`` (DR-8).
+       in WriteData forwarded and logged (``ERR_POISON_IN``), BRESP error
+       logged with its address and raising ``irq_o`` (DR-8). The test waits
+       for the B response of the write-back's AXI write before it reads the
+       log.
    * - ``dir_apb``
-     - Reset values, read and write, unlisted bits, PSLVERR cases.
+     - Reset values of every register of every slice. On slice 0, every word
+       of the 4 KiB space: an unmapped word reads zero with PSLVERR and
+       rejects a write, a read-only register rejects a write and keeps its
+       value, a read-write register takes three patterns with unlisted bits
+       reading zero and rejects two partial-strobe writes, and no access logs
+       an error. W1C of ``ERR_STATUS`` and ``IRQ_STATUS`` with a logged
+       protocol error, ``irq_o``, and ``EVT_CTRL.clear``.
    * - ``dir_pmu``
      - Request for the current state, RETENTION and OFF denied with a live
        transaction, RETENTION and back when idle, ``IRQ_STATUS[4]``.
    * - ``dir_reset``
-     - Reset of the whole domain in mid-traffic, an APB read started in the
-       first cycle after reset, requests sent at the first credit (DR-5, SR-4).
+     - Reset of the whole domain in mid-traffic (DR-5, SR-4). In reset every
+       outbound valid, AXI valid and ready, PMU output and ``irq_o`` is low.
+       An APB read of slice 0 has its setup phase in the first cycle after
+       reset and completes with at most one wait state, while slices 1 to 3
+       poll ``STATUS`` from that cycle. No credit returns before a read that
+       saw ``init_done`` clear, and AXI valids stay low until the first
+       credit. Requests queued during the sweep are sent at the first credit.
    * - ``dir_dr1``
      - WriteBack racing another cluster's ReadUnique, 24 delays.
    * - ``dir_dr3``
@@ -236,8 +249,9 @@ the end check of section 2. The tests are listed below.
        then evicted from the SF while the WBB drains and other write-backs
        compete for entries, with allocation off. Four rounds.
    * - ``dir_energy``
-     - Data-array enables of eight isolated read misses on empty sets and of
-       eight read hits, at full size.
+     - Data-array enables, at full size, of eight read misses on empty sets,
+       of the read hit that follows each (it snoops the clean unique holder)
+       and of a third read with shared holders (no snoop).
    * - ``top_smoke``, ``top_random``
      - Random loads, stores, writes and stashes over 96 hot lines with small
        caches, so lines collide in sets, chains and snoops.
@@ -256,6 +270,34 @@ the end check of section 2. The tests are listed below.
        with Evict notices.
    * - ``top_miss_rate``
      - Miss throughput target (section 5), also with Evict notices.
+   * - ``dir_part_mask_shrink``
+     - The mask of a partition loses way 0 while its fill to way 0 waits on
+       memory. The fill lands in way 0, the line hits without a memory read
+       and keeps its PartID, the next miss takes way 1, and an empty mask
+       allocates nothing.
+   * - ``dir_part_quota_full_set``
+     - A partition at its quota of two misses in a set whose 16 ways hold
+       another partition's lines. Nothing is allocated or aged and the line
+       is read from memory each time. With one line of its own in the set,
+       that line is the one replaced.
+   * - ``dir_stash_evicting``
+     - StashWrite to a cluster that holds the line in M and evicts it, the
+       WriteBack sent 0 to 11 cycles before or 0 to 3 cycles after the
+       StashWrite. The stash scoreboard checks each round when it is quiet.
+   * - ``dir_stash_decline_outstanding_read``
+     - StashWrite held behind a slow ReadUnique, with the target's ReadShared
+       accepted behind it (SR-1), eight delays. The target must decline and
+       its read must return the stashed data.
+   * - ``dir_sf_evict_owner_wb``
+     - A seventeenth line evicts line Y from a full SF set while Y's owner
+       writes it back, sixteen relative delays. The line read afterwards must
+       be the written-back data, and at least one round must have the BI meet
+       the WriteBack in flight.
+   * - ``top_part_random_1`` to ``_3``
+     - Random traffic as in ``top_random`` with more StashWrites, while
+       ``PART_MASK``, ``PART_QUOTA`` and ``STASH_PART`` are reprogrammed on
+       random slices, six phases with both scoreboards at the end of each
+       (256 sets).
 
 The review cases are covered as listed below.
 
@@ -377,8 +419,10 @@ The items below are not done or are weak.
 * The data-array enables are read from the counters of every ``blr_ram_sp``
   instance that is 576 bits wide (a data way group), through a module bound to
   the wrapper. ``dir_energy`` fails if none is found.
-* Maintenance, scrub, way gating, quota and partition-mask tests are not
-  written.
+* Maintenance, scrub and way gating tests are not written. The gated-way
+  check of the quota scoreboard cannot fire until WAYS_REDUCED is built.
+* The stash scoreboard finds a declined line in the LLC through its tag only.
+  Its data is compared by the end-of-test read-back, not at the decline.
 * The model accepts any prefix of the pending writes. It does not learn the
   acceptance order of a write relative to a read whose requests overlap, so a
   read served before a write that it should follow is not detected while the

@@ -5,20 +5,25 @@
 // =============================================================================
 // Tag and SF row shadows, written by blr_tag_shadow
 // =============================================================================
-tag_row_t    shadow_tag[4][BANKS][ROWS];
-sf_row_t     shadow_sf[4][BANKS][ROWS];
-int unsigned shadow_tag_regs[4][BANKS];
-int unsigned shadow_sf_regs[4][BANKS];
-int unsigned shadow_bad_regs;
+tag_row_t          shadow_tag[4][BANKS][ROWS];
+sf_row_t           shadow_sf[4][BANKS][ROWS];
+logic [LINE_CW-1:0] shadow_data[4][BANKS][WAY_GROUPS][ROWS*4];
+int unsigned       shadow_regs[4][BANKS][2+WAY_GROUPS];
+int unsigned       shadow_bad_regs;
 
-function automatic void shadow_register(bit is_tag, int slice, int bank, string path);
-  if ($test$plusargs("shadow_paths")) $display("shadow %s bank %0d: %s", is_tag ? "tag" : "SF", bank, path);
-  if (slice < 0 || slice > 3 || bank < 0 || bank >= BANKS) begin
+// Kind 0 is the tag bank, 1 the SF bank, 2 + g data way group g
+function automatic void shadow_register(int kind, int slice, int bank, string path);
+  if ($test$plusargs("shadow_paths")) $display("shadow kind %0d bank %0d: %s", kind, bank, path);
+  if (slice < 0 || slice > 3 || bank < 0 || bank >= BANKS || kind < 0 || kind >= 2 + WAY_GROUPS) begin
     shadow_bad_regs++;
     return;
   end
-  if (is_tag) shadow_tag_regs[slice][bank]++;
-  else shadow_sf_regs[slice][bank]++;
+  shadow_regs[slice][bank][kind]++;
+endfunction
+
+function automatic void data_shadow_write(int slice, int bank, int group, int row, logic [LINE_CW-1:0] value);
+  if (bank >= 0 && bank < BANKS && group < WAY_GROUPS && row < ROWS * 4)
+    shadow_data[slice][bank][group][row] = value;
 endfunction
 
 function automatic void tag_shadow_write(int slice, int bank, int row, tag_row_t value);
@@ -34,8 +39,17 @@ function automatic bit shadow_complete();
   if (shadow_bad_regs != 0) return 0;
   for (int s = 0; s < 4; s++)
     for (int b = 0; b < BANKS; b++)
-      if (shadow_tag_regs[s][b] != 1 || shadow_sf_regs[s][b] != 1) return 0;
+      for (int k = 0; k < 2 + WAY_GROUPS; k++) if (shadow_regs[s][b][k] != 1) return 0;
   return 1;
+endfunction
+
+// Data of way w: group w / 4, row 4 * (set >> 2) + w % 4, granule k in the
+// low 64 bits of codeword [72k +: 72]
+function automatic logic [LINE_W-1:0] llc_data_at(int unsigned s, set_t set, int unsigned way);
+  logic [LINE_CW-1:0] row = shadow_data[s][set[BANK_W-1:0]][way / 4][4 * (set >> BANK_W) + way % 4];
+  logic [LINE_W-1:0]  data;
+  for (int k = 0; k < GRANULES; k++) data[64*k+:64] = row[GRAN_CW*k+:64];
+  return data;
 endfunction
 
 // Way w of a row holds its codeword at [w*CW +: CW], data bits at the bottom
@@ -150,7 +164,7 @@ class blr_quota_sb;
   // ===========================================================================
   task check(string when);
     if (!shadow_complete()) begin
-      tb_error($sformatf("quota check %s: the tag and SF wrappers of every bank were not found for the backdoor", when));
+      tb_error($sformatf("quota check %s: the tag, SF and data wrappers of every bank were not found for the backdoor", when));
       return;
     end
     checks++;

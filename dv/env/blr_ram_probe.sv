@@ -25,7 +25,10 @@ module blr_ram_probe
     if (WIDTH == LINE_CW && slice >= 0) id = blr_tb_pkg::probe_register(slice);
   end
 
-  always @(posedge clk_i)
+  // Copy on every change of the counts. The wrapper clock is the gated bank
+  // clock, so an edge-triggered copy would miss the last access before the
+  // gate closes until the bank is next clocked.
+  always @(read_count or write_count)
     if (id >= 0) begin
       blr_tb_pkg::probe_reads[id]  = read_count;
       blr_tb_pkg::probe_writes[id] = write_count;

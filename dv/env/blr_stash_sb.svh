@@ -205,7 +205,7 @@ class blr_stash_sb;
   // ===========================================================================
   task check(string when);
     if (!shadow_complete()) begin
-      tb_error($sformatf("stash check %s: the tag and SF wrappers of every bank were not found for the backdoor", when));
+      tb_error($sformatf("stash check %s: the tag, SF and data wrappers of every bank were not found for the backdoor", when));
       return;
     end
     foreach (by_home[k])
@@ -226,8 +226,15 @@ class blr_stash_sb;
       // when no way could take it
       if (untouched) begin
         blr_scoreboard::gold_t g = env.sb.get(r.la);
-        if (llc_way_of(r.slice, r.la) >= 0) in_llc++;
-        else if (!g.unknown && env.mem[r.slice].peek(r.la) === g.data) in_memory++;
+        int                    w = llc_way_of(r.slice, r.la);
+        if (w >= 0) begin
+          logic [LINE_W-1:0] d = llc_data_at(r.slice, set_of(r.la), w);
+          in_llc++;
+          for (int k = 0; k < GRANULES; k++)
+            if (!g.unknown && !g.maybe_poison[k] && d[64*k+:64] !== g.data[64*k+:64])
+              tb_error($sformatf("stash check %s: LLC copy of 0x%011h after the StashWrite, granule %0d is %016h, latest value %016h",
+                                 when, r.la, k, d[64*k+:64], g.data[64*k+:64]));
+        end else if (!g.unknown && env.mem[r.slice].peek(r.la) === g.data) in_memory++;
         else if (!g.unknown)
           tb_error($sformatf("stash check %s: declined StashWrite of 0x%011h is neither in the LLC nor in memory",
                              when, r.la));

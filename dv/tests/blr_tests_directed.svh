@@ -423,6 +423,14 @@ class blr_test_apb extends blr_test;
         end
         default: ;
       endcase
+
+      // No access of the sweep logs an error or raises an interrupt cause
+      for (int k = 0; k < 3; k++) begin
+        a.read(12'h300 + 12'(16 * k), d);
+        check(d == 0, $sformatf("ERR_STATUS[%0d] reads %08h after the accesses to 0x%03h", k, d, addr));
+      end
+      a.read(12'h340, d);
+      check(d == 0, $sformatf("IRQ_STATUS reads %08h after the accesses to 0x%03h", d, addr));
     end
     check_all(a, "after the sweep of every address");
 

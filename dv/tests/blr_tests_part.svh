@@ -220,8 +220,15 @@ class blr_test_part_quota_full_set extends blr_test_part;
     load(a, q[WAYS]);
     env.wait_quiet();
     check(way_of(s, q[WAYS]) < 0, "partition at its quota allocated in a set with none of its lines");
-    for (int w = 0; w < WAYS; w++)
-      check(tag_entry_at(s, set_t'(30), w) == prior[w], $sformatf("way %0d changed by a partition at its quota", w));
+    for (int w = 0; w < WAYS; w++) begin
+      tag_entry_t e = tag_entry_at(s, set_t'(30), w);
+      check(e.valid == prior[w].valid && e.part == prior[w].part && e.tag == prior[w].tag,
+            $sformatf("way %0d changed by a partition at its quota: valid %0b part %0d tag %h, was valid %0b part %0d tag %h",
+                      w, e.valid, e.part, e.tag, prior[w].valid, prior[w].part, prior[w].tag));
+      check(e.rrpv == prior[w].rrpv && e.dirty == prior[w].dirty,
+            $sformatf("way %0d of another partition aged or marked by a pass with no candidate: rrpv %0d dirty %0b, was rrpv %0d dirty %0b",
+                      w, e.rrpv, e.dirty, prior[w].rrpv, prior[w].dirty));
+    end
     env.cl[a].evict_line(q[WAYS]);
     load(a, q[WAYS]);
     env.wait_quiet();
@@ -268,9 +275,8 @@ class blr_test_stash_evicting extends blr_test_part;
       end
       wait_line(10, y);
       io_wait(y);
-      env.wait_quiet();
+      quiet_check($sformatf("after round %0d", i));
       if (env.cl[10].state_of(y) == ST_I) load(11, y);
-      if (i % 4 == 3) quiet_check($sformatf("after round %0d", i));
     end
     check(ssb.declines > 0, "no round had the target decline");
     end_checks();
