@@ -20,22 +20,41 @@ suite. Each keeps its checks unchanged.
    * - Test
      - Reason
    * - ``dir_errors``
-     - After an AXI write error the fatal-class error log reads zero and
-       ``irq_o`` stays low. Not yet debugged.
+     - Poison received in WriteData is stored and forwarded but not logged as
+       ``ERR_POISON_IN`` in log 1 (Bolster-LLC Slice Interface Specification,
+       section 11), a slice fault. The AXI write error part passes since the
+       test waits for the B response of the write-back. It used to read the
+       log before the write had left the WBB.
    * - ``dir_apb``
-     - The test expects PSLVERR at 0x0FC, which Bolster-LLC Slice Interface
-       Specification maps to ``PART_MASK[31]``. The test or the specification
-       must change.
+     - A write of 0xFFFF_FFFF to ``MAINT_ADDR_HI`` is answered with PSLVERR
+       and dropped, although the register is read-write (section 8.1), a
+       slice fault. The test now takes 0x0FC as ``PART_MASK[31]``, as the
+       specification maps it.
    * - ``dir_pmu``
      - Power states other than ON are not built, so RETENTION is denied while
        the slice is idle.
    * - ``dir_energy``
-     - A read hit was seen to enable more or fewer than one data macro. Not
-       yet debugged.
-   * - ``dir_reset``, ``top_smoke`` and the ``top_random*`` tests
-     - The scoreboard reports a cluster store to a line while a WriteUnique to
-       that line is pending. It is not yet known whether the slice or the
-       scoreboard's ordering rule is at fault.
+     - A read hit that snoops a clean unique holder writes the data array
+       besides reading it (one read and one write), a slice fault against
+       the energy target. Misses and hits without a snoop meet it (section
+       2). The earlier failure was the testbench's enable probe, which copied
+       the counts on the gated bank clock and so reported each access one
+       bank clock late.
+   * - ``dir_part_quota_full_set``
+     - Run before its last correction only: the SF victim's way, marked dirty
+       for its BI as section 5.8 requires, was reported as a change. The
+       corrected test was not run again.
+   * - ``dir_reset``, ``dir_stash_decline_outstanding_read``,
+       ``top_part_random_1`` to ``_3``, ``top_smoke`` and the ``top_random*``
+       tests
+     - The scoreboard reports a cluster store to a line while a WriteUnique
+       or StashWrite to that line is pending, also when the store's grant is
+       ahead of the write in the line's order, which is legal (sections 5.2
+       and 5.3). This is the scoreboard's fault.
+       ``dir_stash_decline_outstanding_read`` reproduces it in every round.
+       With the error limit raised (seed 1, 256 sets), every other check of
+       ``dir_reset``, ``dir_stash_decline_outstanding_read`` and
+       ``top_part_random_1`` passes.
    * - ``top_hit_rate``, ``top_hit_rate_hash1``, ``top_miss_rate``
      - The hit and miss targets are missed (section 2).
 
@@ -62,7 +81,11 @@ measured by ``make test`` at the 256-set configuration with four slices, a
        ``make test``); 0.25 with Evict notices (``top_miss_rate_evict``,
        reported as a figure).
    * - A read hit enables exactly one data macro, a miss none before fill
-     - Not met in ``dir_energy`` (``make test``).
+     - Met for a miss (0 reads before the fill, 1 fill write) and for a hit
+       with no snoop (1 read). Missed for a hit that snoops a clean unique
+       holder (1 read and 1 write). Measured by ``dir_energy``, seed 1, run
+       by hand on the 256-set build. ``make test`` runs it at full size,
+       which was not run after the probe fix.
    * - Gated ways see zero enables; bank clock enables off 70 % at 20 % load
      - Not measured: way gating is not built.
    * - Drain of 16,384 dirty lines within 48,000 cycles

@@ -407,7 +407,8 @@ drop clean lines silently.
    * - A read hit enables one data macro, a miss none before the fill
      - 1 and 0
      - ``dir_energy``
-     - Not yet measured on the RTL
+     - 0 and 1 without a snoop. 2 (1 read, 1 write) for a hit that snoops a
+       clean unique holder. Seed 1, run by hand on the 256-set build
 
 6 Open items
 ============
@@ -418,7 +419,9 @@ The items below are not done or are weak.
   target are not written.
 * The data-array enables are read from the counters of every ``blr_ram_sp``
   instance that is 576 bits wide (a data way group), through a module bound to
-  the wrapper. ``dir_energy`` fails if none is found.
+  the wrapper. It copies the counts whenever they change, because the
+  wrapper's clock is the gated bank clock. ``dir_energy`` fails if no wrapper
+  is found.
 * Maintenance, scrub and way gating tests are not written. The gated-way
   check of the quota scoreboard cannot fire until WAYS_REDUCED is built.
 * The stash scoreboard finds a declined line in the LLC through its tag only.

@@ -85,9 +85,12 @@ class blr_stash_sb;
     blr_stash_rec r;
 
     // Requests
+    // A WriteBack or Evict changes neither check of a finished StashWrite: it
+    // is cancelled or carries the latest data, and its pass only removes its
+    // requester from the SF
     if (v.req_valid === 1'b1) begin
       req_flit_t f = v.req_flit;
-      last_req[f.addr] = tb_cycle;
+      if (!(f.opcode inside {REQ_WRITE_BACK, REQ_EVICT})) last_req[f.addr] = tb_cycle;
       if (f.opcode == REQ_STASH_WRITE) begin
         int unsigned key = s * 256 + f.txn_id;
         if (by_txn.exists(key)) begin

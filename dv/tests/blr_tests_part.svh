@@ -225,9 +225,17 @@ class blr_test_part_quota_full_set extends blr_test_part;
       check(e.valid == prior[w].valid && e.part == prior[w].part && e.tag == prior[w].tag,
             $sformatf("way %0d changed by a partition at its quota: valid %0b part %0d tag %h, was valid %0b part %0d tag %h",
                       w, e.valid, e.part, e.tag, prior[w].valid, prior[w].part, prior[w].tag));
-      check(e.rrpv == prior[w].rrpv && e.dirty == prior[w].dirty,
-            $sformatf("way %0d of another partition aged or marked by a pass with no candidate: rrpv %0d dirty %0b, was rrpv %0d dirty %0b",
-                      w, e.rrpv, e.dirty, prior[w].rrpv, prior[w].dirty));
+      check(e.rrpv == prior[w].rrpv,
+            $sformatf("way %0d of another partition aged by a pass with no candidate: rrpv %0d, was %0d",
+                      w, e.rrpv, prior[w].rrpv));
+
+      // The miss also needs an SF way, so it evicts the SF entry of one of
+      // b's lines. That line had the unique bit and is resident, so its way
+      // is marked dirty for the BI (section 5.8), and only that way.
+      if (e.dirty != prior[w].dirty)
+        check(e.dirty && sf_way_of(s, addr_of(e.tag, set_t'(30))) < 0,
+              $sformatf("way %0d of another partition changed its dirty bit to %0b, and its line was not the SF victim",
+                        w, e.dirty));
     end
     env.cl[a].evict_line(q[WAYS]);
     load(a, q[WAYS]);
