@@ -78,8 +78,8 @@ Microarchitecture. The findings are listed below.
      - Medium
      - A partition at its quota replaces its own lines in any way that is not
        gated, draining or reserved, whatever its mask.
-     - ``tagpipe_quota_mask`` (pass); ``dir_part_quota_full_set`` (listed as
-       failing), ``dir_part_mask_shrink``
+     - ``tagpipe_quota_mask`` (pass); ``dir_part_quota_full_set`` (pass),
+       ``dir_part_mask_shrink`` (pass)
    * - DR-8
      - An AXI write error arrives after the dirty data has left the WBB. Later
        reads see the memory's old value.

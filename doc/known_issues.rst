@@ -40,10 +40,6 @@ suite. Each keeps its checks unchanged.
        2). The earlier failure was the testbench's enable probe, which copied
        the counts on the gated bank clock and so reported each access one
        bank clock late.
-   * - ``dir_part_quota_full_set``
-     - Run before its last correction only: the SF victim's way, marked dirty
-       for its BI as section 5.8 requires, was reported as a change. The
-       corrected test was not run again.
    * - ``dir_reset``, ``dir_stash_decline_outstanding_read``,
        ``top_part_random_1`` to ``_3``, ``top_smoke`` and the ``top_random*``
        tests

@@ -125,11 +125,12 @@ snoops are sent. Those are checked only through their effect on the items
 above, and through the partition and stash checks below.
 
 The partition and stash tests add two scoreboards, ``blr_quota_sb`` and
-``blr_stash_sb``. Both read the tag and SF rows through a shadow that
+``blr_stash_sb``. Both read the tag, SF and data rows through a shadow that
 ``blr_tag_shadow``, bound into every ``blr_ram_sp``, rebuilds from the
-wrapper's write port. The bank is taken from ``g_bank[b]`` in the instance
-path, the row is ``set >> 2`` and way w holds its codeword at
-``[w*TAG_CW +: TAG_CW]`` (``SF_CW`` for the SF), as Bolster-LLC Common Block
+wrapper's write port. The bank (and the way group of a data wrapper) is taken
+from the indices in the instance path, the tag and SF row is ``set >> 2`` with
+way w at ``[w*TAG_CW +: TAG_CW]`` (``SF_CW`` for the SF), and the data of way
+w is row ``4*(set >> 2) + w%4`` of group ``w/4``, as Bolster-LLC Common Block
 Library gives them. Nothing inside the RAM model is read. A valid entry that
 does not name a line the test touched is reported, so a wrong layout fails.
 The checks run at quiescent points (traffic stopped, links and memories idle
@@ -162,8 +163,9 @@ for 20 cycles) and at the end of each test. They are listed below.
        bytes under its byte enables.
    * - Decline
      - After a decline or an unsent SnpStash, and with no later request for
-       the line, the line is valid in the LLC or memory holds its golden
-       value, and a declined target's presence bit is clear.
+       the line other than a WriteBack or Evict, the line is valid in the LLC
+       with its golden value in the data array, or memory holds that value,
+       and a declined target's presence bit is clear.
    * - Presence
      - Every cluster holding a line has its presence bit set. A holder in E or
        M is the only one present and has the unique bit. Every SF entry with
@@ -424,8 +426,10 @@ The items below are not done or are weak.
   is found.
 * Maintenance, scrub and way gating tests are not written. The gated-way
   check of the quota scoreboard cannot fire until WAYS_REDUCED is built.
-* The stash scoreboard finds a declined line in the LLC through its tag only.
-  Its data is compared by the end-of-test read-back, not at the decline.
+* The tag, SF and data shadows are rebuilt from wrapper writes, so a bit
+  inverted through the RAM model's ``backdoor_flip`` is not seen by them. The
+  partition and stash checks must not be combined with such error injection
+  until they read rows through ``backdoor_read`` instead.
 * The model accepts any prefix of the pending writes. It does not learn the
   acceptance order of a write relative to a read whose requests overlap, so a
   read served before a write that it should follow is not detected while the

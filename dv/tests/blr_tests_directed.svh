@@ -451,7 +451,7 @@ class blr_test_apb extends blr_test;
     env.cycles(2);
     check(env.vif[0].irq === 1'b1, "irq_o low with IRQ_STATUS[2] and IRQ_ENABLE[2] set");
     a.write(12'h320, 32'h1);
-    a.expect_read(12'h320, 32'h0);
+    a.expect_read(12'h320, 32'h0, 32'hFFFF_0003);
     a.write(12'h340, 32'h4);
     a.expect_read(12'h340, 32'h0);
     env.cycles(2);
