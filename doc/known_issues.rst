@@ -26,9 +26,10 @@ suite. Each keeps its checks unchanged.
        test waits for the B response of the write-back. It used to read the
        log before the write had left the WBB.
    * - ``dir_apb``
-     - A write of 0xFFFF_FFFF to ``MAINT_ADDR_HI`` is answered with PSLVERR
-       and dropped, although the register is read-write (section 8.1), a
-       slice fault. The test now takes 0x0FC as ``PART_MASK[31]``, as the
+     - A write to ``MAINT_ADDR_HI`` whose set field is at or above ``SETS``
+       (0xFFFF_FFFF, and 0xA5C3_5A3C at 256 sets) is answered with PSLVERR and
+       dropped, although the register is read-write (section 8.1), a slice
+       fault. The test now takes 0x0FC as ``PART_MASK[31]``, as the
        specification maps it.
    * - ``dir_pmu``
      - Power states other than ON are not built, so RETENTION is denied while
@@ -48,9 +49,9 @@ suite. Each keeps its checks unchanged.
        ahead of the write in the line's order, which is legal (sections 5.2
        and 5.3). This is the scoreboard's fault.
        ``dir_stash_decline_outstanding_read`` reproduces it in every round.
-       With the error limit raised (seed 1, 256 sets), every other check of
+       With the error limit raised (256 sets), every other check of
        ``dir_reset``, ``dir_stash_decline_outstanding_read`` and
-       ``top_part_random_1`` passes.
+       ``top_part_random_1`` to ``_3`` passes on their listed seeds.
    * - ``top_hit_rate``, ``top_hit_rate_hash1``, ``top_miss_rate``
      - The hit and miss targets are missed (section 2).
 
@@ -160,6 +161,10 @@ measured by ``make test`` at the 256-set configuration with four slices, a
    * - A tag double-bit error can lose a dirty line and leave ``PART_OCC``
        inexact.
      - The way is treated as invalid. The error is logged as fatal.
+   * - The partition and stash scoreboards see the tag, SF and data arrays
+       through a shadow rebuilt from the wrappers' write ports.
+     - A bit inverted by the RAM model's ``backdoor_flip`` is missed, so
+       these checks cannot run together with backdoor error injection.
    * - The energy proxy counts one enable per logical data macro.
      - The RAM wrapper spreads a 576-bit row over several physical macros.
    * - A resend without a PCrdGrant, a flit sent without a credit, and a
