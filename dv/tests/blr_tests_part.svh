@@ -7,6 +7,13 @@ class blr_test_part extends blr_test_random;
   blr_quota_sb qsb;
   blr_stash_sb ssb;
 
+  // No memory errors: a poisoned or lost line would hide the data checks
+  virtual function void configure(blr_tb_cfg cfg);
+    super.configure(cfg);
+    cfg.rerr_pm = 0;
+    cfg.berr_pm = 0;
+  endfunction
+
   task start_part();
     start();
     qsb = new(env);
