@@ -190,7 +190,7 @@ below.
        line, not only a WriteBack or an Evict.
      - ``protocol_old_stash_decline`` fails as required (``make model``);
        ``dir_stash`` (pass); ``dir_stash_decline_outstanding_read``
-       (listed as failing)
+       (pass)
    * - SR-2
      - False presence after a decline. The StashWrite's pass records the
        target as present and unique in case it pulls. After a decline the

@@ -19,47 +19,13 @@ suite. Each keeps its checks unchanged.
 
    * - Test
      - Reason
-   * - ``dir_errors``
-     - Poison received in WriteData was stored and forwarded but not logged
-       as ``ERR_POISON_IN`` in log 1 (Bolster-LLC Slice Interface
-       Specification, section 11), a slice fault. The AXI write error part
-       passes since the test waits for the B response of the write-back. It
-       used to read the log before the write had left the WBB. The slice fix
-       for the poison case is merged, and the test was not run again after
-       the merge.
-   * - ``dir_apb``
-     - A write to ``MAINT_ADDR_HI`` whose set field is at or above ``SETS``
-       (0xFFFF_FFFF, and 0xA5C3_5A3C at 256 sets) was answered with PSLVERR
-       and dropped, although the register is read-write (section 8.1), a
-       slice fault. The slice fix that accepts every full write to the
-       maintenance registers is merged, and the test was not run again after
-       the merge. The test now takes 0x0FC as ``PART_MASK[31]``, as the
-       specification maps it.
    * - ``dir_pmu``
      - Power states other than ON are not built, so RETENTION is denied while
        the slice is idle.
-   * - ``dir_energy``
-     - A read hit that snooped a clean unique holder wrote the data array
-       besides reading it (one read and one write), a slice fault against
-       the energy target. Misses and hits without a snoop met it (section
-       2). The slice fix (the way is rewritten only when dirty snoop data
-       arrives) is merged, and the test was not run again after the merge.
-       The first failure was the testbench's enable probe, which copied the
-       counts on the gated bank clock and so reported each access one bank
-       clock late.
-   * - ``dir_reset``, ``dir_stash_decline_outstanding_read``,
-       ``top_part_random_1`` to ``_3``, ``top_smoke`` and the ``top_random*``
-       tests
-     - The scoreboard reported a cluster store to a line while a WriteUnique
-       or StashWrite to that line was pending, also when the store's grant is
-       ahead of the write in the line's order, which is legal (sections 5.2
-       and 5.3). This was the scoreboard's fault.
-       ``dir_stash_decline_outstanding_read`` reproduces it in every round.
-       With the error limit raised (256 sets), every other check of
-       ``dir_reset``, ``dir_stash_decline_outstanding_read`` and
-       ``top_part_random_1`` to ``_3`` passed on their listed seeds. The
-       scoreboard's new ordering rule is merged, and these tests were not
-       run again after the merge.
+   * - ``top_smoke`` and the ``top_random*`` tests
+     - The scoreboard reports a cluster store to a line while a WriteUnique to
+       that line is pending. It is not yet known whether the slice or the
+       scoreboard's ordering rule is at fault.
    * - ``top_hit_rate``, ``top_hit_rate_hash1``, ``top_miss_rate``
      - The hit and miss targets are missed (section 2).
 
@@ -86,12 +52,11 @@ measured by ``make test`` at the 256-set configuration with four slices, a
        ``make test``); 0.25 with Evict notices (``top_miss_rate_evict``,
        reported as a figure).
    * - A read hit enables exactly one data macro, a miss none before fill
-     - Met for a miss (0 reads before the fill, 1 fill write) and for a hit
-       with no snoop (1 read). Missed for a hit that snoops a clean unique
-       holder (1 read and 1 write). Measured by ``dir_energy``, seed 1, run
-       by hand on the 256-set build before the slice fix for the snooped hit
-       was merged. ``make test`` runs it at full size, which was not run
-       after the probe fix.
+     - Met: 0 data reads per miss before its fill (1 fill write), and 1 data
+       read and no write per read hit, with or without a snoop of a clean
+       unique holder. Measured by ``dir_energy``, seed 1, run by hand on the
+       256-set build. ``make test`` runs it at full size, which was not run
+       after the probe and slice fixes.
    * - Gated ways see zero enables; bank clock enables off 70 % at 20 % load
      - Not measured: way gating is not built.
    * - Drain of 16,384 dirty lines within 48,000 cycles

@@ -447,8 +447,8 @@ drop clean lines silently.
    * - A read hit enables one data macro, a miss none before the fill
      - 1 and 0
      - ``dir_energy``
-     - 0 and 1 without a snoop. 2 (1 read, 1 write) for a hit that snoops a
-       clean unique holder. Seed 1, run by hand on the 256-set build
+     - 1 and 0, also for a hit that snoops a clean unique holder. Seed 1, run
+       by hand on the 256-set build
 
 6 Open items
 ============
