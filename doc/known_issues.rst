@@ -19,28 +19,10 @@ suite. Each keeps its checks unchanged.
 
    * - Test
      - Reason
-   * - ``dir_errors``
-     - After an AXI write error the fatal-class error log reads zero and
-       ``irq_o`` stays low. The test is at fault: it clears its B-error rate
-       when the testbench sees no traffic, which is before the slice issues
-       the write-back from its WBB, so the B response is OKAY. The poison
-       case of the same test was a slice fault (``ERR_POISON_IN`` was logged
-       as a corrected error) and is fixed.
-   * - ``dir_apb``
-     - The test expects PSLVERR at 0x0FC, which Bolster-LLC Slice Interface
-       Specification maps to ``PART_MASK[31]``. The test or the specification
-       must change.
    * - ``dir_pmu``
      - Power states other than ON are not built, so RETENTION is denied while
        the slice is idle.
-   * - ``dir_energy``
-     - The enable probe copies the RAM wrapper's counts on the wrapper's
-       gated clock, so a fill write is seen only at the bank's next access,
-       which is the hit that follows. The slice fault found on the way (a
-       read hit that snooped a unique holder rewrote its way after a clean
-       response) is fixed. A monitor on the ungated clock showed one write
-       per miss and one read per hit.
-   * - ``dir_reset``, ``top_smoke`` and the ``top_random*`` tests
+   * - ``top_smoke`` and the ``top_random*`` tests
      - The scoreboard reports a cluster store to a line while a WriteUnique to
        that line is pending. It is not yet known whether the slice or the
        scoreboard's ordering rule is at fault.
@@ -70,8 +52,11 @@ measured by ``make test`` at the 256-set configuration with four slices, a
        ``make test``); 0.25 with Evict notices (``top_miss_rate_evict``,
        reported as a figure).
    * - A read hit enables exactly one data macro, a miss none before fill
-     - Not measured: the probe of ``dir_energy`` (``make test``) is at fault
-       (section 1).
+     - Met: 0 data reads per miss before its fill (1 fill write), and 1 data
+       read and no write per read hit, with or without a snoop of a clean
+       unique holder. Measured by ``dir_energy``, seed 1, run by hand on the
+       256-set build. ``make test`` runs it at full size, which was not run
+       after the probe and slice fixes.
    * - Gated ways see zero enables; bank clock enables off 70 % at 20 % load
      - Not measured: way gating is not built.
    * - Drain of 16,384 dirty lines within 48,000 cycles
@@ -127,6 +112,9 @@ measured by ``make test`` at the 256-set configuration with four slices, a
    * - Per-stage clock gating
      - Only the data banks have clock gates.
    * - Coverage and formal targets, ``make pnr``
+   * - Bandwidth monitors for no-allocate writes and back-invalidation data
+     - ``PART_BW_WR`` counts dirty victims only.
+   * - Coverage and formal targets, ``make synth``, ``make pnr``
      - Not written.
    * - Mutant rows of units without passing tests of their own (snoop, data,
        partition, memory port, ingress, top)
@@ -176,6 +164,13 @@ measured by ``make test`` at the 256-set configuration with four slices, a
        in whatever partition the flit names, so the random tests move the
        monitors of arbitrary partitions. ``dir_part_bw`` therefore uses only
        WriteBacks that hit.
+   * - A tag double-bit error can lose a dirty line and leave ``PART_OCC``
+       inexact.
+     - The way is treated as invalid. The error is logged as fatal.
+   * - The partition and stash scoreboards see the tag, SF and data arrays
+       through a shadow rebuilt from the wrappers' write ports.
+     - A bit inverted by the RAM model's ``backdoor_flip`` is missed, so
+       these checks cannot run together with backdoor error injection.
    * - The energy proxy counts one enable per logical data macro.
      - The RAM wrapper spreads a 576-bit row over several physical macros.
    * - A resend without a PCrdGrant, a flit sent without a credit, and a

@@ -131,7 +131,54 @@ The scoreboard and agents check the items below.
 
 The model does not predict the SF contents, the choice of victims, or which
 snoops are sent. Those are checked only through their effect on the items
-above.
+above, and through the partition and stash checks below.
+
+The partition and stash tests add two scoreboards, ``blr_quota_sb`` and
+``blr_stash_sb``. Both read the tag, SF and data rows through a shadow that
+``blr_tag_shadow``, bound into every ``blr_ram_sp``, rebuilds from the
+wrapper's write port. The bank (and the way group of a data wrapper) is taken
+from the indices in the instance path, the tag and SF row is ``set >> 2`` with
+way w at ``[w*TAG_CW +: TAG_CW]`` (``SF_CW`` for the SF), and the data of way
+w is row ``4*(set >> 2) + w%4`` of group ``w/4``, as Bolster-LLC Common Block
+Library gives them. Nothing inside the RAM model is read. A valid entry that
+does not name a line the test touched is reported, so a wrong layout fails.
+The checks run at quiescent points (traffic stopped, links and memories idle
+for 20 cycles) and at the end of each test. They are listed below.
+
+.. list-table:: Partition and stash checks
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - Occupancy
+     - ``PART_OCC[p]`` of every slice equals its count of valid tag entries
+       with PartID p.
+   * - Quota
+     - A partition holds no more lines than the largest quota it had since
+       the last check, or than it held at that check when it was already over.
+   * - Way mask
+     - A partition whose quota was never lowered holds lines only in ways
+       that some mask it had since reset allowed.
+   * - Gated ways
+     - In WAYS_REDUCED, no valid line sits in a group of ``PWR_CFG[3:0]``.
+       This cannot fire yet, because the state is not built.
+   * - SnpStash
+     - One SnpStash per StashWrite, to its target, after its WriteData, when
+       ``CTRL.stash_en`` is set and the target is a cluster, and none
+       otherwise.
+   * - Stash data
+     - Stash CompData only after a pull, granted E, carrying the StashWrite's
+       bytes under its byte enables.
+   * - Decline
+     - After a decline or an unsent SnpStash, and with no later request for
+       the line other than a WriteBack or Evict, the line is valid in the LLC
+       with its golden value in the data array, or memory holds that value,
+       and a declined target's presence bit is clear.
+   * - Presence
+     - Every cluster holding a line has its presence bit set. A holder in E or
+       M is the only one present and has the unique bit. Every SF entry with
+       the unique bit has exactly one holder.
 
 3 Tests
 =======
@@ -169,16 +216,29 @@ the end check of section 2. The tests are listed below.
        WriteBacks behind the backlog.
    * - ``dir_errors``
      - Bad opcode and ReadShared from the I/O node (``ERR_BAD_REQ``), poison
-       in WriteData forwarded (``ERR_POISON_IN``), BRESP error logged with its
-       address and raising ``irq_o`` (DR-8).
+       in WriteData forwarded and logged (``ERR_POISON_IN``), BRESP error
+       logged with its address and raising ``irq_o`` (DR-8). The test waits
+       for the B response of the write-back's AXI write before it reads the
+       log.
    * - ``dir_apb``
-     - Reset values, read and write, unlisted bits, PSLVERR cases.
+     - Reset values of every register of every slice. On slice 0, every word
+       of the 4 KiB space: an unmapped word reads zero with PSLVERR and
+       rejects a write, a read-only register rejects a write and keeps its
+       value, a read-write register takes three patterns with unlisted bits
+       reading zero and rejects two partial-strobe writes, and no access logs
+       an error. W1C of ``ERR_STATUS`` and ``IRQ_STATUS`` with a logged
+       protocol error, ``irq_o``, and ``EVT_CTRL.clear``.
    * - ``dir_pmu``
      - Request for the current state, RETENTION and OFF denied with a live
        transaction, RETENTION and back when idle, ``IRQ_STATUS[4]``.
    * - ``dir_reset``
-     - Reset of the whole domain in mid-traffic, an APB read started in the
-       first cycle after reset, requests sent at the first credit (DR-5, SR-4).
+     - Reset of the whole domain in mid-traffic (DR-5, SR-4). In reset every
+       outbound valid, AXI valid and ready, PMU output and ``irq_o`` is low.
+       An APB read of slice 0 has its setup phase in the first cycle after
+       reset and completes with at most one wait state, while slices 1 to 3
+       poll ``STATUS`` from that cycle. No credit returns before a read that
+       saw ``init_done`` clear, and AXI valids stay low until the first
+       credit. Requests queued during the sweep are sent at the first credit.
    * - ``dir_dr1``
      - WriteBack racing another cluster's ReadUnique, 24 delays.
    * - ``dir_dr3``
@@ -200,8 +260,9 @@ the end check of section 2. The tests are listed below.
        then evicted from the SF while the WBB drains and other write-backs
        compete for entries, with allocation off. Four rounds.
    * - ``dir_energy``
-     - Data-array enables of eight isolated read misses on empty sets and of
-       eight read hits, at full size.
+     - Data-array enables, at full size, of eight read misses on empty sets,
+       of the read hit that follows each (it snoops the clean unique holder)
+       and of a third read with shared holders (no snoop).
    * - ``top_smoke``, ``top_random``
      - Random loads, stores, writes and stashes over 96 hot lines with small
        caches, so lines collide in sets, chains and snoops.
@@ -220,6 +281,34 @@ the end check of section 2. The tests are listed below.
        with Evict notices.
    * - ``top_miss_rate``
      - Miss throughput target (section 5), also with Evict notices.
+   * - ``dir_part_mask_shrink``
+     - The mask of a partition loses way 0 while its fill to way 0 waits on
+       memory. The fill lands in way 0, the line hits without a memory read
+       and keeps its PartID, the next miss takes way 1, and an empty mask
+       allocates nothing.
+   * - ``dir_part_quota_full_set``
+     - A partition at its quota of two misses in a set whose 16 ways hold
+       another partition's lines. Nothing is allocated or aged and the line
+       is read from memory each time. With one line of its own in the set,
+       that line is the one replaced.
+   * - ``dir_stash_evicting``
+     - StashWrite to a cluster that holds the line in M and evicts it, the
+       WriteBack sent 0 to 11 cycles before or 0 to 3 cycles after the
+       StashWrite. The stash scoreboard checks each round when it is quiet.
+   * - ``dir_stash_decline_outstanding_read``
+     - StashWrite held behind a slow ReadUnique, with the target's ReadShared
+       accepted behind it (SR-1), eight delays. The target must decline and
+       its read must return the stashed data.
+   * - ``dir_sf_evict_owner_wb``
+     - A seventeenth line evicts line Y from a full SF set while Y's owner
+       writes it back, sixteen relative delays. The line read afterwards must
+       be the written-back data, and at least one round must have the BI meet
+       the WriteBack in flight.
+   * - ``top_part_random_1`` to ``_3``
+     - Random traffic as in ``top_random`` with more StashWrites, while
+       ``PART_MASK``, ``PART_QUOTA`` and ``STASH_PART`` are reprogrammed on
+       random slices, six phases with both scoreboards at the end of each
+       (256 sets).
 
 The review cases are covered as listed below.
 
@@ -358,7 +447,8 @@ drop clean lines silently.
    * - A read hit enables one data macro, a miss none before the fill
      - 1 and 0
      - ``dir_energy``
-     - Not yet measured on the RTL
+     - 1 and 0, also for a hit that snoops a clean unique holder. Seed 1, run
+       by hand on the 256-set build
 
 6 Open items
 ============
@@ -369,9 +459,15 @@ The items below are not done or are weak.
   target are not written.
 * The data-array enables are read from the counters of every ``blr_ram_sp``
   instance that is 576 bits wide (a data way group), through a module bound to
-  the wrapper. ``dir_energy`` fails if none is found.
-* Maintenance, scrub, way gating, quota and partition-mask tests are not
-  written.
+  the wrapper. It copies the counts whenever they change, because the
+  wrapper's clock is the gated bank clock. ``dir_energy`` fails if no wrapper
+  is found.
+* Maintenance, scrub and way gating tests are not written. The gated-way
+  check of the quota scoreboard cannot fire until WAYS_REDUCED is built.
+* The tag, SF and data shadows are rebuilt from wrapper writes, so a bit
+  inverted through the RAM model's ``backdoor_flip`` is not seen by them. The
+  partition and stash checks must not be combined with such error injection
+  until they read rows through ``backdoor_read`` instead.
 * The model accepts any prefix of the pending writes. It does not learn the
   acceptance order of a write relative to a read whose requests overlap, so a
   read served before a write that it should follow is not detected while the
