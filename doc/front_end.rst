@@ -146,6 +146,12 @@ A flit that arrives while the sender holds no credit is a protocol error. An ass
 fires and the flit is dropped. The DAT skid entries are extra to the credited slots, so
 a DAT slot's credit is returned when the flit is read from the RAM.
 
+The route of a DAT flit (tracker write data, snoop data, cancel or drop) and its source
+cluster are decided as the flit leaves the RAM, and they travel with it through the skid
+FIFO. This keeps the node-map lookup off the path from the skid head into the data
+buffer. A NODE_MAP write under traffic is outside the specification, so a flit waiting
+in the skid FIFO keeps the route it was given.
+
 2.3 Classification
 ------------------
 
@@ -316,8 +322,9 @@ is passed over at most once. Flits of one source leave in order.
 A CompData header is accepted together with its data buffer read, with the DAT credit
 taken at that point. The line (``dbid``) returns two cycles later and the flit leaves in
 the following cycle, so one CompData per cycle is sustained. The flit carries the
-buffer's poison bits. A header with ``RESP_OK`` is sent with ``RESP_DERR`` when any
-granule is poisoned, and any other ``resp_err`` is kept.
+buffer's poison bits, and ``RESP_DERR`` exactly when one of them is set. A header's
+``RESP_DERR`` is therefore dropped when higher sources have replaced every poisoned
+granule, and ``RESP_NDERR`` would be kept.
 
 4 Registers
 ===========

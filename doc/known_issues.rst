@@ -19,17 +19,6 @@ suite. Each keeps its checks unchanged.
 
    * - Test
      - Reason
-   * - ``dir_errors``
-     - After an AXI write error the fatal-class error log reads zero and
-       ``irq_o`` stays low. The test is at fault: it clears its B-error rate
-       when the testbench sees no traffic, which is before the slice issues
-       the write-back from its WBB, so the B response is OKAY. The poison
-       case of the same test was a slice fault (``ERR_POISON_IN`` was logged
-       as a corrected error) and is fixed.
-   * - ``dir_apb``
-     - The test expects PSLVERR at 0x0FC, which Bolster-LLC Slice Interface
-       Specification maps to ``PART_MASK[31]``. The test or the specification
-       must change.
    * - ``dir_write_back``
      - The test loads exactly as many lines as the cluster set has ways after
        storing line a, and the cluster model picks its victim at random among
@@ -37,14 +26,7 @@ suite. Each keeps its checks unchanged.
        Seeds 1, 3 and 4 keep a in M and fail, seeds 2, 5 and 6 pass. The
        test, not the slice, must change: nothing in the slice decides which
        line a cluster evicts.
-   * - ``dir_energy``
-     - The enable probe copies the RAM wrapper's counts on the wrapper's
-       gated clock, so a fill write is seen only at the bank's next access,
-       which is the hit that follows. The slice fault found on the way (a
-       read hit that snooped a unique holder rewrote its way after a clean
-       response) is fixed. A monitor on the ungated clock showed one write
-       per miss and one read per hit.
-   * - ``dir_reset``, ``top_smoke`` and the ``top_random*`` tests
+   * - ``top_smoke`` and the ``top_random*`` tests
      - The scoreboard reports a cluster store to a line while a WriteUnique to
        that line is pending. It is not yet known whether the slice or the
        scoreboard's ordering rule is at fault.
@@ -74,8 +56,11 @@ measured by ``make test`` at the 256-set configuration with four slices, a
        ``make test``); 0.25 with Evict notices (``top_miss_rate_evict``,
        reported as a figure).
    * - A read hit enables exactly one data macro, a miss none before fill
-     - Not measured: the probe of ``dir_energy`` (``make test``) is at fault
-       (section 1).
+     - Met: 0 data reads per miss before its fill (1 fill write), and 1 data
+       read and no write per read hit, with or without a snoop of a clean
+       unique holder. Measured by ``dir_energy``, seed 1, run by hand on the
+       256-set build. ``make test`` runs it at full size, which was not run
+       after the probe and slice fixes.
    * - Gated ways see zero enables; bank clock enables off 70 % at 20 % load
      - Not measured: no test measures them yet.
    * - Drain of 16,384 dirty lines within 48,000 cycles
@@ -83,14 +68,30 @@ measured by ``make test`` at the 256-set configuration with four slices, a
        arithmetic it is likely missed, because a drain pass cleans one line
        (section 4).
    * - Tracker table under 40,000 cells
-     - Missed: a flat Yosys and ABC synthesis of the tracker table alone gave
-       101,044 cells (12,559 flops). It was a one-off run; no make target
-       measures it yet.
+     - Missed: 138,602 cells (13,658 flops) in the hierarchical synthesis of
+       the slice (``make synth``) and 135,558 alone (``make synth
+       SYNTH_TOP=blr_tracker_table``). The hazard CAM and chains take 55,391.
+       Storage is not the cause (Bolster-LLC Synthesis and Timing, section 5).
    * - 384 MHz on ASAP7
-     - Not measured: ``make synth`` and ``make pnr`` do not exist yet.
+     - Missed before placement at the slow corner: WNS -706 ps, TNS
+       -182,731 ps, 1,516 failing endpoints (``make synth``). Every failing
+       path starts at the DAT-in skid buffer of the ingress and ends in the
+       data buffer, the data array or the memory port. The route of a DAT
+       flit is now decided before the skid buffer, which moved the slowest
+       arrival at the ingress's ``dbuf_wr_valid_o`` from 878 to 638 ps in
+       the ingress alone (``make synth SYNTH_TOP=blr_ingress``). The slice has
+       not been synthesized again since, so its WNS after the change is not
+       measured. The fast corner and the timing after placement are not
+       measured, because ``make pnr`` does not exist yet.
    * - CI within ten minutes
-     - Missed: a full ``.ci/run`` took about 20 to 35 minutes on 8 cores,
-       most of it in building the four-slice testbench.
+     - Missed before this release: a full ``.ci/run`` took about 20 to 35
+       minutes on 8 cores, most of it in building the four-slice testbench.
+       Not yet measured on an idle machine since the builds moved to -O1 and
+       the four-slice models were put first. Each four-slice model takes
+       about 2.4 CPU minutes to verilate and 14.7 to compile at -O1, against
+       an estimated 20 at -Os, so two of them need at least 4.3 minutes of
+       eight cores. Verilator emits the slice's logic once per slice
+       instance, and those four copies are 121 MB of the 175 MB of C++.
 
 3 Features not built
 ====================
@@ -112,7 +113,7 @@ measured by ``make test`` at the 256-set configuration with four slices, a
        the memory port's idle flag is one cycle late.
    * - Bandwidth monitors for no-allocate writes and back-invalidation data
      - ``PART_BW_WR`` counts dirty victims only.
-   * - Coverage and formal targets, ``make synth``, ``make pnr``
+   * - Coverage and formal targets, ``make pnr``
      - Not written.
    * - Mutant rows of units without passing tests of their own (snoop, data,
        partition, memory port, ingress, top)
@@ -138,9 +139,14 @@ measured by ``make test`` at the 256-set configuration with four slices, a
    * - The Murphi protocol model runs three requests per start state.
      - Bigger runs exceed five minutes; Bolster-LLC Protocol Models lists
        what is left out.
-   * - No static timing analysis has been run.
-     - The deepest paths (hazard CAM, 96-way pick, P4 decision) are judged by
-       eye only.
+   * - Static timing runs on the netlist before placement only.
+     - Nets that cross a kept module boundary are not buffered, wires have no
+       delay, and recovery and removal on the reset tree are not checked. The
+       hazard CAM, the 96-way pick and the P4 decision pass at this stage,
+       which says nothing yet about them after layout.
+   * - ABC takes about 25 minutes of CPU on the hazard CAM and chains.
+     - It is about half of the slice's synthesis time, and the tracker table alone
+       took 38 CPU minutes.
    * - An AXI write error loses the line's data (DR-8).
      - The data has left the WBB when the error arrives. It is logged as fatal
        and raises the interrupt.
@@ -152,6 +158,18 @@ measured by ``make test`` at the 256-set configuration with four slices, a
      - The way is treated as invalid and its PartID cannot be trusted, so no
        counter is decremented. The error is logged as fatal, and only a
        reset makes the counter exact again.
+   * - The cluster agents send WriteBack and Evict with an unset PartID.
+     - A WriteBack that misses allocates, or is charged in ``PART_BW_WR``,
+       in whatever partition the flit names, so the random tests move the
+       monitors of arbitrary partitions. ``dir_part_bw`` therefore uses only
+       WriteBacks that hit.
+   * - A tag double-bit error can lose a dirty line and leave ``PART_OCC``
+       inexact.
+     - The way is treated as invalid. The error is logged as fatal.
+   * - The partition and stash scoreboards see the tag, SF and data arrays
+       through a shadow rebuilt from the wrappers' write ports.
+     - A bit inverted by the RAM model's ``backdoor_flip`` is missed, so
+       these checks cannot run together with backdoor error injection.
    * - The energy proxy counts one enable per logical data macro.
      - The RAM wrapper spreads a 576-bit row over several physical macros.
    * - A resend without a PCrdGrant, a flit sent without a credit, and a
