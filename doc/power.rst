@@ -174,9 +174,30 @@ covers the P5 row write of a pass, which may be a maintenance pass with no
 tracker behind it. A REQ flit that arrives in cycle T is at the head of the
 ingress queue, and so counts as activity, in T+1. Its tracker is allocated in
 T+1 at the earliest and picked two cycles later, in T+3, when the pick is
-open again, so the wake costs a request nothing. A maintenance pick after
-sleep waits two cycles. These figures follow from the documented latencies
-of the ingress and the tracker table and were not measured.
+open again, so the wake costs a request nothing. These figures follow from
+the documented latencies of the ingress and the tracker table and were not
+measured.
+
+The cost of the wake is listed below. It applies only after an idle period,
+because the macros sleep only after at least 8 consecutive cycles without
+activity and every live tracker or BI and every pass in P1 is activity. While
+passes flow, or any transaction is live, the macros stay awake and the pick
+is never blocked by them.
+
+.. list-table:: Wake cost
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event after sleep
+     - Pick blocked
+   * - Activity first seen in cycle T
+     - Cycles T and T+1, first pick in T+2
+   * - First request (REQ flit arriving in T)
+     - None, its tracker is picked in T+3 at the earliest
+   * - First maintenance pick (sweep, scrub, drain, flush)
+     - Two cycles
+   * - Return from RETENTION
+     - One cycle after the accept
 
 3 Ports
 =======
