@@ -6,3 +6,4 @@ dv/tests/blr_test_pkg.sv
 dv/env/blr_slice_if.sv
 dv/tb/blr_tb_top.sv
 dv/env/blr_ram_probe.sv
+dv/env/blr_power_probe.sv

@@ -1,5 +1,5 @@
 // =============================================================================
-// blr_ctrl_agents.svh : APB4 requester and PMU agent
+// blr_ctrl_agents.svh : APB4 requester
 // =============================================================================
 
 // Each transfer follows the testbench timing: drive 2 after the rising edge,
@@ -80,61 +80,6 @@ class blr_apb_agent;
     read(addr, d);
     if ((d & mask) !== (exp & mask))
       tb_error($sformatf("apb %0d: 0x%03h reads %08h, expected %08h (mask %08h)", slice, addr, d, exp, mask));
-  endtask
-
-endclass
-
-class blr_pmu_agent;
-
-  virtual blr_slice_if vif;
-  int unsigned         slice;
-
-  function new(virtual blr_slice_if vif, int unsigned slice);
-    this.vif   = vif;
-    this.slice = slice;
-  endfunction
-
-  function void idle();
-    vif.pmu_req   = 1'b0;
-    vif.pmu_state = PWR_ON;
-  endfunction
-
-  // Returns 1 when accepted, 0 when denied
-  task automatic request(pwr_state_e state, output bit accepted, input int unsigned limit = 100000);
-    int unsigned n = 0;
-    @(posedge vif.clk_i);
-    #2;
-    vif.pmu_state = state;
-    @(posedge vif.clk_i);
-    #2;
-    vif.pmu_req = 1'b1;
-    forever begin
-      #6;
-      if (vif.pmu_accept === 1'b1 || vif.pmu_deny === 1'b1) break;
-      if (++n > limit) begin
-        tb_error($sformatf("pmu %0d: no answer to %s in %0d cycles", slice, state.name(), limit));
-        accepted = 0;
-        vif.pmu_req = 1'b0;
-        return;
-      end
-      @(posedge vif.clk_i);
-      #2;
-    end
-    accepted = vif.pmu_accept;
-    @(posedge vif.clk_i);
-    #2;
-    vif.pmu_req = 1'b0;
-    n = 0;
-    forever begin
-      #6;
-      if (vif.pmu_accept !== 1'b1 && vif.pmu_deny !== 1'b1) break;
-      if (++n > 1000) begin
-        tb_error($sformatf("pmu %0d: answer held after the request dropped", slice));
-        break;
-      end
-      @(posedge vif.clk_i);
-      #2;
-    end
   endtask
 
 endclass

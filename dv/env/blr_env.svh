@@ -29,6 +29,7 @@ class blr_env;
       mem[s].vif  = vif[s];
       apb[s]      = new(vif[s], s);
       pmu[s]      = new(vif[s], s);
+      pmu[s].env  = this;
     end
     for (int c = 0; c < CLUSTERS; c++) begin
       blr_cluster_view view;
@@ -49,6 +50,10 @@ class blr_env;
       vif[s].node_id = NODE_W'(cfg.slice_base + s);
       apb[s].idle();
       pmu[s].idle();
+    end
+    for (int s = 0; s < 4; s++) begin
+      automatic int unsigned k = s;
+      fork pmu[k].monitor(); join_none
     end
     mesh.reset();
     forever begin

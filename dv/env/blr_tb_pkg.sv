@@ -12,6 +12,7 @@ package blr_tb_pkg;
   `include "blr_agents.svh"
   `include "blr_axi_mem.svh"
   `include "blr_ctrl_agents.svh"
+  `include "blr_pmu_agent.svh"
   `include "blr_env.svh"
 
 endpackage

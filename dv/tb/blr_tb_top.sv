@@ -130,6 +130,22 @@ module blr_tb_top;
     .read_count   (read_count),
     .write_count  (write_count)
   );
+
+  bind blr_ram_sp blr_ram_power_probe #(
+    .WIDTH (WIDTH),
+    .DEPTH (DEPTH)
+  ) u_tb_power_probe (
+    .clk_i        (clk_i),
+    .sleep_i      (sleep_i),
+    .pgate_i      (pgate_i),
+    .access_count (access_count)
+  );
+
+  bind blr_data_array blr_bank_power_probe u_tb_bank_probe (
+    .clk_i       (clk_i),
+    .bank_clk_en (bank_clk_en_o),
+    .group_gate  (group_gate_i)
+  );
 `endif
 
   // ===========================================================================

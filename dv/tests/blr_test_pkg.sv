@@ -11,6 +11,8 @@ package blr_test_pkg;
   `include "blr_tests_directed.svh"
   `include "blr_tests_random.svh"
   `include "blr_tests_perf.svh"
+  `include "blr_tests_power.svh"
+  `include "blr_tests_maint.svh"
 
   // ===========================================================================
   // Test selection by name
@@ -46,6 +48,20 @@ package blr_test_pkg;
       "hit_rate":       begin blr_test_hit_rate     t = new(); return t; end
       "miss_rate":      begin blr_test_miss_rate    t = new(); return t; end
       "energy":         begin blr_test_energy       t = new(); return t; end
+      "pwr_transitions": begin blr_test_pwr_transitions t = new(); return t; end
+      "pwr_random":      begin blr_test_pwr_random      t = new(); return t; end
+      "pwr_retention":   begin blr_test_pwr_retention   t = new(); return t; end
+      "pwr_off_dirty":   begin blr_test_pwr_off_dirty   t = new(); return t; end
+      "pwr_off_abort":   begin blr_test_pwr_off_abort   t = new(); return t; end
+      "pwr_way_fill":    begin blr_test_pwr_way_fill    t = new(); return t; end
+      "pwr_maint_deny":  begin blr_test_pwr_maint_deny  t = new(); return t; end
+      "pwr_gated":       begin blr_test_pwr_gated       t = new(); return t; end
+      "pwr_bank_idle":   begin blr_test_pwr_bank_idle   t = new(); return t; end
+      "pwr_drain":       begin blr_test_pwr_drain       t = new(); return t; end
+      "pwr_reset_drain": begin blr_test_pwr_reset_drain t = new(); return t; end
+      "maint_ops":       begin blr_test_maint_ops       t = new(); return t; end
+      "maint_scrub":     begin blr_test_maint_scrub     t = new(); return t; end
+      "ecc":             begin blr_test_ecc             t = new(); return t; end
       default:          return null;
     endcase
   endfunction

@@ -1,0 +1,85 @@
+// =============================================================================
+// blr_power_probe.sv : RAM enables, gating and bank clock enables
+// =============================================================================
+
+// Bound into every blr_ram_sp. Tag banks, SF banks and data way groups are
+// told apart by their row width, and the slice index comes from the path.
+module blr_ram_power_probe
+  import blr_pkg::*;
+#(
+  parameter int unsigned WIDTH = 32,
+  parameter int unsigned DEPTH = 64
+) (
+  input logic             clk_i,
+  input logic             sleep_i,
+  input logic             pgate_i,
+  input longint unsigned  access_count
+);
+
+  int id = -1;
+
+  initial begin
+    string       path = $sformatf("%m");
+    int          slice = -1;
+    int unsigned kind;
+    for (int i = 0; i + 9 < path.len(); i++)
+      if (path.substr(i, i + 7) == "g_slice[") slice = path.getc(i + 8) - "0";
+    kind = WIDTH == LINE_CW   ? blr_tb_pkg::RAM_DATA
+         : WIDTH == TAG_ROW_W ? blr_tb_pkg::RAM_TAG
+         : WIDTH == SF_ROW_W  ? blr_tb_pkg::RAM_SF
+         : blr_tb_pkg::RAM_OTHER;
+    if (slice >= 0 && kind != blr_tb_pkg::RAM_OTHER)
+      id = blr_tb_pkg::ram_register(slice, kind, DEPTH, WIDTH, path);
+`ifdef BLR_RAM_BACKDOOR
+    blr_tb_pkg::ram_backdoor = 1'b1;
+`endif
+  end
+
+  always @(posedge clk_i)
+    if (id >= 0) begin
+      blr_tb_pkg::ram_access[id] = access_count;
+      blr_tb_pkg::ram_gated[id]  = pgate_i === 1'b1;
+      blr_tb_pkg::ram_sleep[id]  = sleep_i === 1'b1;
+      if (pgate_i === 1'b1) blr_tb_pkg::ram_gated_cycles[id]++;
+
+      // Test-only error injection through the model's backdoor
+      while (blr_tb_pkg::ram_flips[id].size() != 0) begin
+        blr_tb_pkg::ram_flip_t f = blr_tb_pkg::ram_flips[id].pop_front();
+`ifdef BLR_RAM_BACKDOOR
+        blr_ram_sp.g_flop.backdoor_flip(f.row, f.bit_index);
+        blr_tb_pkg::ram_flips_done++;
+`else
+        blr_tb_pkg::ram_flips_missed++;
+`endif
+      end
+    end
+
+endmodule
+
+// Bound into blr_data_array: the bank clock-gate enables and the group gates
+module blr_bank_power_probe
+  import blr_pkg::*;
+(
+  input logic                  clk_i,
+  input logic [BANKS-1:0]      bank_clk_en,
+  input logic [WAY_GROUPS-1:0] group_gate
+);
+
+  int slice = -1;
+
+  initial begin
+    string path = $sformatf("%m");
+    for (int i = 0; i + 9 < path.len(); i++)
+      if (path.substr(i, i + 7) == "g_slice[") slice = path.getc(i + 8) - "0";
+    if (slice >= 0) blr_tb_pkg::bank_probe_found[slice] = 1'b1;
+  end
+
+  always @(posedge clk_i)
+    if (slice >= 0) begin
+      blr_tb_pkg::bank_cycles[slice]++;
+      for (int b = 0; b < BANKS; b++)
+        if (bank_clk_en[b] !== 1'b0) blr_tb_pkg::bank_en_cycles[slice][b]++;
+      blr_tb_pkg::group_gate_now[slice] = group_gate;
+    end
+
+endmodule

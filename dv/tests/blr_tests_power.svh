@@ -1,0 +1,880 @@
+// =============================================================================
+// blr_tests_power.svh : power states, way drain and energy targets
+// =============================================================================
+
+// =============================================================================
+// Shared helpers of the power, maintenance and ECC tests
+// =============================================================================
+class blr_test_power extends blr_test;
+
+  localparam logic [11:0] R_CTRL        = 12'h004;
+  localparam logic [11:0] R_STATUS      = 12'h008;
+  localparam logic [11:0] R_SCRUB_INTVL = 12'h010;
+  localparam logic [11:0] R_PWR_CFG     = 12'h014;
+  localparam logic [11:0] R_MAINT_CMD   = 12'h018;
+  localparam logic [11:0] R_MAINT_LO    = 12'h01C;
+  localparam logic [11:0] R_MAINT_HI    = 12'h020;
+  localparam logic [11:0] R_PART_MASK   = 12'h080;
+  localparam logic [11:0] R_PART_OCC    = 12'h180;
+  localparam logic [11:0] R_ERR_STATUS  = 12'h300;
+  localparam logic [11:0] R_ERR_LOC     = 12'h30C;
+  localparam logic [11:0] R_IRQ_STATUS  = 12'h340;
+  localparam logic [11:0] R_IRQ_ENABLE  = 12'h344;
+  localparam logic [11:0] R_EVT_CNT     = 12'h400;
+
+  // AXI traffic per line, all slices
+  int unsigned reads_of[line_addr_t];
+  int unsigned writes_of[line_addr_t];
+  longint      writes_in_flight_max[4];
+  bit          watching;
+
+  task start();
+    super.start();
+    if (!watching) begin
+      watching = 1;
+      fork
+        watch_axi();
+      join_none
+    end
+  endtask
+
+  task automatic watch_axi();
+    forever begin
+      @(posedge env.vif[0].clk_i);
+      #8;
+      for (int s = 0; s < cfg.slices; s++) begin
+        virtual blr_slice_if v = env.vif[s];
+        longint n;
+        if (v.rst_ni !== 1'b1) continue;
+        if (v.arvalid === 1'b1 && v.arready === 1'b1) reads_of[v.araddr[PA_W-1:OFFSET_W]]++;
+        if (v.awvalid === 1'b1 && v.awready === 1'b1) writes_of[v.awaddr[PA_W-1:OFFSET_W]]++;
+        n = writes_in_flight(s);
+        if (n > writes_in_flight_max[s]) writes_in_flight_max[s] = n;
+      end
+    end
+  endtask
+
+  // Write addresses accepted and not yet answered by B
+  function longint writes_in_flight(int unsigned s);
+    return env.mem[s].aw_q.size() + env.mem[s].wr_pend.size() + (env.mem[s].b_active ? 1 : 0);
+  endfunction
+
+  function int unsigned reads(line_addr_t la);
+    return reads_of.exists(la) ? reads_of[la] : 0;
+  endfunction
+
+  function int unsigned writes(line_addr_t la);
+    return writes_of.exists(la) ? writes_of[la] : 0;
+  endfunction
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  task automatic rd(int unsigned s, logic [11:0] addr, output logic [31:0] data);
+    env.apb[s].read(addr, data);
+  endtask
+
+  task automatic wr(int unsigned s, logic [11:0] addr, logic [31:0] data);
+    env.apb[s].write(addr, data);
+  endtask
+
+  task automatic evt(int unsigned s, int unsigned n, output longint value);
+    logic [31:0] d;
+    rd(s, R_EVT_CNT + 12'(4 * n), d);
+    value = d;
+  endtask
+
+  task automatic part_occ(int unsigned s, int unsigned p, output int unsigned occ);
+    logic [31:0] d;
+    rd(s, R_PART_OCC + 12'(4 * p), d);
+    occ = d[16:0];
+  endtask
+
+  task automatic expect_power(int unsigned s, pwr_state_e st, string when);
+    logic [31:0] d;
+    rd(s, R_STATUS, d);
+    if (d[3:2] != 2'(st))
+      tb_error($sformatf("slice %0d %s: STATUS.power_state %0d, expected %s", s, when, d[3:2], st.name()));
+  endtask
+
+  task automatic wait_init_done(int unsigned s, int unsigned limit = 50000);
+    logic [31:0] d;
+    longint      t0 = tb_cycle;
+    do begin
+      rd(s, R_STATUS, d);
+      if (tb_cycle - t0 > limit) begin
+        tb_error($sformatf("slice %0d: STATUS.init_done not set in %0d cycles", s, limit));
+        return;
+      end
+    end while (!d[0]);
+  endtask
+
+  // One request with the expected answer. An accepted change of state must
+  // show in STATUS.power_state and set IRQ_STATUS[4].
+  task automatic pmu(int unsigned s, pwr_state_e to, pmu_pred_e want, string when, output bit ok);
+    logic [31:0] d;
+    pwr_state_e  from = env.pmu[s].state;
+    pmu_pred_e   table_pred = env.pmu[s].predict(to, COND_UNKNOWN, COND_UNKNOWN);
+    if (table_pred != PMU_FREE && want != PMU_FREE && table_pred != want)
+      tb_error($sformatf("pmu %0d: test and agent table disagree on %s to %s", s, from.name(), to.name()));
+    wr(s, R_IRQ_STATUS, 32'h10);
+    env.pmu[s].request_checked(to, want, ok);
+    if (want != PMU_FREE && ok != (want == PMU_ACCEPT))
+      $display("  (%s, slice %0d)", when, s);
+    if (ok && from != to) begin
+      expect_power(s, to, when);
+      rd(s, R_IRQ_STATUS, d);
+      if (!d[4]) tb_error($sformatf("slice %0d %s: IRQ_STATUS[4] clear after an accepted change", s, when));
+      wr(s, R_IRQ_STATUS, 32'h10);
+    end else if (!ok) expect_power(s, from, when);
+  endtask
+
+  // ===========================================================================
+  // Maintenance
+  // ===========================================================================
+  task automatic maint_start(int unsigned s, int unsigned op, int unsigned part = 0,
+                             line_addr_t la = '0, int unsigned set = 0, int unsigned way = 0);
+    wr(s, R_IRQ_STATUS, 32'h8);
+    wr(s, R_MAINT_LO, la[31:0]);
+    wr(s, R_MAINT_HI, {4'(way), 4'b0, 12'(set), 6'b0, la[41:32]});
+    wr(s, R_MAINT_CMD, {19'b0, 5'(part), 5'b0, 3'(op)});
+  endtask
+
+  // Returns the cycles from the call until busy read 0
+  task automatic maint_wait(int unsigned s, string what, output longint cycles,
+                            input bit irq_enabled = 0, input int unsigned limit = 400000);
+    logic [31:0] cmd;
+    logic [31:0] st;
+    longint      t0 = tb_cycle;
+    forever begin
+      rd(s, R_MAINT_CMD, cmd);
+      rd(s, R_STATUS, st);
+      if (!cmd[31]) break;
+      if (!st[4]) tb_error($sformatf("slice %0d %s: MAINT_CMD.busy set but STATUS.maint_busy clear", s, what));
+      if (tb_cycle - t0 > limit) begin
+        tb_error($sformatf("slice %0d %s: maintenance still busy after %0d cycles", s, what, limit));
+        break;
+      end
+      env.cycles(20);
+    end
+    cycles = tb_cycle - t0;
+    rd(s, R_STATUS, st);
+    if (st[4]) tb_error($sformatf("slice %0d %s: STATUS.maint_busy set after MAINT_CMD.busy cleared", s, what));
+    rd(s, R_IRQ_STATUS, st);
+    if (!st[3]) tb_error($sformatf("slice %0d %s: IRQ_STATUS[3] clear after the operation", s, what));
+    if (irq_enabled && env.vif[s].irq !== 1'b1)
+      tb_error($sformatf("slice %0d %s: irq_o low with IRQ_STATUS[3] and IRQ_ENABLE[3] set", s, what));
+    wr(s, R_IRQ_STATUS, 32'h8);
+  endtask
+
+  task automatic expect_maint_busy(int unsigned s, string what);
+    logic [31:0] cmd;
+    rd(s, R_MAINT_CMD, cmd);
+    if (!cmd[31]) tb_error($sformatf("slice %0d %s: MAINT_CMD.busy not set while the operation runs", s, what));
+  endtask
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+  // Full-line WriteUniques from the I/O agent, many at once
+  task automatic io_fill(ref line_addr_t q[$], input int unsigned max_out = 32);
+    int unsigned next = 0;
+    while (next < q.size()) begin
+      if (env.io.outstanding() < max_out && !env.io.busy_line.exists(q[next])
+          && env.io.write(q[next], '1, -1)) next++;
+      else env.cycles(1);
+    end
+    env.wait_quiet();
+  endtask
+
+  // Reads from every cluster, many at once
+  task automatic read_all(ref line_addr_t q[$]);
+    int unsigned next = 0;
+    while (next < q.size()) begin
+      for (int c = 0; c < CLUSTERS && next < q.size(); c++)
+        if (env.cl[c].access(q[next], 1'b0)) next++;
+      env.cycles(1);
+    end
+    env.wait_quiet();
+  endtask
+
+  // A read that keeps memory busy for about lat cycles
+  task automatic hold_busy(int unsigned s, int unsigned c, line_addr_t la, int unsigned lat);
+    longint t0 = tb_cycle;
+    int unsigned keep = cfg.rd_lat;
+    cfg.rd_lat = lat;
+    load(c, la, 0);
+    while (env.mem[s].rd_pend.size() == 0 && tb_cycle - t0 < 2000) env.cycles(1);
+    cfg.rd_lat = keep;
+    if (env.mem[s].rd_pend.size() == 0) tb_error($sformatf("slice %0d: no memory read for 0x%011h", s, la));
+  endtask
+
+  function void memory_matches(line_addr_t la, string when);
+    int unsigned s = cfg.slice_of(la);
+    blr_scoreboard::gold_t g = env.sb.get(la);
+    if (g.unknown) return;
+    if (env.mem[s].peek(la) !== g.data)
+      tb_error($sformatf("%s: memory holds stale data for 0x%011h", when, la));
+  endfunction
+
+  function void report_pmu();
+    for (int s = 0; s < cfg.slices; s++) env.pmu[s].report();
+  endfunction
+
+endclass
+
+// =============================================================================
+// Every transition and every deny case of the power-state table
+// =============================================================================
+class blr_test_pwr_transitions extends blr_test_power;
+
+  typedef struct {
+    pwr_state_e to;
+    pmu_pred_e  want;
+  } step_t;
+
+  virtual task body();
+    bit         ok;
+    step_t      idle_steps[$];
+    line_addr_t a;
+    start();
+    idle_steps = '{
+      '{PWR_ON,           PMU_ACCEPT},
+      '{PWR_WAYS_REDUCED, PMU_ACCEPT},
+      '{PWR_WAYS_REDUCED, PMU_ACCEPT},
+      '{PWR_RETENTION,    PMU_ACCEPT},
+      '{PWR_ON,           PMU_DENY},
+      '{PWR_OFF,          PMU_DENY},
+      '{PWR_RETENTION,    PMU_ACCEPT},
+      '{PWR_WAYS_REDUCED, PMU_ACCEPT},
+      '{PWR_OFF,          PMU_ACCEPT},
+      '{PWR_WAYS_REDUCED, PMU_DENY},
+      '{PWR_RETENTION,    PMU_DENY},
+      '{PWR_OFF,          PMU_ACCEPT},
+      '{PWR_ON,           PMU_ACCEPT},
+      '{PWR_RETENTION,    PMU_ACCEPT},
+      '{PWR_WAYS_REDUCED, PMU_DENY},
+      '{PWR_OFF,          PMU_DENY},
+      '{PWR_ON,           PMU_ACCEPT},
+      '{PWR_OFF,          PMU_ACCEPT},
+      '{PWR_ON,           PMU_ACCEPT},
+      '{PWR_WAYS_REDUCED, PMU_ACCEPT},
+      '{PWR_ON,           PMU_ACCEPT}
+    };
+
+    // Idle slice, every slice
+    for (int s = 0; s < cfg.slices; s++) begin
+      wr(s, R_IRQ_ENABLE, 32'h10);
+      foreach (idle_steps[i]) begin
+        pwr_state_e from = env.pmu[s].state;
+        pmu(s, idle_steps[i].to, idle_steps[i].want,
+            $sformatf("idle step %0d %s to %s", i, from.name(), idle_steps[i].to.name()), ok);
+        if (env.pmu[s].state == PWR_ON && from == PWR_OFF) wait_init_done(s);
+      end
+      wr(s, R_IRQ_ENABLE, 32'h0);
+    end
+
+    // Busy: a memory read outstanding through each request
+    a = line_of(0, 400);
+    hold_busy(0, 0, a, 3000);
+    pmu(0, PWR_RETENTION, PMU_DENY, "RETENTION with a read outstanding", ok);
+    pmu(0, PWR_OFF, PMU_DENY, "OFF with a read outstanding", ok);
+    pmu(0, PWR_WAYS_REDUCED, PMU_ACCEPT, "WAYS_REDUCED with a read outstanding", ok);
+    if (env.mem[0].rd_pend.size() == 0) tb_error("the read finished before the busy cases were asked");
+    pmu(0, PWR_RETENTION, PMU_DENY, "RETENTION from WAYS_REDUCED with a read outstanding", ok);
+    pmu(0, PWR_OFF, PMU_DENY, "OFF from WAYS_REDUCED with a read outstanding", ok);
+    pmu(0, PWR_ON, PMU_ACCEPT, "ON from WAYS_REDUCED with a read outstanding", ok);
+    wait_line(0, a);
+
+    // Interrupt follows IRQ_ENABLE[4]
+    env.wait_quiet();
+    wr(0, R_IRQ_ENABLE, 32'h10);
+    env.pmu[0].request_checked(PWR_RETENTION, PMU_ACCEPT, ok);
+    env.cycles(2);
+    check(env.vif[0].irq === 1'b1, "irq_o low after a power-state change with IRQ_ENABLE[4] set");
+    env.pmu[0].request_checked(PWR_ON, PMU_ACCEPT, ok);
+    wr(0, R_IRQ_STATUS, 32'h10);
+    wr(0, R_IRQ_ENABLE, 32'h0);
+    env.cycles(2);
+    check(env.vif[0].irq === 1'b0, "irq_o high after IRQ_STATUS[4] was cleared");
+
+    load(1, a);
+    report_pmu();
+    env.final_check();
+  endtask
+endclass
+
+// =============================================================================
+// Random legal PMU sequences on every slice under random traffic
+// =============================================================================
+class blr_test_pwr_random extends blr_test_random;
+
+  int unsigned steps = 16;
+
+  virtual function void configure(blr_tb_cfg cfg);
+    super.configure(cfg);
+    cfg.ops = 2500;
+    void'($value$plusargs("pmu_steps=%d", steps));
+  endfunction
+
+  virtual task body();
+    start();
+    make_pool();
+    for (int c = 0; c < CLUSTERS; c++) env.cl[c].mode = blr_cluster::MODE_RANDOM;
+    env.io.active = 1;
+    fork
+      env.pmu[0].random_walk(steps);
+      env.pmu[1].random_walk(steps);
+      env.pmu[2].random_walk(steps);
+      env.pmu[3].random_walk(steps);
+    join
+    traffic(cfg.ops / 4);
+    for (int s = 0; s < cfg.slices; s++) env.pmu[s].report();
+    for (int s = 0; s < cfg.slices; s++)
+      if (env.pmu[s].state != PWR_ON && env.pmu[s].state != PWR_WAYS_REDUCED)
+        tb_error($sformatf("slice %0d left in %s", s, env.pmu[s].state.name()));
+    env.final_check();
+  endtask
+
+endclass
+
+// =============================================================================
+// RETENTION with flits arriving: pmu_active_o and the wake
+// =============================================================================
+class blr_test_pwr_retention extends blr_test_power;
+  pwr_state_e home_states[2] = '{PWR_ON, PWR_WAYS_REDUCED};
+
+  virtual task body();
+    bit          ok;
+    line_addr_t  q[$];
+    longint      dato0;
+    longint      rsp0;
+    pwr_state_e  home;
+    start();
+
+    foreach (home_states[i]) begin
+      home = home_states[i];
+      env.wait_quiet();
+      env.cycles(300);
+      if (home == PWR_WAYS_REDUCED) pmu(0, PWR_WAYS_REDUCED, PMU_ACCEPT, "WAYS_REDUCED before RETENTION", ok);
+      pmu(0, PWR_RETENTION, PMU_ACCEPT, "RETENTION while idle", ok);
+      if (!ok) continue;
+
+      // Reads to slice 0 wait in the link front
+      q.delete();
+      for (int c = 0; c < 8; c++) q.push_back(line_of(0, 500 + 16 * i + c));
+      dato0 = env.mesh.dato_count[0];
+      rsp0  = 0;
+      for (int o = 0; o < 8; o++) rsp0 += env.mesh.rsp_count[0][o];
+      foreach (q[c]) load(c, q[c], 0);
+      begin
+        longint t0 = tb_cycle;
+        while (env.vif[0].pmu_active !== 1'b1 && tb_cycle - t0 < 500) env.cycles(1);
+        check(env.vif[0].pmu_active === 1'b1, "pmu_active_o not raised by flits waiting in RETENTION");
+      end
+      env.cycles(200);
+      env.apb[0].expect_read(12'h000, 32'h424C_5201);
+      check(env.mesh.dato_count[0] == dato0, "CompData sent in RETENTION");
+      begin
+        longint rsp1 = 0;
+        for (int o = 0; o < 8; o++) rsp1 += env.mesh.rsp_count[0][o];
+        check(rsp1 == rsp0, "response sent in RETENTION");
+      end
+      foreach (q[c]) check(env.cl[c].by_line.exists(q[c]), "request completed in RETENTION");
+      check(env.vif[0].pmu_active === 1'b1, "pmu_active_o dropped while flits wait");
+
+      // The wake returns to the state RETENTION came from
+      pmu(0, home == PWR_ON ? PWR_WAYS_REDUCED : PWR_ON, PMU_DENY, "RETENTION to the other state", ok);
+      pmu(0, home, PMU_ACCEPT, "wake from RETENTION", ok);
+      foreach (q[c]) wait_line(c, q[c]);
+      env.cycles(10);
+      check(env.vif[0].pmu_active === 1'b0, "pmu_active_o high after the wake");
+      if (home == PWR_WAYS_REDUCED) pmu(0, PWR_ON, PMU_ACCEPT, "back to ON", ok);
+    end
+    report_pmu();
+    env.final_check();
+  endtask
+endclass
+
+// =============================================================================
+// OFF with dirty lines in every cluster and in the LLC, then ON and read back
+// =============================================================================
+class blr_test_pwr_off_dirty extends blr_test_power;
+  virtual function void configure(blr_tb_cfg cfg);
+    cfg.c_sets = 16;
+    cfg.c_ways = 4;
+  endfunction
+  virtual task body();
+    bit          ok;
+    line_addr_t  q[$];
+    int unsigned occ;
+    start();
+
+    // Dirty in the clusters: eight stores per cluster, over every slice
+    for (int c = 0; c < CLUSTERS; c++)
+      for (int i = 0; i < 8; i++) store(c, line_of(i % 4, 1000 + 8 * c + i), 0);
+    env.wait_quiet();
+
+    // Dirty in the LLC: write-backs and I/O writes
+    for (int c = 0; c < CLUSTERS; c++)
+      for (int i = 0; i < 2; i++) begin
+        line_addr_t x = line_of((c + i) % 4, 1200 + 2 * c + i);
+        store(c, x);
+        env.cl[c].evict_line(x);
+      end
+    for (int s = 0; s < cfg.slices; s++)
+      for (int i = 0; i < 32; i++) q.push_back(line_of(s, 1300 + i));
+    io_fill(q);
+    env.wait_quiet();
+    env.cycles(300);
+
+    for (int s = 0; s < cfg.slices; s++) pmu(s, PWR_OFF, PMU_ACCEPT, "OFF while idle", ok);
+    env.wait_quiet();
+
+    // Every SF entry was back-invalidated and every dirty line written
+    for (int c = 0; c < CLUSTERS; c++)
+      foreach (env.cl[c].st[la])
+        tb_error($sformatf("cluster %0d still holds 0x%011h in %s after OFF", c, la, env.cl[c].st[la].name()));
+    foreach (env.sb.gold[la]) memory_matches(la, "after OFF");
+
+    for (int s = 0; s < cfg.slices; s++) begin
+      pmu(s, PWR_ON, PMU_ACCEPT, "ON after OFF", ok);
+      wait_init_done(s);
+      for (int p = 0; p < 16; p++) begin
+        part_occ(s, p, occ);
+        if (occ != 0) tb_error($sformatf("slice %0d: PART_OCC[%0d] = %0d after OFF and ON", s, p, occ));
+      end
+    end
+    report_pmu();
+    env.final_check();
+  endtask
+endclass
+
+// =============================================================================
+// A request during the flush for OFF stops it, and the PMU is denied
+// =============================================================================
+class blr_test_pwr_off_abort extends blr_test_power;
+  virtual task body();
+    bit          ok;
+    line_addr_t  q[$];
+    longint      w0;
+    line_addr_t  a = line_of(0, 2990);
+    start();
+    for (int i = 0; i < 512; i++) q.push_back(line_of(0, 2000 + i));
+    io_fill(q);
+    env.cycles(300);
+
+    cfg.wr_lat = 1500;
+    w0 = env.mem[0].writes;
+    fork
+      env.pmu[0].request_checked(PWR_OFF, PMU_DENY, ok);
+      begin
+        longint t0 = tb_cycle;
+        while (env.mem[0].writes == w0 && tb_cycle - t0 < 5000) env.cycles(1);
+        check(env.mem[0].writes != w0, "the flush for OFF wrote nothing in 5000 cycles");
+        env.cycles(200);
+        load(3, a, 0);
+      end
+    join
+    cfg.wr_lat = 30;
+    expect_power(0, PWR_ON, "after the flush was stopped");
+    wait_line(3, a);
+    env.wait_quiet();
+    report_pmu();
+    env.final_check();
+  endtask
+endclass
+
+// =============================================================================
+// Way mask shrinking while a fill to the removed way is in flight, then
+// WAYS_REDUCED gating that way
+// =============================================================================
+class blr_test_pwr_way_fill extends blr_test_power;
+  virtual task body();
+    bit          ok;
+    line_addr_t  q[$];
+    line_addr_t  a;
+    longint      hits0;
+    longint      hits1;
+    longint      whits0;
+    longint      whits1;
+    int unsigned occ;
+    int unsigned r0;
+    start();
+    lines_in_set(0, set_t'(37), 1, q);
+    a = q[0];
+
+    // Fill reserved in way 12, the only way in partition 0's mask
+    wr(0, R_PART_MASK, 32'h0000_1000);
+    cfg.rd_lat = 1500;
+    store(0, a, 0);
+    begin
+      longint t0 = tb_cycle;
+      while (env.mem[0].rd_pend.size() == 0 && tb_cycle - t0 < 2000) env.cycles(1);
+      check(env.mem[0].rd_pend.size() != 0, "the fill's memory read was not issued");
+    end
+    wr(0, R_PART_MASK, 32'h0000_00FF);
+    wait_line(0, a);
+    cfg.rd_lat = 40;
+
+    // The line stays valid, hits and counts for its partition
+    evt(0, 10, whits0);
+    env.cl[0].evict_line(a);
+    wait_line(0, a);
+    env.wait_quiet();
+    evt(0, 10, whits1);
+    check(whits1 == whits0 + 1, "the write-back after the mask change did not hit the filled way");
+    evt(0, 0, hits0);
+    r0 = reads(a);
+    load(1, a);
+    evt(0, 0, hits1);
+    check(hits1 == hits0 + 1 && reads(a) == r0, "the line filled into a removed way does not hit");
+    part_occ(0, 0, occ);
+    check(occ == 1, $sformatf("PART_OCC[0] = %0d with one line filled, expected 1", occ));
+
+    // Gating group 3 drains way 12: the dirty line reaches memory
+    env.wait_quiet();
+    wr(0, R_PWR_CFG, 32'h0000_4008);
+    pmu(0, PWR_WAYS_REDUCED, PMU_ACCEPT, "WAYS_REDUCED gating the filled way", ok);
+    env.wait_quiet();
+    check(writes(a) >= 1, "the drain wrote nothing for the dirty line");
+    memory_matches(a, "after the drain");
+    part_occ(0, 0, occ);
+    check(occ == 0, $sformatf("PART_OCC[0] = %0d after its only line was drained", occ));
+    env.cl[1].evict_line(a);
+    r0 = reads(a);
+    load(2, a);
+    check(reads(a) == r0 + 1, "read after the drain did not go to memory");
+
+    pmu(0, PWR_ON, PMU_ACCEPT, "ON after WAYS_REDUCED", ok);
+    wr(0, R_PART_MASK, 32'h0000_FFFF);
+    wr(0, R_PWR_CFG, 32'h0000_400C);
+    report_pmu();
+    env.final_check();
+  endtask
+endclass
+
+// =============================================================================
+// Power-down requests during a partition flush are denied
+// =============================================================================
+class blr_test_pwr_maint_deny extends blr_test_power;
+  virtual task body();
+    bit          ok;
+    longint      cyc;
+    line_addr_t  mine[$];
+    line_addr_t  other;
+    int unsigned r0;
+    start();
+
+    // Dirty lines of partition 2 on slice 0, one clean line of partition 3
+    for (int i = 0; i < 256; i++) mine.push_back(line_of(0, 3000 + i));
+    foreach (mine[i]) begin
+      store(2, mine[i]);
+      env.cl[2].evict_line(mine[i]);
+    end
+    other = line_of(0, 3400);
+    load(3, other);
+    env.wait_quiet();
+    env.cycles(300);
+
+    cfg.wr_lat = 800;
+    maint_start(0, 3, 2);
+    expect_maint_busy(0, "partition flush");
+    pmu(0, PWR_WAYS_REDUCED, PMU_DENY, "WAYS_REDUCED during a partition flush", ok);
+    pmu(0, PWR_RETENTION, PMU_DENY, "RETENTION during a partition flush", ok);
+    pmu(0, PWR_OFF, PMU_DENY, "OFF during a partition flush", ok);
+    maint_wait(0, "partition flush", cyc);
+    cfg.wr_lat = 30;
+    env.wait_quiet();
+    foreach (mine[i]) memory_matches(mine[i], "after the partition flush");
+
+    // Partition 3 untouched, and the power-down goes through now
+    r0 = reads(other);
+    env.cl[3].evict_line(other);
+    load(4, other);
+    check(reads(other) == r0, "a line of another partition was flushed");
+    env.cycles(300);
+    pmu(0, PWR_WAYS_REDUCED, PMU_ACCEPT, "WAYS_REDUCED after the flush", ok);
+    pmu(0, PWR_ON, PMU_ACCEPT, "ON", ok);
+    report_pmu();
+    env.final_check();
+  endtask
+endclass
+
+// =============================================================================
+// Energy: gated ways see zero enables over a random mix
+// =============================================================================
+class blr_test_pwr_gated extends blr_test_random;
+
+  virtual function void configure(blr_tb_cfg cfg);
+    super.configure(cfg);
+    cfg.lines = 1024;
+    cfg.ops   = 4000;
+  endfunction
+
+  virtual task body();
+    bit              ok;
+    longint unsigned acc0[RAM_MAX];
+    longint unsigned gated0[RAM_MAX];
+    longint          t0;
+    start();
+    make_pool();
+    check(ram_count != 0, "no data-array RAM wrapper found by the power probe");
+    for (int s = 0; s < cfg.slices; s++) begin
+      env.pmu[s].request_checked(PWR_WAYS_REDUCED, PMU_ACCEPT, ok);
+      if (bank_probe_found[s] && group_gate_now[s] !== 4'b1100)
+        tb_error($sformatf("slice %0d: group gates %04b in WAYS_REDUCED with PWR_CFG groups 2 and 3",
+                           s, group_gate_now[s]));
+    end
+    env.cycles(4);
+    for (int i = 0; i < ram_count; i++) begin
+      acc0[i]   = ram_access[i];
+      gated0[i] = ram_gated_cycles[i];
+    end
+    t0 = tb_cycle;
+    traffic(cfg.ops);
+    for (int s = 0; s < cfg.slices; s++) begin
+      int unsigned     ids[$];
+      int unsigned     gated = 0;
+      int unsigned     idle_open = 0;
+      longint unsigned gated_en = 0;
+      ram_list(s, RAM_DATA, ids);
+      foreach (ids[k]) begin
+        int unsigned     i  = ids[k];
+        longint unsigned en = ram_access[i] - acc0[i];
+        bit              g  = ram_gated_cycles[i] - gated0[i] >= longint'(tb_cycle - t0) - 4;
+        if (g) begin
+          gated++;
+          gated_en += en;
+        end else if (en == 0) idle_open++;
+      end
+      $display("RESULT gated_way_enables_slice%0d %0d target 0 (gated data macros %0d of %0d, window %0d cycles)",
+               s, gated_en, gated, ids.size(), tb_cycle - t0);
+      if (gated != 8)
+        tb_error($sformatf("slice %0d: %0d data way-group macros gated in WAYS_REDUCED, expected 8", s, gated));
+      if (gated_en != 0)
+        tb_error($sformatf("slice %0d: gated ways saw %0d enables", s, gated_en));
+      if (idle_open != 0)
+        tb_error($sformatf("slice %0d: %0d ungated data macros saw no enable over the mix", s, idle_open));
+    end
+    for (int s = 0; s < cfg.slices; s++) env.pmu[s].request_checked(PWR_ON, PMU_ACCEPT, ok);
+    env.final_check();
+  endtask
+
+endclass
+
+// =============================================================================
+// Energy: bank clock enables off at least 70 % of cycles at 20 % load
+// =============================================================================
+// Load is requests accepted per cycle per slice (EVT_CNT[9]), 0.2 being 20 %.
+class blr_test_pwr_bank_idle extends blr_test_random;
+
+  int unsigned window = 20000;
+
+  virtual function void configure(blr_tb_cfg cfg);
+    super.configure(cfg);
+    cfg.lines      = 2048;
+    cfg.c_issue_pm = 60;
+    cfg.io_issue_pm = 20;
+    void'($value$plusargs("window=%d", window));
+    void'($value$plusargs("issue=%d", cfg.c_issue_pm));
+  endfunction
+
+  virtual task body();
+    logic [31:0] d;
+    longint      req0[4];
+    real         worst = 1.0;
+    start();
+    make_pool();
+    for (int s = 0; s < cfg.slices; s++)
+      check(bank_probe_found[s], $sformatf("slice %0d: no bank clock-enable probe in blr_data_array", s));
+    for (int c = 0; c < CLUSTERS; c++) env.cl[c].mode = blr_cluster::MODE_RANDOM;
+    env.io.active = 1;
+    env.cycles(3000);
+    for (int s = 0; s < cfg.slices; s++) begin
+      env.apb[s].read(12'h424, d);
+      req0[s] = d;
+      bank_counts_clear(s);
+    end
+    env.cycles(window);
+    for (int s = 0; s < cfg.slices; s++) begin
+      real load;
+      env.apb[s].read(12'h424, d);
+      load = real'(longint'(d) - req0[s]) / real'(bank_cycles[s]);
+      for (int b = 0; b < BANKS; b++) begin
+        real off = bank_cycles[s] == 0 ? 0.0 : 1.0 - real'(bank_en_cycles[s][b]) / real'(bank_cycles[s]);
+        if (off < worst) worst = off;
+        $display("RESULT bank_clock_off_slice%0d_bank%0d %0.3f target 0.70 load %0.3f", s, b, off, load);
+      end
+      if (load < 0.15 || load > 0.25)
+        tb_error($sformatf("slice %0d: load %0.3f requests per cycle, outside the 20 %% mix (0.15 to 0.25)",
+                           s, load));
+    end
+    $display("RESULT bank_clock_off_min %0.3f target 0.70 window %0d sets %0d", worst, window, SETS);
+    if (worst < 0.70) tb_error($sformatf("bank clock enables off %0.3f of cycles, target 0.70", worst));
+    env.final_check();
+  endtask
+
+endclass
+
+// =============================================================================
+// Drain of 8 fully dirty ways against the drain and hit-rate targets
+// =============================================================================
+// At 256 sets the drain covers 2,048 lines and the target scales to 6,000
+// cycles; at 2,048 sets it is 16,384 lines within 48,000 cycles.
+class blr_test_pwr_drain extends blr_test_power;
+
+  int unsigned window = 2000;
+
+  virtual function void configure(blr_tb_cfg cfg);
+    cfg.c_sets     = 4;
+    cfg.c_ways     = 2;
+    cfg.c_max_out  = 16;
+    cfg.lat        = 8;
+    cfg.jitter     = 2;
+    cfg.bp_pm      = 0;
+    cfg.rd_lat     = 100;
+    cfg.wr_lat     = 100;
+    cfg.mem_jitter = 0;
+    cfg.ready_pm   = 1000;
+    cfg.watchdog   = 50000;
+  endfunction
+
+  virtual task body();
+    bit          ok;
+    line_addr_t  low[$];
+    line_addr_t  high[$];
+    line_addr_t  q[$];
+    int unsigned occ;
+    longint      dato0;
+    longint      t_req;
+    longint      t_ans;
+    longint      w0;
+    real         unloaded;
+    real         during;
+    real         limit = 48000.0 * SETS / 2048.0;
+    start();
+    for (int x = 0; x < SETS; x++) begin
+      lines_in_set(0, set_t'(x), WAYS, q);
+      for (int i = 0; i < WAYS; i++) if (i < WAYS / 2) low.push_back(q[i]); else high.push_back(q[i]);
+    end
+
+    // Ways 0 to 7 first, then ways 8 to 15 fully dirty
+    io_fill(low);
+    io_fill(high);
+    part_occ(0, 1, occ);
+    check(occ == SETS * WAYS, $sformatf("PART_OCC[1] = %0d after filling every way, expected %0d",
+                                       occ, SETS * WAYS));
+    env.cycles(300);
+
+    // Unloaded hit rate on the ways that stay
+    for (int c = 0; c < CLUSTERS; c++) begin
+      env.cl[c].pool = low;
+      env.cl[c].mode = blr_cluster::MODE_READS;
+    end
+    env.cycles(500);
+    dato0 = env.mesh.dato_count[0];
+    env.cycles(window);
+    unloaded = real'(env.mesh.dato_count[0] - dato0) / window;
+
+    // Drain groups 2 and 3 with the reads running
+    wr(0, R_PWR_CFG, 32'h0000_400C);
+    writes_in_flight_max[0] = 0;
+    w0    = env.mem[0].writes;
+    dato0 = env.mesh.dato_count[0];
+    t_req = tb_cycle;
+    fork
+      env.pmu[0].request_checked(PWR_WAYS_REDUCED, PMU_ACCEPT, ok, 400000);
+      begin
+        while (env.vif[0].pmu_accept !== 1'b1 && env.vif[0].pmu_deny !== 1'b1) env.cycles(1);
+        t_ans  = tb_cycle;
+        during = real'(env.mesh.dato_count[0] - dato0) / real'(t_ans - t_req);
+      end
+    join
+    for (int c = 0; c < CLUSTERS; c++) env.cl[c].mode = blr_cluster::MODE_IDLE;
+    env.wait_quiet();
+
+    $display("RESULT drain_cycles %0d target %0d lines %0d sets %0d", t_ans - t_req, int'(limit),
+             SETS * WAYS / 2, SETS);
+    $display("RESULT drain_writes %0d", env.mem[0].writes - w0);
+    $display("RESULT drain_writes_in_flight_max %0d limit 48", writes_in_flight_max[0]);
+    $display("RESULT drain_hit_rate %0.3f unloaded %0.3f ratio %0.3f target 0.50", during, unloaded,
+             unloaded == 0.0 ? 0.0 : during / unloaded);
+    check(ok, "WAYS_REDUCED denied with no maintenance running");
+    check(real'(t_ans - t_req) <= limit, $sformatf("drain took %0d cycles, target %0d", t_ans - t_req, int'(limit)));
+    check(writes_in_flight_max[0] <= 48, $sformatf("%0d writes in flight during the drain",
+                                                   writes_in_flight_max[0]));
+    check(unloaded > 0.0 && during >= 0.5 * unloaded,
+          $sformatf("hits during the drain %0.3f per cycle, below half of %0.3f", during, unloaded));
+    foreach (high[i]) memory_matches(high[i], "after the drain");
+    part_occ(0, 1, occ);
+    check(occ == SETS * WAYS / 2, $sformatf("PART_OCC[1] = %0d after draining 8 ways, expected %0d",
+                                           occ, SETS * WAYS / 2));
+    pmu(0, PWR_ON, PMU_ACCEPT, "ON after the drain", ok);
+    env.final_check();
+  endtask
+
+endclass
+
+// =============================================================================
+// Reset of the domain in mid-drain, then an access in the first cycle after it
+// =============================================================================
+class blr_test_pwr_reset_drain extends blr_test_power;
+  virtual task body();
+    bit          ok;
+    line_addr_t  q[$];
+    longint      w0;
+    longint      t_ans = -1;
+    longint      t_credit = -1;
+    start();
+    for (int x = 0; x < SETS; x += 2) begin
+      line_addr_t s[$];
+      lines_in_set(0, set_t'(x), WAYS, s);
+      for (int i = WAYS / 2; i < WAYS; i++) q.push_back(s[i]);
+      for (int i = 0; i < WAYS / 2; i++) q.push_front(s[i]);
+    end
+    io_fill(q);
+    env.cycles(300);
+
+    // The request stays up through the reset, so it must be answered after the sweep
+    cfg.wr_lat = 400;
+    wr(0, R_PWR_CFG, 32'h0000_400C);
+    w0 = env.mem[0].writes;
+    fork
+      env.pmu[0].request(PWR_WAYS_REDUCED, ok, 400000);
+      begin
+        while (env.vif[0].pmu_accept !== 1'b1 && env.vif[0].pmu_deny !== 1'b1) env.cycles(1);
+        t_ans = tb_cycle;
+      end
+      begin
+        longint t0 = tb_cycle;
+        while (env.mem[0].writes < w0 + 20 && tb_cycle - t0 < 20000) env.cycles(1);
+        check(env.mem[0].writes >= w0 + 20, "the drain did not start writing");
+        if (t_ans >= 0) tb_error("the drain finished before the reset could hit it");
+        env.reset_domain(3);
+        cfg.wr_lat = 30;
+
+        // APB transfer started in the first cycle after reset
+        env.apb[0].max_wait = 2;
+        env.apb[0].expect_read(R_STATUS, 32'h0, 32'h0000_001C);
+        env.apb[0].max_wait = 1;
+        while (env.mesh.crd_req[0] == 0) env.cycles(1);
+        t_credit = tb_cycle;
+      end
+    join
+    check(ok, "WAYS_REDUCED asked through the reset was denied");
+    check(t_ans >= t_credit - 8, $sformatf("request answered at cycle %0d, before the sweep ended (first credit %0d)",
+                                          t_ans, t_credit));
+    env.wait_ready();
+    pmu(0, PWR_ON, PMU_ACCEPT, "ON after the reset", ok);
+
+    // Traffic after the reset: memory holds the truth
+    for (int i = 0; i < 64; i++) begin
+      store(i % CLUSTERS, q[i * 7 % q.size()], 0);
+      load((i + 5) % CLUSTERS, q[(i * 11 + 3) % q.size()], 0);
+    end
+    env.wait_quiet();
+    report_pmu();
+    env.final_check();
+  endtask
+endclass
