@@ -38,6 +38,33 @@ suite. Each keeps its checks unchanged.
        scoreboard's ordering rule is at fault.
    * - ``top_hit_rate``, ``top_hit_rate_hash1``, ``top_miss_rate``
      - The hit and miss targets are missed (section 2).
+   * - ``pwr_transitions``, ``pwr_retention``, ``pwr_random``,
+       ``pwr_off_dirty``, ``pwr_way_fill``, ``pwr_gated``, ``pwr_drain``
+     - The slice denies every request for WAYS_REDUCED, RETENTION and OFF
+       while idle, where the power-state table of Bolster-LLC Slice Interface
+       Specification section 10.2 accepts. The slice is at fault: these states
+       are not built (section 3). The checks that depend on the accept (drain
+       writes, gated enables, flush results, ``pmu_active_o``) report that
+       they were not measured.
+   * - ``pwr_off_abort``
+     - The request for OFF is denied at once and no flush starts, so the
+       fabric request never meets a flush. It fails on "the flush for OFF
+       wrote nothing". The slice is at fault, for the same reason.
+   * - ``pwr_reset_drain``
+     - WAYS_REDUCED is denied at once, so no drain is in progress when the
+       reset arrives. The slice is at fault, for the same reason.
+   * - ``pwr_maint_deny``, ``maint_ops``
+     - A ``MAINT_CMD`` write starts nothing: busy never reads 1,
+       ``IRQ_STATUS[3]`` stays clear, dirty lines are not written and
+       cleaned lines still hit. The slice is at fault: operations 1 to 4 are
+       not built (section 3). In ``pwr_maint_deny`` the three denials are
+       therefore met without a partition flush running.
+   * - ``ecc``, ``maint_scrub``
+     - The RAM simulation models on this branch have no ``backdoor_flip``,
+       so no error can be injected and the tests fail at once. The call is
+       compiled only with ``BLR_RAM_BACKDOOR`` defined in ``dv/top.f``, which
+       must be added when the backdoor is present. The patrol scrub is not
+       built either (section 3).
 
 2 Targets not met or not measured
 =================================
@@ -63,10 +90,17 @@ measured by ``make test`` at the 256-set configuration with four slices, a
        reported as a figure).
    * - A read hit enables exactly one data macro, a miss none before fill
      - Not met in ``dir_energy`` (``make test``).
-   * - Gated ways see zero enables; bank clock enables off 70 % at 20 % load
-     - Not measured: way gating is not built.
-   * - Drain of 16,384 dirty lines within 48,000 cycles
-     - Not measured: way drain is not built.
+   * - Gated ways see zero enables (8 ways gated, random mix)
+     - Not measured: WAYS_REDUCED is denied (``pwr_gated``, ``make test``).
+   * - Data-bank clock enables off at least 70 % of cycles at 20 % load
+     - BANK_IDLE_RESULT
+   * - Drain of 8 fully dirty ways within 48,000 cycles (16,384 lines), at
+       most 48 writes in flight, hits to the other ways at half their
+       unloaded rate or more
+     - Not measured: WAYS_REDUCED is denied (``pwr_drain``, ``make test``,
+       256-set form: 2,048 lines within 6,000 cycles). The unloaded hit rate
+       of slice 0 on the remaining ways was 0.488 per cycle. The full-size
+       form is not run.
    * - Tracker table under 40,000 cells
      - Missed: a flat Yosys and ABC synthesis of the tracker table alone gave
        101,044 cells (12,559 flops). It was a one-off run; no make target
@@ -154,6 +188,34 @@ measured by ``make test`` at the 256-set configuration with four slices, a
        ``NODE_MAP`` write under traffic are not detected.
      - These are requester or software rule violations with undefined
        outcome.
+   * - The power-state table is judged only where the testbench can decide
+       idleness.
+     - A request counts as made while busy when a memory transfer stays
+       pending through it, and as made while idle when the testbench saw no
+       traffic for 200 cycles before it and none during it. Other requests
+       in ``pwr_random`` are not judged. A WBB line that waits longer than
+       200 quiet cycles would make an idle prediction wrong.
+   * - ``pmu_active_o`` timing is checked with a testbench allowance.
+     - The specification gives no latency, so the PMU agent allows 4 cycles
+       for ``pmu_active_o`` to follow a waiting flit or a wake, and 1,000
+       cycles for an answer to drop after the request.
+   * - ``pwr_random``, ``pwr_gated`` and ``pwr_bank_idle`` run cluster
+       traffic only.
+     - WriteUniques meet the scoreboard failure of the random tests
+       (``top_smoke``), which would hide the power checks. The I/O agent
+       is idle in these tests.
+   * - Gated data macros are recognized by their power-gate input.
+     - ``pwr_gated`` takes a data macro as gated when its ``pgate_i`` stayed
+       high through the mix, and requires 8 of them per slice. It does not
+       check that they are the macros of groups 2 and 3, only that the
+       slice's group gates read 1100.
+   * - Data errors are injected into every row of the slice's data macros.
+     - Each ECC case runs on a slice that holds only the lines under test,
+       so the other rows are unused. Tag and SF flips reach the same row in
+       every bank, so each case uses a set of a row not touched before.
+   * - ``pwr_off_abort`` does not check that lines flushed before the stop
+       stay invalid.
+     - Only the denial, the power state and the data read back are checked.
    * - The DAT-in queue and the data buffer use more macro area than their
        data needs.
      - The 1R1W macros available are 64 bits wide and 32 to 128 rows deep.

@@ -207,12 +207,15 @@ class blr_pmu_agent;
   endfunction
 
   function void judge(pwr_state_e to, pmu_pred_e pred, bit accepted);
+    string seen = "denied";
+    string want = "deny";
     if (pred == PMU_FREE) return;
     checked++;
+    if (accepted) seen = "accepted";
+    if (pred == PMU_ACCEPT) want = "accept";
     if (accepted != (pred == PMU_ACCEPT))
       tb_error($sformatf("pmu %0d: %s to %s %s, the power-state table gives %s", slice,
-                         requested_from.name(), to.name(), accepted ? "accepted" : "denied",
-                         pred == PMU_ACCEPT ? "accept" : "deny"));
+                         requested_from.name(), to.name(), seen, want));
   endfunction
 
   task automatic request_checked(pwr_state_e to, pmu_pred_e want, output bit accepted,
