@@ -104,6 +104,7 @@ class blr_pmu_agent;
   longint              req_dropped = -1;
   longint              last_flit = -1000000;
   longint              flit_in_low_power = -1;
+  longint              flit_waiting = -1;
   longint              left_low_power = -1000000;
   int unsigned         active_lag = 4;
   int unsigned         drop_limit = 1000;
@@ -307,6 +308,7 @@ class blr_pmu_agent;
         before_retention  = PWR_ON;
         answer_seen       = 0;
         flit_in_low_power = -1;
+        flit_waiting      = -1;
         req_dropped       = -1;
         quiet_cycles      = 0;
         prev_req          = 1'b0;
@@ -346,6 +348,7 @@ class blr_pmu_agent;
           state   = vif.pmu_state;
           entered = tb_cycle;
           flit_in_low_power = -1;
+          flit_waiting      = -1;
         end
       end
       if (vif.pmu_deny === 1'b1 && !prev_deny) denies++;
@@ -363,9 +366,12 @@ class blr_pmu_agent;
       if (vif.pmu_req !== 1'b1 && vif.pmu_accept !== 1'b1 && vif.pmu_deny !== 1'b1) answer_seen = 0;
 
       // pmu_active_o: only in RETENTION or OFF, and only while a flit waits
+      // A flit from just before the entry may or may not have been taken, so
+      // it allows pmu_active_o without requiring it.
       if (vif.req_valid === 1'b1 || vif.rspi_valid !== 2'b00 || vif.dati_valid === 1'b1) begin
         last_flit = tb_cycle;
         if (low_power() && flit_in_low_power < 0) flit_in_low_power = tb_cycle;
+        if (low_power() && flit_waiting < 0) flit_waiting = tb_cycle;
       end
       if (low_power() && flit_in_low_power < 0 && last_flit >= entered - active_lag)
         flit_in_low_power = last_flit;
@@ -375,10 +381,10 @@ class blr_pmu_agent;
       if (vif.pmu_active === 1'b1 && low_power() && flit_in_low_power < 0)
         tb_error($sformatf("pmu %0d: pmu_active_o high in %s with no inbound flit waiting", slice,
                            state.name()));
-      if (vif.pmu_active !== 1'b1 && low_power() && flit_in_low_power >= 0
-          && tb_cycle - flit_in_low_power > active_lag && tb_cycle - entered > active_lag)
+      if (vif.pmu_active !== 1'b1 && low_power() && flit_waiting >= 0
+          && tb_cycle - flit_waiting > active_lag)
         tb_error($sformatf("pmu %0d: pmu_active_o low in %s while a flit waits since cycle %0d",
-                           slice, state.name(), flit_in_low_power));
+                           slice, state.name(), flit_waiting));
 
       prev_req    = vif.pmu_req;
       prev_accept = vif.pmu_accept;
