@@ -27,9 +27,7 @@ longint unsigned   ram_gated_cycles[RAM_MAX];
 bit                ram_gated[RAM_MAX];
 bit                ram_sleep[RAM_MAX];
 ram_flip_t         ram_flips[RAM_MAX][$];
-bit                ram_backdoor;
 longint unsigned   ram_flips_done;
-longint unsigned   ram_flips_missed;
 
 function automatic int ram_register(int unsigned slice, int unsigned kind, int unsigned depth,
                                     int unsigned width, string path);

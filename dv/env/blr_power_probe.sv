@@ -30,9 +30,6 @@ module blr_ram_power_probe
          : blr_tb_pkg::RAM_OTHER;
     if (slice >= 0 && kind != blr_tb_pkg::RAM_OTHER)
       id = blr_tb_pkg::ram_register(slice, kind, DEPTH, WIDTH, path);
-`ifdef BLR_RAM_BACKDOOR
-    blr_tb_pkg::ram_backdoor = 1'b1;
-`endif
   end
 
   always @(posedge clk_i)
@@ -45,12 +42,8 @@ module blr_ram_power_probe
       // Test-only error injection through the model's backdoor
       while (blr_tb_pkg::ram_flips[id].size() != 0) begin
         blr_tb_pkg::ram_flip_t f = blr_tb_pkg::ram_flips[id].pop_front();
-`ifdef BLR_RAM_BACKDOOR
         blr_ram_sp.g_flop.backdoor_flip(f.row, f.bit_index);
         blr_tb_pkg::ram_flips_done++;
-`else
-        blr_tb_pkg::ram_flips_missed++;
-`endif
       end
     end
 

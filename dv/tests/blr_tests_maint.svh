@@ -163,6 +163,8 @@ endclass
 // =============================================================================
 class blr_test_ecc_base extends blr_test_power;
 
+  int unsigned kinds[3] = '{RAM_TAG, RAM_SF, RAM_DATA};
+
   // Check bits of every way's codeword in one tag or SF row
   task automatic flip_row(int unsigned s, int unsigned kind, set_t set, int unsigned cw, int unsigned first,
                           int unsigned count);
@@ -188,9 +190,17 @@ class blr_test_ecc_base extends blr_test_power;
   endtask
 
   function bit backdoor_ready();
-    if (ram_backdoor) return 1;
-    tb_error("the RAM models have no backdoor_flip (BLR_RAM_BACKDOOR not defined), so no error can be injected");
-    return 0;
+    int unsigned ids[$];
+    for (int s = 0; s < cfg.slices; s++)
+      foreach (kinds[k]) begin
+        ram_list(s, kinds[k], ids);
+        if (ids.size() == 0) begin
+          tb_error($sformatf("slice %0d: no RAM of kind %0d found by the power probe, so no error can be injected",
+                             s, kinds[k]));
+          return 0;
+        end
+      end
+    return 1;
   endfunction
 
   task automatic expect_log(int unsigned s, int unsigned log, err_type_e t, string when);
@@ -312,7 +322,6 @@ class blr_test_maint_scrub extends blr_test_ecc_base;
     line_addr_t  q[$];
     line_addr_t  a;
     logic [31:0] d;
-    longint      ce0;
     start();
     if (!backdoor_ready()) begin
       env.final_check();
@@ -325,6 +334,16 @@ class blr_test_maint_scrub extends blr_test_ecc_base;
     wr(0, R_SCRUB_INTVL, 32'd8);
     wr(0, R_CTRL, 32'h7);
 
+    // The scrub alone finds the error and repairs the line, as nothing else reads it
+    flip_data(0, 5, 1);
+    env.cycles(2000);
+    rd(0, R_ERR_STATUS, d);
+    check(d[0] && d[7:4] == 4'(ERR_DATA_CE), "the scrub logged no corrected data error");
+    clear_logs(0);
+    env.cycles(2000);
+    rd(0, R_ERR_STATUS, d);
+    check(!d[0], "the line still has its error after the scrub repair");
+
     // Each round breaks the row again, then writes while the scrub finds it
     for (int round = 0; round < 24; round++) begin
       flip_data(0, 5 + round % 60, 1);
@@ -336,9 +355,6 @@ class blr_test_maint_scrub extends blr_test_ecc_base;
       env.cl[round % CLUSTERS].evict_line(a);
     end
     env.wait_quiet();
-    rd(0, R_ERR_STATUS, d);
-    check(d[0] && d[7:4] == 4'(ERR_DATA_CE), "the scrub logged no corrected data error");
-    $display("RESULT scrub_corrected_errors %0d", d[31:16]);
     wr(0, R_CTRL, 32'h3);
     load(0, a);
     env.final_check();
