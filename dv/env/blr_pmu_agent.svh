@@ -51,6 +51,15 @@ function automatic void ram_flip(int unsigned id, int unsigned row, int unsigned
   ram_flips[id].push_back('{row: row, bit_index: bit_index});
 endfunction
 
+// The probe takes its flips through this function, because a pop_front
+// written in the bound module on the package's array of queues never
+// emptied the queue in Verilator 5.052.
+function automatic bit ram_flip_next(int unsigned id, output ram_flip_t f);
+  if (ram_flips[id].size() == 0) return 0;
+  f = ram_flips[id].pop_front();
+  return 1;
+endfunction
+
 // =============================================================================
 // Data bank clock enables seen by blr_bank_power_probe
 // =============================================================================

@@ -16,7 +16,8 @@ module blr_ram_power_probe
   input longint unsigned  access_count
 );
 
-  int id = -1;
+  int                    id = -1;
+  blr_tb_pkg::ram_flip_t flip;
 
   initial begin
     string       path = $sformatf("%m");
@@ -40,9 +41,8 @@ module blr_ram_power_probe
       if (pgate_i === 1'b1) blr_tb_pkg::ram_gated_cycles[id]++;
 
       // Test-only error injection through the model's backdoor
-      while (blr_tb_pkg::ram_flips[id].size() != 0) begin
-        blr_tb_pkg::ram_flip_t f = blr_tb_pkg::ram_flips[id].pop_front();
-        blr_ram_sp.g_flop.backdoor_flip(f.row, f.bit_index);
+      while (blr_tb_pkg::ram_flip_next(id, flip)) begin
+        blr_ram_sp.g_flop.backdoor_flip(flip.row, flip.bit_index);
         blr_tb_pkg::ram_flips_done++;
       end
     end

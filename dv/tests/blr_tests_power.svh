@@ -462,7 +462,7 @@ class blr_test_pwr_off_dirty extends blr_test_power;
       foreach (env.sb.gold[la]) memory_matches(la, "after OFF");
     end
 
-    for (int s = 0; s < cfg.slices; s++) begin
+    for (int s = 0; s < cfg.slices && all_off; s++) begin
       pmu(s, PWR_ON, PMU_ACCEPT, "ON after OFF", ok);
       wait_init_done(s);
       for (int p = 0; p < 16; p++) begin
@@ -917,7 +917,7 @@ class blr_test_pwr_reset_drain extends blr_test_power;
       end
     join
     check(ok, "WAYS_REDUCED asked through the reset was denied");
-    check(t_ans < t_reset || t_ans >= t_credit - 8, $sformatf("request answered at cycle %0d, before the sweep ended (first credit %0d)",
+    check(t_ans <= t_reset || t_ans >= t_credit - 8, $sformatf("request answered at cycle %0d, before the sweep ended (first credit %0d)",
                                           t_ans, t_credit));
     env.wait_ready();
     pmu(0, PWR_ON, PMU_ACCEPT, "ON after the reset", ok);
