@@ -92,11 +92,6 @@ measured by ``make test`` at the 256-set configuration with four slices, a
      - Not met in ``dir_energy`` (``make test``).
    * - Gated ways see zero enables (8 ways gated, random mix)
      - Not measured: WAYS_REDUCED is denied (``pwr_gated``, ``make test``).
-   * - Data-bank clock enables off at least 70 % of cycles at 20 % load
-     - Met in the first run: every bank of every slice off 0.78 to 0.81 of a
-       20,000-cycle window at 0.23 to 0.24 requests per cycle per slice
-       (``pwr_bank_idle``, ``make test``). That run still had I/O writes in
-       the mix and failed on the scoreboard error of ``top_smoke``.
    * - Drain of 8 fully dirty ways within 48,000 cycles (16,384 lines), at
        most 48 writes in flight, hits to the other ways at half their
        unloaded rate or more
