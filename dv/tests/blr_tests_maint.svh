@@ -351,8 +351,9 @@ class blr_test_maint_scrub extends blr_test_ecc_base;
       io_write(a, round % 3 == 0 ? env.io.rand_be() : '1, -1, 0);
       if (round % 2) load(round % CLUSTERS, a, 0);
       io_wait(a);
+      wait_line(round % CLUSTERS, a);
       env.cycles(urand(0, 20));
-      env.cl[round % CLUSTERS].evict_line(a);
+      evict(round % CLUSTERS, a);
     end
     env.wait_quiet();
     wr(0, R_CTRL, 32'h3);
