@@ -59,12 +59,11 @@ suite. Each keeps its checks unchanged.
        cleaned lines still hit. The slice is at fault: operations 1 to 4 are
        not built (section 3). In ``pwr_maint_deny`` the three denials are
        therefore met without a partition flush running.
-   * - ``ecc``, ``maint_scrub``
-     - The RAM simulation models on this branch have no ``backdoor_flip``,
-       so no error can be injected and the tests fail at once. The call is
-       compiled only with ``BLR_RAM_BACKDOOR`` defined in ``dv/top.f``, which
-       must be added when the backdoor is present. The patrol scrub is not
-       built either (section 3).
+   * - ``maint_scrub``
+     - With ``CTRL.scrub_en`` set and ``SCRUB_INTVL`` at 8, a single-bit
+       error flipped into the only valid line of the slice through the RAM
+       backdoor is not logged within 2,000 cycles. The slice is at fault: the
+       patrol scrub is not built (section 3).
 
 2 Targets not met or not measured
 =================================

@@ -101,6 +101,7 @@ The table below gives what the listed make targets showed on this release.
 | Read hits per cycle per slice, target 0.85 (256 sets, silent drop) | 0.48, missed | `make test` (`top_hit_rate`) |
 | Streaming miss lines per cycle per slice, target 0.5 (256 sets, silent drop) | 0.25, missed | `make test` (`top_miss_rate`) |
 | Same with Evict notices (figures only) | 0.47 hits, 0.25 misses | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
+| Tag, SF and data single and double errors injected through the RAM backdoor on four slices, with poison of a dirty victim carried to memory (`ecc`) | pass | `make test` |
 | Data-bank clock enables off at 20 % load (0.2 requests per cycle per slice, 256 sets), target 0.70 | 0.783 for the least-used bank, met | `make test` (`pwr_bank_idle`) |
 | Other energy and drain targets | not met or not measured | `make test` (failing tests listed) |
 
