@@ -7,3 +7,4 @@ dv/env/blr_slice_if.sv
 dv/tb/blr_tb_top.sv
 dv/env/blr_ram_probe.sv
 dv/env/blr_tag_shadow.sv
+dv/env/blr_power_probe.sv

@@ -14,6 +14,8 @@ package blr_test_pkg;
   `include "blr_tests_maint_bringup.svh"
   `include "blr_tests_mainpath.svh"
   `include "blr_tests_part.svh"
+  `include "blr_tests_power.svh"
+  `include "blr_tests_maint.svh"
 
   // ===========================================================================
   // Test selection by name
@@ -58,6 +60,20 @@ package blr_test_pkg;
       "stash_decline_outstanding_read":
         begin blr_test_stash_decline_outstanding_read t = new(); return t; end
       "sf_evict_owner_wb":         begin blr_test_sf_evict_owner_wb t = new(); return t; end
+      "pwr_transitions": begin blr_test_pwr_transitions t = new(); return t; end
+      "pwr_random":      begin blr_test_pwr_random      t = new(); return t; end
+      "pwr_retention":   begin blr_test_pwr_retention   t = new(); return t; end
+      "pwr_off_dirty":   begin blr_test_pwr_off_dirty   t = new(); return t; end
+      "pwr_off_abort":   begin blr_test_pwr_off_abort   t = new(); return t; end
+      "pwr_way_fill":    begin blr_test_pwr_way_fill    t = new(); return t; end
+      "pwr_maint_deny":  begin blr_test_pwr_maint_deny  t = new(); return t; end
+      "pwr_gated":       begin blr_test_pwr_gated       t = new(); return t; end
+      "pwr_bank_idle":   begin blr_test_pwr_bank_idle   t = new(); return t; end
+      "pwr_drain":       begin blr_test_pwr_drain       t = new(); return t; end
+      "pwr_reset_drain": begin blr_test_pwr_reset_drain t = new(); return t; end
+      "maint_ops":       begin blr_test_maint_ops       t = new(); return t; end
+      "maint_scrub":     begin blr_test_maint_scrub     t = new(); return t; end
+      "ecc":             begin blr_test_ecc             t = new(); return t; end
       default:          return null;
     endcase
   endfunction

@@ -109,6 +109,9 @@ The table below gives what the listed make targets showed on this release.
 | 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | missed: WNS -706 ps, TNS -182,731 ps, 1,516 failing endpoints | `make synth` |
 | Cells of the slice at 2,048 sets | 620,082 cells, 81,879 flops, 355 macros | `make synth` |
 | Tracker table under 40,000 cells | missed: 138,602 cells in the slice, 135,558 alone | `make synth`, `make synth SYNTH_TOP=blr_tracker_table` |
+| Tag, SF and data single and double errors injected through the RAM backdoor on four slices, with poison of a dirty victim carried to memory (`ecc`) | pass | `make test` |
+| Data-bank clock enables off at 20 % load (0.2 requests per cycle per slice, 256 sets), target 0.70 | 0.783 for the least-used bank, met | `make test` (`pwr_bank_idle`) |
+| Other energy and drain targets | not met or not measured | `make test` (failing tests listed) |
 
 `doc/known_issues.rst` lists every failing test and open target.
 
