@@ -32,10 +32,17 @@ suite. Each keeps its checks unchanged.
    * - ``dir_energy``
      - A read hit was seen to enable more or fewer than one data macro. Not
        yet debugged.
-   * - ``dir_reset``, ``top_smoke`` and the ``top_random*`` tests
-     - The scoreboard reports a cluster store to a line while a WriteUnique to
-       that line is pending. It is not yet known whether the slice or the
-       scoreboard's ordering rule is at fault.
+   * - ``top_random_bp``, ``top_random_err``
+     - A line fill that memory answers with an RRESP error reaches the
+       requester as CompData with ``RESP_DERR`` and no poison bit set. The
+       data matches the reference model. Bolster-LLC Slice Interface
+       Specification (sections 4.6 and 11) sets ``RESP_DERR`` exactly when a
+       granule is poisoned, and an RRESP error poisons every granule that no
+       higher source fills. The slice is at fault, either in the poison bits
+       or in the error flag. Seen on ``top_random_bp`` (seed 2, cycle 4337,
+       ReadUnique) and ``top_random_err`` (seed 4, cycle 2165, ReadUnique).
+       It also stopped 6 of 56 further seeds of the random tests, run with a
+       1 % read error rate. No other failure was seen on those seeds.
    * - ``top_hit_rate``, ``top_hit_rate_hash1``, ``top_miss_rate``
      - The hit and miss targets are missed (section 2).
 

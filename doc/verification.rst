@@ -138,7 +138,10 @@ above.
 
 Every test is listed in ``dv/tests.txt`` and run by ``make test``. Directed
 tests are named ``dir_``, random and throughput tests ``top_``. Each ends with
-the end check of section 2. The tests are listed below.
+the end check of section 2. To keep CI time down, the random tests and the
+throughput tests run on the 256-set build (``dv/top256.f``), and ``top_smoke``
+is the one random test that runs at full size (``dv/top.f``). The tests are
+listed below.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -202,9 +205,11 @@ the end check of section 2. The tests are listed below.
    * - ``dir_energy``
      - Data-array enables of eight isolated read misses on empty sets and of
        eight read hits, at full size.
-   * - ``top_smoke``, ``top_random``
-     - Random loads, stores, writes and stashes over 96 hot lines with small
-       caches, so lines collide in sets, chains and snoops.
+   * - ``top_smoke``, ``top_random``, ``top_random_s8``, ``top_random_s9``
+     - Random loads, stores, writes and stashes over 96 hot lines and one
+       overfull set with small caches, so lines collide in sets, chains and
+       snoops, and a storm that exhausts one slice's trackers (section 4).
+       The three ``top_random`` entries differ only in their seed.
    * - ``top_random_bp``
      - As above with heavy mesh and AXI backpressure and jitter.
    * - ``top_random_evict``
@@ -320,8 +325,8 @@ reads of lines still in the WBB). A quarter of the operations run as a storm in
 which every cluster issues every cycle, with up to 8 requests outstanding, to
 160 lines of that slice, which exhausts its trackers. Clusters send Evict for
 20 % of their clean drops (all of them in ``top_random_evict``), and the memory
-answers 0.5 % of reads and 0.2 % of writes with an error (more in
-``top_random_err``). ``STORE_BEFORE_WRITE`` (section 2) is printed but not
+answers 2 % of reads and 0.3 % of writes with an error (4 % and 0.8 %
+in ``top_random_err``). ``STORE_BEFORE_WRITE`` (section 2) is printed but not
 required.
 
 5 Targets
@@ -379,24 +384,58 @@ The items below are not done or are weak.
 * Poison is checked as possible, not as required. A line that lost its poison
   is not detected unless a directed test checks it.
 * Lines whose memory write failed (BRESP error) are excluded from data checks.
+  Every random test now injects BRESP errors (0.3 % of writes), so a few lines
+  per test are checked only up to their failed write. The final check prints
+  their number (``unknown``).
+* Every cluster store is placed ahead of every pending write. A slice whose
+  write pass leaves a holder in E or M lets that holder store after the write,
+  which the order cannot show. The holders check at the write's Comp and the
+  single-writer check catch it while the holder keeps the line.
+* ``WBB_FORWARD`` is inferred from the ports. A read that the slice serves from
+  the WBB before the entry's AXI write starts is not counted, and a read that
+  hits a line reallocated in the LLC while an older copy is still being
+  written would be counted. The count shows that the case occurs, and the read
+  check decides whether its data is right.
+* ``BI_SNOOP`` counts only BIs held in the BI table. A BI held by a reserved
+  tracker uses a home ID below 96 and is not counted.
 * Presence is checked only through single writer, read data and the snoop
   target check. A snoop to a cluster that held the line once but that the SF
   should no longer list is not flagged.
 * The I/O agent keeps one outstanding write per line in random tests. Several
   writes to one line are tested only in ``dir_write_unique`` without Retry.
-* The specification's SF rule for WriteBack and Evict clears the unique bit
-  even when the requester is no longer a holder (its line was taken by a snoop
-  of an earlier transaction). Read literally, a later ReadShared would then
-  skip the snoop of the new unique holder. The testbench expects the unique
-  bit to be kept in that case, and ``dir_dr1`` fails otherwise.
 
 7 Status
 ========
 
-Every test above was built and run against a behavioral stand-in of the slice
-(``dv/env/blr_slice_standin.sv``, a testbench component that serves one
+Every test above was first built and run against a behavioral stand-in of the
+slice (``dv/env/blr_slice_standin.sv``, a testbench component that serves one
 request at a time from memory and has no LLC, registers or Retry). The random
-tests pass on it, and four deliberate faults applied to copies of the stand-in
-were each caught by ``top_smoke``. On the RTL top level, every test stops at an
-RTL assertion in or just after reset, so no figure has been measured yet.
+tests passed on it, and four deliberate faults applied to copies of the
+stand-in were each caught by ``top_smoke``.
 
+On the RTL, the random tests first stopped on cluster stores made while a
+WriteUnique to the line was pending. The scoreboard was wrong: it treated a
+write as ordered from its DBIDResp, which the specification does not say. The
+rule is now stated in the specification (sections 5.2 and 13) and followed by
+the model (section 2). With it, the results on the fixed seeds are as
+listed below.
+
+.. list-table:: Random test results on the RTL
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Test
+     - Result
+     - Note
+   * - ``top_smoke`` (full size)
+     - Pass
+     - Every count of section 4 nonzero
+   * - ``top_random``, ``top_random_s8``, ``top_random_s9``,
+       ``top_random_evict``, ``top_random_reset``, ``top_random_hash1``
+     - Pass
+     - Every count of section 4 nonzero
+   * - ``top_random_bp``, ``top_random_err``
+     - Fail
+     - CompData with ``RESP_DERR`` and no poison after an RRESP error, a
+       slice fault listed in Bolster-LLC Known Issues. Every count of
+       section 4 is nonzero.

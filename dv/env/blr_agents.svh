@@ -196,6 +196,9 @@ class blr_cluster extends blr_requester;
   blr_req                by_line[line_addr_t];
   line_addr_t            pulls[int unsigned];
   bit                    ever_held[line_addr_t];
+  longint                dirty_snoop_at[line_addr_t];
+
+  blr_cluster            peers[CLUSTERS];
 
   // Workload
   int unsigned           mode;
@@ -432,6 +435,7 @@ class blr_cluster extends blr_requester;
 
     if (dirty) begin
       dati_flit_t df;
+      dirty_snoop_at[la] = tb_cycle;
       df.opcode = DATI_SNP_RESP_DATA;
       df.src_id = node_id;
       df.txn_id = f.txn_id;
@@ -554,9 +558,14 @@ class blr_cluster extends blr_requester;
   function string describe(int unsigned s, dato_flit_t f);
     if (pulls.exists(s * 256 + f.dbid) && f.txn_id == TXN_W'(f.dbid))
       return $sformatf("stash of 0x%011h", pulls[s * 256 + f.dbid]);
-    if (by_txn.exists(f.txn_id))
-      return $sformatf("%s of 0x%011h issued at %0d", by_txn[f.txn_id].op.name(), by_txn[f.txn_id].la,
-                       by_txn[f.txn_id].t_issue);
+    if (by_txn.exists(f.txn_id)) begin
+      blr_req r = by_txn[f.txn_id];
+      string  dirty = "";
+      for (int c = 0; c < CLUSTERS; c++)
+        if (peers[c] != null && peers[c].dirty_snoop_at.exists(r.la) && peers[c].dirty_snoop_at[r.la] >= r.t_issue)
+          dirty = {dirty, $sformatf(", SnpRespData from cluster %0d at %0d", c, peers[c].dirty_snoop_at[r.la])};
+      return $sformatf("%s of 0x%011h issued at %0d%s", r.op.name(), r.la, r.t_issue, dirty);
+    end
     return "unknown request";
   endfunction
 

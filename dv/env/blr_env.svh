@@ -37,6 +37,7 @@ class blr_env;
       sb.views[c] = view;
       mesh.nodes[c] = cl[c];
     end
+    for (int c = 0; c < CLUSTERS; c++) cl[c].peers = cl;
     io = new(cfg, mesh, sb, cfg.io_node);
     mesh.nodes[cfg.io_node] = io;
   endfunction

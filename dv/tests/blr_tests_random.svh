@@ -17,7 +17,7 @@ class blr_test_random extends blr_test;
     cfg.ops       = 3000;
     cfg.c_max_out = 4;
     cfg.evict_pm  = 200;
-    cfg.rerr_pm   = 10;
+    cfg.rerr_pm   = 20;
     cfg.berr_pm   = 3;
   endfunction
 
@@ -121,7 +121,7 @@ class blr_test_random_err extends blr_test_random;
   virtual function void configure(blr_tb_cfg cfg);
     super.configure(cfg);
     cfg.poison_pm = 20;
-    cfg.rerr_pm   = 20;
+    cfg.rerr_pm   = 40;
     cfg.berr_pm   = 8;
   endfunction
 endclass
