@@ -27,12 +27,11 @@ The components are listed below.
      - Behaviour
    * - Mesh (``blr_mesh``)
      - Routes REQ by the slice hash and responses by node ID. Each channel has
-       its own one-way latency (``+lat``) and random jitter (``+jitter``), so
-       SNP, RSP and DAT are delivered in no order between channels. Each mesh
-       stop honours the slice's inbound credits per channel and per RSP lane,
-       holds 8 slots per outbound channel and returns their credits one per
-       cycle after the slice leaves reset. Delivery and credit returns stall at
-       random (``+bp``, per mille).
+       its own one-way latency (``+lat``) and random jitter (``+jitter``)
+       between mesh stops, so SNP, RSP and DAT are delivered in no order
+       between channels. Each slice has its own mesh stop (section 1.1).
+       Delivery, injection and credit returns stall at random (``+bp``, per
+       mille).
    * - Cluster agents (``blr_cluster``, 16)
      - Node IDs 0 to 15. Each keeps a set-associative MESI cache of configurable
        size and follows the requester rules of the specification (section 6):
@@ -59,6 +58,22 @@ The components are listed below.
      - The test fails when work is outstanding and no request has completed
        and no AXI transfer has moved for ``+watchdog`` cycles (20,000 by
        default).
+
+1.1 Mesh stop
+-------------
+
+The link between a slice and its mesh stop is local. Outbound, the stop holds
+8 slots per channel (SNP, RSP out, DAT out). A flit takes a slot when the
+slice sends it and frees it when the stop injects it into the mesh, 1 or 2
+cycles later and later still when injection stalls. The stop returns the
+freed slot's credit to the slice, at most one per cycle per channel, and the
+first 8 credits after the slice leaves reset. The fabric latency applies only
+after injection, so it does not lengthen the slice's outbound credit loop.
+
+Inbound, a flit from a node reaches the stop after the fabric latency and
+waits there until the slice has returned a credit for that channel (and RSP
+lane). The slice's own buffer slots set the inbound credit loop, and the
+fabric latency is not part of it.
 
 2 Reference model and scoreboard
 ================================

@@ -450,15 +450,21 @@ class blr_cluster extends blr_requester;
 
   // A snoop never overtakes a grant of the same line from the same home
   function void check_no_grant_in_flight(int unsigned s, line_addr_t la);
-    foreach (mesh.dato_q[s][i]) begin
-      dato_flit_t d = mesh.dato_q[s][i].f;
+    dato_flit_t datos[$];
+    rsp_flit_t  rsps[$];
+    foreach (mesh.dato_stop[s][i]) datos.push_back(mesh.dato_stop[s][i].f);
+    foreach (mesh.dato_q[s][i]) datos.push_back(mesh.dato_q[s][i].f);
+    foreach (mesh.rsp_stop[s][i]) rsps.push_back(mesh.rsp_stop[s][i].f);
+    foreach (mesh.rsp_q[s][i]) rsps.push_back(mesh.rsp_q[s][i].f);
+    foreach (datos[i]) begin
+      dato_flit_t d = datos[i];
       if (d.tgt_id != node_id) continue;
       if ((by_txn.exists(d.txn_id) && by_txn[d.txn_id].la == la)
           || (pulls.exists(s * 256 + d.dbid) && pulls[s * 256 + d.dbid] == la))
         tb_error($sformatf("%s: snoop for 0x%011h arrived while its CompData is in flight", name, la));
     end
-    foreach (mesh.rsp_q[s][i]) begin
-      rsp_flit_t r = mesh.rsp_q[s][i].f;
+    foreach (rsps[i]) begin
+      rsp_flit_t r = rsps[i];
       if (r.tgt_id == node_id && r.opcode == RSP_COMP && by_txn.exists(r.txn_id)
           && by_txn[r.txn_id].la == la && by_txn[r.txn_id].op == REQ_CLEAN_UNIQUE)
         tb_error($sformatf("%s: snoop for 0x%011h arrived while its CleanUnique Comp is in flight", name, la));

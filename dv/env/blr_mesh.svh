@@ -38,7 +38,10 @@ class blr_mesh;
   int                     crd_rspi[4][2];
   int                     crd_dati[4];
 
-  // From the slices
+  // From the slices: slots of the mesh stop, then the mesh
+  snp_m_t                 snp_stop[4][$];
+  rsp_m_t                 rsp_stop[4][$];
+  dato_m_t                dato_stop[4][$];
   snp_m_t                 snp_q[4][$];
   rsp_m_t                 rsp_q[4][$];
   dato_m_t                dato_q[4][$];
@@ -66,6 +69,9 @@ class blr_mesh;
       req_q[s].delete();
       rspi_q[s].delete();
       dati_q[s].delete();
+      snp_stop[s].delete();
+      rsp_stop[s].delete();
+      dato_stop[s].delete();
       snp_q[s].delete();
       rsp_q[s].delete();
       dato_q[s].delete();
@@ -103,8 +109,9 @@ class blr_mesh;
 
   function bit busy();
     for (int s = 0; s < cfg.slices; s++)
-      if (req_q[s].size() || rspi_q[s].size() || dati_q[s].size() || snp_q[s].size()
-          || rsp_q[s].size() || dato_q[s].size()) return 1;
+      if (req_q[s].size() || rspi_q[s].size() || dati_q[s].size() || snp_stop[s].size()
+          || rsp_stop[s].size() || dato_stop[s].size() || snp_q[s].size() || rsp_q[s].size()
+          || dato_q[s].size()) return 1;
     return 0;
   endfunction
 
@@ -210,19 +217,35 @@ class blr_mesh;
       // Outbound flits
       if (v.snp_valid === 1'b1) begin
         take(s, 0, "SNP");
-        snp_q[s].push_back('{due(s, CH_SNP), v.snp_flit});
+        snp_stop[s].push_back('{tb_cycle + urand(1, 2), v.snp_flit});
         if (measure) snp_count[s]++;
         if (v.snp_flit.txn_id >= HOME_ID_W'(TRACKERS)) bi_snoops++;
       end
       if (v.rsp_valid === 1'b1) begin
         take(s, 1, "RSP");
-        rsp_q[s].push_back('{due(s, CH_RSP), v.rsp_flit});
+        rsp_stop[s].push_back('{tb_cycle + urand(1, 2), v.rsp_flit});
         if (measure) rsp_count[s][v.rsp_flit.opcode]++;
       end
       if (v.dato_valid === 1'b1) begin
         take(s, 2, "DAT");
-        dato_q[s].push_back('{due(s, CH_DATO), v.dato_flit});
+        dato_stop[s].push_back('{tb_cycle + urand(1, 2), v.dato_flit});
         if (measure) dato_count[s]++;
+      end
+    end
+
+    // Injection into the mesh frees the stop's slot and owes its credit
+    for (int s = 0; s < cfg.slices; s++) begin
+      if (snp_stop[s].size() && snp_stop[s][0].due <= tb_cycle && !stall()) begin
+        snp_q[s].push_back('{due(s, CH_SNP), snp_stop[s].pop_front().f});
+        owed[s][0]++;
+      end
+      if (rsp_stop[s].size() && rsp_stop[s][0].due <= tb_cycle && !stall()) begin
+        rsp_q[s].push_back('{due(s, CH_RSP), rsp_stop[s].pop_front().f});
+        owed[s][1]++;
+      end
+      if (dato_stop[s].size() && dato_stop[s][0].due <= tb_cycle && !stall()) begin
+        dato_q[s].push_back('{due(s, CH_DATO), dato_stop[s].pop_front().f});
+        owed[s][2]++;
       end
     end
 
@@ -231,17 +254,14 @@ class blr_mesh;
       for (int n = 0; n < 2; n++) begin
         if (snp_q[s].size() && snp_q[s][0].due <= tb_cycle && !stall()) begin
           snp_flit_t f = snp_q[s].pop_front().f;
-          owed[s][0]++;
           node_of(f.tgt_id, "SNP").on_snp(s, f);
         end
         if (rsp_q[s].size() && rsp_q[s][0].due <= tb_cycle && !stall()) begin
           rsp_flit_t f = rsp_q[s].pop_front().f;
-          owed[s][1]++;
           node_of(f.tgt_id, "RSP").on_rsp(s, f);
         end
         if (dato_q[s].size() && dato_q[s][0].due <= tb_cycle && !stall()) begin
           dato_flit_t f = dato_q[s].pop_front().f;
-          owed[s][2]++;
           node_of(f.tgt_id, "DAT").on_dat(s, f);
         end
       end
