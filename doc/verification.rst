@@ -442,15 +442,14 @@ listed below.
    * - Test
      - Result
      - Note
-   * - ``top_smoke`` (full size)
+   * - ``top_random_s8``, ``top_random_s9``, ``top_random_reset``,
+       ``top_random_hash1``
      - Pass
      - Every count of section 4 nonzero
-   * - ``top_random``, ``top_random_s8``, ``top_random_s9``,
-       ``top_random_evict``, ``top_random_reset``, ``top_random_hash1``
-     - Pass
-     - Every count of section 4 nonzero
-   * - ``top_random_bp``, ``top_random_err``
+   * - ``top_random``, ``top_random_bp``, ``top_random_err``,
+       ``top_random_evict``
      - Fail
-     - CompData with ``RESP_DERR`` and no poison after an RRESP error, a
-       slice fault listed in Bolster-LLC Known Issues. Every count of
-       section 4 is nonzero.
+     - CompData with ``RESP_DERR`` and no poison when dirty snoop data
+       replaces a fill that memory answered with an RRESP error, a slice fault
+       listed in Bolster-LLC Known Issues. Every count of section 4 is
+       nonzero.
