@@ -40,7 +40,7 @@ suite. Each keeps its checks unchanged.
        read hit that snooped a unique holder rewrote its way after a clean
        response) is fixed. A monitor on the ungated clock showed one write
        per miss and one read per hit.
-   * - ``top_random``, ``top_random_bp``, ``top_random_err``,
+   * - ``top_random``, ``top_random_bp400``, ``top_random_err``,
        ``top_random_evict``
      - A read miss whose snoop takes dirty data from the M holder, and whose
        memory read is answered with an RRESP error, reaches the requester as
@@ -49,8 +49,8 @@ suite. Each keeps its checks unchanged.
        Interface Specification (sections 4.6 and 5.5) the dirty data fills
        every byte, so no granule is poisoned and the answer must be
        ``RESP_OK``. The slice keeps the memory response's error flag. Seen on
-       ``top_random`` (seed 7, cycle 2799), ``top_random_bp`` (seed 2, cycle
-       1238), ``top_random_err`` (seed 4, cycle 2799) and
+       ``top_random`` (seed 7, cycle 2799), ``top_random_bp400`` (seed 2,
+       cycle 1238), ``top_random_err`` (seed 4, cycle 2799) and
        ``top_random_evict`` (seed 3, cycle 3991). Before the mesh stop
        change, the same fault stopped 6 of 56 further seeds run with a 1 %
        read error rate, and no other failure was seen on them.

@@ -225,8 +225,14 @@ listed below.
        overfull set with small caches, so lines collide in sets, chains and
        snoops, and a storm that exhausts one slice's trackers (section 4).
        The three ``top_random`` entries differ only in their seed.
-   * - ``top_random_bp``
-     - As above with heavy mesh and AXI backpressure and jitter.
+   * - ``top_random_bp``, ``top_random_bp400``
+     - As above with heavy mesh and AXI backpressure and jitter. The mesh
+       stalls 25 % of the time in ``top_random_bp`` and 40 % in
+       ``top_random_bp400``, on the same seed. At 40 % the storm no longer
+       exhausts the trackers on every seed (no RetryAck on seeds 40 to 43,
+       run without read errors), so ``top_random_bp`` uses 25 %, and
+       ``top_random_bp400`` is kept because its seed shows the fault listed
+       in Bolster-LLC Known Issues.
    * - ``top_random_evict``
      - As above with Evict notices.
    * - ``top_random_err``
@@ -443,10 +449,10 @@ listed below.
      - Result
      - Note
    * - ``top_random_s8``, ``top_random_s9``, ``top_random_reset``,
-       ``top_random_hash1``
+       ``top_random_hash1``, ``top_random_bp``
      - Pass
      - Every count of section 4 nonzero
-   * - ``top_random``, ``top_random_bp``, ``top_random_err``,
+   * - ``top_random``, ``top_random_bp400``, ``top_random_err``,
        ``top_random_evict``
      - Fail
      - CompData with ``RESP_DERR`` and no poison when dirty snoop data

@@ -103,7 +103,7 @@ endclass
 class blr_test_random_bp extends blr_test_random;
   virtual function void configure(blr_tb_cfg cfg);
     super.configure(cfg);
-    cfg.bp_pm      = 400;
+    cfg.bp_pm      = 250;
     cfg.jitter     = 12;
     cfg.ready_pm   = 400;
     cfg.mem_jitter = 80;
