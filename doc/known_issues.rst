@@ -53,7 +53,9 @@ suite. Each keeps its checks unchanged.
        cycle 1238), ``top_random_err`` (seed 4, cycle 2799) and
        ``top_random_evict`` (seed 3, cycle 3991). Before the mesh stop
        change, the same fault stopped 6 of 56 further seeds run with a 1 %
-       read error rate, and no other failure was seen on them.
+       read error rate, and no other failure was seen on them. After it, 20
+       further seeds of five random tests run without read errors showed no
+       data or protocol failure.
    * - ``top_hit_rate``, ``top_hit_rate_hash1``, ``top_miss_rate``
      - The hit and miss targets are missed (section 2).
 
