@@ -448,6 +448,10 @@ listed below.
    * - Test
      - Result
      - Note
+   * - ``top_smoke`` (full size, 1,600 operations)
+     - Pass
+     - Every count of section 4 nonzero. With 800 operations no CleanUnique
+       was sent after the mesh stop change, so the count check failed.
    * - ``top_random_s8``, ``top_random_s9``, ``top_random_reset``,
        ``top_random_hash1``, ``top_random_bp``
      - Pass

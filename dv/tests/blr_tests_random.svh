@@ -96,7 +96,7 @@ endclass
 class blr_test_smoke extends blr_test_random;
   virtual function void configure(blr_tb_cfg cfg);
     super.configure(cfg);
-    cfg.ops = 800;
+    cfg.ops = 1600;
   endfunction
 endclass
 
