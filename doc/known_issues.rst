@@ -30,6 +30,43 @@ suite. Each keeps its checks unchanged.
      - The scoreboard reports a cluster store to a line while a WriteUnique to
        that line is pending. It is not yet known whether the slice or the
        scoreboard's ordering rule is at fault.
+   * - ``dir_errors``
+     - After an AXI write error the fatal-class error log reads zero and
+       ``irq_o`` stays low. The test is at fault: it clears its B-error rate
+       when the testbench sees no traffic, which is before the slice issues
+       the write-back from its WBB, so the B response is OKAY. The poison
+       case of the same test was a slice fault (``ERR_POISON_IN`` was logged
+       as a corrected error) and is fixed.
+   * - ``dir_apb``
+     - The test expects PSLVERR at 0x0FC, which Bolster-LLC Slice Interface
+       Specification maps to ``PART_MASK[31]``. The test or the specification
+       must change.
+   * - ``dir_pmu``
+     - Power states other than ON are not built, so RETENTION is denied while
+       the slice is idle.
+   * - ``dir_energy``
+     - The enable probe copies the RAM wrapper's counts on the wrapper's
+       gated clock, so a fill write is seen only at the bank's next access,
+       which is the hit that follows. The slice fault found on the way (a
+       read hit that snooped a unique holder rewrote its way after a clean
+       response) is fixed. A monitor on the ungated clock showed one write
+       per miss and one read per hit.
+   * - ``top_random``, ``top_random_bp400``, ``top_random_err``,
+       ``top_random_evict``
+     - A read miss whose snoop takes dirty data from the M holder, and whose
+       memory read is answered with an RRESP error, reaches the requester as
+       CompData with ``RESP_DERR`` and no poison bit set. The data is the
+       snoop data and matches the reference model. By Bolster-LLC Slice
+       Interface Specification (sections 4.6 and 5.5) the dirty data fills
+       every byte, so no granule is poisoned and the answer must be
+       ``RESP_OK``. The slice keeps the memory response's error flag. Seen on
+       ``top_random`` (seed 7, cycle 2799), ``top_random_bp400`` (seed 2,
+       cycle 1238), ``top_random_err`` (seed 4, cycle 2799) and
+       ``top_random_evict`` (seed 3, cycle 3991). Before the mesh stop
+       change, the same fault stopped 6 of 56 further seeds run with a 1 %
+       read error rate, and no other failure was seen on them. After it, 20
+       further seeds of five random tests run without read errors showed no
+       data or protocol failure.
    * - ``top_hit_rate``, ``top_hit_rate_hash1``, ``top_miss_rate``
      - The hit and miss targets are missed (section 2).
    * - ``pwr_transitions``, ``pwr_retention``, ``pwr_random``,

@@ -27,12 +27,11 @@ The components are listed below.
      - Behaviour
    * - Mesh (``blr_mesh``)
      - Routes REQ by the slice hash and responses by node ID. Each channel has
-       its own one-way latency (``+lat``) and random jitter (``+jitter``), so
-       SNP, RSP and DAT are delivered in no order between channels. Each mesh
-       stop honours the slice's inbound credits per channel and per RSP lane,
-       holds 8 slots per outbound channel and returns their credits one per
-       cycle after the slice leaves reset. Delivery and credit returns stall at
-       random (``+bp``, per mille).
+       its own one-way latency (``+lat``) and random jitter (``+jitter``)
+       between mesh stops, so SNP, RSP and DAT are delivered in no order
+       between channels. Each slice has its own mesh stop (section 1.1).
+       Delivery, injection and credit returns stall at random (``+bp``, per
+       mille).
    * - Cluster agents (``blr_cluster``, 16)
      - Node IDs 0 to 15. Each keeps a set-associative MESI cache of configurable
        size and follows the requester rules of the specification (section 6):
@@ -59,6 +58,22 @@ The components are listed below.
      - The test fails when work is outstanding and no request has completed
        and no AXI transfer has moved for ``+watchdog`` cycles (20,000 by
        default).
+
+1.1 Mesh stop
+-------------
+
+The link between a slice and its mesh stop is local. Outbound, the stop holds
+8 slots per channel (SNP, RSP out, DAT out). A flit takes a slot when the
+slice sends it and frees it when the stop injects it into the mesh, 1 or 2
+cycles later and later still when injection stalls. The stop returns the
+freed slot's credit to the slice, at most one per cycle per channel, and the
+first 8 credits after the slice leaves reset. The fabric latency applies only
+after injection, so it does not lengthen the slice's outbound credit loop.
+
+Inbound, a flit from a node reaches the stop after the fabric latency and
+waits there until the slice has returned a credit for that channel (and RSP
+lane). The slice's own buffer slots set the inbound credit loop, and the
+fabric latency is not part of it.
 
 2 Reference model and scoreboard
 ================================
@@ -185,7 +200,10 @@ for 20 cycles) and at the end of each test. They are listed below.
 
 Every test is listed in ``dv/tests.txt`` and run by ``make test``. Directed
 tests are named ``dir_``, random and throughput tests ``top_``. Each ends with
-the end check of section 2. The tests are listed below.
+the end check of section 2. To keep CI time down, the random tests and the
+throughput tests run on the 256-set build (``dv/top256.f``), and ``top_smoke``
+is the one random test that runs at full size (``dv/top.f``). The tests are
+listed below.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -263,11 +281,19 @@ the end check of section 2. The tests are listed below.
      - Data-array enables, at full size, of eight read misses on empty sets,
        of the read hit that follows each (it snoops the clean unique holder)
        and of a third read with shared holders (no snoop).
-   * - ``top_smoke``, ``top_random``
-     - Random loads, stores, writes and stashes over 96 hot lines with small
-       caches, so lines collide in sets, chains and snoops.
-   * - ``top_random_bp``
-     - As above with heavy mesh and AXI backpressure and jitter.
+   * - ``top_smoke``, ``top_random``, ``top_random_s8``, ``top_random_s9``
+     - Random loads, stores, writes and stashes over 96 hot lines and one
+       overfull set with small caches, so lines collide in sets, chains and
+       snoops, and a storm that exhausts one slice's trackers (section 4).
+       The three ``top_random`` entries differ only in their seed.
+   * - ``top_random_bp``, ``top_random_bp400``
+     - As above with heavy mesh and AXI backpressure and jitter. The mesh
+       stalls 25 % of the time in ``top_random_bp`` and 40 % in
+       ``top_random_bp400``, on the same seed. At 40 % the storm no longer
+       exhausts the trackers on every seed (no RetryAck on seeds 40 to 43,
+       run without read errors), so ``top_random_bp`` uses 25 %, and
+       ``top_random_bp400`` is kept because its seed shows the fault listed
+       in Bolster-LLC Known Issues.
    * - ``top_random_evict``
      - As above with Evict notices.
    * - ``top_random_err``
@@ -409,8 +435,8 @@ reads of lines still in the WBB). A quarter of the operations run as a storm in
 which every cluster issues every cycle, with up to 8 requests outstanding, to
 160 lines of that slice, which exhausts its trackers. Clusters send Evict for
 20 % of their clean drops (all of them in ``top_random_evict``), and the memory
-answers 0.5 % of reads and 0.2 % of writes with an error (more in
-``top_random_err``). ``STORE_BEFORE_WRITE`` (section 2) is printed but not
+answers 2 % of reads and 0.3 % of writes with an error (4 % and 0.8 %
+in ``top_random_err``). ``STORE_BEFORE_WRITE`` (section 2) is printed but not
 required.
 
 5 Targets
@@ -475,24 +501,61 @@ The items below are not done or are weak.
 * Poison is checked as possible, not as required. A line that lost its poison
   is not detected unless a directed test checks it.
 * Lines whose memory write failed (BRESP error) are excluded from data checks.
+  Every random test now injects BRESP errors (0.3 % of writes), so a few lines
+  per test are checked only up to their failed write. The final check prints
+  their number (``unknown``).
+* Every cluster store is placed ahead of every pending write. A slice whose
+  write pass leaves a holder in E or M lets that holder store after the write,
+  which the order cannot show. The holders check at the write's Comp and the
+  single-writer check catch it while the holder keeps the line.
+* ``WBB_FORWARD`` is inferred from the ports. A read that the slice serves from
+  the WBB before the entry's AXI write starts is not counted, and a read that
+  hits a line reallocated in the LLC while an older copy is still being
+  written would be counted. The count shows that the case occurs, and the read
+  check decides whether its data is right.
+* ``BI_SNOOP`` counts only BIs held in the BI table. A BI held by a reserved
+  tracker uses a home ID below 96 and is not counted.
 * Presence is checked only through single writer, read data and the snoop
   target check. A snoop to a cluster that held the line once but that the SF
   should no longer list is not flagged.
 * The I/O agent keeps one outstanding write per line in random tests. Several
   writes to one line are tested only in ``dir_write_unique`` without Retry.
-* The specification's SF rule for WriteBack and Evict clears the unique bit
-  even when the requester is no longer a holder (its line was taken by a snoop
-  of an earlier transaction). Read literally, a later ReadShared would then
-  skip the snoop of the new unique holder. The testbench expects the unique
-  bit to be kept in that case, and ``dir_dr1`` fails otherwise.
 
 7 Status
 ========
 
-Every test above was built and run against a behavioral stand-in of the slice
-(``dv/env/blr_slice_standin.sv``, a testbench component that serves one
+Every test above was first built and run against a behavioral stand-in of the
+slice (``dv/env/blr_slice_standin.sv``, a testbench component that serves one
 request at a time from memory and has no LLC, registers or Retry). The random
-tests pass on it, and four deliberate faults applied to copies of the stand-in
-were each caught by ``top_smoke``. On the RTL top level, every test stops at an
-RTL assertion in or just after reset, so no figure has been measured yet.
+tests passed on it, and four deliberate faults applied to copies of the
+stand-in were each caught by ``top_smoke``.
 
+On the RTL, the random tests first stopped on cluster stores made while a
+WriteUnique to the line was pending. The scoreboard was wrong: it treated a
+write as ordered from its DBIDResp, which the specification does not say. The
+rule is now stated in the specification (sections 5.2 and 13) and followed by
+the model (section 2). With it, the results on the fixed seeds are as
+listed below.
+
+.. list-table:: Random test results on the RTL
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Test
+     - Result
+     - Note
+   * - ``top_smoke`` (full size, 1,600 operations)
+     - Pass
+     - Every count of section 4 nonzero. With 800 operations no CleanUnique
+       was sent after the mesh stop change, so the count check failed.
+   * - ``top_random_s8``, ``top_random_s9``, ``top_random_reset``,
+       ``top_random_hash1``, ``top_random_bp``
+     - Pass
+     - Every count of section 4 nonzero
+   * - ``top_random``, ``top_random_bp400``, ``top_random_err``,
+       ``top_random_evict``
+     - Fail
+     - CompData with ``RESP_DERR`` and no poison when dirty snoop data
+       replaces a fill that memory answered with an RRESP error, a slice fault
+       listed in Bolster-LLC Known Issues. Every count of section 4 is
+       nonzero.
