@@ -193,6 +193,16 @@ class blr_env;
     for (int c = 0; c < CLUSTERS; c++)
       foreach (cl[c].st[la]) sb.check_holders(la, "at the end");
 
+    // Protocol-error log, which every agent's traffic must leave empty
+    if (!cfg.allow_protocol_errors)
+      for (int s = 0; s < 4; s++) begin
+        logic [31:0] status;
+        apb[s].read(12'h320, status);
+        if (status[0])
+          tb_error($sformatf("slice %0d logged a protocol error of type %0d (ERR_STATUS[2] 0x%08h)",
+                             s, status[7:4], status));
+      end
+
     if (!read_back) begin
       $display("final check: holders compared, read-back skipped, %0d reads checked", sb.reads_checked);
       return;

@@ -122,6 +122,9 @@ class blr_tb_cfg;
   int unsigned ops         = 2000;
   int unsigned watchdog    = 20000;
   int unsigned seed        = 1;
+
+  // End checks
+  bit          allow_protocol_errors = 0;
   string       test        = "smoke";
 
   function void read_plusargs();
