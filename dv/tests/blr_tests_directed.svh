@@ -85,10 +85,12 @@ class blr_test_write_back extends blr_test;
     start();
     store(0, a);
 
-    // Fill the cluster set of a, so that it is written back
-    for (line_addr_t x = a + 1; q.size() < cfg.c_ways; x++)
-      if (env.cl[0].cset(x) == env.cl[0].cset(a)) q.push_back(x);
-    foreach (q[i]) load(0, q[i]);
+    // Load set-mates of a until the cluster's random victim choice writes it back
+    for (line_addr_t x = a + 1; env.cl[0].state_of(a) != ST_I && q.size() < 8 * cfg.c_ways; x++)
+      if (env.cl[0].cset(x) == env.cl[0].cset(a)) begin
+        q.push_back(x);
+        load(0, x);
+      end
     wait_line(0, a);
     expect_state(0, a, ST_I, "written-back line");
     load(1, a);

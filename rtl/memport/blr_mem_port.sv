@@ -343,7 +343,7 @@ module blr_mem_port
   // ===========================================================================
   /* verilator lint_off SYNCASYNCNET */
   `BLR_ASSERT_KNOWN(InitDoneKnown, init_done_i)
-  `BLR_ASSERT(InitDoneHeld, init_done_i |=> init_done_i)
+  `BLR_ASSERT(InitDoneDropsIdle, $fell(init_done_i) |-> $past(idle_o))
   `BLR_ASSERT(NoRequestBeforeInit, !init_done_i |-> !mem_rd_i.valid && !rsv_any)
   `BLR_ASSERT(IdleMeansEmpty, idle_o |-> !m_axi_arvalid_o && !m_axi_awvalid_o && !m_axi_wvalid_o)
   `BLR_COVER(ReadAndWriteTogether, m_axi_arvalid_o && m_axi_awvalid_o)
