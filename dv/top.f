@@ -6,3 +6,5 @@ dv/tests/blr_test_pkg.sv
 dv/env/blr_slice_if.sv
 dv/tb/blr_tb_top.sv
 dv/env/blr_ram_probe.sv
+dv/tests/blr_perf_probe.sv
+dv/tests/blr_perf_entry_probe.sv

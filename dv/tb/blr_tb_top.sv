@@ -130,6 +130,42 @@ module blr_tb_top;
     .read_count   (read_count),
     .write_count  (write_count)
   );
+
+  // Stage counters of the throughput tests
+  bind blr_slice blr_perf_probe u_tb_perf_probe (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_n),
+    .req_valid_i       (req_valid_i),
+    .dato_valid_i      (dato_valid_o),
+    .alloc_valid_i     (alloc_valid),
+    .alloc_ready_i     (alloc_ready),
+    .pick_i            (pick),
+    .pass_result_i     (pass_result),
+    .free_cnt_i        (free_cnt),
+    .comp_data_valid_i (comp_data_valid),
+    .comp_data_ready_i (comp_data_ready),
+    .rsp_valid_i       (trk_rsp_valid),
+    .rsp_ready_i       (trk_rsp_ready),
+    .bank_cmd_i        (u_tag_pipe.bank_cmd_valid_o[0]),
+    .mem_rd_free_i     (mem_rd_free),
+    .crd_snp_i         (u_egress.u_snp_credit.count_q),
+    .crd_rsp_i         (u_egress.u_rsp_credit.count_q),
+    .crd_dato_i        (u_egress.u_dato_credit.count_q),
+    .crd_req_zero_i    (u_ingress.u_req.u_credit.link_q == '0),
+    .crd_rspi0_zero_i  (u_ingress.g_rsp[0].u_rsp.u_credit.link_q == '0),
+    .crd_rspi1_zero_i  (u_ingress.g_rsp[1].u_rsp.u_credit.link_q == '0),
+    .crd_dati_zero_i   (u_ingress.u_dat.u_credit.link_q == '0),
+    .bank_count_i      ({u_data_array.g_bank[3].u_bank.queue_count,
+                         u_data_array.g_bank[2].u_bank.queue_count,
+                         u_data_array.g_bank[1].u_bank.queue_count,
+                         u_data_array.g_bank[0].u_bank.queue_count})
+  );
+
+  bind blr_tracker_entry blr_perf_entry_probe u_tb_perf_probe (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .state_i (state_q)
+  );
 `endif
 
   // ===========================================================================

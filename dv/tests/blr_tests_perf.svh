@@ -2,6 +2,47 @@
 // blr_tests_perf.svh : hit and miss throughput against the targets
 // =============================================================================
 
+// =============================================================================
+// Stage counters, filled by blr_perf_probe and blr_perf_entry_probe
+// =============================================================================
+localparam int PC_CYCLE       = 0;
+localparam int PC_PICK        = 1;
+localparam int PC_PASS        = 2;
+localparam int PC_REPLAY      = 3;
+localparam int PC_ALLOC       = 4;
+localparam int PC_ALLOC_WAIT  = 5;
+localparam int PC_REQ         = 6;
+localparam int PC_DATO        = 7;
+localparam int PC_DAT_HDR     = 8;
+localparam int PC_DAT_WAIT    = 9;
+localparam int PC_RSP_WAIT    = 10;
+localparam int PC_BANK_CMD    = 11;
+localparam int PC_TRK_OCC     = 12;
+localparam int PC_MEM_RD_BUSY = 13;
+localparam int PC_ZERO_REQ    = 14;
+localparam int PC_ZERO_RSPI0  = 15;
+localparam int PC_ZERO_RSPI1  = 16;
+localparam int PC_ZERO_DATI   = 17;
+localparam int PC_ZERO_SNP    = 18;
+localparam int PC_ZERO_RSP    = 19;
+localparam int PC_ZERO_DATO   = 20;
+localparam int PC_KINDS       = 21;
+
+bit     perf_on = 1'b0;
+longint perf_cnt[4][PC_KINDS];
+longint perf_replay[4][8];
+longint perf_bank_q[4][BANKS];
+longint perf_state[4][16];
+
+function automatic void perf_clear();
+  for (int s = 0; s < 4; s++) begin
+    for (int k = 0; k < PC_KINDS; k++) perf_cnt[s][k] = 0;
+    for (int k = 0; k < 8; k++) perf_replay[s][k] = 0;
+    for (int k = 0; k < BANKS; k++) perf_bank_q[s][k] = 0;
+    for (int k = 0; k < 16; k++) perf_state[s][k] = 0;
+  end
+endfunction
+
 class blr_test_perf extends blr_test;
 
   int unsigned window = 4000;
@@ -20,6 +61,62 @@ class blr_test_perf extends blr_test;
     cfg.ready_pm   = 1000;
     cfg.watchdog   = 50000;
     void'($value$plusargs("window=%d", window));
+  endfunction
+
+  // Counting starts and stops with the measurement window
+  task measure();
+    perf_clear();
+    perf_on = 1'b1;
+    env.cycles(window);
+    perf_on = 1'b0;
+  endtask
+
+  function real frac(int s, int k);
+    return perf_cnt[s][PC_CYCLE] == 0 ? 0.0 : real'(perf_cnt[s][k]) / perf_cnt[s][PC_CYCLE];
+  endfunction
+
+  // Per-slice stage use over the window, to name the stage that limits
+  function void report_stages();
+    string states[16] = '{"free", "alloc", "pre", "sleep", "pass", "gather", "respond",
+                          "stash_snp", "stash_wait", "stash_data", "done", "bi_wait", "bi_snp",
+                          "s13", "s14", "s15"};
+    string causes[8] = '{"none", "bank_q", "snp_q", "mem_rd", "wbb", "bi", "tracker",
+                         "set_busy"};
+    for (int s = 0; s < 4; s++) begin
+      string line;
+      if (perf_cnt[s][PC_CYCLE] == 0) begin
+        tb_error($sformatf("stage counters of slice %0d saw no cycle", s));
+        continue;
+      end
+      $display("RESULT stage_slice%0d cycles %0d pick %0.3f pass %0.3f replay %0.3f alloc %0.3f alloc_stall %0.3f req_flit %0.3f dat_flit %0.3f",
+               s, perf_cnt[s][PC_CYCLE], frac(s, PC_PICK), frac(s, PC_PASS), frac(s, PC_REPLAY),
+               frac(s, PC_ALLOC), frac(s, PC_ALLOC_WAIT), frac(s, PC_REQ), frac(s, PC_DATO));
+      $display("RESULT stage_slice%0d comp_data_hdr %0.3f comp_data_stall %0.3f trk_rsp_stall %0.3f bank_read_cmd %0.3f",
+               s, frac(s, PC_DAT_HDR), frac(s, PC_DAT_WAIT), frac(s, PC_RSP_WAIT),
+               frac(s, PC_BANK_CMD));
+      $display("RESULT occupancy_slice%0d trackers %0.1f mem_reads %0.1f bank_q %0.2f %0.2f %0.2f %0.2f",
+               s, frac(s, PC_TRK_OCC), frac(s, PC_MEM_RD_BUSY),
+               real'(perf_bank_q[s][0]) / perf_cnt[s][PC_CYCLE],
+               real'(perf_bank_q[s][1]) / perf_cnt[s][PC_CYCLE],
+               real'(perf_bank_q[s][2]) / perf_cnt[s][PC_CYCLE],
+               real'(perf_bank_q[s][3]) / perf_cnt[s][PC_CYCLE]);
+      $display("RESULT credit_zero_slice%0d in req %0.3f rsp0 %0.3f rsp1 %0.3f dat %0.3f out snp %0.3f rsp %0.3f dat %0.3f",
+               s, frac(s, PC_ZERO_REQ), frac(s, PC_ZERO_RSPI0), frac(s, PC_ZERO_RSPI1),
+               frac(s, PC_ZERO_DATI), frac(s, PC_ZERO_SNP), frac(s, PC_ZERO_RSP),
+               frac(s, PC_ZERO_DATO));
+      line = "";
+      for (int k = 0; k < 13; k++)
+        if (perf_state[s][k] != 0)
+          line = {line, $sformatf(" %s %0.1f", states[k],
+                                  real'(perf_state[s][k]) / perf_cnt[s][PC_CYCLE])};
+      $display("RESULT tracker_states_slice%0d%s", s, line);
+      line = "";
+      for (int k = 0; k < 8; k++)
+        if (perf_replay[s][k] != 0)
+          line = {line, $sformatf(" %s %0.3f", causes[k],
+                                  real'(perf_replay[s][k]) / perf_cnt[s][PC_CYCLE])};
+      $display("RESULT replay_causes_slice%0d%s", s, line == "" ? " none" : line);
+    end
   endfunction
 
   function void report(string name, real target, bit is_target);
@@ -80,7 +177,8 @@ class blr_test_hit_rate extends blr_test_perf;
     env.cycles(1000);
     env.mesh.clear_counts();
     for (int s = 0; s < 4; s++) reads0[s] = env.mem[s].reads;
-    env.cycles(window);
+    measure();
+    report_stages();
     report("hit_rate", 0.85, 1);
     for (int s = 0; s < 4; s++)
       $display("RESULT memory_reads_in_window_slice%0d %0d (0 when every line is resident)", s,
@@ -109,7 +207,8 @@ class blr_test_miss_rate extends blr_test_perf;
     end while (reads < 4 * SETS * WAYS * 5 / 4);
     env.mesh.clear_counts();
     for (int c = 0; c < CLUSTERS; c++) retries0 += env.cl[c].retry_acks;
-    env.cycles(window);
+    measure();
+    report_stages();
     report("miss_lines", 0.5, 1);
     for (int c = 0; c < CLUSTERS; c++) retries1 += env.cl[c].retry_acks;
     for (int s = 0; s < 4; s++)

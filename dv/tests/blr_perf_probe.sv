@@ -1,0 +1,81 @@
+// =============================================================================
+// blr_perf_probe.sv : per-slice stage counters for the throughput tests
+// =============================================================================
+
+// Bound into every blr_slice. Counts only while blr_test_pkg::perf_on is set,
+// into the slice's row of the package counters.
+module blr_perf_probe
+  import blr_pkg::*;
+(
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           req_valid_i,
+    input logic                           dato_valid_i,
+    input logic                           alloc_valid_i,
+    input logic                           alloc_ready_i,
+    input pick_t                          pick_i,
+    input pass_result_t                   pass_result_i,
+    input logic         [  TRK_CNT_W-1:0] free_cnt_i,
+    input logic                           comp_data_valid_i,
+    input logic                           comp_data_ready_i,
+    input logic                           rsp_valid_i,
+    input logic                           rsp_ready_i,
+    input logic                           bank_cmd_i,
+    input logic         [MEM_RD_FREE_W-1:0] mem_rd_free_i,
+    input logic         [  CREDIT_W-1:0]  crd_snp_i,
+    input logic         [  CREDIT_W-1:0]  crd_rsp_i,
+    input logic         [  CREDIT_W-1:0]  crd_dato_i,
+    input logic                           crd_req_zero_i,
+    input logic                           crd_rspi0_zero_i,
+    input logic                           crd_rspi1_zero_i,
+    input logic                           crd_dati_zero_i,
+    input logic         [      BANKS-1:0][3:0] bank_count_i
+);
+
+  int slice = -1;
+
+  initial begin
+    string path = $sformatf("%m");
+    for (int i = 0; i + 9 < path.len(); i++)
+      if (path.substr(i, i + 7) == "g_slice[") slice = path.getc(i + 8) - "0";
+  end
+
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
+  always @(posedge clk_i) begin
+    if (slice >= 0 && rst_ni === 1'b1 && blr_test_pkg::perf_on) begin
+      int unsigned s;
+      s = unsigned'(slice);
+      blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_CYCLE]++;
+      if (pick_i.valid) blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_PICK]++;
+      if (pass_result_i.valid && !pass_result_i.replay)
+        blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_PASS]++;
+      if (pass_result_i.valid && pass_result_i.replay) begin
+        blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_REPLAY]++;
+        blr_test_pkg::perf_replay[s][pass_result_i.wake_res]++;
+      end
+      if (alloc_valid_i && alloc_ready_i) blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_ALLOC]++;
+      if (alloc_valid_i && !alloc_ready_i) blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_ALLOC_WAIT]++;
+      if (req_valid_i) blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_REQ]++;
+      if (dato_valid_i) blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_DATO]++;
+      if (comp_data_valid_i && !comp_data_ready_i)
+        blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_DAT_WAIT]++;
+      if (comp_data_valid_i && comp_data_ready_i)
+        blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_DAT_HDR]++;
+      if (rsp_valid_i && !rsp_ready_i) blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_RSP_WAIT]++;
+      if (bank_cmd_i) blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_BANK_CMD]++;
+      blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_TRK_OCC] += TRACKERS - int'(free_cnt_i);
+      blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_MEM_RD_BUSY] += AXI_RD_TRK - int'(mem_rd_free_i);
+      if (crd_snp_i == '0) blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_ZERO_SNP]++;
+      if (crd_rsp_i == '0) blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_ZERO_RSP]++;
+      if (crd_dato_i == '0) blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_ZERO_DATO]++;
+      if (crd_req_zero_i) blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_ZERO_REQ]++;
+      if (crd_rspi0_zero_i) blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_ZERO_RSPI0]++;
+      if (crd_rspi1_zero_i) blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_ZERO_RSPI1]++;
+      if (crd_dati_zero_i) blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_ZERO_DATI]++;
+      for (int b = 0; b < BANKS; b++) blr_test_pkg::perf_bank_q[s][b] += bank_count_i[b];
+    end
+  end
+
+endmodule
