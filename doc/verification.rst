@@ -322,6 +322,66 @@ drop clean lines silently.
      - ``dir_energy``
      - Not yet measured on the RTL
 
+5.1 Stage counters
+------------------
+
+The throughput tests also print, per slice, how busy each stage was over the
+measurement window (``RESULT stage_slice``, ``occupancy_slice``,
+``credit_zero_slice``, ``admission_slice``, ``tracker_states_slice`` and
+``replay_causes_slice``). Two testbench modules count them: ``blr_perf_probe``
+is bound into every ``blr_slice`` and ``blr_perf_entry_probe`` into every
+``blr_tracker_entry``, both from ``blr_tb_top``. They read the internal
+signals below, named from the ``blr_slice`` scope. A renamed signal stops the
+build of the four-slice testbench, and a window in which a slice counted no
+cycle is a test error.
+
+.. list-table:: Stage counters
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Figure
+     - Signals
+     - Counted
+   * - ``pick``, ``pass``, ``replay``
+     - ``pick.valid``, ``pass_result.valid``, ``.replay``, ``.wake_res``
+     - Cycles with a pick in P1, P5 results without and with replay, replays
+       by cause
+   * - ``alloc``, ``alloc_stall``
+     - ``alloc_valid``, ``alloc_ready``
+     - Allocations, and cycles with a request offered and not taken
+   * - ``req_flit``, ``dat_flit``
+     - ``req_valid_i``, ``dato_valid_o``
+     - REQ flits accepted, DAT flits sent
+   * - ``comp_data_hdr``, ``comp_data_stall``
+     - ``comp_data_valid``, ``comp_data_ready``
+     - CompData headers taken by the egress, and held back
+   * - ``trk_rsp_stall``, ``bank_read_cmd``
+     - ``trk_rsp_valid``, ``trk_rsp_ready``, ``u_tag_pipe.bank_cmd_valid_o[0]``
+     - Tracker responses held back, bank reads queued by P5
+   * - ``trackers``, ``mem_reads``, ``bank_q``
+     - ``free_cnt``, ``mem_rd_free``,
+       ``u_data_array.g_bank[b].u_bank.queue_count``
+     - Average trackers in use, memory read slots in use, bank-queue entries
+   * - ``credit_zero`` in
+     - ``link_q`` of ``u_ingress.u_req.u_credit``,
+       ``u_ingress.g_rsp[l].u_rsp.u_credit`` and ``u_ingress.u_dat.u_credit``
+     - Cycles in which the sender holds no credit
+   * - ``credit_zero`` out
+     - ``count_q`` of ``u_egress.u_snp_credit``, ``u_rsp_credit`` and
+       ``u_dato_credit``
+     - Cycles in which the slice holds no credit
+   * - ``admission``
+     - ``trk_wait``, ``u_ingress.u_req.u_retry.class_ok``,
+       ``u_ingress.u_req.u_retry.owed_o``, ``held_cnt``, ``evt_retry``,
+       ``evt_pcrd_grant``, ``snp_valid_o``, ``rsp_valid_o``,
+       ``u_tracker_table.bi_entry_free``
+     - Cycles with a sleeping pass, with the normal class closed and with
+       credits owed, the average of held credits and of BI entries in use, and
+       RetryAck, PCrdGrant, SNP and RSP flits
+   * - ``tracker_states``
+     - ``state_q`` of every ``blr_tracker_entry``
+     - Average trackers in each state
+
 6 Open items
 ============
 

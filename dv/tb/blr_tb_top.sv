@@ -158,7 +158,16 @@ module blr_tb_top;
     .bank_count_i      ({u_data_array.g_bank[3].u_bank.queue_count,
                          u_data_array.g_bank[2].u_bank.queue_count,
                          u_data_array.g_bank[1].u_bank.queue_count,
-                         u_data_array.g_bank[0].u_bank.queue_count})
+                         u_data_array.g_bank[0].u_bank.queue_count}),
+    .trk_wait_i        (trk_wait),
+    .class_ok_i        (u_ingress.u_req.u_retry.class_ok),
+    .owed_i            (u_ingress.u_req.u_retry.owed_o),
+    .held_cnt_i        (held_cnt),
+    .retry_i           (evt_retry),
+    .pcrd_grant_i      (evt_pcrd_grant),
+    .snp_valid_i       (snp_valid_o),
+    .rspo_valid_i      (rsp_valid_o),
+    .bi_free_i         (u_tracker_table.bi_entry_free)
   );
 
   bind blr_tracker_entry blr_perf_entry_probe u_tb_perf_probe (

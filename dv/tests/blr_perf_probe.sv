@@ -29,7 +29,16 @@ module blr_perf_probe
     input logic                           crd_rspi0_zero_i,
     input logic                           crd_rspi1_zero_i,
     input logic                           crd_dati_zero_i,
-    input logic         [      BANKS-1:0][3:0] bank_count_i
+    input logic         [      BANKS-1:0][3:0] bank_count_i,
+    input logic                           trk_wait_i,
+    input logic         [            1:0] class_ok_i,
+    input logic                           owed_i,
+    input logic         [  TRK_CNT_W-1:0] held_cnt_i,
+    input logic                           retry_i,
+    input logic                           pcrd_grant_i,
+    input logic                           snp_valid_i,
+    input logic                           rspo_valid_i,
+    input logic         [ BI_ENTRIES-1:0] bi_free_i
 );
 
   int slice = -1;
@@ -75,6 +84,15 @@ module blr_perf_probe
       if (crd_rspi1_zero_i) blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_ZERO_RSPI1]++;
       if (crd_dati_zero_i) blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_ZERO_DATI]++;
       for (int b = 0; b < BANKS; b++) blr_test_pkg::perf_bank_q[s][b] += bank_count_i[b];
+      if (trk_wait_i) blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_TRK_WAIT]++;
+      if (!class_ok_i[CLASS_NORMAL]) blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_NO_ADMIT]++;
+      if (owed_i) blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_OWED]++;
+      blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_HELD] += int'(held_cnt_i);
+      if (retry_i) blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_RETRY]++;
+      if (pcrd_grant_i) blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_GRANT]++;
+      if (snp_valid_i) blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_SNPO]++;
+      if (rspo_valid_i) blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_RSPO]++;
+      blr_test_pkg::perf_cnt[s][blr_test_pkg::PC_BI_BUSY] += BI_ENTRIES - $countones(bi_free_i);
     end
   end
 

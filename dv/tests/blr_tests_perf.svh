@@ -26,7 +26,16 @@ localparam int PC_ZERO_DATI   = 17;
 localparam int PC_ZERO_SNP    = 18;
 localparam int PC_ZERO_RSP    = 19;
 localparam int PC_ZERO_DATO   = 20;
-localparam int PC_KINDS       = 21;
+localparam int PC_TRK_WAIT    = 21;
+localparam int PC_NO_ADMIT    = 22;
+localparam int PC_OWED        = 23;
+localparam int PC_HELD        = 24;
+localparam int PC_RETRY       = 25;
+localparam int PC_GRANT       = 26;
+localparam int PC_SNPO        = 27;
+localparam int PC_RSPO        = 28;
+localparam int PC_BI_BUSY     = 29;
+localparam int PC_KINDS       = 30;
 
 bit     perf_on = 1'b0;
 longint perf_cnt[4][PC_KINDS];
@@ -61,6 +70,8 @@ class blr_test_perf extends blr_test;
     cfg.ready_pm   = 1000;
     cfg.watchdog   = 50000;
     void'($value$plusargs("window=%d", window));
+    // Mesh-stop slots per outbound channel, for figures beyond the target run
+    void'($value$plusargs("out_slots=%d", cfg.out_slots));
   endfunction
 
   // Counting starts and stops with the measurement window
@@ -104,6 +115,10 @@ class blr_test_perf extends blr_test;
                s, frac(s, PC_ZERO_REQ), frac(s, PC_ZERO_RSPI0), frac(s, PC_ZERO_RSPI1),
                frac(s, PC_ZERO_DATI), frac(s, PC_ZERO_SNP), frac(s, PC_ZERO_RSP),
                frac(s, PC_ZERO_DATO));
+      $display("RESULT admission_slice%0d trk_wait %0.3f normal_closed %0.3f owed %0.3f held %0.1f retry_ack %0.3f pcrd_grant %0.3f snp_flit %0.3f rsp_flit %0.3f bi_entries %0.1f",
+               s, frac(s, PC_TRK_WAIT), frac(s, PC_NO_ADMIT), frac(s, PC_OWED), frac(s, PC_HELD),
+               frac(s, PC_RETRY), frac(s, PC_GRANT), frac(s, PC_SNPO), frac(s, PC_RSPO),
+               frac(s, PC_BI_BUSY));
       line = "";
       for (int k = 0; k < 13; k++)
         if (perf_state[s][k] != 0)
