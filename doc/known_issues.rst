@@ -36,7 +36,8 @@ suite. Each keeps its checks unchanged.
      - The scoreboard reports a cluster store to a line while a WriteUnique to
        that line is pending. It is not yet known whether the slice or the
        scoreboard's ordering rule is at fault.
-   * - ``top_hit_rate``, ``top_hit_rate_hash1``, ``top_miss_rate``
+   * - ``top_hit_rate``, ``top_hit_rate_hash1``, ``top_miss_rate``,
+       ``top_miss_rate_slots24``
      - The hit and miss targets are missed (section 2).
 
 2 Targets not met or not measured
@@ -44,7 +45,11 @@ suite. Each keeps its checks unchanged.
 
 The targets are the requirements' figures. The throughput figures were
 measured by ``make test`` at the 256-set configuration with four slices, a
-10-cycle fabric and cluster caches scaled in proportion (first measurement).
+fabric latency of 8 to 10 cycles, cluster caches scaled in proportion and seed
+1. The testbench's mesh stop holds 8 slots per outbound channel and frees a
+slot only when its flit is delivered. The ``_slots24`` tests differ only in a
+24-slot mesh stop. The stage counters that name each limit are described in
+the verification document, section 5.1.
 
 .. list-table:: Targets
    :header-rows: 1
@@ -53,14 +58,30 @@ measured by ``make test`` at the 256-set configuration with four slices, a
    * - Target
      - State
    * - At least 0.85 read hits per cycle per slice
-     - Missed: 0.48 with silently dropping clusters (``top_hit_rate``,
-       ``make test``); 0.47 with Evict notices (``top_hit_rate_evict``,
-       reported as a figure). Bank balance (min/max reads per bank) 0.86 to
+     - Missed: 0.48 (``top_hit_rate``) and 0.47 with Evict notices
+       (``top_hit_rate_evict``, a figure). The limit is the DAT out credit
+       loop. 8 credits cover about 16.5 cycles, so the slice holds no DAT
+       credit in 47% of cycles and the CompData header waits in 52%, while
+       pick and pass run at 0.48 with 35 trackers free. Four of the 16.5
+       cycles are the slice's own, because the egress takes the credit at the
+       data-buffer read, three cycles before the flit leaves, and the credit
+       counter adds one. With a 24-slot mesh stop the same RTL gives 0.89
+       (``top_hit_rate_slots24``), with pick at 0.92 and no stage stalled in
+       more than 10% of cycles. Bank balance (min/max reads per bank) 0.88 to
        0.97.
    * - At least 0.5 lines per cycle of streaming misses per slice
-     - Missed: 0.25 with silently dropping clusters (``top_miss_rate``,
-       ``make test``); 0.25 with Evict notices (``top_miss_rate_evict``,
-       reported as a figure).
+     - Missed: 0.25 (``top_miss_rate``) and 0.25 with Evict notices
+       (``top_miss_rate_evict``, a figure). One slice stays in Retry for the
+       whole window and the clusters' request windows fill with its requests,
+       which starves the other three at 0.25 REQ flits per cycle. That slice
+       sends 0.25 RetryAck and 0.25 PCrdGrant per cycle and holds no RSP out
+       credit in 27% of cycles. With a 24-slot mesh stop the figure is 0.38
+       (``top_miss_rate_slots24``). Three slices are then in Retry, with
+       credits owed in every cycle, 34 credits held on average and the normal
+       class closed in 62% of cycles while 38 trackers are free, so the
+       resends, not the trackers, set the rate. The Retry path of the ingress
+       is the stage to fix next. DAT out at 8 slots caps the stream near 0.48
+       as well.
    * - A read hit enables exactly one data macro, a miss none before fill
      - Not met in ``dir_energy`` (``make test``).
    * - Gated ways see zero enables; bank clock enables off 70 % at 20 % load
@@ -150,3 +171,14 @@ measured by ``make test`` at the 256-set configuration with four slices, a
    * - The DAT-in queue and the data buffer use more macro area than their
        data needs.
      - The 1R1W macros available are 64 bits wide and 32 to 128 rows deep.
+   * - The 16 miss streams start at multiples of 0x10_0000 and advance in
+       step.
+     - They reach the same sets together, so 13% to 39% of cycles carry a
+       same-set replay in ``top_miss_rate_slots24``. Pick is not saturated, so
+       the figure does not depend on it, but the stream is harsher than
+       independent requesters.
+   * - Which slices fall into Retry during the miss stream depends on the
+       warm-up.
+     - Once a slice owes credits it stays in Retry for the whole window, so
+       the miss figure measures that state and not a steady state without
+       Retry. Only seed 1 was run.

@@ -211,6 +211,9 @@ the end check of section 2. The tests are listed below.
        with Evict notices.
    * - ``top_miss_rate``
      - Miss throughput target (section 5), also with Evict notices.
+   * - ``top_hit_rate_slots24``, ``top_miss_rate_slots24``
+     - Both targets with a mesh stop of 24 slots per outbound channel
+       (``+out_slots``), to measure the slice past the 8-slot credit loop.
 
 The review cases are covered as listed below.
 
@@ -307,12 +310,12 @@ drop clean lines silently.
      - Measured
    * - Read hits per cycle per slice, every line resident, 16 clusters
      - 0.85
-     - ``top_hit_rate``
-     - Not yet measured on the RTL
+     - ``top_hit_rate``, ``top_hit_rate_slots24``
+     - 0.48, and 0.89 with 24 mesh-stop slots
    * - Streaming read misses per cycle per slice, 100-cycle memory, full SF
      - 0.5
-     - ``top_miss_rate``
-     - Not yet measured on the RTL
+     - ``top_miss_rate``, ``top_miss_rate_slots24``
+     - 0.25, and 0.38 with 24 mesh-stop slots
    * - Both with Evict notices
      - Figure only
      - ``top_hit_rate_evict``, ``top_miss_rate_evict``

@@ -98,9 +98,21 @@ The table below gives what the listed make targets showed on this release.
 | Common library, tracker table and tag pipeline unit tests | pass | `make test` |
 | Top-level directed flows (ReadShared, ReadUnique, CleanUnique, WriteBack, Evict, WriteUnique, StashWrite, Retry, DR-1, DR-3, DR-6, DR-15, DR-16, DR-17, SR-3) on four slices | pass | `make test` |
 | Protocol and pipeline models, every old rule failing on its own property | pass | `make model` |
-| Read hits per cycle per slice, target 0.85 (256 sets, silent drop) | 0.48, missed | `make test` (`top_hit_rate`) |
-| Streaming miss lines per cycle per slice, target 0.5 (256 sets, silent drop) | 0.25, missed | `make test` (`top_miss_rate`) |
+| Read hits per cycle per slice, target 0.85 (256 sets, silent drop, 8-slot mesh stop) | 0.48, missed | `make test` (`top_hit_rate`) |
+| Same with a 24-slot mesh stop per outbound channel | 0.89, met | `make test` (`top_hit_rate_slots24`) |
+| Streaming miss lines per cycle per slice, target 0.5 (256 sets, silent drop, 8-slot mesh stop) | 0.25, missed | `make test` (`top_miss_rate`) |
+| Same with a 24-slot mesh stop per outbound channel | 0.38, missed | `make test` (`top_miss_rate_slots24`) |
 | Same with Evict notices (figures only) | 0.47 hits, 0.25 misses | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
 | Energy and drain targets | not met or not measured | `make test` (failing tests listed) |
+
+The throughput tests print the use of every stage per slice. The stage that limits
+each figure is given below.
+
+| Figure | Limiting stage |
+| --- | --- |
+| Hits, 8-slot mesh stop | DAT out credits. The testbench's mesh stop frees a slot only when its flit is delivered, so 8 credits cover a loop of about 16.5 cycles. The slice holds no DAT credit in 47% of cycles, and pick, pass and allocation run at 0.48 with 35 trackers free. |
+| Hits, 24-slot mesh stop | Offered load. Pick runs at 0.92, and no stage stalls in more than 10% of cycles. |
+| Misses, 8-slot mesh stop | Retry in one slice, whose RetryAck and PCrdGrant flits use half of its RSP out credits, and DAT out credits near their limit of about 0.48 in the others. |
+| Misses, 24-slot mesh stop | Retry in three slices. Credits are owed in every cycle and held credits close the normal class in 62% of cycles while 38 trackers are free. The fourth slice is starved through the clusters' request windows. |
 
 `doc/known_issues.rst` lists every failing test and open target.
