@@ -66,8 +66,9 @@ the verification document, section 5.1.
        cycles are the slice's own, because the egress takes the credit at the
        data-buffer read, three cycles before the flit leaves, and the credit
        counter adds one. With a 24-slot mesh stop the same RTL gives 0.89
-       (``top_hit_rate_slots24``), with pick at 0.92 and no stage stalled in
-       more than 10% of cycles. Bank balance (min/max reads per bank) 0.88 to
+       (``top_hit_rate_slots24``). There a CompData header waits in every
+       cycle and is taken in 90% of them, the data buffer's read port being
+       busy in the rest, and 86 of 96 trackers are in use. Bank balance (min/max reads per bank) 0.88 to
        0.97.
    * - At least 0.5 lines per cycle of streaming misses per slice
      - Missed: 0.25 (``top_miss_rate``) and 0.25 with Evict notices

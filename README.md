@@ -111,7 +111,7 @@ each figure is given below.
 | Figure | Limiting stage |
 | --- | --- |
 | Hits, 8-slot mesh stop | DAT out credits. The testbench's mesh stop frees a slot only when its flit is delivered, so 8 credits cover a loop of about 16.5 cycles. The slice holds no DAT credit in 47% of cycles, and pick, pass and allocation run at 0.48 with 35 trackers free. |
-| Hits, 24-slot mesh stop | Offered load. Pick runs at 0.92, and no stage stalls in more than 10% of cycles. |
+| Hits, 24-slot mesh stop | CompData issue. A header waits in every cycle and the egress takes one in 90% of cycles, because the data buffer's read port is busy in the rest. 86 of 96 trackers are in use. |
 | Misses, 8-slot mesh stop | Retry in one slice, whose RetryAck and PCrdGrant flits use half of its RSP out credits, and DAT out credits near their limit of about 0.48 in the others. |
 | Misses, 24-slot mesh stop | Retry in three slices. Credits are owed in every cycle and held credits close the normal class in 62% of cycles while 38 trackers are free. The fourth slice is starved through the clusters' request windows. |
 
