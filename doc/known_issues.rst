@@ -58,11 +58,11 @@ the verification document, section 5.1.
    * - Target
      - State
    * - At least 0.85 read hits per cycle per slice
-     - Missed: 0.48 (``top_hit_rate``) and 0.47 with Evict notices
+     - Missed: 0.48 (``top_hit_rate``) and 0.43 with Evict notices
        (``top_hit_rate_evict``, a figure). The limit is the DAT out credit
        loop. 8 credits cover about 16.5 cycles, so the slice holds no DAT
        credit in 47% of cycles and the CompData header waits in 52%, while
-       pick and pass run at 0.48 with 35 trackers free. Four of the 16.5
+       pick and pass run at 0.48 with 16 to 39 trackers free. Four of the 16.5
        cycles are the slice's own, because the egress takes the credit at the
        data-buffer read, three cycles before the flit leaves, and the credit
        counter adds one. With a 24-slot mesh stop the same RTL gives 0.89

@@ -102,7 +102,7 @@ The table below gives what the listed make targets showed on this release.
 | Same with a 24-slot mesh stop per outbound channel | 0.89, met | `make test` (`top_hit_rate_slots24`) |
 | Streaming miss lines per cycle per slice, target 0.5 (256 sets, silent drop, 8-slot mesh stop) | 0.25, missed | `make test` (`top_miss_rate`) |
 | Same with a 24-slot mesh stop per outbound channel | 0.38, missed | `make test` (`top_miss_rate_slots24`) |
-| Same with Evict notices (figures only) | 0.47 hits, 0.25 misses | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
+| Same with Evict notices (figures only) | 0.43 hits, 0.25 misses | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
 | Energy and drain targets | not met or not measured | `make test` (failing tests listed) |
 
 The throughput tests print the use of every stage per slice. The stage that limits
@@ -110,7 +110,7 @@ each figure is given below.
 
 | Figure | Limiting stage |
 | --- | --- |
-| Hits, 8-slot mesh stop | DAT out credits. The testbench's mesh stop frees a slot only when its flit is delivered, so 8 credits cover a loop of about 16.5 cycles. The slice holds no DAT credit in 47% of cycles, and pick, pass and allocation run at 0.48 with 35 trackers free. |
+| Hits, 8-slot mesh stop | DAT out credits. The testbench's mesh stop frees a slot only when its flit is delivered, so 8 credits cover a loop of about 16.5 cycles. The slice holds no DAT credit in 47% of cycles, and pick, pass and allocation run at 0.48 with 16 to 39 trackers free. |
 | Hits, 24-slot mesh stop | CompData issue. A header waits in every cycle and the egress takes one in 90% of cycles, because the data buffer's read port is busy in the rest. 86 of 96 trackers are in use. |
 | Misses, 8-slot mesh stop | Retry in one slice, whose RetryAck and PCrdGrant flits use half of its RSP out credits, and DAT out credits near their limit of about 0.48 in the others. |
 | Misses, 24-slot mesh stop | Retry in three slices. Credits are owed in every cycle and held credits close the normal class in 62% of cycles while 38 trackers are free. The fourth slice is starved through the clusters' request windows. |
