@@ -21,7 +21,11 @@ suite. Each keeps its checks unchanged.
      - Reason
    * - ``dir_errors``
      - After an AXI write error the fatal-class error log reads zero and
-       ``irq_o`` stays low. Not yet debugged.
+       ``irq_o`` stays low. The test is at fault: it clears its B-error rate
+       when the testbench sees no traffic, which is before the slice issues
+       the write-back from its WBB, so the B response is OKAY. The poison
+       case of the same test was a slice fault (``ERR_POISON_IN`` was logged
+       as a corrected error) and is fixed.
    * - ``dir_apb``
      - The test expects PSLVERR at 0x0FC, which Bolster-LLC Slice Interface
        Specification maps to ``PART_MASK[31]``. The test or the specification
@@ -30,14 +34,24 @@ suite. Each keeps its checks unchanged.
      - Power states other than ON are not built, so RETENTION is denied while
        the slice is idle.
    * - ``dir_energy``
-     - A read hit was seen to enable more or fewer than one data macro. Not
-       yet debugged.
-   * - ``dir_reset``, ``top_smoke`` and the ``top_random*`` tests
-     - The scoreboard reports a cluster store to a line while a WriteUnique to
-       that line is pending. It is not yet known whether the slice or the
-       scoreboard's ordering rule is at fault.
-   * - ``top_hit_rate``, ``top_hit_rate_hash1``, ``top_miss_rate``,
-       ``top_miss_rate_slots24``
+     - The enable probe copies the RAM wrapper's counts on the wrapper's
+       gated clock, so a fill write is seen only at the bank's next access,
+       which is the hit that follows. The slice fault found on the way (a
+       read hit that snooped a unique holder rewrote its way after a clean
+       response) is fixed. A monitor on the ungated clock showed one write
+       per miss and one read per hit.
+   * - ``top_random_bp``, ``top_random_err``
+     - A line fill that memory answers with an RRESP error reaches the
+       requester as CompData with ``RESP_DERR`` and no poison bit set. The
+       data matches the reference model. Bolster-LLC Slice Interface
+       Specification (sections 4.6 and 11) sets ``RESP_DERR`` exactly when a
+       granule is poisoned, and an RRESP error poisons every granule that no
+       higher source fills. The slice is at fault, either in the poison bits
+       or in the error flag. Seen on ``top_random_bp`` (seed 2, cycle 4337,
+       ReadUnique) and ``top_random_err`` (seed 4, cycle 2165, ReadUnique).
+       It also stopped 6 of 56 further seeds of the random tests, run with a
+       1 % read error rate. No other failure was seen on those seeds.
+   * - ``top_hit_rate``, ``top_hit_rate_hash1``, ``top_miss_rate``
      - The hit and miss targets are missed (section 2).
 
 2 Targets not met or not measured
@@ -45,11 +59,7 @@ suite. Each keeps its checks unchanged.
 
 The targets are the requirements' figures. The throughput figures were
 measured by ``make test`` at the 256-set configuration with four slices, a
-fabric latency of 8 to 10 cycles, cluster caches scaled in proportion and seed
-1. The testbench's mesh stop holds 8 slots per outbound channel and frees a
-slot only when its flit is delivered. The ``_slots24`` tests differ only in a
-24-slot mesh stop. The stage counters that name each limit are described in
-the verification document, section 5.1.
+10-cycle fabric and cluster caches scaled in proportion (first measurement).
 
 .. list-table:: Targets
    :header-rows: 1
@@ -58,33 +68,17 @@ the verification document, section 5.1.
    * - Target
      - State
    * - At least 0.85 read hits per cycle per slice
-     - Missed: 0.48 (``top_hit_rate``) and 0.43 with Evict notices
-       (``top_hit_rate_evict``, a figure). The limit is the DAT out credit
-       loop. 8 credits cover about 16.5 cycles, so the slice holds no DAT
-       credit in 47% of cycles and the CompData header waits in 52%, while
-       pick and pass run at 0.48 with 16 to 39 trackers free. Four of the 16.5
-       cycles are the slice's own, because the egress takes the credit at the
-       data-buffer read, three cycles before the flit leaves, and the credit
-       counter adds one. With a 24-slot mesh stop the same RTL gives 0.89
-       (``top_hit_rate_slots24``). There a CompData header waits in every
-       cycle and is taken in 90% of them, the data buffer's read port being
-       busy in the rest, and 86 of 96 trackers are in use. Bank balance (min/max reads per bank) 0.88 to
+     - Missed: 0.48 with silently dropping clusters (``top_hit_rate``,
+       ``make test``); 0.47 with Evict notices (``top_hit_rate_evict``,
+       reported as a figure). Bank balance (min/max reads per bank) 0.86 to
        0.97.
    * - At least 0.5 lines per cycle of streaming misses per slice
-     - Missed: 0.25 (``top_miss_rate``) and 0.25 with Evict notices
-       (``top_miss_rate_evict``, a figure). One slice stays in Retry for the
-       whole window and the clusters' request windows fill with its requests,
-       which starves the other three at 0.25 REQ flits per cycle. That slice
-       sends 0.25 RetryAck and 0.25 PCrdGrant per cycle and holds no RSP out
-       credit in 27% of cycles. With a 24-slot mesh stop the figure is 0.38
-       (``top_miss_rate_slots24``). Three slices are then in Retry, with
-       credits owed in every cycle, 34 credits held on average and the normal
-       class closed in 62% of cycles while 38 trackers are free, so the
-       resends, not the trackers, set the rate. The Retry path of the ingress
-       is the stage to fix next. DAT out at 8 slots caps the stream near 0.48
-       as well.
+     - Missed: 0.25 with silently dropping clusters (``top_miss_rate``,
+       ``make test``); 0.25 with Evict notices (``top_miss_rate_evict``,
+       reported as a figure).
    * - A read hit enables exactly one data macro, a miss none before fill
-     - Not met in ``dir_energy`` (``make test``).
+     - Not measured: the probe of ``dir_energy`` (``make test``) is at fault
+       (section 1).
    * - Gated ways see zero enables; bank clock enables off 70 % at 20 % load
      - Not measured: way gating is not built.
    * - Drain of 16,384 dirty lines within 48,000 cycles
@@ -123,8 +117,6 @@ the verification document, section 5.1.
      - The inputs exist and are tied off at the top level.
    * - Per-stage clock gating
      - Only the data banks have clock gates.
-   * - Bandwidth monitors for no-allocate writes and back-invalidation data
-     - ``PART_BW_WR`` counts dirty victims only.
    * - Coverage and formal targets, ``make synth``, ``make pnr``
      - Not written.
    * - Mutant rows of units without passing tests of their own (snoop, data,
@@ -160,9 +152,11 @@ the verification document, section 5.1.
    * - A reset of the slice alone cannot be recovered from.
      - The SF and dirty lines are lost. The link partners and every requester
        must be reset with the slice.
-   * - A tag double-bit error can lose a dirty line and leave ``PART_OCC``
-       inexact.
-     - The way is treated as invalid. The error is logged as fatal.
+   * - A tag double-bit error can lose a dirty line, and a lost valid line
+       stays counted in its partition's ``PART_OCC``.
+     - The way is treated as invalid and its PartID cannot be trusted, so no
+       counter is decremented. The error is logged as fatal, and only a
+       reset makes the counter exact again.
    * - The energy proxy counts one enable per logical data macro.
      - The RAM wrapper spreads a 576-bit row over several physical macros.
    * - A resend without a PCrdGrant, a flit sent without a credit, and a
@@ -172,14 +166,3 @@ the verification document, section 5.1.
    * - The DAT-in queue and the data buffer use more macro area than their
        data needs.
      - The 1R1W macros available are 64 bits wide and 32 to 128 rows deep.
-   * - The 16 miss streams start at multiples of 0x10_0000 and advance in
-       step.
-     - They reach the same sets together, so 13% to 39% of cycles carry a
-       same-set replay in ``top_miss_rate_slots24``. Pick is not saturated, so
-       the figure does not depend on it, but the stream is harsher than
-       independent requesters.
-   * - Which slices fall into Retry during the miss stream depends on the
-       warm-up.
-     - Once a slice owes credits it stays in Retry for the whole window, so
-       the miss figure measures that state and not a steady state without
-       Retry. Only seed 1 was run.

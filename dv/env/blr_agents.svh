@@ -39,6 +39,7 @@ virtual class blr_requester extends blr_node;
   blr_req                retry_q[4][2][$];
   int                    pcrd[4][2];
   longint                completed;
+  longint                done_by_op[16];
   longint                retry_acks;
   longint                pcrd_grants;
   longint                latency_sum;
@@ -101,6 +102,7 @@ virtual class blr_requester extends blr_node;
     by_txn.delete(r.txn);
     free_txn.push_back(r.txn);
     completed++;
+    done_by_op[r.op]++;
     latency_sum += tb_cycle - r.t_issue;
     tb_last_progress = tb_cycle;
   endfunction
@@ -194,6 +196,9 @@ class blr_cluster extends blr_requester;
   blr_req                by_line[line_addr_t];
   line_addr_t            pulls[int unsigned];
   bit                    ever_held[line_addr_t];
+  longint                dirty_snoop_at[line_addr_t];
+
+  blr_cluster            peers[CLUSTERS];
 
   // Workload
   int unsigned           mode;
@@ -304,7 +309,7 @@ class blr_cluster extends blr_requester;
     end else begin
       set_state(v, ST_I, "at clean drop");
       slot_del(v);
-      if (cfg.evict_notice) begin
+      if (cfg.evict_notice || chance(cfg.evict_pm)) begin
         r = new_req(REQ_EVICT, v);
         by_line[v] = r;
         issue(r);
@@ -430,6 +435,7 @@ class blr_cluster extends blr_requester;
 
     if (dirty) begin
       dati_flit_t df;
+      dirty_snoop_at[la] = tb_cycle;
       df.opcode = DATI_SNP_RESP_DATA;
       df.src_id = node_id;
       df.txn_id = f.txn_id;
@@ -444,15 +450,21 @@ class blr_cluster extends blr_requester;
 
   // A snoop never overtakes a grant of the same line from the same home
   function void check_no_grant_in_flight(int unsigned s, line_addr_t la);
-    foreach (mesh.dato_q[s][i]) begin
-      dato_flit_t d = mesh.dato_q[s][i].f;
+    dato_flit_t datos[$];
+    rsp_flit_t  rsps[$];
+    foreach (mesh.dato_stop[s][i]) datos.push_back(mesh.dato_stop[s][i].f);
+    foreach (mesh.dato_q[s][i]) datos.push_back(mesh.dato_q[s][i].f);
+    foreach (mesh.rsp_stop[s][i]) rsps.push_back(mesh.rsp_stop[s][i].f);
+    foreach (mesh.rsp_q[s][i]) rsps.push_back(mesh.rsp_q[s][i].f);
+    foreach (datos[i]) begin
+      dato_flit_t d = datos[i];
       if (d.tgt_id != node_id) continue;
       if ((by_txn.exists(d.txn_id) && by_txn[d.txn_id].la == la)
           || (pulls.exists(s * 256 + d.dbid) && pulls[s * 256 + d.dbid] == la))
         tb_error($sformatf("%s: snoop for 0x%011h arrived while its CompData is in flight", name, la));
     end
-    foreach (mesh.rsp_q[s][i]) begin
-      rsp_flit_t r = mesh.rsp_q[s][i].f;
+    foreach (rsps[i]) begin
+      rsp_flit_t r = rsps[i];
       if (r.tgt_id == node_id && r.opcode == RSP_COMP && by_txn.exists(r.txn_id)
           && by_txn[r.txn_id].la == la && by_txn[r.txn_id].op == REQ_CLEAN_UNIQUE)
         tb_error($sformatf("%s: snoop for 0x%011h arrived while its CleanUnique Comp is in flight", name, la));
@@ -510,7 +522,8 @@ class blr_cluster extends blr_requester;
     int unsigned key = s * 256 + f.dbid;
     if (!check_src(s, f.tgt_id, f.src_id, "CompData")) return;
     if (f.resp_err != ((f.poison != '0) ? RESP_DERR : RESP_OK))
-      tb_error($sformatf("%s: CompData resp_err %s with poison %02h", name, f.resp_err.name(), f.poison));
+      tb_error($sformatf("%s: CompData from slice %0d txn %0d dbid %0d (%s) resp_err %s with poison %02h",
+                         name, s, f.txn_id, f.dbid, describe(s, f), f.resp_err.name(), f.poison));
 
     // Stash data
     if (pulls.exists(key) && f.txn_id == TXN_W'(f.dbid)) begin
@@ -537,6 +550,7 @@ class blr_cluster extends blr_requester;
     if (r.op == REQ_READ_SHARED ? !(f.grant inside {ST_S, ST_E}) : f.grant != ST_E)
       tb_error($sformatf("%s: %s of 0x%011h granted %s", name, r.op.name(), r.la, f.grant.name()));
     sb.check_read(r.la, f.data, f.poison, $sformatf("%s %s", name, r.op.name()));
+    sb.note_read_served(r.la, r.t_issue, f.data);
     if (r.op == REQ_CLEAN_UNIQUE) cu_data++;
     if (f.poison != '0) poison_seen++;
     if (f.grant == ST_S) shared_grants++;
@@ -545,6 +559,20 @@ class blr_cluster extends blr_requester;
     finish(r);
     by_line.delete(r.la);
     if (r.store) do_store(r.la);
+  endfunction
+
+  function string describe(int unsigned s, dato_flit_t f);
+    if (pulls.exists(s * 256 + f.dbid) && f.txn_id == TXN_W'(f.dbid))
+      return $sformatf("stash of 0x%011h", pulls[s * 256 + f.dbid]);
+    if (by_txn.exists(f.txn_id)) begin
+      blr_req r = by_txn[f.txn_id];
+      string  dirty = "";
+      for (int c = 0; c < CLUSTERS; c++)
+        if (peers[c] != null && peers[c].dirty_snoop_at.exists(r.la) && peers[c].dirty_snoop_at[r.la] >= r.t_issue)
+          dirty = {dirty, $sformatf(", SnpRespData from cluster %0d at %0d", c, peers[c].dirty_snoop_at[r.la])};
+      return $sformatf("%s of 0x%011h issued at %0d%s", r.op.name(), r.la, r.t_issue, dirty);
+    end
+    return "unknown request";
   endfunction
 
   function void install(line_addr_t la, line_state_e g, dato_flit_t f);

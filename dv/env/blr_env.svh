@@ -37,6 +37,7 @@ class blr_env;
       sb.views[c] = view;
       mesh.nodes[c] = cl[c];
     end
+    for (int c = 0; c < CLUSTERS; c++) cl[c].peers = cl;
     io = new(cfg, mesh, sb, cfg.io_node);
     mesh.nodes[cfg.io_node] = io;
   endfunction
@@ -209,6 +210,32 @@ class blr_env;
     $display("final check: %0d lines read back, %0d reads checked, %0d writes committed, %0d stores, %0d unknown",
              lines.size(), sb.reads_checked, sb.writes_committed, sb.stores, sb.skipped_unknown);
   endtask
+
+  // ===========================================================================
+  // Event counts that every random test must reach
+  // ===========================================================================
+  function void check_counts();
+    longint  n[string];
+    req_op_e op;
+    op = op.first();
+    forever begin
+      n[op.name()] = io.done_by_op[op];
+      for (int c = 0; c < CLUSTERS; c++) n[op.name()] += cl[c].done_by_op[op];
+      if (op == op.last()) break;
+      op = op.next();
+    end
+    n["RETRY_ACK"] = io.retry_acks;
+    for (int c = 0; c < CLUSTERS; c++) n["RETRY_ACK"] += cl[c].retry_acks;
+    n["BI_SNOOP"]    = mesh.bi_snoops;
+    n["WBB_FORWARD"] = sb.wbb_forwards;
+    n["AXI_ERROR"]   = 0;
+    for (int s = 0; s < cfg.slices; s++) n["AXI_ERROR"] += mem[s].read_errors + mem[s].write_errors;
+    foreach (n[k]) begin
+      $display("COUNT %-20s %0d", k, n[k]);
+      if (n[k] == 0) tb_error($sformatf("count %s is zero", k));
+    end
+    $display("COUNT %-20s %0d", "STORE_BEFORE_WRITE", sb.stores_before_write);
+  endfunction
 
   function void report();
     longint counts[string];
