@@ -40,8 +40,10 @@ module blr_ingress_req
 );
 
   localparam int unsigned QUEUE_COUNT_W = $clog2(REQ_SLOTS + 1);
-  localparam int unsigned RSP_DEPTH = 2;
-  localparam int unsigned RSP_COUNT_W = $clog2(RSP_DEPTH + 1);
+  localparam int unsigned GRANT_DEPTH = 2;
+  localparam int unsigned GRANT_COUNT_W = $clog2(GRANT_DEPTH + 1);
+  localparam int unsigned HEAD_RSP_DEPTH = 4;
+  localparam int unsigned HEAD_RSP_COUNT_W = $clog2(HEAD_RSP_DEPTH + 1);
 
   // Syndrome of ERR_BAD_REQ: reason in [7:6], source node in [5:0]
   typedef enum logic [1:0] {
@@ -60,54 +62,66 @@ module blr_ingress_req
   // ===========================================================================
   // Signals
   // ===========================================================================
-  logic                            accept;
-  logic                            queue_ready;
-  logic                            queue_valid;
-  req_flit_t                       queue_flit;
-  logic                            queue_pop;
-  logic        [QUEUE_COUNT_W-1:0] queue_count;
+  logic                               accept;
+  logic                               queue_ready;
+  logic                               queue_valid;
+  req_flit_t                          queue_flit;
+  logic                               queue_pop;
+  logic        [   QUEUE_COUNT_W-1:0] queue_count;
 
-  logic                            src_is_cluster;
-  logic        [    CLUSTER_W-1:0] src_cluster;
-  logic                            tgt_is_cluster;
-  logic        [    CLUSTER_W-1:0] tgt_cluster;
-  logic                            known_opcode;
-  logic                            any_source;
-  req_class_e                      queue_class;
+  logic                               src_is_cluster;
+  logic        [       CLUSTER_W-1:0] src_cluster;
+  logic                               tgt_is_cluster;
+  logic        [       CLUSTER_W-1:0] tgt_cluster;
+  logic                               known_opcode;
+  logic                               any_source;
+  req_class_e                         queue_class;
 
-  logic                            head_valid_q;
-  alloc_req_t                      head_q;
-  logic                            head_legal_q;
-  bad_req_e                        head_reason_q;
-  logic                            head_done;
-  logic                            resend;
+  logic                               head_valid_q;
+  alloc_req_t                         head_q;
+  logic                               head_legal_q;
+  bad_req_e                           head_reason_q;
+  logic                               head_done;
+  logic                               resend;
 
-  action_e                         action;
-  logic                            offered_q;
-  logic                            alloc_fire;
-  logic                            head_rsp_want;
-  logic                            head_rsp_fire;
+  action_e                            action;
+  logic                               offered_q;
+  logic                               alloc_fire;
+  logic                               head_rsp_want;
+  logic                               head_rsp_fire;
 
-  logic                            has_credit;
-  logic        [              1:0] admit;
-  logic                            retry;
-  logic                            use_credit;
-  logic                            grant_valid;
-  logic        [       NODE_W-1:0] grant_node;
-  req_class_e                      grant_class;
-  logic                            grant_fire;
-  logic                            owed;
+  logic                               has_credit;
+  logic        [                 1:0] admit;
+  logic                               retry;
+  logic                               use_credit;
+  logic                               grant_valid;
+  logic        [          NODE_W-1:0] grant_node;
+  req_class_e                         grant_class;
+  logic                               grant_fire;
+  logic                               owed;
 
-  logic                            rsp_push;
-  logic                            rsp_slot_ready;
-  rsp_flit_t                       rsp_push_flit;
-  logic        [  RSP_COUNT_W-1:0] rsp_count;
-  logic                            bad_request;
+  rsp_flit_t                          grant_flit;
+  logic                               grant_slot_ready;
+  logic                               grant_out_valid;
+  rsp_flit_t                          grant_out_flit;
+  logic                               grant_out_ready;
+  logic        [   GRANT_COUNT_W-1:0] grant_count;
+  rsp_flit_t                          head_rsp_flit;
+  logic                               head_rsp_slot_ready;
+  logic                               head_rsp_out_valid;
+  rsp_flit_t                          head_rsp_out_flit;
+  logic                               head_rsp_out_ready;
+  logic        [HEAD_RSP_COUNT_W-1:0] head_rsp_count;
+  logic                               pick_grant;
+  logic                               pick_grant_q;
+  logic                               locked_q;
+  logic                               last_grant_q;
+  logic                               bad_request;
 
-  err_report_t                     err_q;
-  logic                            evt_retry_q;
-  logic                            evt_grant_q;
-  logic                            evt_accept_q;
+  err_report_t                        err_q;
+  logic                               evt_retry_q;
+  logic                               evt_grant_q;
+  logic                               evt_accept_q;
 
   // ===========================================================================
   // Link credits and queue
@@ -228,11 +242,12 @@ module blr_ingress_req
     end
   end
 
-  // PCrdGrant goes first, then the head's RetryAck or error Comp
+  // PCrdGrant and the head's RetryAck or error Comp have queues of their own,
+  // so a pending grant never holds the head, and the resends behind it, back.
   assign head_rsp_want = head_valid_q && run_i && !offered_q &&
       (action == ACT_RETRY || action == ACT_ERROR);
-  assign grant_fire = grant_valid && rsp_slot_ready;
-  assign head_rsp_fire = head_rsp_want && rsp_slot_ready && !grant_valid;
+  assign grant_fire = grant_valid && grant_slot_ready;
+  assign head_rsp_fire = head_rsp_want && head_rsp_slot_ready;
 
   assign retry = head_rsp_fire && action == ACT_RETRY;
   assign use_credit = (alloc_fire && alloc_req_o.held) ||
@@ -253,16 +268,16 @@ module blr_ingress_req
       .grant_valid_o(grant_valid),
       .grant_node_o (grant_node),
       .grant_class_o(grant_class),
-      .grant_ready_i(rsp_slot_ready),
+      .grant_ready_i(grant_slot_ready),
       .held_cnt_o   (held_cnt_o),
       .owed_o       (owed)
   );
 
   // ===========================================================================
-  // Response queue
+  // Response queues
   // ===========================================================================
   always_comb begin
-    rsp_push_flit = '{
+    grant_flit = '{
         opcode: RSP_PCRD_GRANT,
         tgt_id: grant_node,
         src_id: node_id_i,
@@ -271,31 +286,78 @@ module blr_ingress_req
         resp_err: RESP_OK,
         pcrd_class: grant_class
     };
-    if (!grant_valid) begin
-      rsp_push_flit.opcode     = (action == ACT_ERROR) ? RSP_COMP : RSP_RETRY_ACK;
-      rsp_push_flit.tgt_id     = head_q.flit.src_id;
-      rsp_push_flit.txn_id     = head_q.flit.txn_id;
-      rsp_push_flit.resp_err   = (action == ACT_ERROR) ? RESP_NDERR : RESP_OK;
-      rsp_push_flit.pcrd_class = head_q.cls;
-    end
+    head_rsp_flit = '{
+        opcode: (action == ACT_ERROR) ? RSP_COMP : RSP_RETRY_ACK,
+        tgt_id: head_q.flit.src_id,
+        src_id: node_id_i,
+        txn_id: head_q.flit.txn_id,
+        dbid: '0,
+        resp_err: (action == ACT_ERROR) ? RESP_NDERR : RESP_OK,
+        pcrd_class: head_q.cls
+    };
   end
-
-  assign rsp_push = grant_fire || head_rsp_fire;
 
   blr_fifo #(
       .WIDTH($bits(rsp_flit_t)),
-      .DEPTH(RSP_DEPTH)
-  ) u_rsp_queue (
+      .DEPTH(GRANT_DEPTH)
+  ) u_grant_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (rsp_push),
-      .in_ready_o (rsp_slot_ready),
-      .in_data_i  (rsp_push_flit),
-      .out_valid_o(rsp_valid_o),
-      .out_ready_i(rsp_ready_i),
-      .out_data_o (rsp_flit_o),
-      .count_o    (rsp_count)
+      .in_valid_i (grant_fire),
+      .in_ready_o (grant_slot_ready),
+      .in_data_i  (grant_flit),
+      .out_valid_o(grant_out_valid),
+      .out_ready_i(grant_out_ready),
+      .out_data_o (grant_out_flit),
+      .count_o    (grant_count)
   );
+
+  blr_fifo #(
+      .WIDTH($bits(rsp_flit_t)),
+      .DEPTH(HEAD_RSP_DEPTH)
+  ) u_head_rsp_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (head_rsp_fire),
+      .in_ready_o (head_rsp_slot_ready),
+      .in_data_i  (head_rsp_flit),
+      .out_valid_o(head_rsp_out_valid),
+      .out_ready_i(head_rsp_out_ready),
+      .out_data_o (head_rsp_out_flit),
+      .count_o    (head_rsp_count)
+  );
+
+  // Output pick
+  // The two queues alternate when both wait. A flit offered to the egress
+  // and not taken keeps its pick, so the output stays stable.
+  always_comb begin
+    if (locked_q) begin
+      pick_grant = pick_grant_q;
+    end else if (grant_out_valid && head_rsp_out_valid) begin
+      pick_grant = !last_grant_q;
+    end else begin
+      pick_grant = grant_out_valid;
+    end
+  end
+
+  assign rsp_valid_o        = grant_out_valid || head_rsp_out_valid;
+  assign rsp_flit_o         = pick_grant ? grant_out_flit : head_rsp_out_flit;
+  assign grant_out_ready    = rsp_ready_i && pick_grant;
+  assign head_rsp_out_ready = rsp_ready_i && !pick_grant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locked_q     <= 1'b0;
+      pick_grant_q <= 1'b0;
+      last_grant_q <= 1'b0;
+    end else begin
+      locked_q     <= rsp_valid_o && !rsp_ready_i;
+      pick_grant_q <= pick_grant;
+      if (rsp_valid_o && rsp_ready_i) begin
+        last_grant_q <= pick_grant;
+      end
+    end
+  end
 
   // ===========================================================================
   // Error report and events
@@ -324,11 +386,11 @@ module blr_ingress_req
     end
   end
 
-  assign err_o            = err_q;
-  assign evt_retry_o      = evt_retry_q;
+  assign err_o = err_q;
+  assign evt_retry_o = evt_retry_q;
   assign evt_pcrd_grant_o = evt_grant_q;
   assign evt_req_accept_o = evt_accept_q;
-  assign busy_o           = queue_valid || head_valid_q || rsp_count != '0 || owed;
+  assign busy_o = queue_valid || head_valid_q || grant_count != '0 || head_rsp_count != '0 || owed;
 
   // ===========================================================================
   // Assertions
@@ -348,7 +410,9 @@ module blr_ingress_req
   `BLR_ASSERT_KNOWN(AllocValidKnown_A, alloc_valid_o)
   `BLR_ASSERT_KNOWN(AllocReadyKnown_A, alloc_ready_i)
   `BLR_COVER(RetryAck_C, retry)
-  `BLR_COVER(GrantBlocksHead_C, head_rsp_want && grant_fire)
+  `BLR_ASSERT(PickHasFlit_A, !rsp_valid_o || (pick_grant ? grant_out_valid : head_rsp_out_valid))
+  `BLR_COVER(GrantWithHeadRsp_C, head_rsp_fire && grant_fire)
+  `BLR_COVER(HeadRspQueueFull_C, head_rsp_want && !head_rsp_slot_ready)
   `BLR_COVER(ResendAllocated_C, alloc_fire && alloc_req_o.held)
   `BLR_COVER(OfferWaits_C, offered_q)
   /* verilator lint_on SYNCASYNCNET */

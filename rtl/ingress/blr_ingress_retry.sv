@@ -40,46 +40,58 @@ module blr_ingress_retry
   localparam int unsigned OWED_W = TXN_W + 1;
   localparam logic [OWED_W-1:0] OWED_MAX = '1;
   localparam logic [TRK_W-1:0] GRANTED_MAX = '1;
-  localparam int unsigned AVAIL_W = TRK_W + 2;
+  localparam int unsigned CLAIM_W = OWED_W + ENTRY_W;
+  localparam int unsigned AVAIL_W = CLAIM_W + 2;
   localparam logic signed [AVAIL_W-1:0] RESERVE = AVAIL_W'(RSVD_TRACKERS);
 
   // ===========================================================================
   // Signals
   // ===========================================================================
-  logic        [ENTRIES-1:0][OWED_W-1:0] owed_d;
-  logic        [ENTRIES-1:0][OWED_W-1:0] owed_q;
-  logic        [ENTRIES-1:0][ TRK_W-1:0] granted_d;
-  logic        [ENTRIES-1:0][ TRK_W-1:0] granted_q;
-  logic        [  TRK_W-1:0]             held_d;
-  logic        [  TRK_W-1:0]             held_q;
-  logic        [CLASSES-1:0]             owed_class_d;
-  logic        [CLASSES-1:0]             owed_class_q;
+  logic        [ENTRIES-1:0][ OWED_W-1:0] owed_d;
+  logic        [ENTRIES-1:0][ OWED_W-1:0] owed_q;
+  logic        [ENTRIES-1:0][  TRK_W-1:0] granted_d;
+  logic        [ENTRIES-1:0][  TRK_W-1:0] granted_q;
+  logic        [  TRK_W-1:0]              held_d;
+  logic        [  TRK_W-1:0]              held_q;
+  logic        [CLASSES-1:0]              owed_class_d;
+  logic        [CLASSES-1:0]              owed_class_q;
+  logic        [CLASSES-1:0][CLAIM_W-1:0] claimed_d;
+  logic        [CLASSES-1:0][CLAIM_W-1:0] claimed_q;
 
-  logic signed [AVAIL_W-1:0]             available;
-  logic        [CLASSES-1:0]             class_ok;
-  logic                                  grant_pending;
-  logic        [ENTRIES-1:0]             owed_any;
-  logic        [ENTRIES-1:0]             granted_any;
-  logic        [ENTRIES-1:0]             eligible;
-  logic        [ENTRIES-1:0]             grant_onehot;
-  logic        [ENTRY_W-1:0]             grant_index;
-  logic                                  grant_any;
-  logic                                  grant_fire;
-  logic        [ENTRY_W-1:0]             head_index;
+  logic signed [AVAIL_W-1:0]              available;
+  logic        [CLASSES-1:0]              class_ok;
+  logic        [CLASSES-1:0]              new_ok;
+  logic                                   retry_eviction;
+  logic                                   grant_normal;
+  logic        [ENTRIES-1:0]              owed_any;
+  logic        [ENTRIES-1:0]              granted_any;
+  logic        [ENTRIES-1:0]              eligible;
+  logic        [ENTRIES-1:0]              grant_onehot;
+  logic        [ENTRY_W-1:0]              grant_index;
+  logic                                   grant_any;
+  logic                                   grant_fire;
+  logic        [ENTRY_W-1:0]              head_index;
 
   // ===========================================================================
   // Class test
   // ===========================================================================
   // free_cnt is registered by the tracker table, and held_cnt can pass it for
   // a cycle when a BI-overflow tracker is taken as a grant is issued, so the
-  // difference is signed.
+  // differences are signed.
   assign available = AVAIL_W'(free_cnt_i) - AVAIL_W'(held_q);
   assign class_ok[CLASS_NORMAL] = run_i && !trk_wait_i && available > RESERVE;
   assign class_ok[CLASS_EVICTION] = run_i && !trk_wait_i && available > 0;
 
-  // Owed credits are served before new requests, so that no requester starves
-  assign grant_pending = |(owed_class_q & class_ok);
-  assign admit_o = class_ok & ~{CLASSES{grant_pending}};
+  // A new request is admitted only when trackers remain after every owed
+  // credit has one. The owed credits thus keep their trackers while new
+  // requests that find room are not sent into Retry behind them.
+  assign new_ok[CLASS_NORMAL] = run_i && !trk_wait_i && $signed(
+      AVAIL_W'(free_cnt_i) - AVAIL_W'(claimed_q[CLASS_NORMAL])
+  ) > RESERVE;
+  assign new_ok[CLASS_EVICTION] = run_i && !trk_wait_i && $signed(
+      AVAIL_W'(free_cnt_i) - AVAIL_W'(claimed_q[CLASS_EVICTION])
+  ) > 0;
+  assign admit_o = new_ok;
 
   // ===========================================================================
   // PCrdGrant pick
@@ -125,17 +137,29 @@ module blr_ingress_retry
     held_d = held_q + TRK_W'(grant_fire) - TRK_W'(use_credit_i);
   end
 
+  // Claims: held credits plus owed eviction credits, and for the normal class
+  // also owed normal credits. A grant moves a credit from owed to held.
+  assign retry_eviction = retry_i && head_class_i == CLASS_EVICTION;
+  assign grant_normal = grant_fire && grant_class_o == CLASS_NORMAL;
+
+  assign claimed_d[CLASS_NORMAL] = claimed_q[CLASS_NORMAL] + CLAIM_W'(retry_i) -
+      CLAIM_W'(use_credit_i);
+  assign claimed_d[CLASS_EVICTION] = claimed_q[CLASS_EVICTION] + CLAIM_W'(retry_eviction) +
+      CLAIM_W'(grant_normal) - CLAIM_W'(use_credit_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q       <= '0;
       granted_q    <= '0;
       held_q       <= '0;
       owed_class_q <= '0;
+      claimed_q    <= '0;
     end else begin
       owed_q       <= owed_d;
       granted_q    <= granted_d;
       held_q       <= held_d;
       owed_class_q <= owed_class_d;
+      claimed_q    <= claimed_d;
     end
   end
 
@@ -156,6 +180,11 @@ module blr_ingress_retry
   `BLR_ASSERT(NoGrantWhileWaiting_A, !grant_fire || !trk_wait_i)
   `BLR_ASSERT(GrantPassesClassTest_A, !grant_fire || class_ok[grant_class_o])
   `BLR_ASSERT(OwedClassFlags_A, owed_class_q == owed_flags(owed_any))
+  `BLR_ASSERT(ClaimNormal_A, claimed_q[CLASS_NORMAL] == CLAIM_W'(held_q) + owed_sum(owed_q, 2'b11))
+  `BLR_ASSERT(ClaimEviction_A, claimed_q[CLASS_EVICTION] == CLAIM_W'(held_q) + owed_sum(owed_q,
+                                                                                        2'b10))
+  `BLR_ASSERT(AdmitLeavesOwed_A, !new_ok[CLASS_NORMAL] || class_ok[CLASS_NORMAL])
+  `BLR_COVER(AdmitWhileOwed_C, new_ok[CLASS_NORMAL] && owed_class_q[CLASS_NORMAL])
   `BLR_COVER(GrantAndRetrySameEntry_C, grant_fire && retry_i && grant_index == head_index)
   `BLR_COVER(GrantAndUseSameEntry_C, grant_fire && use_credit_i && grant_index == head_index)
   /* verilator lint_on SYNCASYNCNET */
@@ -164,6 +193,16 @@ module blr_ingress_retry
     granted_sum = '0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       granted_sum += counts[entry];
+    end
+  endfunction
+
+  function automatic logic [CLAIM_W-1:0] owed_sum(input logic [ENTRIES-1:0][OWED_W-1:0] counts,
+                                                  input logic [CLASSES-1:0] classes);
+    owed_sum = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (classes[entry%CLASSES]) begin
+        owed_sum += CLAIM_W'(counts[entry]);
+      end
     end
   endfunction
 
