@@ -219,7 +219,9 @@ stated in Bolster-LLC Slice Interface Specification.
     a unique holder sends CompData only after the snoop response.
 11. A freed tracker goes first to a pass that waits for a tracker to hold a BI,
     then to an owed PCrdGrant, round robin over nodes. While such a pass
-    waits, no PCrdGrant is issued and no new request is admitted.
+    waits, no PCrdGrant is issued and no new request is admitted. A new
+    request is admitted while credits are owed only when a tracker remains
+    after every owed credit has one.
 12. A stash target declines while it has any request outstanding for the line.
 13. A scrub repair is a transaction in the line's chain that re-reads,
     corrects and writes the line.

@@ -85,7 +85,7 @@ The ingress (``blr_ingress``) has the following ports.
    * - ``ingress_rsp_valid_o``, ``ingress_rsp_flit_o``, ``ingress_rsp_ready_i``
      - out, out, in
      - 1, ``rsp_flit_t``, 1
-     - RetryAck, PCrdGrant and error Comp to the egress (from a two-entry queue)
+     - RetryAck, PCrdGrant and error Comp to the egress (from two queues)
    * - ``comp_ack_o``
      - out
      - ``id_pulse_t [RSP_IN_LANES]``
@@ -163,18 +163,29 @@ The head of the REQ queue is registered and decided in one cycle, so one request
 cycle can be allocated. The tracker availability is
 ``free_cnt_i - held_cnt_o``, taken as a signed value. The class test passes for the
 normal class when availability exceeds ``RSVD_TRACKERS`` and for the eviction class
-when it exceeds zero. Both tests fail while ``trk_wait_i`` is high.
+when it exceeds zero. Both tests fail while ``trk_wait_i`` is high. PCrdGrant is
+issued under the class test.
 
-A request with AllowRetry set is allocated when its class test passes and no
-PCrdGrant can be issued in that cycle. Otherwise it gets RetryAck with its class in
-``pcrd_class``, and one owed credit is counted for its node and class. Owed credits are
-served before new requests, so that a node that was retried cannot be overtaken
-indefinitely by new requests.
+A new request with AllowRetry set has a stricter test, because every owed credit
+keeps a claim on a tracker. Two claim counters are registered. The normal claim is
+the held credits plus every owed credit, and the eviction claim is the held credits
+plus the owed eviction credits. A normal request is allocated when ``free_cnt_i``
+less the normal claim exceeds ``RSVD_TRACKERS``, and an eviction request when
+``free_cnt_i`` less the eviction claim exceeds zero. Otherwise it gets RetryAck with
+its class in ``pcrd_class``, and one owed credit is counted for its node and class.
+A new request can therefore never take the tracker that an owed credit is waiting
+for, so a retried node is not overtaken by new requests. A new request that finds a
+tracker beyond every claim is still admitted while credits are owed, which keeps a
+short burst of Retry from turning into a steady stream of RetryAck and resends.
 
 A PCrdGrant is issued for an owed (node, class) pair whose class test passes. The pairs
 are served round robin over all 64 nodes and both classes. The grant moves the owed
-credit to a granted credit for that pair and increments ``held_cnt_o``. A PCrdGrant
-goes ahead of the head's RetryAck or error Comp when both are ready.
+credit to a granted credit for that pair and increments ``held_cnt_o``.
+
+PCrdGrant and the head's RetryAck or error Comp are written to two separate queues (two
+and four entries), so a grant never holds the head, or a resend queued behind it,
+back. The queues alternate on the output when both hold a flit. A flit offered to the
+egress and not taken keeps its place on the output until it is taken.
 
 A resend arrives with AllowRetry clear. If its node holds a granted credit of its class,
 it is allocated with ``held`` set and the granted credit and ``held_cnt_o`` are

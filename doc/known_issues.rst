@@ -51,15 +51,16 @@ suite. Each keeps its checks unchanged.
        ReadUnique) and ``top_random_err`` (seed 4, cycle 2165, ReadUnique).
        It also stopped 6 of 56 further seeds of the random tests, run with a
        1 % read error rate. No other failure was seen on those seeds.
-   * - ``top_hit_rate``, ``top_hit_rate_hash1``, ``top_miss_rate``
-     - The hit and miss targets are missed (section 2).
+   * - ``top_miss_rate``, ``top_miss_rate_slots24``
+     - The streaming miss target is missed (section 2).
 
 2 Targets not met or not measured
 =================================
 
 The targets are the requirements' figures. The throughput figures were
-measured by ``make test`` at the 256-set configuration with four slices, a
-10-cycle fabric and cluster caches scaled in proportion (first measurement).
+measured by ``make test`` at the 256-set configuration with four slices, 16
+clusters, a 10-cycle fabric, a 100-cycle memory and cluster caches scaled in
+proportion.
 
 .. list-table:: Targets
    :header-rows: 1
@@ -68,14 +69,23 @@ measured by ``make test`` at the 256-set configuration with four slices, a
    * - Target
      - State
    * - At least 0.85 read hits per cycle per slice
-     - Missed: 0.48 with silently dropping clusters (``top_hit_rate``,
-       ``make test``); 0.47 with Evict notices (``top_hit_rate_evict``,
-       reported as a figure). Bank balance (min/max reads per bank) 0.86 to
-       0.97.
+     - Met with silently dropping clusters: 0.98 (``top_hit_rate``, ``make
+       test``), 0.98 with the second hash (``top_hit_rate_hash1``). With Evict
+       notices the figure is 0.47 (``top_hit_rate_evict``, reported as a
+       figure only). Its limiting stage has not been measured.
    * - At least 0.5 lines per cycle of streaming misses per slice
-     - Missed: 0.25 with silently dropping clusters (``top_miss_rate``,
-       ``make test``); 0.25 with Evict notices (``top_miss_rate_evict``,
-       reported as a figure).
+     - Missed: 0.45 with silently dropping clusters and an 8-slot mesh stop
+       (``top_miss_rate``, ``make test``, 256 sets), 0.45 with 24 slots
+       (``top_miss_rate_slots24``) and 0.45 with Evict notices
+       (``top_miss_rate_evict``, reported as a figure). The tag pipeline's
+       pick now limits. In three slices a tracker is picked in 99.8 % of
+       cycles, and 0.50 picks per cycle are replays of a set that another
+       transaction holds, so only 0.45 passes per cycle remain. The trackers
+       that wait for a pick keep 79 of 96 trackers busy, so the normal class
+       closes in 41 % of cycles and those slices still answer 0.45 RetryAck
+       and 0.45 PCrdGrant per cycle with about 12 trackers held for resends.
+       Before the Retry admission change the same test gave 0.38, with two
+       slices in Retry holding 34 trackers for resends.
    * - A read hit enables exactly one data macro, a miss none before fill
      - Not measured: the probe of ``dir_energy`` (``make test``) is at fault
        (section 1).

@@ -98,11 +98,12 @@ The table below gives what the listed make targets showed on this release.
 | Common library, tracker table and tag pipeline unit tests | pass | `make test` |
 | Top-level directed flows (ReadShared, ReadUnique, CleanUnique, WriteBack, Evict, WriteUnique, StashWrite, Retry, DR-1, DR-3, DR-6, DR-15, DR-16, DR-17, SR-3) on four slices | pass | `make test` |
 | Protocol and pipeline models, every old rule failing on its own property | pass | `make model` |
-| Read hits per cycle per slice, target 0.85 (256 sets, silent drop, 8-slot mesh stop) | 0.48, missed | `make test` (`top_hit_rate`) |
-| Same with a 24-slot mesh stop per outbound channel | 0.89, met | `make test` (`top_hit_rate_slots24`) |
-| Streaming miss lines per cycle per slice, target 0.5 (256 sets, silent drop, 8-slot mesh stop) | 0.25, missed | `make test` (`top_miss_rate`) |
-| Same with a 24-slot mesh stop per outbound channel | 0.38, missed | `make test` (`top_miss_rate_slots24`) |
-| Same with Evict notices (figures only) | 0.43 hits, 0.25 misses | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
+| Read hits per cycle per slice, target 0.85 (256 sets, silent drop, 8-slot mesh stop) | 0.98, met | `make test` (`top_hit_rate`) |
+| Same with the second hash | 0.98, met | `make test` (`top_hit_rate_hash1`) |
+| Same with a 24-slot mesh stop per outbound channel | 0.98, met | `make test` (`top_hit_rate_slots24`) |
+| Streaming miss lines per cycle per slice, target 0.5 (256 sets, silent drop, 8-slot mesh stop) | 0.45, missed | `make test` (`top_miss_rate`) |
+| Same with a 24-slot mesh stop per outbound channel | 0.45, missed | `make test` (`top_miss_rate_slots24`) |
+| Same with Evict notices (figures only) | 0.47 hits, 0.45 misses | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
 | Energy and drain targets | not met or not measured | `make test` (failing tests listed) |
 
 The throughput tests print the use of every stage per slice. The stage that limits
@@ -110,9 +111,7 @@ each figure is given below.
 
 | Figure | Limiting stage |
 | --- | --- |
-| Hits, 8-slot mesh stop | DAT out credits. The testbench's mesh stop frees a slot only when its flit is delivered, so 8 credits cover a loop of about 16.5 cycles. The slice holds no DAT credit in 47% of cycles, and pick, pass and allocation run at 0.48 with 16 to 39 trackers free. |
-| Hits, 24-slot mesh stop | CompData issue. A header waits in every cycle and the egress takes one in 90% of cycles, because the data buffer's read port is busy in the rest. 86 of 96 trackers are in use. |
-| Misses, 8-slot mesh stop | Retry in one slice, whose RetryAck and PCrdGrant flits use half of its RSP out credits, and DAT out credits near their limit of about 0.48 in the others. |
-| Misses, 24-slot mesh stop | Retry in three slices. Credits are owed in every cycle and held credits close the normal class in 62% of cycles while 38 trackers are free. The fourth slice is starved through the clusters' request windows. |
+| Hits, 8-slot mesh stop | Target met, and the stage that limits was not examined. CompData headers issue at 0.98 per cycle. |
+| Misses, 8 or 24 mesh-stop slots | Tag pipeline pick. In three slices a tracker is picked in 99.8% of cycles and 0.50 picks per cycle are same-set replays, so passes stay at 0.45. The waiting trackers keep 79 of 96 busy, the normal class closes in 41% of cycles and those slices stay in Retry (0.45 RetryAck per cycle, about 12 trackers held for resends). |
 
 `doc/known_issues.rst` lists every failing test and open target.
