@@ -53,6 +53,16 @@ suite. Each keeps its checks unchanged.
        1 % read error rate. No other failure was seen on those seeds.
    * - ``top_miss_rate``, ``top_miss_rate_slots24``
      - The streaming miss target is missed (section 2).
+   * - ``top_smoke``
+     - With the Retry admission that admits new requests while credits are
+       owed, seed 1 at full size completes no CleanUnique, and the
+       testbench's check that every request type was seen fails. The
+       scoreboard reports no data or protocol error. A cluster issues
+       CleanUnique only when a store finds its line shared, which happened 2
+       to 6 times in the other 800-operation runs made (seed 3 at full size,
+       seed 1 on the 256-set build), so the count depends on timing. The
+       stimulus must make CleanUnique certain; the slice is not at fault on
+       the evidence of these runs.
 
 2 Targets not met or not measured
 =================================
