@@ -58,11 +58,13 @@ suite. Each keeps its checks unchanged.
        owed, seed 1 at full size completes no CleanUnique, and the
        testbench's check that every request type was seen fails. The
        scoreboard reports no data or protocol error. A cluster issues
-       CleanUnique only when a store finds its line shared, which happened 2
-       to 6 times in the other 800-operation runs made (seed 3 at full size,
-       seed 1 on the 256-set build), so the count depends on timing. The
-       stimulus must make CleanUnique certain; the slice is not at fault on
-       the evidence of these runs.
+       CleanUnique only when a store finds its line shared. On this build
+       seeds 1, 2 and 7 complete none and seeds 3 to 6 and 8 complete 2 to
+       9, while a build of a later main, which differs in 13 RTL files, gave
+       3 to 8 on seeds 1 to 8. Whether the admission change suppresses
+       CleanUnique or the stimulus only makes it rare is not yet decided.
+       The next step is to trace the CleanUnique requests of seed 1 through
+       Retry.
 
 2 Targets not met or not measured
 =================================
