@@ -95,13 +95,39 @@ suite. Each keeps its checks unchanged.
        error flipped into the only valid line of the slice through the RAM
        backdoor is not logged within 2,000 cycles. The slice is at fault: the
        patrol scrub is not built (section 3).
+   * - ``top_random_bp``, ``top_random_err``
+     - A line fill that memory answers with an RRESP error reaches the
+       requester as CompData with ``RESP_DERR`` and no poison bit set. The
+       data matches the reference model. Bolster-LLC Slice Interface
+       Specification (sections 4.6 and 11) sets ``RESP_DERR`` exactly when a
+       granule is poisoned, and an RRESP error poisons every granule that no
+       higher source fills. The slice is at fault, either in the poison bits
+       or in the error flag. Seen on ``top_random_bp`` (seed 2, cycle 4337,
+       ReadUnique) and ``top_random_err`` (seed 4, cycle 2165, ReadUnique).
+       It also stopped 6 of 56 further seeds of the random tests, run with a
+       1 % read error rate. No other failure was seen on those seeds.
+   * - ``top_miss_rate``, ``top_miss_rate_slots24``
+     - The streaming miss target is missed (section 2).
+   * - ``top_smoke``
+     - With the Retry admission that admits new requests while credits are
+       owed, seed 1 at full size completes no CleanUnique, and the
+       testbench's check that every request type was seen fails. The
+       scoreboard reports no data or protocol error. A cluster issues
+       CleanUnique only when a store finds its line shared. On this build
+       seeds 1, 2 and 7 complete none and seeds 3 to 6 and 8 complete 2 to
+       9, while a build of a later main, which differs in 13 RTL files, gave
+       3 to 8 on seeds 1 to 8. Whether the admission change suppresses
+       CleanUnique or the stimulus only makes it rare is not yet decided.
+       The next step is to trace the CleanUnique requests of seed 1 through
+       Retry.
 
 2 Targets not met or not measured
 =================================
 
 The targets are the requirements' figures. The throughput figures were
-measured by ``make test`` at the 256-set configuration with four slices, a
-10-cycle fabric and cluster caches scaled in proportion (first measurement).
+measured by ``make test`` at the 256-set configuration with four slices, 16
+clusters, a 10-cycle fabric, a 100-cycle memory and cluster caches scaled in
+proportion.
 
 .. list-table:: Targets
    :header-rows: 1
@@ -110,14 +136,23 @@ measured by ``make test`` at the 256-set configuration with four slices, a
    * - Target
      - State
    * - At least 0.85 read hits per cycle per slice
-     - Missed: 0.48 with silently dropping clusters (``top_hit_rate``,
-       ``make test``); 0.47 with Evict notices (``top_hit_rate_evict``,
-       reported as a figure). Bank balance (min/max reads per bank) 0.86 to
-       0.97.
+     - Met with silently dropping clusters: 0.98 (``top_hit_rate``, ``make
+       test``), 0.98 with the second hash (``top_hit_rate_hash1``). With Evict
+       notices the figure is 0.47 (``top_hit_rate_evict``, reported as a
+       figure only). Its limiting stage has not been measured.
    * - At least 0.5 lines per cycle of streaming misses per slice
-     - Missed: 0.25 with silently dropping clusters (``top_miss_rate``,
-       ``make test``); 0.25 with Evict notices (``top_miss_rate_evict``,
-       reported as a figure).
+     - Missed: 0.45 with silently dropping clusters and an 8-slot mesh stop
+       (``top_miss_rate``, ``make test``, 256 sets), 0.45 with 24 slots
+       (``top_miss_rate_slots24``) and 0.45 with Evict notices
+       (``top_miss_rate_evict``, reported as a figure). The tag pipeline's
+       pick now limits. In three slices a tracker is picked in 99.8 % of
+       cycles, and 0.50 picks per cycle are replays of a set that another
+       transaction holds, so only 0.45 passes per cycle remain. The trackers
+       that wait for a pick keep 79 of 96 trackers busy, so the normal class
+       closes in 41 % of cycles and those slices still answer 0.45 RetryAck
+       and 0.45 PCrdGrant per cycle with about 12 trackers held for resends.
+       Before the Retry admission change the same test gave 0.38, with two
+       slices in Retry holding 34 trackers for resends.
    * - A read hit enables exactly one data macro, a miss none before fill
      - Met: 0 data reads per miss before its fill (1 fill write), and 1 data
        read and no write per read hit, with or without a snoop of a clean

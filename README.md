@@ -102,9 +102,12 @@ The table below gives what the listed make targets showed on this release.
 | Top-level directed flows (ReadShared, ReadUnique, CleanUnique, Evict, WriteUnique, StashWrite, Retry, DR-1, DR-3, DR-6, DR-15, DR-16, DR-17, SR-3) on four slices | pass | `make test` |
 | Maintenance operations 1 to 4 on four slices (`top_maint_bringup`) | pass | `make test` |
 | Protocol and pipeline models, every old rule failing on its own property | pass | `make model` |
-| Read hits per cycle per slice, target 0.85 (256 sets, silent drop) | 0.48, missed | `make test` (`top_hit_rate`) |
-| Streaming miss lines per cycle per slice, target 0.5 (256 sets, silent drop) | 0.25, missed | `make test` (`top_miss_rate`) |
-| Same with Evict notices (figures only) | 0.47 hits, 0.25 misses | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
+| Read hits per cycle per slice, target 0.85 (256 sets, silent drop, 8-slot mesh stop) | 0.98, met | `make test` (`top_hit_rate`) |
+| Same with the second hash | 0.98, met | `make test` (`top_hit_rate_hash1`) |
+| Same with a 24-slot mesh stop per outbound channel | 0.98, met | `make test` (`top_hit_rate_slots24`) |
+| Streaming miss lines per cycle per slice, target 0.5 (256 sets, silent drop, 8-slot mesh stop) | 0.45, missed | `make test` (`top_miss_rate`) |
+| Same with a 24-slot mesh stop per outbound channel | 0.45, missed | `make test` (`top_miss_rate_slots24`) |
+| Same with Evict notices (figures only) | 0.47 hits, 0.45 misses | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
 | Energy and drain targets | not met or not measured | `make test` (failing tests listed) |
 | 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | missed: WNS -706 ps, TNS -182,731 ps, 1,516 failing endpoints | `make synth` |
 | Cells of the slice at 2,048 sets | 620,082 cells, 81,879 flops, 355 macros | `make synth` |
@@ -112,6 +115,14 @@ The table below gives what the listed make targets showed on this release.
 | Tag, SF and data single and double errors injected through the RAM backdoor on four slices, with poison of a dirty victim carried to memory (`ecc`) | pass | `make test` |
 | Data-bank clock enables off at 20 % load (0.2 requests per cycle per slice, 256 sets), target 0.70 | 0.783 for the least-used bank, met | `make test` (`pwr_bank_idle`) |
 | Other energy and drain targets | not met or not measured | `make test` (failing tests listed) |
+
+The throughput tests print the use of every stage per slice. The stage that limits
+each figure is given below.
+
+| Figure | Limiting stage |
+| --- | --- |
+| Hits, 8-slot mesh stop | Target met, and the stage that limits was not examined. CompData headers issue at 0.98 per cycle. |
+| Misses, 8 or 24 mesh-stop slots | Tag pipeline pick. In three slices a tracker is picked in 99.8% of cycles and 0.50 picks per cycle are same-set replays, so passes stay at 0.45. The waiting trackers keep 79 of 96 busy, the normal class closes in 41% of cycles and those slices stay in Retry (0.45 RetryAck per cycle, about 12 trackers held for resends). |
 
 `doc/known_issues.rst` lists every failing test and open target.
 
