@@ -102,7 +102,7 @@ def main():
     next_id = len(existing) + 1
     with table.open("w", newline="") as handle:
         handle.write(NOTE)
-        writer = csv.DictWriter(handle, fieldnames=HEADER)
+        writer = csv.DictWriter(handle, fieldnames=HEADER, lineterminator="\n")
         writer.writeheader()
         for row in existing:
             writer.writerow(row)
