@@ -4,13 +4,16 @@
 
 // Bound into every blr_ram_sp. Tag banks, SF banks and data way groups are
 // told apart by their row width, and the slice index comes from the path.
+// The wrapper's own clock is the bank's gated clock, which stops while the
+// bank is idle, so the probe samples on the free-running testbench clock to
+// count every gated cycle.
 module blr_ram_power_probe
   import blr_pkg::*;
 #(
   parameter int unsigned WIDTH = 32,
   parameter int unsigned DEPTH = 64
 ) (
-  input logic             clk_i,
+  input logic             free_clk_i,
   input logic             sleep_i,
   input logic             pgate_i,
   input longint unsigned  access_count
@@ -33,7 +36,7 @@ module blr_ram_power_probe
       id = blr_tb_pkg::ram_register(slice, kind, DEPTH, WIDTH, path);
   end
 
-  always @(posedge clk_i)
+  always @(posedge free_clk_i)
     if (id >= 0) begin
       blr_tb_pkg::ram_access[id] = access_count;
       blr_tb_pkg::ram_gated[id]  = pgate_i === 1'b1;

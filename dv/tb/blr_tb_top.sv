@@ -147,7 +147,7 @@ module blr_tb_top;
     .WIDTH (WIDTH),
     .DEPTH (DEPTH)
   ) u_tb_power_probe (
-    .clk_i        (clk_i),
+    .free_clk_i   (blr_tb_top.clk),
     .sleep_i      (sleep_i),
     .pgate_i      (pgate_i),
     .access_count (access_count)
