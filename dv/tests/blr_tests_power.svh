@@ -715,9 +715,18 @@ endclass
 // =============================================================================
 // Load is requests accepted per cycle per slice (EVT_CNT[9]), 0.2 being 20 %.
 // The mix is cluster traffic only, as in blr_test_pwr_random.
+// A fixed issue chance does not hold that load, because the share of each
+// slice and the accepted count depend on the mix. The cluster issue chance is
+// therefore paced every interval by the measured load, which holds the mean
+// over the slices at 0.20.
 class blr_test_pwr_bank_idle extends blr_test_random;
 
   int unsigned window = 20000;
+  int unsigned pace   = 500;
+  real         target = 0.20;
+  real         issue_pm;
+  longint      pace_count[4];
+  longint      pace_cycle;
 
   virtual function void configure(blr_tb_cfg cfg);
     super.configure(cfg);
@@ -726,6 +735,44 @@ class blr_test_pwr_bank_idle extends blr_test_random;
     void'($value$plusargs("window=%d", window));
     void'($value$plusargs("issue=%d", cfg.c_issue_pm));
   endfunction
+
+  // Pacing
+  task pace_start();
+    logic [31:0] d;
+    for (int s = 0; s < cfg.slices; s++) begin
+      env.apb[s].read(12'h424, d);
+      pace_count[s] = d;
+    end
+    pace_cycle = tb_cycle;
+    issue_pm   = cfg.c_issue_pm;
+  endtask
+
+  task pace_step();
+    logic [31:0] d;
+    logic [31:0] delta;
+    longint      sum = 0;
+    real         load;
+    for (int s = 0; s < cfg.slices; s++) begin
+      env.apb[s].read(12'h424, d);
+      delta = d - pace_count[s][31:0];
+      sum += delta;
+      pace_count[s] = d;
+    end
+    load = real'(sum) / real'(cfg.slices) / real'(tb_cycle - pace_cycle);
+    pace_cycle = tb_cycle;
+    if (load > 0.0) issue_pm = issue_pm * target / load;
+    if (issue_pm < 1.0) issue_pm = 1.0;
+    if (issue_pm > 1000.0) issue_pm = 1000.0;
+    cfg.c_issue_pm = $rtoi(issue_pm + 0.5);
+  endtask
+
+  task paced_cycles(longint n);
+    longint stop = tb_cycle + n;
+    while (tb_cycle < stop) begin
+      env.cycles(stop - tb_cycle < pace ? stop - tb_cycle : pace);
+      pace_step();
+    end
+  endtask
 
   virtual task body();
     logic [31:0] d;
@@ -736,13 +783,14 @@ class blr_test_pwr_bank_idle extends blr_test_random;
     for (int s = 0; s < cfg.slices; s++)
       check(bank_probe_found[s], $sformatf("slice %0d: no bank clock-enable probe in blr_data_array", s));
     for (int c = 0; c < CLUSTERS; c++) env.cl[c].mode = blr_cluster::MODE_RANDOM;
-    env.cycles(3000);
+    pace_start();
+    paced_cycles(3000);
     for (int s = 0; s < cfg.slices; s++) begin
       env.apb[s].read(12'h424, d);
       req0[s] = d;
       bank_counts_clear(s);
     end
-    env.cycles(window);
+    paced_cycles(window);
     for (int s = 0; s < cfg.slices; s++) begin
       real load;
       env.apb[s].read(12'h424, d);
