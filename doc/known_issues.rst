@@ -69,8 +69,25 @@ suite. Each keeps its checks unchanged.
        data or protocol failure.
    * - ``top_hit_rate``, ``top_hit_rate_hash1``, ``top_miss_rate``
      - The hit and miss targets are missed (section 2).
+   * - ``pwr_gated``
+     - At seed 1 every slice accepts WAYS_REDUCED and its group gates read
+       1100, yet the test found 0 of 8 gated data macros and 8 ungated
+       macros without an enable. The test probe was at fault: it sampled
+       ``pgate_i`` on the RAM wrapper's clock, which is the gated bank clock
+       and stops while the bank is idle, so the gated-cycle count of the
+       group 2 and 3 macros fell short of the window. Those 8 macros were
+       then counted as ungated, and as gated macros they saw no enable. The
+       probe now samples on the free-running testbench clock. The test was
+       not rerun after that change.
+   * - ``pwr_bank_idle``
+     - At seed 1 the cluster issue chance of 60 per mille gave 0.222 to
+       0.251 requests per cycle per slice, and slice 2 left the 0.15 to 0.25
+       band. The bank clock enables were off at least 0.799 of cycles
+       against the 0.70 target. The test now paces the issue chance every
+       500 cycles by the measured load, holding the mean over the slices at
+       0.20. The test was not rerun after that change.
    * - ``pwr_transitions``, ``pwr_retention``, ``pwr_random``,
-       ``pwr_off_dirty``, ``pwr_way_fill``, ``pwr_gated``, ``pwr_drain``
+       ``pwr_off_dirty``, ``pwr_way_fill``, ``pwr_drain``
      - The slice denies every request for WAYS_REDUCED, RETENTION and OFF
        while idle, where the power-state table of Bolster-LLC Slice Interface
        Specification section 10.2 accepts. The slice is at fault: these states
@@ -289,8 +306,9 @@ measured by ``make test`` at the 256-set configuration with four slices, a
        (``top_smoke``), which would hide the power checks. The I/O agent
        is idle in these tests.
    * - Gated data macros are recognized by their power-gate input.
-     - ``pwr_gated`` takes a data macro as gated when its ``pgate_i`` stayed
-       high through the mix, and requires 8 of them per slice. It does not
+     - ``pwr_gated`` takes a data macro as gated when its ``pgate_i``,
+       sampled on the free-running testbench clock, stayed high through the
+       mix, and requires 8 of them per slice. It does not
        check that they are the macros of groups 2 and 3, only that the
        slice's group gates read 1100.
    * - Data errors are injected into every row of the slice's data macros.
