@@ -70,7 +70,7 @@ suite. Each keeps its checks unchanged.
    * - ``top_hit_rate``, ``top_hit_rate_hash1``, ``top_miss_rate``
      - The hit and miss targets are missed (section 2).
    * - ``pwr_transitions``, ``pwr_retention``, ``pwr_random``,
-       ``pwr_off_dirty``, ``pwr_way_fill``, ``pwr_gated``, ``pwr_drain``
+       ``pwr_off_dirty``, ``pwr_way_fill``, ``pwr_drain``
      - The slice denies every request for WAYS_REDUCED, RETENTION and OFF
        while idle, where the power-state table of Bolster-LLC Slice Interface
        Specification section 10.2 accepts. The slice is at fault: these states
@@ -160,14 +160,19 @@ proportion.
        256-set build. ``make test`` runs it at full size, which was not run
        after the probe and slice fixes.
    * - Gated ways see zero enables; bank clock enables off 70 % at 20 % load
-     - Not measured: no test measures them yet.
+     - Met: 0 enables on the 8 gated data macros of each slice
+       (``pwr_gated``), and bank clock enables off at least 0.826 of cycles
+       at 0.187 to 0.210 requests per cycle per slice (``pwr_bank_idle``).
+       Both were run by hand at seed 1 on the 256-set build and are part of
+       ``make test``.
    * - Drain of 16,384 dirty lines within 48,000 cycles
      - Not measured: no test drains 16,384 dirty lines yet. By the budget
        arithmetic it is likely missed, because a drain pass cleans one line
        (section 4).
      - Not met in ``dir_energy`` (``make test``).
    * - Gated ways see zero enables (8 ways gated, random mix)
-     - Not measured: WAYS_REDUCED is denied (``pwr_gated``, ``make test``).
+     - Met: 0 enables on 8 gated data macros per slice (``pwr_gated``, seeds
+       1 and 2, run by hand on the 256-set build).
    * - Drain of 8 fully dirty ways within 48,000 cycles (16,384 lines), at
        most 48 writes in flight, hits to the other ways at half their
        unloaded rate or more
@@ -324,8 +329,9 @@ proportion.
        (``top_smoke``), which would hide the power checks. The I/O agent
        is idle in these tests.
    * - Gated data macros are recognized by their power-gate input.
-     - ``pwr_gated`` takes a data macro as gated when its ``pgate_i`` stayed
-       high through the mix, and requires 8 of them per slice. It does not
+     - ``pwr_gated`` takes a data macro as gated when its ``pgate_i``,
+       sampled on the free-running testbench clock, stayed high through the
+       mix, and requires 8 of them per slice. It does not
        check that they are the macros of groups 2 and 3, only that the
        slice's group gates read 1100.
    * - Data errors are injected into every row of the slice's data macros.
