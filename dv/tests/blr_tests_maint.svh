@@ -62,6 +62,7 @@ class blr_test_maint_ops extends blr_test_power;
     w0 = writes(a);
     maint_start(0, 1, 0, a);
     maint_wait(0, "clean and invalidate by address", cyc, 1);
+    wait_written(a, w0 + 1);
     check(writes(a) == w0 + 1, "the dirty line was not written by the operation by address");
     memory_matches(a, "after the operation by address");
     r0 = reads(a);
@@ -81,6 +82,7 @@ class blr_test_maint_ops extends blr_test_power;
     foreach (way_lines[i]) wr_before[way_lines[i]] = writes(way_lines[i]);
     maint_start(0, 2, 0, '0, x, 1);
     maint_wait(0, "clean and invalidate by set and way", cyc);
+    wait_written(way_lines[1], wr_before[way_lines[1]] + 1);
     foreach (way_lines[i]) begin
       rd_before[way_lines[i]] = reads(way_lines[i]);
       check(writes(way_lines[i]) == wr_before[way_lines[i]] + (i == 1),
@@ -106,10 +108,11 @@ class blr_test_maint_ops extends blr_test_power;
     maint_start(0, 3, 6);
     expect_maint_busy(0, "clean and invalidate by partition");
     wr(0, R_MAINT_LO, way_lines[0][31:0]);
-    wr(0, R_MAINT_HI, {4'd0, 4'b0, 12'(x), 6'b0, way_lines[0][41:32]});
+    wr(0, R_MAINT_HI, {4'd0, 12'(x), 6'b0, way_lines[0][41:32]});
     wr(0, R_MAINT_CMD, 32'h2);
     maint_wait(0, "clean and invalidate by partition", cyc);
     cfg.wr_lat = 30;
+    foreach (p6[i]) wait_written(p6[i], wr_before[p6[i]] + 1);
     foreach (p6[i]) begin
       check(writes(p6[i]) == wr_before[p6[i]] + 1, $sformatf("partition 6 line 0x%011h not written once", p6[i]));
       memory_matches(p6[i], "after the operation by partition");
@@ -138,6 +141,7 @@ class blr_test_maint_ops extends blr_test_power;
     maint_start(0, 4);
     expect_maint_busy(0, "full flush");
     maint_wait(0, "full flush", cyc);
+    foreach (p7[i]) wait_written(p7[i], wr_before[p7[i]] + 1);
     for (int c = 4; c < 8; c++)
       foreach (env.cl[c].st[la])
         if (cfg.slice_of(la) == 0)

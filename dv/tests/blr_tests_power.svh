@@ -136,7 +136,7 @@ class blr_test_power extends blr_test;
                              line_addr_t la = '0, int unsigned set = 0, int unsigned way = 0);
     wr(s, R_IRQ_STATUS, 32'h8);
     wr(s, R_MAINT_LO, la[31:0]);
-    wr(s, R_MAINT_HI, {4'(way), 4'b0, 12'(set), 6'b0, la[41:32]});
+    wr(s, R_MAINT_HI, {4'(way), 12'(set), 6'b0, la[41:32]});
     wr(s, R_MAINT_CMD, {19'b0, 5'(part), 5'b0, 3'(op)});
   endtask
 
@@ -207,6 +207,15 @@ class blr_test_power extends blr_test;
     while (env.mem[s].rd_pend.size() == 0 && tb_cycle - t0 < 2000) env.cycles(1);
     cfg.rd_lat = keep;
     if (env.mem[s].rd_pend.size() == 0) tb_error($sformatf("slice %0d: no memory read for 0x%011h", s, la));
+  endtask
+
+  // An operation ends when its passes are done, and its dirty lines may still
+  // be in the WBB or on the AXI port. Wait until the line has its writes and
+  // no transfer outstanding, and leave a miss to the checks that follow.
+  task automatic wait_written(line_addr_t la, int unsigned count, input int unsigned limit = 20000);
+    int unsigned s  = cfg.slice_of(la);
+    longint      t0 = tb_cycle;
+    while ((writes(la) < count || env.mem[s].line_busy.exists(la)) && tb_cycle - t0 < limit) env.cycles(1);
   endtask
 
   function void memory_matches(line_addr_t la, string when);
