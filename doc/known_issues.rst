@@ -84,12 +84,15 @@ suite. Each keeps its checks unchanged.
    * - ``pwr_reset_drain``
      - WAYS_REDUCED is denied at once, so no drain is in progress when the
        reset arrives. The slice is at fault, for the same reason.
-   * - ``pwr_maint_deny``, ``maint_ops``
-     - A ``MAINT_CMD`` write starts nothing: busy never reads 1,
-       ``IRQ_STATUS[3]`` stays clear, dirty lines are not written and
-       cleaned lines still hit. The slice is at fault: operations 1 to 4 are
-       not built (section 3). In ``pwr_maint_deny`` the three denials are
-       therefore met without a partition flush running.
+   * - ``maint_ops``
+     - Seed 1 failed on two test faults, which are fixed. The test wrote
+       the way of operation 2 at ``MAINT_ADDR_HI`` bits [35:32], which a
+       32-bit write drops, so way 0 was cleaned where way 1 was expected
+       (the field is bits [31:28]). It also compared memory as soon as
+       ``MAINT_CMD.busy`` fell, while the cleaned lines were still in the
+       WBB or waiting for their B response, which section 9.1 allows. The
+       rerun of seed 1 after the fix had not finished when the test was
+       last listed, so it stays here until it passes.
    * - ``maint_scrub``
      - With ``CTRL.scrub_en`` set and ``SCRUB_INTVL`` at 8, a single-bit
        error flipped into the only valid line of the slice through the RAM
@@ -268,6 +271,12 @@ measured by ``make test`` at the 256-set configuration with four slices, a
        BIs it created may still be snooping. Only the flush for OFF waits
        for the tracker table to be idle, because under traffic it may never
        be.
+   * - A maintenance operation ends when its last pass is done, not when
+       its dirty lines have reached memory.
+     - ``MAINT_CMD.busy`` drops and ``IRQ_STATUS[3]`` is set while the
+       cleaned lines may still sit in the WBB or wait for their B response.
+       The specification does not say whether the end waits for them, so
+       ``maint_ops`` waits for each line's write before it compares memory.
    * - A set whose selected line stays reserved is revisited about every
        seven cycles.
      - Each revisit takes a maintenance slot of the pick until the
