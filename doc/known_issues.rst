@@ -90,9 +90,13 @@ suite. Each keeps its checks unchanged.
        32-bit write drops, so way 0 was cleaned where way 1 was expected
        (the field is bits [31:28]). It also compared memory as soon as
        ``MAINT_CMD.busy`` fell, while the cleaned lines were still in the
-       WBB or waiting for their B response, which section 9.1 allows. The
-       rerun of seed 1 after the fix had not finished when the test was
-       last listed, so it stays here until it passes.
+       WBB or waiting for their B response, which section 9.1 allows. After
+       the fix, seed 1 passes every check of operations 1 to 4 and fails once
+       on "traffic did not drain in 200000 cycles". That is a third test
+       fault: before the full flush the test waits for the slice to go
+       quiet while its own background traffic on clusters 8 to 15 and the
+       I/O agent still runs, so the wait cannot end. The slice is not at
+       fault. The wait must be for the 48 loads of partition 7 only.
    * - ``maint_scrub``
      - With ``CTRL.scrub_en`` set and ``SCRUB_INTVL`` at 8, a single-bit
        error flipped into the only valid line of the slice through the RAM
