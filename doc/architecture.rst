@@ -357,3 +357,10 @@ The slice follows Bolster-LLC Slice Architecture with the changes below.
        present.
      - A requester that lost the line to an earlier snoop must not clear the
        unique bit of the new owner.
+   * - A new request is admitted while PCrdGrants are owed when a tracker of
+       its class remains after every owed credit has one, and PCrdGrant and
+       RetryAck leave through separate response queues.
+     - With every new request retried while any credit was owed, a slice under
+       a miss stream stayed in Retry, held about a third of its trackers for
+       resends and sent a RetryAck and a PCrdGrant per request, so streaming
+       misses ran at 0.38 lines per cycle (``top_miss_rate``).

@@ -135,8 +135,9 @@ class blr_test_maint_ops extends blr_test_power;
     check(!d[3], "MAINT_CMD op 5 raised IRQ_STATUS[3]");
 
     // 4: full flush, every LLC line and every SF entry
+    // Background traffic keeps running, so wait for these loads only
     foreach (p7[i]) load(4 + i % 4, p7[i], 0);
-    env.wait_quiet();
+    foreach (p7[i]) wait_line(4 + i % 4, p7[i]);
     foreach (p7[i]) wr_before[p7[i]] = writes(p7[i]);
     maint_start(0, 4);
     expect_maint_busy(0, "full flush");
