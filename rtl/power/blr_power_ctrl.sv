@@ -243,10 +243,13 @@ module blr_power_ctrl
       end
 
       // OFF to ON through the initialization sweep
+      // The sweep's passes need the pick, and the link front stays stopped
+      // until the accept, so no request can reach a tracker before then.
       CTRL_WAKE: begin
-        ctrl_d     = CTRL_SWEEP;
-        init_req_d = 1'b1;
-        init_low_d = 1'b0;
+        ctrl_d       = CTRL_SWEEP;
+        init_req_d   = 1'b1;
+        init_low_d   = 1'b0;
+        pick_block_d = 1'b0;
       end
 
       CTRL_SWEEP: begin
