@@ -69,7 +69,7 @@ make lint elab test mutants
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the whole slice at 2,048 and 256 sets, and the register-header check |
 | `make elab` | Yosys (`read_slang`) elaboration at both sizes: no latch, combinational loop, undriven or multiply driven net |
-| `make mutants` | The mutant rows of the units whose own tests pass (common library, tracker table, tag pipeline), each applied to a copy and run against its test; a surviving row must be waived with a reason or proved equivalent |
+| `make mutants` | The mutant rows of the units whose tests pass (common library, tracker table, tag pipeline, and the ingress, snoop engine, data array, partition unit, memory port and slice top through the top-level tests), each applied to a copy and run against its test; a surviving row must be waived with a reason or proved equivalent |
 | `make test` | Unit tests of the common library, the tag pipeline and the tracker table, and the four-slice top-level tests in `dv/tests.txt`; tests named in `dv/known_failures.txt` may fail without failing the suite |
 | `make model` | The Murphi protocol and pipeline models with rumur (outside CI) |
 | `make synth` | ASAP7 synthesis of the slice through the OpenROAD flow's synthesis step, cells per unit and OpenSTA setup timing at 384 MHz at the slow corner (outside CI); `SYNTH_TOP` selects one unit |
@@ -93,38 +93,34 @@ ccache from Debian when it is missing and prints the time of each stage.
 
 ## Results
 
-The table below gives what the listed make targets showed on this release.
+The table below gives what the listed make targets showed on this release. The
+throughput and power figures come from the 256-set four-slice build with a fabric
+latency of 8 to 10 cycles, 8 slots per mesh-stop channel, cluster caches scaled in
+proportion and clusters that drop clean lines silently, unless the row says
+otherwise.
 
 | Check | Result | Target that ran it |
 | --- | --- | --- |
 | Lint and elaboration at 2,048 and 256 sets | clean | `make lint`, `make elab` |
-| Common library, tracker table and tag pipeline unit tests | pass | `make test` |
-| Top-level directed flows (ReadShared, ReadUnique, CleanUnique, Evict, WriteUnique, StashWrite, Retry, DR-1, DR-3, DR-6, DR-15, DR-16, DR-17, SR-3) on four slices | pass | `make test` |
-| Maintenance operations 1 to 4 on four slices (`top_maint_bringup`) | pass | `make test` |
-| Protocol and pipeline models, every old rule failing on its own property | pass | `make model` |
-| Read hits per cycle per slice, target 0.85 (256 sets, silent drop, 8-slot mesh stop) | 0.98, met | `make test` (`top_hit_rate`) |
-| Same with the second hash | 0.98, met | `make test` (`top_hit_rate_hash1`) |
-| Same with a 24-slot mesh stop per outbound channel | 0.98, met | `make test` (`top_hit_rate_slots24`) |
-| Streaming miss lines per cycle per slice, target 0.5 (256 sets, silent drop, 8-slot mesh stop) | 0.45, missed | `make test` (`top_miss_rate`) |
-| Same with a 24-slot mesh stop per outbound channel | 0.45, missed | `make test` (`top_miss_rate_slots24`) |
-| Same with Evict notices (figures only) | 0.47 hits, 0.45 misses | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
-| Energy and drain targets | not met or not measured | `make test` (failing tests listed) |
-| 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | missed: WNS -706 ps, TNS -182,731 ps, 1,516 failing endpoints | `make synth` |
-| Cells of the slice at 2,048 sets | 620,082 cells, 81,879 flops, 355 macros | `make synth` |
+| Common library, tracker table, tag pipeline and power controller unit tests | pass | `make test` |
+| Top-level directed flows (every request type, Retry, errors, APB map, reset, DR-1, DR-3, DR-6, DR-15, DR-16, DR-17, SR-3), full size | pass | `make test` |
+| `top_smoke` (full size) and eight random tests with backpressure, Evict notices, errors, reset and a second hash, every request type, Retry, BI, WBB forwarding and AXI error counted nonzero | pass | `make test` |
+| Partition and stash tests with the quota and stash scoreboards, mask and quota changes under traffic | pass | `make test` |
+| Power transitions, RETENTION, OFF abort, way gating with drain, PMU random sequences, maintenance operations (`top_maint_bringup`), ECC injection | pass | `make test` |
+| Read hits per cycle per slice, target 0.85 | 0.984, met | `make test` (`top_hit_rate`) |
+| Same with the second hash | 0.982, met; bank balance 0.92 to 0.93 | `make test` (`top_hit_rate_hash1`) |
+| Streaming miss lines per cycle per slice, 100-cycle memory, target 0.5 | 0.449, missed; the tag pipeline pick limits (half the picks are same-set replays) | `make test` (`top_miss_rate`) |
+| Same with Evict notices (figures only) | 0.469 hits, 0.449 misses | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
+| A read hit enables one data macro, a miss none before its fill (full size) | 1 and 0, met | `make test` (`dir_energy`) |
+| Data-bank clock enables off at 20 % load, target 0.70 | 0.80 or more, met | `make test` (`pwr_bank_idle`) |
+| Gated ways see zero enables with 8 ways gated | 0, met | `make test` (`pwr_gated`) |
+| Drain of 8 dirty ways, 256-set form: 2,048 lines within 6,000 cycles, hits at half their unloaded rate | 4,526 cycles, ratio 0.508, met; full size not run | `make test` (`pwr_drain`) |
+| Protocol and pipeline models, every old rule failing on its own property | pass (not rerun on this release) | `make model` |
+| 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | missed: WNS -706 ps, TNS -182,731 ps | `make synth` |
 | Tracker table under 40,000 cells | missed: 138,602 cells in the slice, 135,558 alone | `make synth`, `make synth SYNTH_TOP=blr_tracker_table` |
-| Tag, SF and data single and double errors injected through the RAM backdoor on four slices, with poison of a dirty victim carried to memory (`ecc`) | pass | `make test` |
-| Data-bank clock enables off at 20 % load (0.2 requests per cycle per slice, 256 sets), target 0.70 | 0.783 for the least-used bank, met | `make test` (`pwr_bank_idle`) |
-| Other energy and drain targets | not met or not measured | `make test` (failing tests listed) |
 
-The throughput tests print the use of every stage per slice. The stage that limits
-each figure is given below.
-
-| Figure | Limiting stage |
-| --- | --- |
-| Hits, 8-slot mesh stop | Target met, and the stage that limits was not examined. CompData headers issue at 0.98 per cycle. |
-| Misses, 8 or 24 mesh-stop slots | Tag pipeline pick. In three slices a tracker is picked in 99.8% of cycles and 0.50 picks per cycle are same-set replays, so passes stay at 0.45. The waiting trackers keep 79 of 96 busy, the normal class closes in 41% of cycles and those slices stay in Retry (0.45 RetryAck per cycle, about 12 trackers held for resends). |
-
-`doc/known_issues.rst` lists every failing test and open target.
+`doc/known_issues.rst` lists every failing test, open target, missing feature and
+known weakness.
 
 ## Synthesis
 
