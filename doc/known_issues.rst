@@ -36,20 +36,6 @@ suite. Each keeps its checks unchanged.
        dirty data and whose memory read failed got CompData with
        ``RESP_DERR`` and no poison bit. That slice fault is fixed (CompData
        carries ``RESP_DERR`` exactly when a granule is poisoned).
-   * - ``maint_ops``
-     - Three test faults were found and fixed: the way field of
-       ``MAINT_ADDR_HI`` was written at bits [35:32] instead of [31:28], the
-       memory checks did not wait for each line's write to complete, and the
-       full-flush step waited for quiet links while its own background
-       traffic ran. The last fix was not run before this release, so the test
-       stays listed until ``make test`` shows it passing. Every check of
-       operations 1 to 4 passed in the run before that fix.
-   * - ``pwr_off_dirty``, ``pwr_transitions``
-     - The slice accepted OFF but never answered the following request for
-       ON, because the power controller kept the pick blocked while the
-       initialization sweep waited for it. The pick is now released when OFF
-       wakes. The fix was not run at the top level before this release, so
-       the test stays listed until ``make test`` shows it passing.
 
 2 Targets not met or not measured
 =================================
