@@ -61,7 +61,7 @@ caches scaled in proportion.
        in step over the same sets, which the test does not yet stagger. The
        Retry admission change raised the figure from 0.38.
    * - Drain of 16,384 dirty lines within 48,000 cycles at full size
-     - Not run at full size. The 256-set form passes: 2,048 lines in 4,526
+     - Not run at full size. The 256-set form passes: 2,048 lines in 4,538
        cycles against 6,000, at most 48 writes in flight, hits to the other
        ways at 0.508 of their unloaded rate (``pwr_drain``, ``make test``).
    * - Tracker table under 40,000 cells
