@@ -65,21 +65,22 @@ caches scaled in proportion.
        cycles against 6,000, at most 48 writes in flight, hits to the other
        ways at 0.508 of their unloaded rate (``pwr_drain``, ``make test``).
    * - Tracker table under 40,000 cells
-     - Missed: 138,602 cells (13,658 flops) in the hierarchical synthesis of
+     - Missed: 136,709 cells (13,658 flops) in the hierarchical synthesis of
        the slice (``make synth``) and 135,558 alone (``make synth
-       SYNTH_TOP=blr_tracker_table``). The hazard CAM and chains take 55,391.
+       SYNTH_TOP=blr_tracker_table``). The hazard CAM and chains take 55,171.
        Storage is not the cause (Bolster-LLC Synthesis and Timing, section 5).
    * - 384 MHz on ASAP7
-     - Missed before placement at the slow corner: WNS -706 ps, TNS
-       -182,731 ps, 1,516 failing endpoints (``make synth``). Every failing
-       path started at the DAT-in skid buffer of the ingress and ended in the
-       data buffer, the data array or the memory port. The route of a DAT
-       flit is now decided before the skid buffer, which moved the slowest
-       arrival at the ingress's ``dbuf_wr_valid_o`` from 878 to 638 ps in
-       the ingress alone (``make synth SYNTH_TOP=blr_ingress``). A second run
-       of the whole slice with that change had not finished when this release
-       was made. The fast corner and the timing after placement are not
-       measured, because ``make pnr`` does not exist.
+     - Missed after two attempts, before placement at the slow corner
+       (``make synth``). The first run gave WNS -706 ps, TNS -182,731 ps and
+       1,516 failing endpoints, every one starting at the DAT-in skid buffer
+       of the ingress. The route of a DAT flit is now decided before the skid
+       buffer. The second run, on the RTL before the power controller,
+       maintenance engine and Retry changes were merged, gave WNS -240 ps, TNS
+       -4,169 ps and 40 failing endpoints, all from the skid buffer's read
+       pointer to the data buffer's write and fill RAM read enables. The
+       next step is to register the data buffer write request. The fast
+       corner and the timing after placement are not measured, because
+       ``make pnr`` does not exist.
    * - CI within ten minutes
      - Missed. Each four-slice model takes about 2.4 CPU minutes to verilate
        and 14.7 to compile at -O1, and the mutant rows of the top-level units
