@@ -544,15 +544,16 @@ cycle is a test error.
 
 The items below are not done or are weak.
 
-* The gated-way energy test, the drain target and the 20% load clock-enable
-  target are not written.
+* The drain target runs only in its 256-set form (``pwr_drain``). The
+  full-size drain of 16,384 lines is not run.
 * The data-array enables are read from the counters of every ``blr_ram_sp``
   instance that is 576 bits wide (a data way group), through a module bound to
   the wrapper. It copies the counts whenever they change, because the
   wrapper's clock is the gated bank clock. ``dir_energy`` fails if no wrapper
   is found.
-* Maintenance, scrub and way gating tests are not written. The gated-way
-  check of the quota scoreboard cannot fire until WAYS_REDUCED is built.
+* The quota scoreboard's gated-way check runs only in the partition tests,
+  which do not enter WAYS_REDUCED, so it has not fired on a gated way. The
+  power tests check gated ways through the power probes instead.
 * The tag, SF and data shadows are rebuilt from wrapper writes, so a bit
   inverted through the RAM model's ``backdoor_flip`` is not seen by them. The
   partition and stash checks must not be combined with such error injection
@@ -615,10 +616,13 @@ listed below.
        ``top_random_hash1``, ``top_random_bp``
      - Pass
      - Every count of section 4 nonzero
-   * - ``top_random``, ``top_random_bp400``, ``top_random_err``,
-       ``top_random_evict``
+   * - ``top_random``, ``top_random_err``, ``top_random_evict``
+     - Pass
+     - They first failed on CompData with ``RESP_DERR`` and no poison when
+       dirty snoop data replaced a fill that memory answered with an RRESP
+       error. That was a slice fault, and the slice now derives ``RESP_DERR``
+       from the poison bits of the assembled line.
+   * - ``top_random_bp400``
      - Fail
-     - CompData with ``RESP_DERR`` and no poison when dirty snoop data
-       replaces a fill that memory answered with an RRESP error, a slice fault
-       listed in Bolster-LLC Known Issues. Every count of section 4 is
-       nonzero.
+     - With the mesh stalled 40 % of the time, seed 2 draws no RetryAck, so
+       the count check fails. No data or protocol check fails.
