@@ -138,6 +138,10 @@ The scoreboard and agents check the items below.
      - Line-aligned addresses that belong to the slice, constant AXI fields,
        unique IDs among outstanding transfers, at most one outstanding transfer
        per line.
+   * - Protocol-error log
+     - At the end of every top-level test, ``ERR_STATUS[2]`` of every slice
+       must read clear, unless the test provoked protocol errors and cleared
+       the log itself (``allow_protocol_errors`` in the configuration).
    * - Port assertions
      - ``blr_slice_if`` carries concurrent assertions: AXI valid held with a
        stable payload until ready, constant fields, APB at most one wait state,
