@@ -114,6 +114,17 @@ caches scaled in proportion.
        the memory port's idle flag is one cycle late.
    * - Coverage and formal targets, ``make pnr``
      - Not written.
+   * - Mutant rows of the data array and the memory port in CI
+     - Not yet. Run against ``top_smoke``, rows M10 (the data array's return
+       arbiter never advances), M20 (a poisoned granule needs both the
+       decoder's and the stored poison) and M24 (an extra, out-of-range
+       iteration of a generate loop in ``blr_mem_wr``) survive. M20 needs a
+       poison test as its catching test (``ecc`` injects data double-bit
+       errors), M10 a test of fairness between the four bank returns, and M24
+       an equivalence proof, which ``mutants/proofs/prove.sh`` gives only for
+       ``blr_tracker_entry``. The ``data`` and ``memport`` units stay out of
+       ``mutants/enabled.txt`` until then. Row M04 (snoop engine) is waived
+       with its reason in ``mutants/waived.txt``.
 
 4 Weaknesses
 ============
