@@ -82,7 +82,9 @@ caches scaled in proportion.
        corner and the timing after placement are not measured, because
        ``make pnr`` does not exist.
    * - CI within ten minutes
-     - Missed. Each four-slice model takes about 2.4 CPU minutes to verilate
+     - Missed: a full ``.ci/run`` on a clean clone with a cold compiler cache
+       took 1,428 s on 8 cores (lint 59 s, elab 48 s, test 705 s, mutants
+       616 s). Each four-slice model takes about 2.4 CPU minutes to verilate
        and 14.7 to compile at -O1, and the mutant rows of the top-level units
        each rebuild one. Verilator emits the slice's logic once per slice
        instance, and those four copies are 121 MB of the 175 MB of C++.
