@@ -7,6 +7,11 @@
 Lines are shuffled once with shuf from a fixed random source, and each drawn
 line gets the first operator of the fixed list that applies to it. Half the
 rows come from control logic. Existing rows are kept; a new draw only appends.
+
+A line whose text occurs more than once in its file is not drawn, because
+apply.py finds a line that other edits have moved by its text. --files limits
+the draw to the named files, each optionally with line ranges
+(rtl/power/blr_power_ctrl.sv:80-339 or file.sv:10-20,40-60).
 """
 import argparse
 import csv
@@ -40,23 +45,48 @@ NOTE = ("# Deliberate test bugs: each row is applied only to a copy under "
 HEADER = ["id", "file", "line", "class", "operator", "old", "new", "test"]
 
 
-def candidates(root):
+def parse_files(specs):
+    ranges = {}
+    for spec in specs:
+        rel, _, spans = spec.partition(":")
+        ranges[rel] = []
+        for span in filter(None, spans.split(",")):
+            first, _, last = span.partition("-")
+            ranges[rel].append((int(first), int(last or first)))
+    return ranges
+
+
+def candidates(root, ranges=None):
     rows = []
     for path in sorted(root.glob("rtl/**/*.sv")):
         rel = path.relative_to(root).as_posix()
         if rel.startswith("rtl/pkg/"):
             continue
-        in_assert = False
-        for number, text in enumerate(path.read_text().splitlines(), 1):
-            if "BLR_ASSERT" in text or "BLR_COVER" in text:
-                in_assert = True
-            if in_assert:
-                if text.rstrip().endswith(")"):
-                    in_assert = False
+        if ranges is not None and rel not in ranges:
+            continue
+        lines = path.read_text().splitlines()
+        uses = {}
+        for text in lines:
+            uses[text.strip()] = uses.get(text.strip(), 0) + 1
+
+        # An assertion runs until its parentheses close, which may be several
+        # lines after a line that happens to end in one.
+        depth = 0
+        for number, text in enumerate(lines, 1):
+            code = text.split("//")[0]
+            if depth == 0 and ("BLR_ASSERT" in text or "BLR_COVER" in text):
+                depth = max(code.count("(") - code.count(")"), 0)
+                continue
+            if depth > 0:
+                depth = max(depth + code.count("(") - code.count(")"), 0)
                 continue
             if SKIP.match(text) or not text.strip():
                 continue
-            code = text.split("//")[0]
+            if uses[text.strip()] > 1:
+                continue
+            if ranges and ranges[rel] and not any(
+                    first <= number <= last for first, last in ranges[rel]):
+                continue
             for name, pattern, new in OPERATORS:
                 if re.search(pattern, code):
                     kind = "control" if CONTROL.search(code) else "data"
@@ -70,6 +100,7 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="bolster-llc-mutants")
     parser.add_argument("--table", default="mutants/table.csv")
+    parser.add_argument("--files", nargs="+", metavar="FILE[:FIRST-LAST,...]")
     args = parser.parse_args()
     root = pathlib.Path(__file__).resolve().parent.parent
     table = root / args.table
@@ -80,7 +111,8 @@ def main():
             existing = list(csv.DictReader(l for l in handle if not l.startswith("#")))
     taken = {(row["file"], row["line"]) for row in existing}
 
-    pool = [c for c in candidates(root) if (c[0], str(c[1])) not in taken]
+    ranges = parse_files(args.files) if args.files else None
+    pool = [c for c in candidates(root, ranges) if (c[0], str(c[1])) not in taken]
     keys = "\n".join(f"{i}" for i in range(len(pool)))
     shuffled = subprocess.run(
         ["bash", "-c", f"shuf --random-source=<(yes '{args.seed}')"],
