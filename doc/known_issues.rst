@@ -231,3 +231,16 @@ caches scaled in proportion.
      - The core clock input of the ingress is no longer tied to 1, so the row
        reports GONE. Row M31 was drawn by ``mutants/draw.py`` to keep 30
        rows that apply.
+   * - The maintenance engine's mutant rows (M37 to M40) are caught only by
+       four-slice tests.
+     - The engine has no unit testbench, so each of its rows rebuilds the
+       256-set four-slice model in ``make mutants`` and adds to the CI time.
+   * - The maintenance engine's mutant rows come from the job start and end
+       only.
+     - The set walk and the pick output were left out of the draw because
+       the patrol scrub changes them, so no row tests the walk.
+   * - The maintenance engine is in ``mutants/enabled.txt`` while
+       ``maint_scrub`` fails.
+     - That test needs the patrol scrub, which the engine does not contain
+       yet (section 1). Its mutant rows come from the job logic, which
+       ``maint_ops`` and ``pwr_off_dirty`` exercise and pass.

@@ -630,3 +630,129 @@ listed below.
      - Fail
      - With the mesh stalled 40 % of the time, seed 2 draws no RetryAck, so
        the count check fails. No data or protocol check fails.
+
+8 Mutant rows
+=============
+
+The mutant table (``mutants/table.csv``) holds one-line faults in the RTL. They
+are deliberate test bugs, and each is applied only to a copy of the tree under
+``build/mutants``. ``make mutants`` runs every row of the units listed in
+``mutants/enabled.txt`` against the catching test named in the row, and a unit
+is listed only when its own tests pass and every row is killed, gone, proved
+equivalent or waived. The results are defined below.
+
+.. list-table:: Mutant results
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Result
+     - Meaning
+   * - ``KILLED``
+     - The catching test failed on the copy, through a testbench check, a
+       design assertion or the testbench's cycle limit.
+   * - ``GONE``
+     - The row's line is no longer in the file, either at its line number or
+       as exactly one line with the same text.
+   * - ``SURVIVED``
+     - The test passed. The row then fails the run unless it is waived with
+       a reason in ``mutants/waived.txt`` or proved equivalent by
+       ``mutants/proofs/prove.sh``.
+   * - ``BUILD-ERROR``, ``TIMEOUT``, ``NOTEST``
+     - Not a kill. The row fails the run unless it is listed in
+       ``mutants/known_survivors.txt`` and in Bolster-LLC Known Issues.
+
+8.1 Drawing
+-----------
+
+Rows are drawn by ``mutants/draw.py``, which is the generator of the table
+and only appends to it. Candidate lines are shuffled with ``shuf`` from a
+fixed random source, and each drawn line gets the first operator of a fixed
+list that applies to it (comparison, logic and bit operators, constants,
+``+ 1`` and inversions). Half of the rows of a draw come from control logic.
+Assertions and cover points are not drawn, and neither is a line whose text
+occurs more than once in its file, because a row whose line has moved is found
+by its text. ``--files`` limits a draw to the named files and line ranges.
+
+8.2 Power controller and maintenance engine
+-------------------------------------------
+
+Rows M32 to M40 were drawn with the two commands below. The maintenance
+ranges take the job start (the operation decode, the sweep and the drain and
+flush start), the job end and the done flags. The set walk and the pick output
+are left out because the patrol scrub is to change them.
+
+.. code-block:: text
+
+   python3 mutants/draw.py --count 5 --files rtl/power/blr_power_ctrl.sv:80-339 rtl/power/blr_power_sleep.sv:33-71
+   python3 mutants/draw.py --count 4 --files rtl/maint/blr_maint.sv:69-115,221-274,292-294
+
+Each row was run with ``bash mutants/run.sh`` (the runner of ``make
+mutants``) against its catching test, with the results listed below. On the
+unchanged tree ``power_ctrl_s1`` to ``power_ctrl_s3``, ``maint_ops`` and
+``pwr_off_dirty`` pass.
+
+.. list-table:: Power and maintenance rows
+   :header-rows: 1
+   :widths: 8 30 18 10 34
+
+   * - Row
+     - Change
+     - Test
+     - Result
+     - Failure seen
+   * - M32
+     - Controller reset polarity inverted
+     - ``power_ctrl_s1``
+     - Killed
+     - ``PgateOnlyOff`` in cycle 3, because reset leaves the flops at
+       random values
+   * - M33
+     - A request for the current state is neither accepted nor denied
+     - ``power_ctrl_s1``
+     - Killed
+     - First request for ON not accepted after the sweep
+   * - M34
+     - The macros never sleep while ``PWR_CFG[15:8]`` is not 0, and sleep
+       when it is 0
+     - ``power_ctrl_s1``
+     - Killed
+     - Sleep check, sleep high where the idle-count model has it low
+   * - M35
+     - No ``init_req_o`` pulse in OFF to ON
+     - ``power_ctrl_s1``
+     - Killed
+     - No answer to ON from OFF within the answer limit
+   * - M36
+     - ``init_req_o`` high in every cycle
+     - ``power_ctrl_s1``
+     - Killed
+     - Initialization request outside OFF to ON
+   * - M37
+     - The sweep start never clears its pending flag
+     - ``maint_ops``
+     - Killed
+     - ``NoInitPassAfterSweep`` in the maintenance engine, because the
+       sweep starts again after ``init_done`` is set
+   * - M38
+     - The flush-done flag is set while no flush is requested
+     - ``pwr_off_dirty``
+     - Killed
+     - OFF accepted with lines still held in M by the clusters
+   * - M39
+     - A flush for OFF ends only while its settle count is not 0
+     - ``pwr_off_dirty``
+     - Killed
+     - No answer to OFF within 100,000 cycles. The job can end only in the
+       three cycles after its walk, so a flush whose BIs are still live then
+       never ends
+   * - M40
+     - The sweep never sets ``init_done``
+     - ``maint_ops``
+     - Killed
+     - No REQ credit returned within 100,000 cycles, then the testbench's
+       progress watchdog, because ``init_done`` never rises
+
+The maintenance engine has no unit testbench, so rows M37 to M40 each rebuild
+the four-slice 256-set model in ``make mutants``. Row M40 also runs its test
+until the testbench's cycle limits stop it, 120,000 cycles of the four-slice
+model.
