@@ -235,6 +235,9 @@ caches scaled in proportion.
        four-slice tests.
      - The engine has no unit testbench, so each of its rows rebuilds the
        256-set four-slice model in ``make mutants`` and adds to the CI time.
+       M39 and M40 are caught only when a cycle limit of about 100,000 cycles
+       runs out. The nine power and maintenance rows took 24 minutes in
+       ``bash mutants/run.sh`` with one four-slice row at a time.
    * - The maintenance engine's mutant rows come from the job start and end
        only.
      - The set walk and the pick output were left out of the draw because

@@ -753,6 +753,8 @@ unchanged tree ``power_ctrl_s1`` to ``power_ctrl_s3``, ``maint_ops`` and
        progress watchdog, because ``init_done`` never rises
 
 The maintenance engine has no unit testbench, so rows M37 to M40 each rebuild
-the four-slice 256-set model in ``make mutants``. Row M40 also runs its test
-until the testbench's cycle limits stop it, 120,000 cycles of the four-slice
-model.
+the four-slice 256-set model in ``make mutants``. Rows M39 and M40 also run
+their tests until a cycle limit of the testbench stops them, about 100,000
+cycles of the four-slice model. The nine rows took 24 minutes with ``bash
+mutants/run.sh M32 M33 M34 M35 M36 M37 M38 M39 M40``, one four-slice row at a
+time on a warm compiler cache, and every row was killed.
