@@ -164,6 +164,10 @@ The ports of ``blr_snoop_engine`` are listed below. The parameter
      - out
      - 1
      - Pulse per SNP flit sent (event counter 2).
+   * - ``busy_o``
+     - out
+     - 1
+     - Enable of the engine's clock gate (section 2.4).
 
 2.3 Rules
 ---------
@@ -194,6 +198,37 @@ The fields of the report are used as follows.
      - Home ID of the dropped answer
    * - ``addr``, ``set``
      - Zero
+
+2.4 Clock gate
+--------------
+
+Every flop of the engine runs on its own clock gate (``blr_clock_gate``)
+behind the core clock. ``busy_o`` enables it and is high in any cycle in which
+one of the conditions below holds, so that no flop that is read can change
+while the gate is off.
+
+.. list-table:: Snoop engine clock enable
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Group
+     - Condition
+   * - Inputs
+     - ``snp_req_i.valid``, ``trk_snp_valid_i``, or a valid SnpResp or
+       SnpRespData pulse
+   * - Held requests
+     - A request in either queue, a home ID with a pending cluster or an
+       unsent completion, or a registered answer
+   * - Outputs
+     - ``snp_valid_o``, ``free_snp_q_o``, ``snp_done_o.valid``,
+       ``err_o.valid`` or ``evt_snp_sent_o``, each of which must fall at the
+       next edge
+   * - Reset
+     - Reset and the two cycles after it
+
+The answer registers load their payload every cycle, and the payload of an
+empty register is never read, so it may go stale while the gate is off. An outstanding snoop keeps the gate on even though no
+flop changes until its answer arrives.
 
 3 Data array
 ============

@@ -109,11 +109,6 @@ caches scaled in proportion.
        pass evict as many draining dirty lines as WBB entries are free. The
        set is revisited until it is clean. The 256-set drain target is met
        this way, and the full-size one is not run.
-   * - Clock gates for the snoop engine and the memory port
-     - Not built. The core clock gate (off in RETENTION and OFF), the data
-       bank gates and the tag pipeline's stage gates are. Neither unit has a
-       combinational busy output that covers every flop it would change, and
-       the memory port's idle flag is one cycle late.
    * - Coverage and formal targets, ``make pnr``
      - Not written.
    * - Mutant rows of the data array and the memory port in CI
@@ -227,6 +222,15 @@ caches scaled in proportion.
      - Forwarding is inferred from a read served while the line's write had
        not completed at memory, and BIs held in a reserved tracker are not
        counted.
+   * - The enables of the snoop-engine and memory-port clock gates were
+       checked against the units' flops by reading the RTL, not by a proof.
+     - The gate assertions check the conditions that the enables list. A flop
+       left out of an enable would show only as a test failure.
+   * - The enables of the snoop-engine and memory-port clock gates are
+       combinational from other units.
+     - They include the P1 match, the P5 requests, the tracker table's
+       snoop request and the AXI response valids. Their timing into the
+       clock-gate cells was not measured, because ``make synth`` was not run.
    * - Mutant row M05's line is gone.
      - The core clock input of the ingress is no longer tied to 1, so the row
        reports GONE. Row M31 was drawn by ``mutants/draw.py`` to keep 30

@@ -45,6 +45,41 @@ can be used.
 The maintenance engine (``blr_maint``) runs the array initialization sweep after
 reset. Its other operations are not built yet (section 8).
 
+1.1 Clock gate
+--------------
+
+The three modules and the bandwidth strobes run on the port's own clock gate
+(``blr_clock_gate``) behind the core clock. Only the idle flag and the reset
+counter of the gate stay on ``clk_i``. ``busy_o`` enables the gate and is high
+in any cycle in which one of the conditions below holds.
+
+.. list-table:: Memory port clock enable
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Group
+     - Condition
+   * - Inputs
+     - P1 match, P5 read or WBB reservation, dirty victim or tracker copy
+       offered, ``m_axi_rvalid_i`` or ``m_axi_bvalid_i``
+   * - Held work
+     - ``busy_o`` of any module: a read slot or write tracker in use (an AXI
+       transfer outstanding), a WBB entry allocated, a queued AR, AW or W
+       beat, a forward or drain in progress, a fill offered or a completion
+       pulse
+   * - Pulses
+     - An error report, ``evt_mem_read_o``, ``evt_mem_write_o``,
+       ``bw_rd_valid_o`` or ``bw_wr_valid_o``, each of which must fall at the
+       next edge
+   * - Reset
+     - Reset and the two cycles after it
+
+A read or write response can only arrive while its transfer is outstanding,
+and the outstanding transfer keeps the gate on, so no beat is taken with the
+clock stopped. The response valids are in the enable as well, so a response
+with an unknown ID is still taken and reported. The R and B stages load
+their payload without the valid, and an empty stage's payload is never read.
+
 2 Ports
 =======
 
@@ -155,7 +190,12 @@ Interface Specification, section 2.3, and are not repeated here.
    * - ``idle_o``
      - out
      - 1
-     - No read slot, write tracker or WBB entry in use and no request in P5 (flop).
+     - No read slot, write tracker or WBB entry in use and no request in P5 (flop on
+       the ungated ``clk_i``).
+   * - ``busy_o``
+     - out
+     - 1
+     - Enable of the port's clock gate (section 1.1).
 
 2.2 Maintenance engine
 ----------------------

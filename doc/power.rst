@@ -30,7 +30,11 @@ the payload flops of P2 to P5. A stage's gate is enabled in the cycle in
 which the stage before it holds a pass (``pick_i.valid`` for P2), so the
 payload of an empty stage holds its last value. The stage valids stay on the
 core clock, and every use of a payload is qualified by its valid. The snoop
-engine and the memory port have no gate of their own.
+engine and the memory port each have one gate for all of their flops, enabled
+by their ``busy_o`` in any cycle with a valid input, a queued or outstanding
+operation or a pulse still to fall (Bolster-LLC Snoop Engine, Data Array and
+Data Buffer, section 2.4, and Bolster-LLC Memory Port and Maintenance Engine,
+section 1.1).
 
 The modules are listed below.
 
@@ -309,8 +313,8 @@ The ports of ``blr_power_sleep`` are ``clk_i``, ``rst_ni``, ``sleep_idle_i``
 4 Assertions
 ============
 
-The controller, the sleep module and the top level carry the assertions
-below. The RAM wrappers add their own checks of access in sleep, in the wake
+The controller, the sleep module, the top level and the units with clock
+gates carry the assertions below. The RAM wrappers add their own checks of access in sleep, in the wake
 window and while gated (Bolster-LLC Common Block Library, section 2.3).
 
 .. list-table:: Assertions
@@ -349,6 +353,21 @@ window and while gated (Bolster-LLC Common Block Library, section 2.3).
    * - ``a_stage_clock_p2`` to ``a_stage_clock_p5``
      - Tag pipeline: a stage that holds a pass had its gate open when the
        pass entered it
+   * - ``GateOnForRequest``, ``GateOnForResponse``, ``GateOnWhileHeld``,
+       ``GateOnForOutput``
+     - Snoop engine: the gate is on for a request or answer arriving, a
+       queued request, an outstanding snoop, a registered answer and an output
+       pulse
+   * - ``GateOnForRequest``, ``GateOnForResponse``, ``GateOnWhileHeld``,
+       ``GateOnForChannel``
+     - Memory port: the gate is on for a request or AXI response arriving,
+       any module's held work or pulse, and a valid AR, AW or W
+   * - ``ReadDataOutstanding``, ``WriteResponseOutstanding``
+     - Memory port: an R or B beat arrives only while a read slot or write
+       tracker is in use
+   * - ``core_clock_off_units_quiet``
+     - Top level: the snoop engine and the memory port are not busy while the
+       core clock is off
 
 5 Verification
 ==============
@@ -368,6 +387,30 @@ runs the sleep module for 40,000 cycles against a model of the idle count,
 with picks taken only while the pick is open and a check that no picked pass
 reads or writes a macro that was asleep in the cycle of the access or the
 two before.
+
+The clock gates of the snoop engine and the memory port were run with
+``pwr_transitions``, ``pwr_random``, ``pwr_retention``, ``pwr_off_dirty``,
+``pwr_off_abort``, ``pwr_way_fill``, ``pwr_maint_deny``, ``pwr_gated``,
+``pwr_bank_idle``, ``pwr_drain``, ``maint_ops``, ``ecc``, ``top_random``,
+``top_random_evict``, ``top_random_err`` and ``top_random_reset``, which all
+passed with the gate assertions on. The testbench's power probe prints at the
+end of every four-slice test how many core clock cycles each gate was off.
+The fractions of one run are listed below, as the range over the four slices.
+
+.. list-table:: Snoop engine and memory port clock gates off
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Test (``make test``)
+     - Snoop engine
+     - Memory port
+   * - ``pwr_bank_idle`` (20 % load, 25,503 core cycles)
+     - 0.297 to 0.332
+     - 0.421 to 0.486
+
+An outstanding snoop keeps the snoop engine's gate on although none of its
+flops changes until the answer arrives, and an outstanding AXI transfer does
+the same for the memory port.
 
 The tag pipeline's stage gates were run with the twelve tag pipeline unit
 tests of ``dv/tests.txt``, which all passed, and a copy with the P5 gate

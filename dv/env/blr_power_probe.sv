@@ -79,3 +79,36 @@ module blr_bank_power_probe
     end
 
 endmodule
+
+// Bound into the snoop engine and the memory port: how often the unit's own
+// clock gate is off, counted on the core clock the gate sits behind
+module blr_unit_gate_probe #(
+  parameter string UNIT = "unit"
+) (
+  input logic clk_i,
+  input logic rst_ni,
+  input logic busy_i
+);
+
+  int              slice = -1;
+  longint unsigned cycles;
+  longint unsigned off_cycles;
+
+  initial begin
+    string path = $sformatf("%m");
+    for (int i = 0; i + 9 < path.len(); i++)
+      if (path.substr(i, i + 7) == "g_slice[") slice = path.getc(i + 8) - "0";
+  end
+
+  always @(posedge clk_i)
+    if (rst_ni === 1'b1) begin
+      cycles++;
+      if (busy_i !== 1'b1) off_cycles++;
+    end
+
+  final
+    if (slice >= 0)
+      $display("GATE slice %0d %s: off in %0d of %0d core clock cycles (%.3f)", slice, UNIT,
+               off_cycles, cycles, cycles == 0 ? 0.0 : real'(off_cycles) / real'(cycles));
+
+endmodule

@@ -159,6 +159,23 @@ module blr_tb_top;
     .group_gate  (group_gate_i)
   );
 
+  // Clock gates of the snoop engine and the memory port
+  bind blr_snoop_engine blr_unit_gate_probe #(
+    .UNIT ("snoop engine")
+  ) u_tb_gate_probe (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .busy_i (busy_o)
+  );
+
+  bind blr_mem_port blr_unit_gate_probe #(
+    .UNIT ("memory port")
+  ) u_tb_gate_probe (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .busy_i (busy_o)
+  );
+
   // Stage counters of the throughput tests
   bind blr_slice blr_perf_probe u_tb_perf_probe (
     .clk_i             (clk_i),

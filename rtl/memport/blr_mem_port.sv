@@ -98,6 +98,7 @@ module blr_mem_port
     output logic                            evt_mem_read_o,
     output logic                            evt_mem_write_o,
     output logic                            idle_o,
+    output logic                            busy_o,
 
     // Partition bandwidth monitors
     output logic                            bw_rd_valid_o,
@@ -147,14 +148,64 @@ module blr_mem_port
   logic                                       wbb_busy;
   logic                                       rd_busy;
   logic                                       wr_busy;
+  logic                                       gated_clk;
 
   assign query_addr[QueryMatch] = match_addr_i;
+
+  // ===========================================================================
+  // Clock gate
+  // ===========================================================================
+  // The gate is open for any valid input, any queued or outstanding
+  // transfer and any registered pulse that must still fall. An AXI response
+  // can only arrive while its transfer is outstanding, and its valid opens
+  // the gate as well, so no beat is taken while the clock is stopped. The
+  // payload of an empty AXI response stage is loaded without its valid and
+  // is never read, so it may go stale while the gate is off.
+  logic [1:0] warm_q;
+  logic       rsv_any;
+  logic       unit_held;
+  logic       request_in;
+  logic       response_in;
+  logic       pulse_held;
+
+  always_comb begin
+    rsv_any = 1'b0;
+    for (int unsigned l = 0; l < WBB_LANES; l++) begin
+      rsv_any = rsv_any || wbb_rsv_i[l].valid;
+    end
+  end
+
+  // The clock runs in reset and for two cycles after it, so the queues and
+  // the AXI ready flags leave their reset values.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      warm_q <= '1;
+    end else begin
+      warm_q <= {warm_q[0], 1'b0};
+    end
+  end
+
+  assign unit_held = wbb_busy || rd_busy || wr_busy;
+  assign request_in  = match_valid_i || mem_rd_i.valid || rsv_any || wbb_fill_valid_i ||
+                       wbb_copy_valid_i;
+  assign response_in = m_axi_rvalid_i || m_axi_bvalid_i;
+  assign pulse_held  = err_o[ErrRead].valid || err_o[ErrWrite].valid || evt_mem_read_o ||
+                       evt_mem_write_o || bw_rd_valid_o || bw_wr_valid_o;
+
+  assign busy_o = unit_held || request_in || response_in || pulse_held || warm_q[1];
+
+  blr_clock_gate u_clock_gate (
+      .clk_i    (clk_i),
+      .enable_i (busy_o),
+      .test_en_i(1'b0),
+      .clk_o    (gated_clk)
+  );
 
   // ===========================================================================
   // Write-back buffer
   // ===========================================================================
   blr_mem_wbb u_wbb (
-      .clk_i             (clk_i),
+      .clk_i             (gated_clk),
       .rst_ni            (rst_ni),
       .match_valid_i     (match_valid_i),
       .match_addr_i      (match_addr_i),
@@ -205,7 +256,7 @@ module blr_mem_port
   // Read trackers
   // ===========================================================================
   blr_mem_rd u_rd (
-      .clk_i           (clk_i),
+      .clk_i           (gated_clk),
       .rst_ni          (rst_ni),
       .init_done_i     (init_done_i),
       .rd_free_o       (rd_free_o),
@@ -262,7 +313,7 @@ module blr_mem_port
   blr_mem_wr #(
       .QUERIES(Queries)
   ) u_wr (
-      .clk_i          (clk_i),
+      .clk_i          (gated_clk),
       .rst_ni         (rst_ni),
       .init_done_i    (init_done_i),
       .launch_valid_i (launch_valid),
@@ -305,7 +356,7 @@ module blr_mem_port
   // ===========================================================================
   // A launch is the write's issue, so an entry overwritten in place before it
   // drains is charged once.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge gated_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       bw_wr_valid_o <= 1'b0;
       bw_wr_part_o  <= '0;
@@ -318,15 +369,9 @@ module blr_mem_port
   // ===========================================================================
   // Idle flag
   // ===========================================================================
+  // The flag runs on the ungated clock, so it follows the port while the
+  // gate is off.
   logic idle_q;
-  logic rsv_any;
-
-  always_comb begin
-    rsv_any = 1'b0;
-    for (int unsigned l = 0; l < WBB_LANES; l++) begin
-      rsv_any = rsv_any || wbb_rsv_i[l].valid;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -346,6 +391,13 @@ module blr_mem_port
   `BLR_ASSERT(InitDoneDropsIdle, $fell(init_done_i) |-> $past(idle_o))
   `BLR_ASSERT(NoRequestBeforeInit, !init_done_i |-> !mem_rd_i.valid && !rsv_any)
   `BLR_ASSERT(IdleMeansEmpty, idle_o |-> !m_axi_arvalid_o && !m_axi_awvalid_o && !m_axi_wvalid_o)
+  `BLR_ASSERT(ReadDataOutstanding, m_axi_rvalid_i |-> rd_busy)
+  `BLR_ASSERT(WriteResponseOutstanding, m_axi_bvalid_i |-> wr_busy)
+  `BLR_ASSERT(GateOnForRequest, request_in |-> busy_o)
+  `BLR_ASSERT(GateOnForResponse, response_in |-> busy_o)
+  `BLR_ASSERT(GateOnWhileHeld, unit_held || pulse_held |-> busy_o)
+  `BLR_ASSERT(GateOnForChannel, m_axi_arvalid_o || m_axi_awvalid_o || m_axi_wvalid_o |-> busy_o)
+  `BLR_COVER(GateOff, !busy_o)
   `BLR_COVER(ReadAndWriteTogether, m_axi_arvalid_o && m_axi_awvalid_o)
   /* verilator lint_on SYNCASYNCNET */
 

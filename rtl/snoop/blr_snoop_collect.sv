@@ -23,7 +23,9 @@ module blr_snoop_collect
     /* verilator lint_on UNUSEDSIGNAL */
     // Results
     output snp_done_t                      snp_done_o,
-    output err_report_t                    err_o
+    output err_report_t                    err_o,
+    // A response is registered or a snoop is outstanding
+    output logic                           held_o
 );
 
   localparam int unsigned Ports = RSP_IN_LANES + 1;
@@ -241,6 +243,17 @@ module blr_snoop_collect
   end
 
   assign err_o = err_q;
+
+  // ===========================================================================
+  // Held state
+  // ===========================================================================
+  logic [Ports-1:0] rsp_q_valid;
+
+  for (genvar port = 0; port < Ports; port++) begin : g_rsp_valid
+    assign rsp_q_valid[port] = rsp_q[port].valid;
+  end
+
+  assign held_o = (rsp_q_valid != '0) || (pending_q != '0) || (done_q != '0);
 
   // ===========================================================================
   // Assertions

@@ -30,8 +30,49 @@ module blr_snoop_engine
     output snp_done_t                      snp_done_o,
     // Errors and events
     output err_report_t                    err_o,
-    output logic                           evt_snp_sent_o
+    output logic                           evt_snp_sent_o,
+    // Clock gate enable
+    output logic                           busy_o
 );
+
+  // ===========================================================================
+  // Clock gate
+  // ===========================================================================
+  // Every flop of the engine runs on the gated clock. The payload of an
+  // empty response register is loaded without its valid and is never read,
+  // so it may go stale while the gate is off.
+  logic       gated_clk;
+  logic [1:0] warm_q;
+  logic       issue_held;
+  logic       collect_held;
+  logic       request_in;
+  logic       response_in;
+  logic       output_held;
+
+  // The clock runs in reset and for two cycles after it, so the queues
+  // leave their reset values.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      warm_q <= '1;
+    end else begin
+      warm_q <= {warm_q[0], 1'b0};
+    end
+  end
+
+  assign request_in = snp_req_i.valid || trk_snp_valid_i;
+  assign response_in = snp_rsp_i[0].valid || snp_rsp_i[1].valid || snp_dat_i.valid;
+  assign output_held = snp_valid_o || free_snp_q_o || snp_done_o.valid || err_o.valid ||
+                       evt_snp_sent_o;
+
+  assign busy_o = request_in || response_in || issue_held || collect_held || output_held ||
+                  warm_q[1];
+
+  blr_clock_gate u_clock_gate (
+      .clk_i    (clk_i),
+      .enable_i (busy_o),
+      .test_en_i(1'b0),
+      .clk_o    (gated_clk)
+  );
 
   // ===========================================================================
   // Issue
@@ -42,7 +83,7 @@ module blr_snoop_engine
   blr_snoop_issue #(
       .DEPTH(QUEUE_DEPTH)
   ) u_issue (
-      .clk_i          (clk_i),
+      .clk_i          (gated_clk),
       .rst_ni         (rst_ni),
       .node_id_i      (node_id_i),
       .node_map_i     (node_map_i),
@@ -56,21 +97,23 @@ module blr_snoop_engine
       .start_req_o    (start_req),
       .snp_valid_o    (snp_valid_o),
       .snp_flit_o     (snp_flit_o),
-      .snp_ready_i    (snp_ready_i)
+      .snp_ready_i    (snp_ready_i),
+      .held_o         (issue_held)
   );
 
   // ===========================================================================
   // Collection
   // ===========================================================================
   blr_snoop_collect u_collect (
-      .clk_i      (clk_i),
+      .clk_i      (gated_clk),
       .rst_ni     (rst_ni),
       .start_i    (start),
       .start_req_i(start_req),
       .snp_rsp_i  (snp_rsp_i),
       .snp_dat_i  (snp_dat_i),
       .snp_done_o (snp_done_o),
-      .err_o      (err_o)
+      .err_o      (err_o),
+      .held_o     (collect_held)
   );
 
   // ===========================================================================
@@ -78,7 +121,7 @@ module blr_snoop_engine
   // ===========================================================================
   logic sent_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge gated_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       sent_q <= 1'b0;
     end else begin
@@ -96,6 +139,11 @@ module blr_snoop_engine
   /* verilator lint_off SYNCASYNCNET */
   `BLR_ASSERT(DoneKnown, !$isunknown(snp_done_o.valid))
   `BLR_ASSERT(FlitFromThisNode, snp_valid_o |-> snp_flit_o.src_id == node_id_i)
+  `BLR_ASSERT(GateOnForRequest, request_in |-> busy_o)
+  `BLR_ASSERT(GateOnForResponse, response_in |-> busy_o)
+  `BLR_ASSERT(GateOnWhileHeld, issue_held || collect_held |-> busy_o)
+  `BLR_ASSERT(GateOnForOutput, output_held |-> busy_o)
+  `BLR_COVER(GateOff, !busy_o)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -27,7 +27,9 @@ module blr_snoop_issue
     // SNP out
     output logic                     snp_valid_o,
     output snp_flit_t                snp_flit_o,
-    input  logic                     snp_ready_i
+    input  logic                     snp_ready_i,
+    // A request is queued
+    output logic                     held_o
 );
 
   localparam int unsigned CountW = $clog2(DEPTH + 1);
@@ -226,6 +228,7 @@ module blr_snoop_issue
   end
 
   assign free_snp_q_o = freed_q;
+  assign held_o       = head_valid != '0;
 
   // ===========================================================================
   // Assertions

@@ -181,6 +181,8 @@ module blr_slice
   logic                                       tag_sleep;
   logic                                       tag_block;
   logic      [        BANKS-1:0]              pick_block_bank;
+  logic                                       snoop_busy;
+  logic                                       mem_busy;
 
   // Allocation
   logic                                       alloc_valid;
@@ -728,7 +730,8 @@ module blr_slice
       .snp_dat_i      (snp_dat),
       .snp_done_o     (snp_done),
       .err_o          (err_report[ErrSnoop]),
-      .evt_snp_sent_o (evt_snp_sent)
+      .evt_snp_sent_o (evt_snp_sent),
+      .busy_o         (snoop_busy)
   );
 
   // ===========================================================================
@@ -872,6 +875,7 @@ module blr_slice
       .evt_mem_read_o  (evt_mem_read),
       .evt_mem_write_o (evt_mem_write),
       .idle_o          (mem_idle),
+      .busy_o          (mem_busy),
       .bw_rd_valid_o   (bw_rd_valid),
       .bw_rd_part_o    (bw_rd_part),
       .bw_wr_valid_o   (bw_wr_valid),
@@ -960,6 +964,7 @@ module blr_slice
   `BLR_ASSERT(core_clock_off_idle, !core_clk_en |->
               tracker_idle && mem_idle && bank_clk_en == '0 && !pick.valid, clk_i, rst_n)
   `BLR_ASSERT(core_clock_off_link_stopped, !core_clk_en |-> !link_run && !alloc_valid, clk_i, rst_n)
+  `BLR_ASSERT(core_clock_off_units_quiet, !core_clk_en |-> !snoop_busy && !mem_busy, clk_i, rst_n)
   for (genvar lane = 0; lane < PASS_BANK_CMDS; lane++) begin : g_pass_cmd_check
     `BLR_ASSERT(pass_cmd_not_gated, !(pass_cmd_valid[lane] && gated_ways[pass_cmd[lane].way]),
                 core_clk, rst_n)

@@ -45,10 +45,10 @@ What is built and connected at the top level (`rtl/top/blr_slice.sv`):
 | Ingress | Credited REQ, RSP (two lanes) and DAT queues; classification; Retry, owed credits, PCrdGrant and held trackers; error completion |
 | Tracker table | 96 trackers for all seven request types, 16-entry BI table, hazard CAM with same-line chains, busy-way CAM, pick arbiter, payload RAM |
 | Tag pipeline | P0 to P5 over four banks of tag and snoop-filter macros, SECDED, partition-aware SRRIP, SF victim and BI creation, reservation and replay, stage clock gates |
-| Snoop engine | One SNP flit per target cluster, response collection per home ID |
+| Snoop engine | One SNP flit per target cluster, response collection per home ID, clock gate |
 | Data array | Four banks of way-group macros, in-order queues, SECDED (72,64) with poison, light sleep, bank clock gates |
 | Data buffer | One line per home ID, filled by source priority |
-| Memory port | AXI4 manager, 64 read and 48 write slots, 16-entry WBB with one entry per line |
+| Memory port | AXI4 manager, 64 read and 48 write slots, 16-entry WBB with one entry per line, clock gate |
 | Partition unit | Way masks, quotas, occupancy counters, bandwidth monitors |
 | Registers | APB4 configuration, error syndrome log, interrupts, event counters, monitors; C header `sw/include/blr_regs.h` |
 | Maintenance engine | Initialization sweep; clean and invalidate by address, by set and way and by partition; full flush with back-invalidation; way drain and flush for OFF |
