@@ -204,9 +204,6 @@ caches scaled in proportion.
    * - The DAT-in queue and the data buffer use more macro area than their
        data needs.
      - The 1R1W macros available are 64 bits wide and 32 to 128 rows deep.
-   * - A ``MAINT_CMD`` write in RETENTION or OFF is lost.
-     - The register block pulses the start to the maintenance engine, whose
-       clock is stopped. No operation runs and no interrupt is raised.
    * - The accept of WAYS_REDUCED waits until every data bank has been empty
        in one cycle after the drain.
      - This keeps a queued read of a drained line from meeting a gated macro.

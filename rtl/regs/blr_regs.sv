@@ -52,6 +52,7 @@ module blr_regs
     output way_t                    maint_way_o,
     input  logic                    maint_busy_i,
     input  logic                    maint_done_i,
+    input  logic                    core_run_i,
 
     // Partition monitors
     input logic [PARTS-1:0][ QUOTA_W-1:0] part_occ_i,
@@ -227,7 +228,7 @@ module blr_regs
   logic        [        PARTS-1:0][       WAYS-1:0] part_mask_q;
   logic        [        PARTS-1:0][    QUOTA_W-1:0] part_quota_q;
 
-  logic                                             maint_start_q;
+  logic                                             maint_pending_q;
   maint_op_e                                        maint_op_q;
   logic        [       PART_W-1:0]                  maint_part_q;
   line_addr_t                                       maint_addr_q;
@@ -312,14 +313,14 @@ module blr_regs
   // ===========================================================================
   // Access check
   // ===========================================================================
-  // Writes to the maintenance registers are ignored from the start pulse
+  // Writes to the maintenance registers are ignored from the command write
   // until the engine drops busy, so that a running operation never sees them
   // change. They complete without an error.
   logic maint_locked;
   logic maint_go;
 
   assign err_index = reg_index[ERR_INDEX_W-1:0];
-  assign maint_busy = maint_busy_i | maint_start_q;
+  assign maint_busy = maint_busy_i | maint_pending_q;
   assign access = apb_psel_i & apb_penable_i & ~pready_q;
 
   assign write_legal = writable(reg_sel) && apb_pstrb_i == '1;
@@ -345,7 +346,7 @@ module blr_regs
       REG_STATUS: begin
         read_data[0]                                  = init_done_i;
         read_data[STATUS_PWR_LSB+:$bits(pwr_state_e)] = pwr_state_i;
-        read_data[STATUS_MAINT_BIT]                   = maint_busy_i;
+        read_data[STATUS_MAINT_BIT]                   = maint_busy;
       end
       REG_STASH_PART: read_data[PART_W-1:0] = stash_part_q;
       REG_SCRUB_INTVL: read_data[SCRUB_INTVL_W-1:0] = scrub_interval_q;
@@ -356,7 +357,7 @@ module blr_regs
       REG_MAINT_CMD: begin
         read_data[$bits(maint_op_e)-1:0]  = maint_op_q;
         read_data[MAINT_PART_LSB+:PART_W] = maint_part_q;
-        read_data[MAINT_BUSY_BIT]         = maint_busy_i;
+        read_data[MAINT_BUSY_BIT]         = maint_busy;
       end
       REG_MAINT_ADDR_LO: read_data = maint_addr_q[MAINT_ADDR_LO_W-1:0];
       REG_MAINT_ADDR_HI: begin
@@ -489,16 +490,23 @@ module blr_regs
   // ===========================================================================
   // Maintenance command
   // ===========================================================================
+  // A start is held while the core clock is stopped or about to stop, and is
+  // delivered once the link front runs again. After OFF that is the end of
+  // the initialization sweep, so the engine never walks scrambled tags.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      maint_start_q <= 1'b0;
+      maint_pending_q <= 1'b0;
       maint_op_q    <= MAINT_NONE;
       maint_part_q  <= '0;
       maint_addr_q  <= '0;
       maint_set_q   <= '0;
       maint_way_q   <= '0;
     end else begin
-      maint_start_q <= maint_go;
+      if (maint_go) begin
+        maint_pending_q <= 1'b1;
+      end else if (maint_start_o) begin
+        maint_pending_q <= 1'b0;
+      end
       if (write) begin
         case (reg_sel)
           REG_MAINT_CMD: begin
@@ -517,7 +525,7 @@ module blr_regs
     end
   end
 
-  assign maint_start_o = maint_start_q;
+  assign maint_start_o = maint_pending_q && core_run_i;
   assign maint_op_o    = maint_op_q;
   assign maint_part_o  = maint_part_q;
   assign maint_addr_o  = maint_addr_q;
@@ -641,6 +649,7 @@ module blr_regs
   `BLR_ASSERT(ReadyOnlyInAccess_A, !apb_pready_o || (apb_psel_i && apb_penable_i))
   `BLR_ASSERT(ErrorOnlyWithReady_A, !apb_pslverr_o || apb_pready_o)
   `BLR_ASSERT(StartOnlyWhenIdle_A, !maint_start_o || !$past(maint_busy_i))
+  `BLR_ASSERT(StartHeldWhileStopped_A, maint_pending_q && !core_run_i |=> maint_pending_q)
   `BLR_ASSERT(StartHasOperation_A,
               !maint_start_o || (maint_op_o != MAINT_NONE && maint_op_o <= MAINT_FLUSH))
   `BLR_ASSERT_KNOWN(ErrValidKnown_A, err_valid_vector(err_i))

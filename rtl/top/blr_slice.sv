@@ -381,6 +381,7 @@ module blr_slice
       .maint_way_o     (maint_way),
       .maint_busy_i    (maint_busy),
       .maint_done_i    (maint_done),
+      .core_run_i      (link_run),
       .part_occ_i      (part_occ),
       .part_bw_rd_i    (part_bw_rd),
       .part_bw_wr_i    (part_bw_wr),
