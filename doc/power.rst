@@ -350,6 +350,9 @@ window and while gated (Bolster-LLC Common Block Library, section 2.3).
      - Top level: no data-bank command names a gated way
    * - ``a_gated_way_empty``
      - Tag pipeline: a row written in P5 holds no valid line in a gated way
+   * - ``a_gated_way_read_empty``
+     - Tag pipeline: a row read for a pass in P4 without an uncorrectable
+       error holds no valid line in a gated way
    * - ``a_stage_clock_p2`` to ``a_stage_clock_p5``
      - Tag pipeline: a stage that holds a pass had its gate open when the
        pass entered it
@@ -368,6 +371,51 @@ window and while gated (Bolster-LLC Common Block Library, section 2.3).
    * - ``core_clock_off_units_quiet``
      - Top level: the snoop engine and the memory port are not busy while the
        core clock is off
+
+The three rules of array and clock power are each checked by the concurrent
+assertions listed below, in every simulation with assertions on.
+
+.. list-table:: Power rules
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Rule
+     - Assertions
+     - Module
+   * - A gated way holds no valid line
+     - ``a_gated_way_empty`` (row written in P5), ``a_gated_way_read_empty``
+       (row read for the pass in P4, unless the row has an uncorrectable
+       error)
+     - ``blr_tag_pipe``
+   * - A gated way sees no enable
+     - ``pass_cmd_not_gated``, ``write_cmd_not_gated``
+     - ``blr_slice``
+   * -
+     - ``NoGatedGroupAccess``
+     - ``blr_data_bank``
+   * - No macro is accessed while asleep or gated
+     - ``NoAccessInSleep``, ``NoAccessInWake``, ``NoAccessGated``
+     - ``blr_ram_sp``, ``blr_ram_1r1w``
+   * -
+     - ``NoAccessAsleep``
+     - ``blr_data_bank``
+   * - No clock gate is off while its stage holds an operation
+     - ``core_clock_off_idle``, ``core_clock_off_units_quiet``
+     - ``blr_slice`` (core clock)
+   * -
+     - ``a_stage_clock_p2`` to ``a_stage_clock_p5``
+     - ``blr_tag_pipe`` (stage gates)
+   * -
+     - ``ClockOnForAccess``
+     - ``blr_data_bank`` (bank gate)
+   * -
+     - ``GateOnWhileHeld``, ``GateOnForRequest``, ``GateOnForResponse``,
+       ``GateOnForOutput``
+     - ``blr_snoop_engine``
+   * -
+     - ``GateOnWhileHeld``, ``GateOnForRequest``, ``GateOnForResponse``,
+       ``GateOnForChannel``
+     - ``blr_mem_port``
 
 5 Verification
 ==============

@@ -434,6 +434,8 @@ module blr_tag_pipe
   `BLR_ASSERT(a_one_sf_write, $onehot0(sf_we))
   for (genvar w = 0; w < WAYS; w++) begin : g_gated_check
     `BLR_ASSERT(a_gated_way_empty, !(tag_write && gated_ways_i[w] && out.tag_row[w].valid))
+    `BLR_ASSERT(a_gated_way_read_empty,
+                !(p4_valid_q && !p4_lookup_q.fatal && gated_ways_i[w] && p4_lookup_q.tag[w].valid))
   end
   `BLR_ASSERT(a_row_arrives, !p3_valid_q || tag_rvalid[bank_of(p3_q.set)])
   `BLR_ASSERT(a_sf_row_arrives, !p3_valid_q || sf_rvalid[bank_of(p3_q.set)])
