@@ -215,7 +215,10 @@ without an access. They are compiled only when ``SYNTHESIS`` is not defined
 and sit in the ``g_flop`` generate block, so the synthesized design cannot
 reach them. The tiled macro view (``BLR_RAM_MACROS``) has the same two
 functions in its ``g_macro`` block, and a call there stops the simulation
-with ``$fatal``, because those arrays live in the macro models.
+with ``$fatal``, because those arrays live in the macro models. Both sets of
+functions come from the macros ``BLR_RAM_BACKDOOR`` and
+``BLR_RAM_BACKDOOR_STUB`` of ``rtl/include/blr_ram_backdoor.svh``, which
+both wrappers include.
 
 The functions are listed below.
 

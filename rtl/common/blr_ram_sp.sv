@@ -3,6 +3,7 @@
 // =============================================================================
 
 `include "blr_assert.svh"
+`include "blr_ram_backdoor.svh"
 
 module blr_ram_sp #(
     parameter  int unsigned DEPTH       = 64,
@@ -152,17 +153,7 @@ module blr_ram_sp #(
     assign rdata_d = rdata_wide[row_q][WIDTH-1:0];
 
 `ifndef SYNTHESIS
-    // The macro view has no backdoor, so a call stops the test instead of
-    // leaving the array unchanged.
-    function automatic void backdoor_flip(input int unsigned row_index,
-                                          input int unsigned bit_index);
-      $fatal(1, "%m: backdoor_flip(%0d, %0d) needs the flop model", row_index, bit_index);
-    endfunction
-
-    function automatic logic [WIDTH-1:0] backdoor_read(input int unsigned row_index);
-      $fatal(1, "%m: backdoor_read(%0d) needs the flop model", row_index);
-      return '0;
-    endfunction
+    `BLR_RAM_BACKDOOR_STUB(WIDTH)
 `endif
 
   end else begin : g_flop
@@ -189,23 +180,7 @@ module blr_ram_sp #(
       return value;
     endfunction
 
-    // Test-only backdoor, called by hierarchical reference from a testbench.
-    // It changes the array at once, between clock edges.
-    function automatic void backdoor_flip(input int unsigned row_index,
-                                          input int unsigned bit_index);
-      if (row_index >= DEPTH || bit_index >= WIDTH) begin
-        $fatal(1, "%m: backdoor_flip row %0d bit %0d outside %0dx%0d", row_index, bit_index, DEPTH,
-               WIDTH);
-      end
-      mem_q[row_index][bit_index] = ~mem_q[row_index][bit_index];
-    endfunction
-
-    function automatic logic [WIDTH-1:0] backdoor_read(input int unsigned row_index);
-      if (row_index >= DEPTH) begin
-        $fatal(1, "%m: backdoor_read row %0d outside %0d rows", row_index, DEPTH);
-      end
-      return mem_q[row_index];
-    endfunction
+    `BLR_RAM_BACKDOOR(mem_q, DEPTH, WIDTH)
 `endif
 
     // Power gating loses the contents, so the model scrambles every row

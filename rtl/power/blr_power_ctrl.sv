@@ -256,11 +256,10 @@ module blr_power_ctrl
         if (!init_done_i) begin
           init_low_d = 1'b1;
         end else if (init_low_q) begin
-          ctrl_d       = CTRL_ANSWER;
-          pwr_state_d  = PWR_ON;
-          link_run_d   = 1'b1;
-          pick_block_d = 1'b0;
-          accept_d     = 1'b1;
+          ctrl_d      = CTRL_ANSWER;
+          pwr_state_d = PWR_ON;
+          link_run_d  = 1'b1;
+          accept_d    = 1'b1;
         end
       end
 
