@@ -436,14 +436,19 @@ with picks taken only while the pick is open and a check that no picked pass
 reads or writes a macro that was asleep in the cycle of the access or the
 two before.
 
-The clock gates of the snoop engine and the memory port were run with
-``pwr_transitions``, ``pwr_random``, ``pwr_retention``, ``pwr_off_dirty``,
-``pwr_off_abort``, ``pwr_way_fill``, ``pwr_maint_deny``, ``pwr_gated``,
-``pwr_bank_idle``, ``pwr_drain``, ``maint_ops``, ``ecc``, ``top_random``,
-``top_random_evict``, ``top_random_err`` and ``top_random_reset``, which all
-passed with the gate assertions on. The testbench's power probe prints at the
-end of every four-slice test how many core clock cycles each gate was off.
-The fractions of one run are listed below, as the range over the four slices.
+The clock gates of the snoop engine and the memory port were run with 32
+four-slice tests of ``dv/tests.txt`` with the gate assertions on. At full size
+``top_smoke``, ``dir_energy``, ``dir_pmu``, ``dir_dr17``, ``dir_errors``,
+``dir_reset``, ``dir_apb`` and ``top_maint_bringup`` passed. In the 256-set
+form the eleven ``pwr_`` tests, ``maint_ops``, ``ecc``, ``dir_stash_evicting``,
+``top_part_random_1``, ``top_hit_rate``, ``top_random``, ``top_random_s8``,
+``top_random_evict``, ``top_random_err``, ``top_random_reset``,
+``top_random_hash1`` and ``top_random_bp`` passed, and ``top_miss_rate``
+failed on its target only (0.449, its known figure).
+
+The testbench's power probe prints at the end of every four-slice test how
+many core clock cycles each gate was off. The fractions of one run are listed
+below, as the range over the four slices.
 
 .. list-table:: Snoop engine and memory port clock gates off
    :header-rows: 1
@@ -452,6 +457,12 @@ The fractions of one run are listed below, as the range over the four slices.
    * - Test (``make test``)
      - Snoop engine
      - Memory port
+   * - ``top_smoke`` (full size, 5,350 core cycles)
+     - 0.545 to 0.782
+     - 0.158 to 0.499
+   * - ``dir_energy`` (full size, 6,330 core cycles)
+     - 0.966 to 1.000
+     - 0.598 to 0.676
    * - ``pwr_bank_idle`` (20 % load, 25,503 core cycles)
      - 0.297 to 0.332
      - 0.421 to 0.486

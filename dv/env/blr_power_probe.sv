@@ -1,5 +1,5 @@
 // =============================================================================
-// blr_power_probe.sv : RAM enables, gating and bank clock enables
+// blr_power_probe.sv : RAM enables, gating and clock-gate enables
 // =============================================================================
 
 // Bound into every blr_ram_sp. Tag banks, SF banks and data way groups are
