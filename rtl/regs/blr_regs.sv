@@ -496,11 +496,11 @@ module blr_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       maint_pending_q <= 1'b0;
-      maint_op_q    <= MAINT_NONE;
-      maint_part_q  <= '0;
-      maint_addr_q  <= '0;
-      maint_set_q   <= '0;
-      maint_way_q   <= '0;
+      maint_op_q      <= MAINT_NONE;
+      maint_part_q    <= '0;
+      maint_addr_q    <= '0;
+      maint_set_q     <= '0;
+      maint_way_q     <= '0;
     end else begin
       if (maint_go) begin
         maint_pending_q <= 1'b1;

@@ -38,9 +38,9 @@ module blr_snoop_engine
   // ===========================================================================
   // Clock gate
   // ===========================================================================
-  // Every flop of the engine runs on the gated clock. The payload of an
-  // empty response register is loaded without its valid and is never read,
-  // so it may go stale while the gate is off.
+  // Every flop of the engine but the reset counter runs on the gated clock.
+  // The payload of an empty response register is loaded without its valid
+  // and is never read, so it may go stale while the gate is off.
   logic       gated_clk;
   logic [1:0] warm_q;
   logic       issue_held;
