@@ -223,6 +223,11 @@ caches scaled in proportion.
        checked against the units' flops by reading the RTL, not by a proof.
      - The gate assertions check the conditions that the enables list. A flop
        left out of an enable would show only as a test failure.
+   * - The snoop engine's clock gate stays on while a snoop is outstanding.
+     - None of its flops changes until an answer arrives, and the answer's
+       valid opens the gate by itself, so these cycles are spent for nothing.
+       At 20 % load the gate is off in 0.30 to 0.33 of the core cycles
+       (``pwr_bank_idle``).
    * - The enables of the snoop-engine and memory-port clock gates are
        combinational from other units.
      - They include the P1 match, the P5 requests, the tracker table's
