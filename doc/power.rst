@@ -30,7 +30,11 @@ the payload flops of P2 to P5. A stage's gate is enabled in the cycle in
 which the stage before it holds a pass (``pick_i.valid`` for P2), so the
 payload of an empty stage holds its last value. The stage valids stay on the
 core clock, and every use of a payload is qualified by its valid. The snoop
-engine and the memory port have no gate of their own.
+engine and the memory port each have one gate for all of their flops, enabled
+by their ``busy_o`` in any cycle with a valid input, a queued or outstanding
+operation or a pulse still to fall (Bolster-LLC Snoop Engine, Data Array and
+Data Buffer, section 2.4, and Bolster-LLC Memory Port and Maintenance Engine,
+section 1.1).
 
 The modules are listed below.
 
@@ -309,8 +313,8 @@ The ports of ``blr_power_sleep`` are ``clk_i``, ``rst_ni``, ``sleep_idle_i``
 4 Assertions
 ============
 
-The controller, the sleep module and the top level carry the assertions
-below. The RAM wrappers add their own checks of access in sleep, in the wake
+The controller, the sleep module, the top level and the units with clock
+gates carry the assertions below. The RAM wrappers add their own checks of access in sleep, in the wake
 window and while gated (Bolster-LLC Common Block Library, section 2.3).
 
 .. list-table:: Assertions
@@ -346,9 +350,72 @@ window and while gated (Bolster-LLC Common Block Library, section 2.3).
      - Top level: no data-bank command names a gated way
    * - ``a_gated_way_empty``
      - Tag pipeline: a row written in P5 holds no valid line in a gated way
+   * - ``a_gated_way_read_empty``
+     - Tag pipeline: a row read for a pass in P4 without an uncorrectable
+       error holds no valid line in a gated way
    * - ``a_stage_clock_p2`` to ``a_stage_clock_p5``
      - Tag pipeline: a stage that holds a pass had its gate open when the
        pass entered it
+   * - ``GateOnForRequest``, ``GateOnForResponse``, ``GateOnWhileHeld``,
+       ``GateOnForOutput``
+     - Snoop engine: the gate is on for a request or answer arriving, a
+       queued request, an outstanding snoop, a registered answer and an output
+       pulse
+   * - ``GateOnForRequest``, ``GateOnForResponse``, ``GateOnWhileHeld``,
+       ``GateOnForChannel``
+     - Memory port: the gate is on for a request or AXI response arriving,
+       any module's held work or pulse, and a valid AR, AW or W
+   * - ``ReadDataOutstanding``, ``WriteResponseOutstanding``
+     - Memory port: an R or B beat arrives only while a read slot or write
+       tracker is in use
+   * - ``core_clock_off_units_quiet``
+     - Top level: the snoop engine and the memory port are not busy while the
+       core clock is off
+
+The three rules of array and clock power are each checked by the concurrent
+assertions listed below, in every simulation with assertions on.
+
+.. list-table:: Power rules
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Rule
+     - Assertions
+     - Module
+   * - A gated way holds no valid line
+     - ``a_gated_way_empty`` (row written in P5), ``a_gated_way_read_empty``
+       (row read for the pass in P4, unless the row has an uncorrectable
+       error)
+     - ``blr_tag_pipe``
+   * - A gated way sees no enable
+     - ``pass_cmd_not_gated``, ``write_cmd_not_gated``
+     - ``blr_slice``
+   * -
+     - ``NoGatedGroupAccess``
+     - ``blr_data_bank``
+   * - No macro is accessed while asleep or gated
+     - ``NoAccessInSleep``, ``NoAccessInWake``, ``NoAccessGated``
+     - ``blr_ram_sp``, ``blr_ram_1r1w``
+   * -
+     - ``NoAccessAsleep``
+     - ``blr_data_bank``
+   * - No clock gate is off while its stage holds an operation
+     - ``core_clock_off_idle``, ``core_clock_off_units_quiet``
+     - ``blr_slice`` (core clock)
+   * -
+     - ``a_stage_clock_p2`` to ``a_stage_clock_p5``
+     - ``blr_tag_pipe`` (stage gates)
+   * -
+     - ``ClockOnForAccess``
+     - ``blr_data_bank`` (bank gate)
+   * -
+     - ``GateOnWhileHeld``, ``GateOnForRequest``, ``GateOnForResponse``,
+       ``GateOnForOutput``
+     - ``blr_snoop_engine``
+   * -
+     - ``GateOnWhileHeld``, ``GateOnForRequest``, ``GateOnForResponse``,
+       ``GateOnForChannel``
+     - ``blr_mem_port``
 
 5 Verification
 ==============
@@ -368,6 +435,41 @@ runs the sleep module for 40,000 cycles against a model of the idle count,
 with picks taken only while the pick is open and a check that no picked pass
 reads or writes a macro that was asleep in the cycle of the access or the
 two before.
+
+The clock gates of the snoop engine and the memory port were run with 32
+four-slice tests of ``dv/tests.txt`` with the gate assertions on. At full size
+``top_smoke``, ``dir_energy``, ``dir_pmu``, ``dir_dr17``, ``dir_errors``,
+``dir_reset``, ``dir_apb`` and ``top_maint_bringup`` passed. In the 256-set
+form the eleven ``pwr_`` tests, ``maint_ops``, ``ecc``, ``dir_stash_evicting``,
+``top_part_random_1``, ``top_hit_rate``, ``top_random``, ``top_random_s8``,
+``top_random_evict``, ``top_random_err``, ``top_random_reset``,
+``top_random_hash1`` and ``top_random_bp`` passed, and ``top_miss_rate``
+failed on its target only (0.449, its known figure).
+
+The testbench's power probe prints at the end of every four-slice test how
+many core clock cycles each gate was off. The fractions of one run are listed
+below, as the range over the four slices.
+
+.. list-table:: Snoop engine and memory port clock gates off
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Test (``make test``)
+     - Snoop engine
+     - Memory port
+   * - ``top_smoke`` (full size, 5,350 core cycles)
+     - 0.545 to 0.782
+     - 0.158 to 0.499
+   * - ``dir_energy`` (full size, 6,330 core cycles)
+     - 0.966 to 1.000
+     - 0.598 to 0.676
+   * - ``pwr_bank_idle`` (20 % load, 25,503 core cycles)
+     - 0.297 to 0.332
+     - 0.421 to 0.486
+
+An outstanding snoop keeps the snoop engine's gate on although none of its
+flops changes until the answer arrives, and an outstanding AXI transfer does
+the same for the memory port.
 
 The tag pipeline's stage gates were run with the twelve tag pipeline unit
 tests of ``dv/tests.txt``, which all passed, and a copy with the P5 gate

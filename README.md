@@ -45,10 +45,10 @@ What is built and connected at the top level (`rtl/top/blr_slice.sv`):
 | Ingress | Credited REQ, RSP (two lanes) and DAT queues; classification; Retry, owed credits, PCrdGrant and held trackers; error completion |
 | Tracker table | 96 trackers for all seven request types, 16-entry BI table, hazard CAM with same-line chains, busy-way CAM, pick arbiter, payload RAM |
 | Tag pipeline | P0 to P5 over four banks of tag and snoop-filter macros, SECDED, partition-aware SRRIP, SF victim and BI creation, reservation and replay, stage clock gates |
-| Snoop engine | One SNP flit per target cluster, response collection per home ID |
+| Snoop engine | One SNP flit per target cluster, response collection per home ID, clock gate |
 | Data array | Four banks of way-group macros, in-order queues, SECDED (72,64) with poison, light sleep, bank clock gates |
 | Data buffer | One line per home ID, filled by source priority |
-| Memory port | AXI4 manager, 64 read and 48 write slots, 16-entry WBB with one entry per line |
+| Memory port | AXI4 manager, 64 read and 48 write slots, 16-entry WBB with one entry per line, clock gate |
 | Partition unit | Way masks, quotas, occupancy counters, bandwidth monitors |
 | Registers | APB4 configuration, error syndrome log, interrupts, event counters, monitors; C header `sw/include/blr_regs.h` |
 | Maintenance engine | Initialization sweep; clean and invalidate by address, by set and way and by partition; full flush with back-invalidation; way drain and flush for OFF |
@@ -114,6 +114,7 @@ otherwise.
 | A read hit enables one data macro, a miss none before its fill (full size) | 1 and 0, met | `make test` (`dir_energy`) |
 | Data-bank clock enables off at 20 % load, target 0.70 | 0.80 or more, met | `make test` (`pwr_bank_idle`) |
 | Gated ways see zero enables with 8 ways gated | 0, met | `make test` (`pwr_gated`) |
+| Snoop-engine and memory-port clock gates off at 20 % load (figures) | 0.30 to 0.33 and 0.42 to 0.49 of core cycles | `make test` (`pwr_bank_idle`) |
 | Drain of 8 dirty ways, 256-set form: 2,048 lines within 6,000 cycles, hits at half their unloaded rate | 4,538 cycles, ratio 0.508, met; full size not run | `make test` (`pwr_drain`) |
 | Protocol and pipeline models, every old rule failing on its own property | pass (not rerun on this release) | `make model` |
 | 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | missed after two attempts: WNS -240 ps, TNS -4,169 ps, 40 endpoints, all from the DAT-in skid buffer into the data buffer (first run: -706 ps, 1,516 endpoints) | `make synth` |
