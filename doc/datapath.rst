@@ -230,6 +230,12 @@ the data buffer write port (``FILL_ARRAY``, all byte enables set) for
 issued only when its bank's return buffer has room for it and every read
 already in flight.
 
+The round robin runs over the banks whose oldest return goes to a destination
+register that is free or being emptied in that cycle, and its pointer moves past
+every bank it serves. While both destination registers are free, a bank with a
+line in its return buffer therefore waits at most three cycles, one for each
+other bank.
+
 A write leaves the queue head in the cycle the data buffer accepts its read
 request (cycle T). The line arrives in cycle T+2, is encoded, and is written to
 the macro in cycle T+3. No read of that bank is issued in cycle T+2, and a read
@@ -561,5 +567,6 @@ The following limits are known.
      - Further answers dropped in the same cycle are not reported.
    * - Data error reports carry no line address.
      - The data array holds no tags.
-   * - These units have no testbench of their own.
-     - They are to be covered by the top-level tests.
+   * - The snoop engine and the data buffer have no testbench of their own.
+     - They are to be covered by the top-level tests. The data array has its
+       own (``dv/unit/data``).

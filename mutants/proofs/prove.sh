@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# prove.sh : tracker entry mutant equivalence proof
+# prove.sh : mutant equivalence proof of one module
 # =============================================================================
 # usage: prove.sh ID   (prints PROVED, FAILED or UNDECIDED; exits 0 only on PROVED)
 # The row is a deliberate test bug, applied only to a copy under build/proofs.
@@ -9,8 +9,8 @@ cd "$(dirname "$0")/../.." || exit 1
 export TMPDIR=/tmp
 
 id=${1:-}
-entry=rtl/tracker/blr_tracker_entry.sv
 out=build/proofs/$id
+slice=rtl/blr_slice.f
 
 undecided() {
   echo "UNDECIDED $id ($1)"
@@ -28,7 +28,13 @@ print(next((r["file"] for r in rows if r["id"] == sys.argv[1]), ""))
 PY
 )
 [ -n "$file" ] || undecided "not in mutants/table.csv"
-[ "$file" = "$entry" ] || undecided "row is in $file, the miter covers $entry only"
+[ -f "$file" ] || undecided "$file does not exist"
+grep -qx "$file" <(grep -h -v '^-f' $(grep '^-f' "$slice" | awk '{print $2}')) ||
+  undecided "$file is not in the slice file list"
+
+modules=$(grep -cE '^module[[:space:]]+[A-Za-z_]' "$file")
+[ "$modules" = 1 ] || undecided "$file holds $modules modules, the miter needs exactly one"
+module=$(sed -nE 's/^module[[:space:]]+([A-Za-z_][A-Za-z0-9_]*).*/\1/p' "$file")
 
 # -----------------------------------------------------------------------------
 # Mutated copy
@@ -37,108 +43,97 @@ rm -rf "$out"
 mkdir -p "$out/copy"
 cp -r rtl "$out/copy/"
 python3 mutants/apply.py "$id" "$out/copy" || undecided "row does not apply, its line has changed"
-cmp -s "$entry" "$out/copy/$entry" && undecided "row left the file unchanged"
+cmp -s "$file" "$out/copy/$file" && undecided "row left the file unchanged"
 
-sed 's/^module blr_tracker_entry$/module blr_tracker_entry_mutant/' "$out/copy/$entry" \
-  >"$out/blr_tracker_entry_mutant.sv"
-grep -q '^module blr_tracker_entry_mutant$' "$out/blr_tracker_entry_mutant.sv" ||
+sed -E "s/^module[[:space:]]+$module\b/module ${module}_mutant/" "$out/copy/$file" \
+  >"$out/${module}_mutant.sv"
+grep -qE "^module ${module}_mutant\b" "$out/${module}_mutant.sv" ||
   undecided "module rename did not apply"
+
+# -----------------------------------------------------------------------------
+# Ports
+# -----------------------------------------------------------------------------
+# The original module is elaborated alone with its default parameters, and
+# its ports are read back from yosys with their flattened widths.
+yosys -p "read_slang -DSYNTHESIS -DBLR_NO_SVA -Irtl/include -f $slice --top $module; \
+  write_json $out/ports.json" >"$out/ports.log" 2>&1 ||
+  undecided "yosys could not elaborate $module, see $out/ports.log"
 
 # -----------------------------------------------------------------------------
 # Miter
 # -----------------------------------------------------------------------------
-# Both instances see the same free inputs. Reset is forced low in the first
-# step only; after that rst_ni is a free input shared by both.
-cat >"$out/miter.sv" <<'SV'
-module miter
-  import blr_pkg::*;
-  import blr_tracker_pkg::*;
-(
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input logic                         take_i,
-    input logic                         join_i,
-    input req_op_e                      join_op_i,
-    input logic                         lend_i,
-    input bi_create_t                   bi_create_i,
-    input logic                         active_i,
-    input logic                         retire_i,
-    input node_hit_t                    hit_i,
-    input event_info_t                  info_i,
-    input pass_result_t                 pass_i,
-    input logic         [RES_KINDS-1:0] wake_i,
-    input logic                         pick_i,
-    input logic                         rsp_grant_i,
-    input logic                         dat_grant_i,
-    input logic                         snp_grant_i,
-    input logic                         wr_grant_i,
-    input logic                         wbb_grant_i
-);
+# Both instances see the same free inputs. Reset (rst_ni) is forced low in
+# the first step only, after that it is a free input shared by both. Every
+# output pair must be equal from the second step on.
+python3 - "$module" "$out/ports.json" "$out/miter.sv" <<'PY' || undecided "miter not written, see above"
+import json, sys
 
-  logic started = 1'b0;
-  logic rst_n;
+module, ports_file, miter_file = sys.argv[1:]
+design = json.load(open(ports_file))["modules"]
+if module not in design:
+    sys.exit(f"{module} not in the yosys netlist")
+ports = design[module]["ports"]
+if not ports:
+    sys.exit(f"{module} has no ports")
+if any(p["direction"] not in ("input", "output") for p in ports.values()):
+    sys.exit(f"{module} has an inout port")
+outputs = [n for n, p in ports.items() if p["direction"] == "output"]
+if not outputs:
+    sys.exit(f"{module} has no outputs")
 
-  always_ff @(posedge clk_i) started <= 1'b1;
-  assign rst_n = rst_ni && started;
+def width(name):
+    return len(ports[name]["bits"])
 
-  typedef struct packed {
-    logic               free;
-    logic               ready;
-    logic               evict_class;
-    logic               second;
-    req_op_e            op;
-    logic               passed;
-    logic               done;
-    logic               wait_bi;
-    logic               expect_ack;
-    logic               expect_data;
-    logic               cancel;
-    logic               rsp_req;
-    rsp_op_e            rsp_op;
-    logic               dat_req;
-    logic               dat_stash;
-    line_state_e        dat_grant;
-    logic               dat_err;
-    logic               snp_req;
-    logic               snp_bi;
-    logic               wr_req;
-    logic               wbb_req;
-    logic               wbb_release;
-    logic               way_rsv;
-    way_t               way;
-    logic [WBB_W-1:0]   wbb_idx;
-  } entry_out_t;
+lines = ["module blr_miter ("]
+inputs = [n for n, p in ports.items() if p["direction"] == "input"]
+free = [n for n in inputs if n not in ("clk_i", "rst_ni")]
+declared = ["    input logic clk_i", "    input logic rst_ni"]
+declared += [f"    input logic [{width(n) - 1}:0] {n}" for n in free]
+lines.append(",\n".join(declared))
+lines += [");", "", "  logic started = 1'b0;", "  logic rst_n;", "",
+          "  always_ff @(posedge clk_i) started <= 1'b1;",
+          "  assign rst_n = rst_ni && started;", ""]
+for side in ("gold", "mutant"):
+    for n in outputs:
+        lines.append(f"  logic [{width(n) - 1}:0] {side}_{n};")
+lines.append("")
 
-  entry_out_t gold, mutant;
+# Inputs go through a streaming concatenation, which converts the flat
+# vector to any port type, an enum included.
+def connect(name, side):
+    if name == "rst_ni":
+        return "rst_n"
+    if name == "clk_i":
+        return name
+    if name in inputs:
+        return f"{{>>{{{name}}}}}"
+    return f"{side}_{name}"
 
-`define MITER_ENTRY(module_name, result) \
-  module_name u_``result ( \
-      .clk_i, .rst_ni(rst_n), .take_i, .join_i, .join_op_i, .lend_i, .bi_create_i, \
-      .active_i, .retire_i, .hit_i, .info_i, .pass_i, .wake_i, .pick_i, .rsp_grant_i, \
-      .dat_grant_i, .snp_grant_i, .wr_grant_i, .wbb_grant_i, \
-      .free_o(result.free), .ready_o(result.ready), .evict_class_o(result.evict_class), \
-      .second_o(result.second), .op_o(result.op), .passed_o(result.passed), \
-      .done_o(result.done), .wait_bi_o(result.wait_bi), .expect_ack_o(result.expect_ack), \
-      .expect_data_o(result.expect_data), .cancel_o(result.cancel), \
-      .rsp_req_o(result.rsp_req), .rsp_op_o(result.rsp_op), .dat_req_o(result.dat_req), \
-      .dat_stash_o(result.dat_stash), .dat_grant_o(result.dat_grant), \
-      .dat_err_o(result.dat_err), .snp_req_o(result.snp_req), .snp_bi_o(result.snp_bi), \
-      .wr_req_o(result.wr_req), .wbb_req_o(result.wbb_req), \
-      .wbb_release_o(result.wbb_release), .way_rsv_o(result.way_rsv), \
-      .way_o(result.way), .wbb_idx_o(result.wbb_idx));
+for side, cell in (("gold", module), ("mutant", f"{module}_mutant")):
+    lines.append(f"  {cell} u_{side} (")
+    lines.append(",\n".join(f"      .{n}({connect(n, side)})" for n in ports))
+    lines.append("  );")
+    lines.append("")
 
-  `MITER_ENTRY(blr_tracker_entry, gold)
-  `MITER_ENTRY(blr_tracker_entry_mutant, mutant)
+gold = ", ".join(f"gold_{n}" for n in outputs)
+mutant = ", ".join(f"mutant_{n}" for n in outputs)
+lines += ["  always_comb begin", "    if (started) begin",
+          f"      assert ({{{gold}}} == {{{mutant}}});",
+          "    end", "  end", "", "endmodule", ""]
+open(miter_file, "w").write("\n".join(lines))
+PY
 
-  // Every output of the two instances
-  always_comb begin
-    if (started) begin
-      assert (gold == mutant);
-    end
-  end
-
-endmodule
-SV
+# Registers and memories without a reset start at zero in both copies, so the
+# two instances begin in the same state. Independent free start values would
+# report differences that come only from uninitialized data.
+# A constant select out of range is a warning here, as in Verilator, so that a
+# write through it is dropped as the language rules say instead of failing
+# the elaboration.
+yosys -p "read_slang -DSYNTHESIS -DBLR_NO_SVA -Wno-error=index-oob -Irtl/include -f $slice \
+  $out/${module}_mutant.sv $out/miter.sv --top blr_miter; \
+  prep -top blr_miter; flatten; memory_map; opt_clean; setundef -zero -init -params; \
+  write_rtlil $out/miter.il" >"$out/miter.log" 2>&1 ||
+  undecided "yosys could not build the miter, see $out/miter.log"
 
 # -----------------------------------------------------------------------------
 # Proof
@@ -149,35 +144,31 @@ mode prove
 
 [engines]
 abc pdr
+abc scorr; pdr
 
 [script]
-read_slang -DSYNTHESIS -DBLR_NO_SVA -Irtl/include rtl/pkg/blr_pkg.sv rtl/tracker/blr_tracker_pkg.sv rtl/tracker/blr_tracker_entry.sv blr_tracker_entry_mutant.sv miter.sv --top miter
-prep -top miter
+read_rtlil miter.il
+prep -top blr_miter
 async2sync
 select -assert-count 1 t:\$check t:\$assert
 
 [files]
-rtl/include/blr_assert.svh ../../../rtl/include/blr_assert.svh
-rtl/pkg/blr_pkg.sv ../../../rtl/pkg/blr_pkg.sv
-rtl/tracker/blr_tracker_pkg.sv ../../../rtl/tracker/blr_tracker_pkg.sv
-rtl/tracker/blr_tracker_entry.sv ../../../$entry
-blr_tracker_entry_mutant.sv
-miter.sv
+miter.il
 SBY
 
 start=$(date +%s)
 (cd "$out" && timeout "${PROOF_TIMEOUT:-1800}" sby -f proof.sby >sby.log 2>&1)
 rc=$?
 seconds=$(($(date +%s) - start))
-status=$(cat "$out/proof/status" 2>/dev/null | awk '{print $1}')
+status=$(awk '{print $1}' "$out/proof/status" 2>/dev/null)
 
 if [ $rc = 0 ] && [ "$status" = PASS ] && grep -q 'DONE (PASS' "$out/sby.log"; then
-  echo "PROVED $id (abc pdr, unbounded, ${seconds} s)"
+  echo "PROVED $id ($module, abc pdr, unbounded, ${seconds} s)"
   exit 0
 fi
 if [ "$status" = FAIL ]; then
   trace=$(find "$out/proof" -name '*.vcd' | head -1)
-  echo "FAILED $id (counterexample ${trace:-not written}, ${seconds} s)"
+  echo "FAILED $id ($module, counterexample ${trace:-not written}, ${seconds} s)"
   exit 1
 fi
 [ $rc = 124 ] && undecided "wall-clock time-out after ${seconds} s"
