@@ -17,8 +17,9 @@ module tb_data_array;
   localparam int unsigned WbbIds = 1 << WBB_W;
   localparam int unsigned GroupLsb = WAY_W - $clog2(WAY_GROUPS);
 
-  // Return arbitration bound (Bolster-LLC Data Path, section 3.2): a bank
-  // holding a line waits while at most the other three banks are served
+  // Return arbitration bound (Bolster-LLC Snoop Engine, Data Array and Data
+  // Buffer, section 3.2): a bank holding a line waits while at most the other
+  // three banks are served
   localparam int unsigned ReturnWaitBound = BANKS - 1;
 
   logic clk;
