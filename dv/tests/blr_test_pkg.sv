@@ -47,6 +47,7 @@ package blr_test_pkg;
       "dr15":           begin blr_test_dr15         t = new(); return t; end
       "dr16":           begin blr_test_dr16         t = new(); return t; end
       "dr17":           begin blr_test_dr17         t = new(); return t; end
+      "wbb_full":       begin blr_test_wbb_full     t = new(); return t; end
       "sr3":            begin blr_test_sr3          t = new(); return t; end
       "hit_rate":       begin blr_test_hit_rate     t = new(); return t; end
       "miss_rate":      begin blr_test_miss_rate    t = new(); return t; end

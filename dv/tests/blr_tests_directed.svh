@@ -781,6 +781,69 @@ class blr_test_dr17 extends blr_test;
   endtask
 endclass
 
+// Write-back to a line whose unsent data sits in a WBB entry, with every
+// entry taken and memory writes held
+class blr_test_wbb_full extends blr_test;
+  localparam int unsigned AwQueue = 4;
+  localparam int unsigned Extra = 8;
+  localparam int unsigned Lines = AwQueue + WBB_ENTRIES + Extra;
+  localparam int unsigned Probes = 12;
+  localparam int unsigned Settle = 300;
+  localparam int unsigned OverwriteLimit = 3000;
+
+  virtual task body();
+    line_addr_t  x[$];
+    line_addr_t  y;
+    int unsigned waiting;
+    start();
+    env.apb[3].write(12'h004, 32'h2);
+
+    for (int i = 0; i < Lines; i++) begin
+      x.push_back(line_of(3, 1200 + i));
+      store(i % CLUSTERS, x[i]);
+    end
+
+    // The first write-backs fill the memory port's AW queue. The next one
+    // keeps its data in its WBB entry, and the rest take the other entries
+    // or wait for one.
+    env.mem[3].hold_aw = 1;
+    for (int i = 0; i < AwQueue; i++) env.cl[i % CLUSTERS].evict_line(x[i]);
+    env.cycles(Settle);
+    y = x[AwQueue];
+    env.cl[AwQueue % CLUSTERS].evict_line(y);
+    env.cycles(Settle);
+    for (int i = AwQueue + 1; i < Lines; i++) env.cl[i % CLUSTERS].evict_line(x[i]);
+    env.cycles(Settle);
+
+    // Reads of the last lines, from clusters 8 to 15 and 0 to 3: those
+    // whose write-back found no entry wait
+    for (int i = Lines - Probes; i < Lines; i++) load((i + 8) % CLUSTERS, x[i], 0);
+    env.cycles(Settle);
+    waiting = 0;
+    for (int i = Lines - Probes; i < Lines; i++)
+      if (env.cl[(i + 8) % CLUSTERS].by_line.exists(x[i])) waiting++;
+    check(waiting > 0, "every read of a written-back line completed, so the WBB was not full");
+
+    // Y's second write-back overwrites its entry in place and needs no free
+    // entry. The read behind it shows when its pass has completed.
+    store(5, y);
+    env.cl[5].evict_line(y);
+    wait_line(5, y);
+    load(6, y, 0);
+    wait_line(6, y, OverwriteLimit);
+    check(env.mem[3].hold_aw, "memory writes were released early");
+
+    env.mem[3].hold_aw = 0;
+    for (int i = Lines - Probes; i < Lines; i++) wait_line((i + 8) % CLUSTERS, x[i]);
+    env.wait_quiet();
+    foreach (x[i])
+      check(env.mem[3].peek(x[i]) === env.sb.get(x[i]).data,
+            $sformatf("memory does not hold the newest write-back of line %0d", i));
+    env.apb[3].write(12'h004, 32'h3);
+    env.final_check();
+  endtask
+endclass
+
 // SR-3: BI for a line whose older data waits in the WBB, drained while the BI runs
 class blr_test_sr3 extends blr_test;
   virtual function void configure(blr_tb_cfg cfg);
