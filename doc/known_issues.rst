@@ -116,17 +116,6 @@ caches scaled in proportion.
        the memory port's idle flag is one cycle late.
    * - Coverage and formal targets, ``make pnr``
      - Not written.
-   * - Mutant rows of the data array and the memory port in CI
-     - Not yet. Run against ``top_smoke``, rows M10 (the data array's return
-       arbiter never advances), M20 (a poisoned granule needs both the
-       decoder's and the stored poison) and M24 (an extra, out-of-range
-       iteration of a generate loop in ``blr_mem_wr``) survive. M20 needs a
-       poison test as its catching test (``ecc`` injects data double-bit
-       errors), M10 a test of fairness between the four bank returns, and M24
-       an equivalence proof, which ``mutants/proofs/prove.sh`` gives only for
-       ``blr_tracker_entry``. The ``data`` and ``memport`` units stay out of
-       ``mutants/enabled.txt`` until then. Row M04 (snoop engine) is waived
-       with its reason in ``mutants/waived.txt``.
 
 4 Weaknesses
 ============
@@ -227,6 +216,25 @@ caches scaled in proportion.
      - Forwarding is inferred from a read served while the line's write had
        not completed at memory, and BIs held in a reserved tracker are not
        counted.
+   * - Mutant row M24 (memory port) is proved equivalent, not killed.
+     - The proof starts registers without a reset at zero in both copies and
+       reads the out-of-range select as a warning (limits in
+       ``mutants/proofs/README.md``). Row M04 (snoop engine) is waived with
+       its reason in ``mutants/waived.txt``.
+   * - Mutant row M10 is killed only by the data array unit test, through the
+       array's internal return valid and pop signals.
+     - With the row applied ``top_smoke`` passes, and no other top-level
+       test was run against it. The testbench was written with the array's RTL at
+       hand, so a misreading of the datasheet shared by both would not be
+       caught. It checks report syndromes only to be nonzero and does not
+       exercise gated way groups or the early bank wake.
+   * - Mutant row M31 (WBB match) changes only when a pass is replayed.
+     - At the slice the match hit decides only whether a write-back to a
+       line already in the WBB needs a free entry. The ``SRC_WBB`` data
+       source and the pass's read bandwidth pulse that it also changes are
+       not used by any unit. With the row applied ``dir_dr17`` passes (no
+       other existing test was run against it), and ``dir_wbb_full``, which
+       fills the WBB while memory writes are held, kills it.
    * - Mutant row M05's line is gone.
      - The core clock input of the ingress is no longer tied to 1, so the row
        reports GONE. Row M31 was drawn by ``mutants/draw.py`` to keep 30

@@ -277,6 +277,15 @@ listed below.
    * - ``dir_dr17``
      - Three write-backs of one line while its data sits in the WBB, then a
        read while the write's B response is held.
+   * - ``dir_wbb_full``
+     - With allocation off and memory writes held, write-backs fill the
+       memory port's AW queue, then line Y's entry, then the other WBB
+       entries, and eight more wait for an entry. Reads of the last twelve
+       lines are sent, and at least one must still be waiting 300 cycles
+       later. A read of Y behind a second write-back of Y must then finish
+       within 3,000 cycles while memory writes stay held, because Y's new
+       data overwrites its entry in place. Written after reading the tag pipeline's WBB match logic, for
+       mutant row M31 (section 7.1).
    * - ``dir_sr3``
      - Line Y in the WBB with its AXI write held, Y held M by another cluster,
        then evicted from the SF while the WBB drains and other write-backs
@@ -630,3 +639,68 @@ listed below.
      - Fail
      - With the mesh stalled 40 % of the time, seed 2 draws no RetryAck, so
        the count check fails. No data or protocol check fails.
+
+7.1 Data array and memory port mutant rows
+------------------------------------------
+
+The mutant rows of the data array and the memory port were each run once
+against their catching test with ``bash mutants/run_one.sh ID TEST``, and M24
+was proved with ``bash mutants/proofs/prove.sh M24``. The results are listed
+below.
+
+.. list-table:: Data array and memory port mutant rows
+   :header-rows: 1
+   :widths: 8 40 22 30
+
+   * - Row
+     - Change
+     - Test or proof
+     - Result
+   * - M10
+     - The data array's return arbiter never advances, so the banks are
+       served in fixed priority.
+     - ``data_array_s1``
+     - Killed by the return wait bound. It survived ``top_smoke``.
+   * - M20
+     - A granule is returned poisoned only when the decoder finds a double
+       error and the stored poison is set.
+     - ``ecc``
+     - Killed. ``data_array_s1`` kills it too.
+   * - M29
+     - The bank queue reports a head exactly when it is empty.
+     - ``top_smoke``
+     - Killed. ``data_array_s1`` kills it too.
+   * - M24
+     - An extra iteration ``t = Trackers`` of the ``g_retire`` loop in
+       ``blr_mem_wr``, which writes outside ``retire_onehot``.
+     - ``prove.sh``
+     - Proved equivalent (``abc scorr; pdr``).
+   * - M30
+     - The memory port's AR request is raised for every slot that is not
+       waiting to send its AR.
+     - ``top_smoke``
+     - Killed.
+   * - M31
+     - The WBB match reports a hit only when every entry holds the line.
+     - ``dir_wbb_full``
+     - Killed: the read behind Y's second write-back is not done within
+       3,000 cycles. It survived ``dir_dr17``.
+
+The data array unit testbench (``dv/unit/data``, run as ``data_array_s1`` to
+``data_array_s3``) drives ``blr_data_array`` alone against a model of the
+stored lines. It fills six rows of every way of every bank with random lines,
+one in eight with a poisoned granule, and then sends two reads per cycle
+(one for the data buffer, one for the WBB) while both destinations are always
+ready, which keeps all four return buffers holding lines. In that phase every
+bank with a line must be served within three cycles (section 3.2 of
+Bolster-LLC Snoop Engine, Data Array and Data Buffer). It then flips one bit,
+two bits, or one bit of a poisoned granule through the RAM model's backdoor,
+and ends with reads and writes to three locations per bank under random
+backpressure with light sleep after three idle cycles. Every line is compared
+with the model (data of every granule not poisoned, and the poison vector),
+every completion pulse must arrive in its lane on its cycle, and every error
+report must match an expected one by set, way and type. The testbench reads
+the arbitration through the array's internal return valid and pop signals.
+Report syndromes are checked only to be nonzero, because the testbench has no
+SECDED model of its own. Gated way groups and the early bank wake are not
+exercised.

@@ -69,8 +69,8 @@ make lint elab test mutants
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the whole slice at 2,048 and 256 sets, and the register-header check |
 | `make elab` | Yosys (`read_slang`) elaboration at both sizes: no latch, combinational loop, undriven or multiply driven net |
-| `make mutants` | The mutant rows of the units whose tests pass (common library, tracker table, tag pipeline, and the ingress, snoop engine, partition unit and slice top through the top-level tests), each applied to a copy and run against its test; a surviving row must be waived with a reason or proved equivalent |
-| `make test` | Unit tests of the common library, the tag pipeline and the tracker table, and the four-slice top-level tests in `dv/tests.txt`; tests named in `dv/known_failures.txt` may fail without failing the suite |
+| `make mutants` | The mutant rows of the units whose tests pass (common library, tracker table, tag pipeline, data array, and the ingress, snoop engine, partition unit, memory port and slice top through the top-level tests), each applied to a copy and run against its test; a surviving row must be waived with a reason or proved equivalent |
+| `make test` | Unit tests of the common library, the tag pipeline, the tracker table and the data array, and the four-slice top-level tests in `dv/tests.txt`; tests named in `dv/known_failures.txt` may fail without failing the suite |
 | `make model` | The Murphi protocol and pipeline models with rumur (outside CI) |
 | `make synth` | ASAP7 synthesis of the slice through the OpenROAD flow's synthesis step, cells per unit and OpenSTA setup timing at 384 MHz at the slow corner (outside CI); `SYNTH_TOP` selects one unit |
 
