@@ -668,8 +668,9 @@ below.
      - Killed. ``data_array_s1`` kills it too.
    * - M29
      - The bank queue reports a head exactly when it is empty.
-     - ``top_smoke``
-     - Killed. ``data_array_s1`` kills it too.
+     - ``data_array_s1``
+     - Killed. ``top_smoke`` kills it too. The unit test is named because it
+       needs no four-slice build.
    * - M24
      - An extra iteration ``t = Trackers`` of the ``g_retire`` loop in
        ``blr_mem_wr``, which writes outside ``retire_onehot``.
