@@ -645,8 +645,10 @@ listed below.
 
 The mutant rows of the data array and the memory port were each run once
 against their catching test with ``bash mutants/run_one.sh ID TEST``, and M24
-was proved with ``bash mutants/proofs/prove.sh M24``. The results are listed
-below.
+was proved with ``bash mutants/proofs/prove.sh M24``. M10 and M24 were also
+run through ``bash mutants/run.sh ID``, which passed for both (M24 survives
+``top_smoke`` and is then proved). The whole ``make mutants`` was not run. The
+results are listed below.
 
 .. list-table:: Data array and memory port mutant rows
    :header-rows: 1
