@@ -213,13 +213,21 @@ command.
 ---------------
 
 Every bank has an in-order queue of 8 ``bank_cmd_t`` entries. P5 may queue up
-to two reads per pass, both to the bank of the pass (``BANK_READ_DBUF`` and
-``BANK_READ_WBB``, in slot order). The tracker table queues ``BANK_WRITE`` on a
+to two reads per pass, both to the bank of the pass (``BANK_READ_DBUF``,
+``BANK_READ_WBB`` or ``BANK_READ_DRAIN``, in slot order). The tracker table queues ``BANK_WRITE`` on a
 valid/ready port per bank. Commands that enter in one cycle take queue order
 P5 slot 0, P5 slot 1, then the write. ``bankq_free_o[b]`` is high when bank
 ``b`` can take both P5 slots in the next cycle, counting the P5 commands that
 arrive in the same cycle. A write is taken only when the queue still has room
 for such a reservation after it.
+
+A ``BANK_READ_DRAIN`` command takes one queue entry and loads the bank's drain
+register with the ways and WBB entries of ``pass_drain_i`` (``bank_drain_t``). At the
+queue head it issues one ``BANK_READ_WBB`` read per way, lowest way first, each under
+the same conditions as any read, and leaves the queue with its last read. The
+commands behind it therefore still see all of its reads first. The register holds
+one command, and ``bank_drain_free_o[b]`` is low while it is loaded and in the cycle
+a drain command arrives.
 
 A read leaves the queue head and accesses its macro in the next cycle. The
 codeword is in the wrapper's output flop two cycles after the access and
@@ -293,10 +301,19 @@ the bank queue and return buffer depths.
      - in
      - ``bank_cmd_t [PASS_BANK_CMDS]``
      - P5 commands.
+   * - ``pass_drain_i``
+     - in
+     - ``bank_drain_t``
+     - Ways and WBB entries of a ``BANK_READ_DRAIN`` command among the P5
+       commands.
    * - ``bankq_free_o``
      - out
      - ``BANKS``
      - Per bank, room for ``PASS_BANK_CMDS`` commands in the next cycle.
+   * - ``bank_drain_free_o``
+     - out
+     - ``BANKS``
+     - Per bank, the drain register can take a command in the next cycle.
    * - ``wr_cmd_valid_i`` / ``wr_cmd_ready_o``
      - in / out
      - valid/ready per bank

@@ -103,6 +103,14 @@ Interface Specification, section 2.3, and are not repeated here.
      - out
      - ``WBB_W [WBB_LANES]``
      - Entry given to each lane, combinational from ``wbb_rsv_i`` (section 3.2).
+   * - ``wbb_drain_i``
+     - in
+     - ``wbb_lane_t [WAYS]``
+     - Drain lanes from P5, one per way whose dirty line a drain pass reads.
+   * - ``wbb_drain_idx_o``
+     - out
+     - ``WBB_W [WAYS]``
+     - Entry given to each drain lane, combinational from ``wbb_drain_i``.
    * - ``wbb_fill_valid_i`` / ``wbb_fill_ready_o``
      - in / out
      - valid/ready
@@ -228,6 +236,13 @@ A lane whose line already has an entry gets that entry whatever was proposed, an
 ``wbb_rsv_idx_o`` gives the entry to use. The pass must take the index from
 ``wbb_rsv_idx_o`` for the bank command, the BI entry and the pass result, because the
 LLC victim and the SF victim of a pass are not matched in P1.
+
+A drain pass reserves one entry per dirty line it reads, on the drain lane of the
+line's way (``wbb_drain_i``, all with ``from_bank`` set). The drain lanes follow the
+same rules as lanes 0 and 1, and ``wbb_drain_idx_o`` gives each its entry. A lane and
+a drain lane never name one line or one entry in the same cycle. The address of every
+reserved line is held from the cycle after the reservation, so a later P1 match of the
+line finds it.
 
 3.3 Match
 ---------

@@ -93,10 +93,11 @@ active-low asynchronous reset ``rst_ni``. P5 outputs are pulses.
      - out
      - ``PART_W``
      - Partition of the pass in P4 (the stash partition for a StashWrite).
-   * - ``part_mask_i``, ``part_at_quota_i``, ``part_near_quota_i``, ``part_over_quota_i``
+   * - ``part_mask_i``, ``part_slack_i``
      - in
-     - ``WAYS``, 1, 1, 1
-     - Combinational lookup result for ``part_lookup_o``.
+     - ``WAYS``, ``QUOTA_SLACK_W`` signed
+     - Combinational lookup result for ``part_lookup_o``: the way mask, and the
+       occupancy less the quota, clamped to -2 .. 16 (section 2.2).
    * - ``alloc_en_i``, ``stash_en_i``, ``stash_part_i``
      - in
      - 1, 1, ``PART_W``
@@ -109,6 +110,10 @@ active-low asynchronous reset ``rst_ni``. P5 outputs are pulses.
      - in
      - ``BANKS``
      - The bank queue has room for a pass's reads after the reads in P5.
+   * - ``bank_drain_free_i``
+     - in
+     - ``BANKS``
+     - The bank's drain register is free and no drain command enters it from P5.
    * - ``snp_q_free_i``
      - in
      - 1
@@ -133,7 +138,12 @@ active-low asynchronous reset ``rst_ni``. P5 outputs are pulses.
    * - ``bank_cmd_valid_o``, ``bank_cmd_bank_o``, ``bank_cmd_o``
      - out
      - ``PASS_BANK_CMDS``, ``bank_t``, ``bank_cmd_t [PASS_BANK_CMDS]``
-     - Read commands to the queue of the set's bank. A request pass uses lane 0 only.
+     - Read commands to the queue of the set's bank. A pass uses lane 0 only.
+   * - ``bank_drain_o``
+     - out
+     - ``bank_drain_t``
+     - Ways and WBB entries of a ``BANK_READ_DRAIN`` command in lane 0. The entries
+       are those that the memory port gives the drain lanes.
    * - ``snp_req_o``
      - out
      - ``snp_req_t``
@@ -152,20 +162,31 @@ active-low asynchronous reset ``rst_ni``. P5 outputs are pulses.
      - in
      - ``WBB_W [WBB_LANES]``
      - Entry that the memory port gives each lane, combinational in P5.
+   * - ``wbb_drain_o``, ``wbb_drain_idx_i``
+     - out, in
+     - ``wbb_lane_t [WAYS]``, ``WBB_W [WAYS]``
+     - One WBB reservation per dirty line that a drain pass reads, indexed by way,
+       and the entry that the memory port gives each.
    * - ``bi_create_o``
      - out
      - ``bi_create_t``
      - BI entry or overflow tracker created for the SF victim.
-   * - ``occ_inc_valid_o``, ``occ_inc_part_o``, ``occ_dec_valid_o``, ``occ_dec_part_o``
+   * - ``occ_inc_valid_o``, ``occ_inc_part_o``
      - out
      - 1, ``PART_W``
-     - Line inserted for a partition, line evicted from a partition.
+     - Line inserted for a partition.
+   * - ``occ_dec_ways_o``, ``occ_dec_part_o``
+     - out
+     - ``WAYS``, ``PART_W [WAYS]``
+     - Ways whose valid line the pass evicts or invalidates, and the PartID of
+       every way as read. A set bit decrements that way's partition.
    * - ``bw_rd_valid_o``, ``bw_rd_part_o``, ``bw_wr_valid_o``, ``bw_wr_part_o``
      - out
      - 1, ``PART_W``
-     - Line fill with ``SRC_MEM``, and dirty victim sent to the WBB, by partition.
-       The slice leaves these unused and takes the bandwidth pulses from the
-       memory port (section 2.2).
+     - Line fill with ``SRC_MEM``, and dirty victim or single maintenance line sent
+       to the WBB, by partition. The lines of a drain pass are not pulsed here. The
+       slice leaves these unused and takes the bandwidth pulses from the memory
+       port (section 2.2).
    * - ``evt_rd_hit_o``, ``evt_rd_miss_o``, ``evt_wr_hit_o``, ``evt_wr_miss_o``,
        ``evt_evict_o``, ``evt_bi_o``, ``evt_replay_o``
      - out
@@ -196,10 +217,15 @@ The ports of ``blr_partition`` are listed below.
      - in
      - ``PARTS`` x ``WAYS``, ``PARTS`` x ``QUOTA_W``
      - Way masks and quotas from the registers.
-   * - ``occ_inc_valid_i``, ``occ_inc_part_i``, ``occ_dec_valid_i``, ``occ_dec_part_i``
+   * - ``occ_inc_valid_i``, ``occ_inc_part_i``
      - in
      - 1, ``PART_W``
-     - Occupancy deltas from P5.
+     - Line inserted by the pass in P5.
+   * - ``occ_dec_ways_i``, ``occ_dec_part_i``
+     - in
+     - ``WAYS``, ``PART_W [WAYS]``
+     - Ways evicted or invalidated by the pass in P5, each decrementing the partition
+       given for its way.
    * - ``bw_rd_valid_i``, ``bw_rd_part_i``, ``bw_wr_valid_i``, ``bw_wr_part_i``
      - in
      - 1, ``PART_W``
@@ -208,11 +234,10 @@ The ports of ``blr_partition`` are listed below.
      - in
      - ``PART_W``
      - Partition to look up.
-   * - ``lookup_mask_o``, ``lookup_at_quota_o``, ``lookup_near_quota_o``,
-       ``lookup_over_quota_o``
+   * - ``lookup_mask_o``, ``lookup_slack_o``
      - out
-     - ``WAYS``, 1, 1, 1
-     - Mask, and occupancy at least quota, at least quota minus one, above quota.
+     - ``WAYS``, ``QUOTA_SLACK_W`` signed
+     - Mask, and occupancy less quota clamped to -2 .. 16 (flops).
    * - ``occ_o``, ``at_quota_o``
      - out
      - ``PARTS`` x ``QUOTA_W``, ``PARTS``
@@ -222,10 +247,14 @@ The ports of ``blr_partition`` are listed below.
      - ``PARTS`` x ``BW_CNT_W``
      - Wrapping line counts. A pulse shows two cycles later.
 
-The quota flags are registered from the next counter value and the quota of the
-previous cycle, so in P4 they include every delta up to the pass now in P5. The
-pipeline adds that pass's own delta by taking the near flag when it inserts a line of
-the same partition and the over flag when it evicts one.
+A pass in P5 can insert one line and evict up to 16, so the decrements of one cycle
+are counted per partition over the ways. The slack and the at-quota flags are
+registered from the next counter value and the quota of the previous cycle, so in P4
+they include every delta up to the pass now in P5. The pipeline adds that pass's own
+delta: it counts the ways evicted in the P4 pass's partition (n) and the insert into
+it (i, 0 or 1), and takes the partition as at quota when the slack is at least n - i.
+That threshold lies between -1 and 16, so the clamp to -2 .. 16 (``QUOTA_SLACK_W`` = 6
+bits) never changes the answer.
 
 The memory port drives the bandwidth pulses. A read pulse follows each AXI read
 address handshake, with the partition that the read's P5 request carried, so a read
@@ -358,18 +387,33 @@ carries the argument, as listed below. The tracker table owns no home ID from
      - Way-group mask, bit g for group g
      - Valid lines in the ways of those groups
 
-Of the selected lines whose way is not busy, the lowest-numbered way is taken. It is
-written invalid (an all-zero entry), its partition's counter is decremented, and a
-dirty line is read from the bank into a WBB entry on lane 0, as for a dirty victim, and
+A drain pass (``MSEL_GROUPS``) takes every selected clean line whose way is not busy.
+It also takes the selected dirty lines that are not busy, in way order, one for each
+free WBB entry, so the n-th dirty way gets the n-th free entry of ``wbb_free_i``. Every
+line taken is written invalid (an all-zero entry) in the pass's row write, and each
+decrements its own partition's counter in the same occupancy update. The dirty lines
+are read by one ``BANK_READ_DRAIN`` command in lane 0, which carries their ways and,
+from P5, the entry that the memory port gives each line. Each dirty line also has its
+own drain lane to the WBB (``wbb_drain_o``), so its address is matched from the
+reservation and a read miss of the line finds the entry. Its write is counted in
+``PART_BW_WR`` of the line's partition when the memory port launches it. The command
+needs a bank-queue slot and the bank's drain register. Without them, or with no free
+entry, dirty lines stay valid and the set is revisited.
+
+The other selections take one line per pass, the lowest-numbered selected way that is
+not busy. It is written invalid, its partition's counter is decremented, and a dirty
+line is read from the bank into a WBB entry on lane 0, as for a dirty victim, and
 counted in ``PART_BW_WR`` of the line's partition. A dirty line needs a bank-queue slot
-and a free WBB entry. Without them it stays valid for a later pass. One line per pass
-is the limit because the partition unit takes one decrement per cycle.
+and a free WBB entry. Without them it stays valid for a later pass.
 
 Under ``MSEL_ALL`` the pass also frees the lowest valid SF entry that is not the entry
 of the line taken in the same pass. The entry is written invalid, and a BI is created
 for it exactly as for an SF victim Y (section 3.3): to the LLC way when the line is
 resident and unique, else to a WBB entry on lane 1 when unique. It needs a BI entry or
-overflow tracker, and a second WBB entry when lane 0 is in use.
+overflow tracker, and a second WBB entry when lane 0 is in use. The flush therefore
+back-invalidates one SF entry per pass and revisits the set until its SF row is empty.
+Bolster-LLC Slice Interface Specification section 10.2 asks for every SF entry to be
+back-invalidated before OFF and sets no number per pass.
 
 The result sets ``revisit`` when any selected line or SF entry is left, because its way
 is busy or a resource was short, and on a replay. A maintenance pass is replayed only
@@ -404,10 +448,11 @@ The first failing cause in the order below sets ``wake_res``.
      - ``RES_BI``
 
 Every producer offers its resource net of the pass now in P5, so P4 takes the offer as
-it is. The data array counts room for ``PASS_BANK_CMDS`` reads, the memory port removes
-the read and the entries proposed in P5, and the tracker table never offers one home ID
-in two cycles running. The only P5 correction made in the pipeline is to the quota test
-(section 2.2).
+it is. The data array counts room for ``PASS_BANK_CMDS`` reads and shows a bank's drain
+register taken in the cycle a drain command enters it, the memory port removes the read
+and the entries proposed by every lane and drain lane in P5, and the tracker table
+never offers one home ID in two cycles running. The only P5 correction made in the
+pipeline is to the quota test (section 2.2).
 
 A line fill that misses always takes a read slot. The memory port serves it from the
 line's WBB entry when that holds the newest data and otherwise reads memory after any
@@ -432,7 +477,7 @@ pass reports nothing and writes nothing, and an initialization pass reports noth
 ==============
 
 The tag row is written when the pass hits with a request that uses data, allocates,
-sets Y's dirty bit, invalidates a line for maintenance, or found an error in the row.
+sets Y's dirty bit, invalidates lines for maintenance, or found an error in the row.
 The SF row is written when the line's entry changes or is allocated, an entry is freed
 for a full flush, or the row had an error. Both rows are written by ``PASS_INIT``.
 
@@ -443,7 +488,10 @@ The pick set is one XOR level from the pick flop before the bank address mux, an
 write row comes from the P5 flops through the SECDED encoders. P3 holds the SECDED
 decode, tag compare and SF victim choice. P4 is the deepest stage: the compare of Y's
 tag with 16 LLC tags, the candidate mask, the victim choice, and the reservation
-checks. No timing run has been made on this unit yet.
+checks. The drain choice adds to P4, beside the request decision, two 16-entry prefix
+counts (dirty ways and free WBB entries) and a 16 by 16 compare of their ranks. The
+quota test adds a count of the P5 evictions in the pass's partition ahead of the
+candidate mask. No timing run has been made on this unit yet.
 
 8 Verification
 ==============
@@ -451,13 +499,13 @@ checks. No timing run has been made on this unit yet.
 The unit testbench in ``dv/unit/tagpipe`` drives ``blr_tag_pipe`` and ``blr_partition``
 together. Its reference model holds the tag and SF state of eight sets, applies each
 pass in pass order, and checks every pass result, written row (data bits and
-syndrome), bank command, snoop request, memory read, WBB forward and reservation, BI,
-occupancy and bandwidth pulse, event and error report. The model's SECDED code is
-written from the code's definition. The testbench models the busy-way CAM, the bank,
-snoop, memory-read, WBB and BI offers as their producers make them, the memory port's
-entry choice, flips stored bits for error injection, and checks
-that every occupancy counter equals the model's count, and the count of valid lines
-until an uncorrectable tag error has dropped a line.
+syndrome), bank command and drain command, snoop request, memory read, WBB forward,
+reservation and drain lane, BI, occupancy and bandwidth pulse, event and error report.
+The model's SECDED code is written from the code's definition. The testbench models
+the busy-way CAM, the bank, drain-register, snoop, memory-read, WBB and BI offers as
+their producers make them, the memory port's entry choice, flips stored bits for error
+injection, and checks that every occupancy counter equals the model's count, and the
+count of valid lines until an uncorrectable tag error has dropped a line.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -486,6 +534,13 @@ until an uncorrectable tag error has dropped a line.
        line, by way, by partition, by way group, and the full flush with its BIs. The
        test checks that exactly the selected lines left and that the counters are zero
        after the flush.
+   * - ``tagpipe_drain``
+     - The same set drained by way groups: with the bank's drain register held (the
+       clean lines go, the dirty ones wait), with three free WBB entries and one busy
+       way (exactly the three lowest dirty ways are read), then to the end. After a
+       refill, a miss of a partition picked right behind a drain pass that evicts
+       three of its lines, with the quota one below its count, so the miss allocates
+       only if the quota test counts the whole P5 delta.
    * - ``tagpipe_random``, ``tagpipe_random_errors``, ``tagpipe_random_tight``,
        ``tagpipe_random_maint``
      - Random traffic on eight sets. The second adds error injection and mask and quota
@@ -648,10 +703,3 @@ exercised at the top level by ``top_maint_bringup`` (``make test``), which runs
 operations 1 to 4 on four slices and checks ``PART_OCC``, ``IRQ_STATUS[3]``, the
 memory contents and the clusters' states. No test of this unit drives the drain or
 the flush for OFF, which the power controller requests. The patrol scrub is not built.
-
-A pass cleans one line, where Bolster-LLC Slice Interface Specification section 10.2
-has a drain pass evict as many draining dirty lines of its set as WBB entries are free.
-Draining 16,384 dirty lines then takes at least 16,384 passes, about 0.34 passes per
-cycle over the 48,000-cycle target, against the architecture's budget of under 10% of
-the passes. The drain target is therefore not shown to hold and is listed as an open
-issue.

@@ -203,9 +203,9 @@ state when it allocates the ID (``dbuf_clear``).
 
 The memory port matches the line address presented in P1 against the WBB and the
 write trackers and returns the result registered in P2. P5 issues memory reads
-(``mem_rd``: home ID and line address) and WBB reservations (``wbb_rsv``). Fill data
-goes to the data buffer (``FILL_MEM``) with ``mem_rd_done`` to the tracker table,
-carrying the RRESP error.
+(``mem_rd``: home ID and line address) and WBB reservations (``wbb_rsv``, and
+``wbb_drain`` for a drain pass). Fill data goes to the data buffer (``FILL_MEM``) with
+``mem_rd_done`` to the tracker table, carrying the RRESP error.
 
 7 Egress
 ========
@@ -237,22 +237,24 @@ two report ports are listed below.
      - 1, ``PART_W``
      - A request pass allocates a way. The part is the pass's partition (the stash
        partition for a StashWrite).
-   * - ``occ_dec_valid``, ``occ_dec_part``
-     - 1, ``PART_W``
-     - A pass writes a valid way invalid or over. For a request pass this is the
-       victim of its allocation. For a maintenance, drain, flush or scrub pass it is
-       the line the pass invalidates. The part is that way's PartID as read.
+   * - ``occ_dec_ways``, ``occ_dec_part``
+     - ``WAYS``, ``PART_W [WAYS]``
+     - A pass writes valid ways invalid or over. For a request pass this is the
+       victim of its allocation. For a maintenance, flush or scrub pass it is the
+       line the pass invalidates, and for a drain pass every line it invalidates.
+       The part of each way is that way's PartID as read.
 
 The following rules apply to every pass kind.
 
-1. A pass invalidates at most one valid line, because the port takes one decrement
-   per cycle. A maintenance pass allocates nothing, so it never needs the increment
-   and the decrement of one pass for two different lines.
+1. A request pass evicts at most one valid line. A drain pass may invalidate every
+   line of its set, and each decrements its own partition in the same cycle. A
+   maintenance pass allocates nothing.
 2. A way read as invalid reports nothing, which includes a way with a tag
    double-bit error (Bolster-LLC Slice Interface Specification, section 11).
 3. A replayed pass reports nothing.
-4. The decrement travels in ``held_t`` like a victim's, so the P4 quota correction
-   also sees a maintenance pass that is in P5.
+4. The decrements travel in ``held_t`` like a victim's, so the P4 quota correction
+   also sees a maintenance or drain pass that is in P5, whatever the number of its
+   lines.
 
 The bandwidth monitors count at the memory port. Each ``mem_rd_req_t`` carries the
 partition of the request, and each ``wbb_lane_t`` reservation carries the partition

@@ -15,9 +15,11 @@ module blr_data_bank
     // Commands
     input  logic      [PASS_BANK_CMDS-1:0] pass_valid_i,
     input  bank_cmd_t [PASS_BANK_CMDS-1:0] pass_cmd_i,
+    input  bank_drain_t                    pass_drain_i,
     input  logic                           write_push_i,
     input  bank_cmd_t                      write_cmd_i,
     output logic                           free_o,
+    output logic                           drain_free_o,
     output logic                           write_ready_o,
     // Write path
     output logic                           write_request_o,
@@ -99,6 +101,69 @@ module blr_data_bank
   assign head_o = queue_head;
 
   // ===========================================================================
+  // Drain register
+  // ===========================================================================
+  // A BANK_READ_DRAIN command keeps its ways and WBB entries here. At the
+  // head of the queue it issues one read per way, lowest first, and leaves
+  // the queue with the last, so the queue order holds for every read.
+  logic                             drain_load;
+  logic                             drain_valid_q;
+  logic      [    WAYS-1:0]         drain_ways_q;
+  logic      [    WAYS-1:0][WBB_W-1:0] drain_idx_q;
+  logic                             head_is_drain;
+  logic      [    WAYS-1:0]         drain_onehot;
+  way_t                             drain_way;
+  logic                             drain_any;
+  logic                             drain_last;
+  bank_cmd_t                        issue_cmd;
+  logic                             read_pop;
+
+  always_comb begin
+    drain_load = 1'b0;
+    for (int unsigned slot = 0; slot < PASS_BANK_CMDS; slot++) begin
+      drain_load = drain_load || (pass_valid_i[slot] && pass_cmd_i[slot].op == BANK_READ_DRAIN);
+    end
+  end
+
+  assign drain_free_o  = !drain_valid_q && !drain_load;
+  assign head_is_drain = queue_head.op == BANK_READ_DRAIN;
+
+  blr_prio_enc #(
+      .N(WAYS)
+  ) u_drain_way (
+      .in_i    (drain_ways_q),
+      .onehot_o(drain_onehot),
+      .index_o (drain_way),
+      .valid_o (drain_any)
+  );
+
+  assign drain_last = (drain_ways_q & ~drain_onehot) == '0;
+
+  always_comb begin
+    issue_cmd = queue_head;
+    if (head_is_drain) begin
+      issue_cmd.op      = BANK_READ_WBB;
+      issue_cmd.way     = drain_way;
+      issue_cmd.wbb_idx = drain_idx_q[drain_way];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_valid_q <= 1'b0;
+      drain_ways_q  <= '0;
+      drain_idx_q   <= '0;
+    end else if (drain_load) begin
+      drain_valid_q <= 1'b1;
+      drain_ways_q  <= pass_drain_i.ways;
+      drain_idx_q   <= pass_drain_i.idx;
+    end else if (read_pop && head_is_drain) begin
+      drain_valid_q <= !drain_last;
+      drain_ways_q  <= drain_ways_q & ~drain_onehot;
+    end
+  end
+
+  // ===========================================================================
   // Light sleep
   // ===========================================================================
   // The macros may be accessed only after sleep has been low for two
@@ -168,12 +233,11 @@ module blr_data_bank
   logic                         head_is_write;
   logic                         read_hazard;
   logic                         return_room;
-  logic                         read_pop;
 
   assign head_is_write = queue_head.op == BANK_WRITE;
 
-  assign read_hazard = write_stage1_i && write_stage1_row_i == queue_head.row &&
-                       write_stage1_way_i == queue_head.way;
+  assign read_hazard = write_stage1_i && write_stage1_row_i == issue_cmd.row &&
+                       write_stage1_way_i == issue_cmd.way;
 
   assign return_committed = (ReturnCountW + 2)'(return_count) +
                             (ReturnCountW + 2)'(stage_a_valid_q && !stage_a_write_q) +
@@ -185,7 +249,7 @@ module blr_data_bank
                     !read_hazard && return_room;
 
   assign write_request_o = queue_head_valid && head_is_write && awake;
-  assign queue_pop = read_pop || write_start_i;
+  assign queue_pop = (read_pop && (!head_is_drain || drain_last)) || write_start_i;
 
   assign access_pending = stage_a_valid_q || (read_stage_valid_q != '0) || write_stage1_i ||
                           write_land_i || write_start_i;
@@ -205,8 +269,8 @@ module blr_data_bank
       stage_a_cmd_q     <= write_land_cmd_i;
       stage_a_blocked_q <= group_gate_i[write_land_cmd_i.way[WAY_W-1:GroupLsb]];
     end else if (read_pop) begin
-      stage_a_cmd_q     <= queue_head;
-      stage_a_blocked_q <= group_gate_i[queue_head.way[WAY_W-1:GroupLsb]];
+      stage_a_cmd_q     <= issue_cmd;
+      stage_a_blocked_q <= group_gate_i[issue_cmd.way[WAY_W-1:GroupLsb]];
     end
   end
 
@@ -341,6 +405,12 @@ module blr_data_bank
   // ===========================================================================
   // Assertions
   // ===========================================================================
+  logic [WAYS-1:0] gated_ways;
+
+  for (genvar w = 0; w < WAYS; w++) begin : g_gated_way
+    assign gated_ways[w] = group_gate_i[w/(WAYS/WAY_GROUPS)];
+  end
+
   // The macros read rst_ni in disable iff, which Verilator counts as a
   // synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
@@ -351,6 +421,13 @@ module blr_data_bank
     `BLR_ASSERT(PassCmdIsRead, pass_valid_i[slot] |-> pass_cmd_i[slot].op != BANK_WRITE)
   end
   `BLR_ASSERT(TrackerCmdIsWrite, write_push_i |-> write_cmd_i.op == BANK_WRITE)
+  `BLR_ASSERT(DrainLoadedOnce, drain_load |-> !drain_valid_q)
+  `BLR_ASSERT(DrainLoadHasWays, drain_load |-> pass_drain_i.ways != '0)
+  `BLR_ASSERT(DrainHeadLoaded, queue_head_valid && head_is_drain |-> drain_valid_q && drain_any)
+  `BLR_ASSERT(DrainWaysUngated, drain_load |-> (pass_drain_i.ways & gated_ways) == '0)
+  `BLR_ASSERT(DrainIdleEmpty, !drain_valid_q |-> drain_ways_q == '0)
+  `BLR_COVER(DrainExpanded, read_pop && head_is_drain && !drain_last)
+  `BLR_COVER(DrainBehindWrite, read_hazard && queue_head_valid && head_is_drain)
   `BLR_ASSERT(WriteStartsAtHead, write_start_i |-> write_request_o)
   `BLR_ASSERT(OneAccessSource, !(read_pop && write_land_i))
   `BLR_ASSERT(

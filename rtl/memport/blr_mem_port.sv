@@ -24,6 +24,8 @@ module blr_mem_port
     input  mem_rd_req_t                            mem_rd_i,
     input  wbb_lane_t   [WBB_LANES-1:0]            wbb_rsv_i,
     output logic        [WBB_LANES-1:0][WBB_W-1:0] wbb_rsv_idx_o,
+    input  wbb_lane_t   [     WAYS-1:0]            wbb_drain_i,
+    output logic        [     WAYS-1:0][WBB_W-1:0] wbb_drain_idx_o,
 
     // Dirty victim from the data array
     input  logic      wbb_fill_valid_i,
@@ -163,6 +165,8 @@ module blr_mem_port
       .wbb_free_o        (wbb_free_o),
       .wbb_rsv_i         (wbb_rsv_i),
       .wbb_rsv_idx_o     (wbb_rsv_idx_o),
+      .wbb_drain_i       (wbb_drain_i),
+      .wbb_drain_idx_o   (wbb_drain_idx_o),
       .wbb_fill_valid_i  (wbb_fill_valid_i),
       .wbb_fill_i        (wbb_fill_i),
       .wbb_fill_ready_o  (wbb_fill_ready_o),
@@ -325,6 +329,9 @@ module blr_mem_port
     rsv_any = 1'b0;
     for (int unsigned l = 0; l < WBB_LANES; l++) begin
       rsv_any = rsv_any || wbb_rsv_i[l].valid;
+    end
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      rsv_any = rsv_any || wbb_drain_i[w].valid;
     end
   end
 

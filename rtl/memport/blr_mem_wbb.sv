@@ -20,6 +20,8 @@ module blr_mem_wbb
     output logic      [WBB_ENTRIES-1:0]            wbb_free_o,
     input  wbb_lane_t [  WBB_LANES-1:0]            wbb_rsv_i,
     output logic      [  WBB_LANES-1:0][WBB_W-1:0] wbb_rsv_idx_o,
+    input  wbb_lane_t [       WAYS-1:0]            wbb_drain_i,
+    output logic      [       WAYS-1:0][WBB_W-1:0] wbb_drain_idx_o,
 
     // Dirty victim from the data array
     input  logic      wbb_fill_valid_i,
@@ -80,7 +82,9 @@ module blr_mem_wbb
 );
 
   localparam int unsigned Entries = WBB_ENTRIES;
-  localparam int unsigned Lanes = WBB_LANES;
+  // The pass lanes come first, then one drain lane per way
+  localparam int unsigned Lanes = WBB_LANES + WAYS;
+  localparam int unsigned LaneCountW = $clog2(Lanes + 1);
   localparam int unsigned RowW = GRANULES + LINE_W;
   localparam int unsigned RsvW = 2;
   // Cycles from the P2 match to the reservation in P5 of the same pass
@@ -121,6 +125,13 @@ module blr_mem_wbb
   // ===========================================================================
   // Line lookups
   // ===========================================================================
+  wbb_lane_t  [  Lanes-1:0]               lane_in;
+  logic       [  Lanes-1:0][  WBB_W-1:0]  lane_idx;
+
+  assign lane_in = {wbb_drain_i, wbb_rsv_i};
+  assign wbb_rsv_idx_o = lane_idx[WBB_LANES-1:0];
+  assign wbb_drain_idx_o = lane_idx[Lanes-1:WBB_LANES];
+
   logic       [Entries-1:0]               match_hit;
   logic       [Entries-1:0]               read_hit;
   logic       [  Lanes-1:0][ Entries-1:0] lane_hit;
@@ -130,7 +141,7 @@ module blr_mem_wbb
     assign read_hit[e]  = alloc_q[e] && (addr_q[e] == read_addr_i);
 
     for (genvar l = 0; l < Lanes; l++) begin : g_lane
-      assign lane_hit[l][e] = alloc_q[e] && (addr_q[e] == wbb_rsv_i[l].addr);
+      assign lane_hit[l][e] = alloc_q[e] && (addr_q[e] == lane_in[l].addr);
     end
   end
 
@@ -146,12 +157,12 @@ module blr_mem_wbb
   logic       [  Lanes-1:0][Entries-1:0] lane_proposed;
   logic       [Entries-1:0]              lane_new;
   logic       [Entries-1:0]              lane_victim;
-  logic       [Entries-1:0][   RsvW-1:0] lane_count;
+  logic       [Entries-1:0][LaneCountW-1:0] lane_count;
   line_addr_t [Entries-1:0]              lane_addr;
   logic       [Entries-1:0][ PART_W-1:0] lane_part;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_target
-    assign lane_valid[l] = wbb_rsv_i[l].valid;
+    assign lane_valid[l] = lane_in[l].valid;
     assign lane_found[l] = |lane_hit[l];
 
     blr_onehot_to_bin #(
@@ -161,29 +172,38 @@ module blr_mem_wbb
         .bin_o   (lane_found_idx[l])
     );
 
-    assign wbb_rsv_idx_o[l] = lane_found[l] ? lane_found_idx[l] : wbb_rsv_i[l].idx;
+    assign lane_idx[l] = lane_found[l] ? lane_found_idx[l] : lane_in[l].idx;
     assign lane_onehot[l] = lane_found[l] ? (lane_valid[l] ? lane_hit[l] : '0) : decode(
-        lane_valid[l], wbb_rsv_i[l].idx
+        lane_valid[l], lane_in[l].idx
     );
-    assign lane_proposed[l] = decode(lane_valid[l] && !wbb_rsv_i[l].reuse, wbb_rsv_i[l].idx);
+    assign lane_proposed[l] = decode(lane_valid[l] && !lane_in[l].reuse, lane_in[l].idx);
   end
 
+  // At most one lane reaches an entry, so the lane fields are OR-ed in
+  // rather than chained through 18 priority muxes.
+  logic       [Entries-1:0]              lane_any;
+  line_addr_t [Entries-1:0]              lane_addr_or;
+  logic       [Entries-1:0][ PART_W-1:0] lane_part_or;
+
   always_comb begin
-    lane_new    = '0;
-    lane_victim = '0;
-    lane_count  = '0;
-    lane_addr   = addr_q;
-    lane_part   = part_q;
+    lane_any     = '0;
+    lane_victim  = '0;
+    lane_count   = '0;
+    lane_addr_or = '0;
+    lane_part_or = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
       for (int unsigned l = 0; l < Lanes; l++) begin
         if (lane_onehot[l][e]) begin
-          lane_new[e]    = !alloc_q[e];
-          lane_victim[e] = lane_victim[e] || wbb_rsv_i[l].from_bank;
-          lane_count[e]  = lane_count[e] + 1'b1;
-          lane_addr[e]   = wbb_rsv_i[l].addr;
-          lane_part[e]   = wbb_rsv_i[l].part;
+          lane_any[e]     = 1'b1;
+          lane_victim[e]  = lane_victim[e] || lane_in[l].from_bank;
+          lane_count[e]   = lane_count[e] + 1'b1;
+          lane_addr_or[e] = lane_addr_or[e] | lane_in[l].addr;
+          lane_part_or[e] = lane_part_or[e] | lane_in[l].part;
         end
       end
+      lane_new[e]  = lane_any[e] && !alloc_q[e];
+      lane_addr[e] = lane_any[e] ? lane_addr_or[e] : addr_q[e];
+      lane_part[e] = lane_any[e] ? lane_part_or[e] : part_q[e];
     end
   end
 
@@ -439,7 +459,7 @@ module blr_mem_wbb
       if (lane_new[e]) begin
         alloc_d[e]   = 1'b1;
         addr_d[e]    = lane_addr[e];
-        rsv_d[e]     = lane_count[e];
+        rsv_d[e]     = RsvW'(lane_count[e]);
         victim_d[e]  = lane_victim[e];
         drop_d[e]    = 1'b0;
         data_d[e]    = 1'b0;
@@ -449,7 +469,7 @@ module blr_mem_wbb
       end else begin
         alloc_d[e] = alloc_q[e];
         addr_d[e] = addr_q[e];
-        rsv_d[e] = rsv_q[e] + lane_count[e] - rsv_taken[e];
+        rsv_d[e] = rsv_q[e] + RsvW'(lane_count[e]) - rsv_taken[e];
         victim_d[e] = (victim_q[e] && !fill_onehot[e] && !copy_data_onehot[e]) || lane_victim[e];
         drop_d[e] = (drop_q[e] || (victim_q[e] && copy_data_onehot[e])) && !fill_onehot[e];
         data_d[e] = (data_q[e] && !launch_onehot[e]) || write_onehot[e];
@@ -574,8 +594,8 @@ module blr_mem_wbb
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
       rsv_underflow[e] = rsv_taken[e] > rsv_q[e];
-      rsv_overflow[e]  = ({1'b0, rsv_q[e]} + {1'b0, lane_count[e]}) > (RsvW + 1)'((1 << RsvW) - 1);
-      lane_twice[e]    = lane_count[e] > RsvW'(1);
+      rsv_overflow[e]  = (32'(rsv_q[e]) + 32'(lane_count[e])) > ((1 << RsvW) - 1);
+      lane_twice[e]    = lane_count[e] > LaneCountW'(1);
     end
   end
 `endif
@@ -586,8 +606,6 @@ module blr_mem_wbb
   `BLR_ASSERT_KNOWN(CopyValidKnown, wbb_copy_valid_i)
   `BLR_ASSERT_KNOWN(FwdValidKnown, fwd_valid_i)
   `BLR_ASSERT(OneEntryPerLine, !line_twice(alloc_q, addr_q))
-  `BLR_ASSERT(LaneLinesDiffer, &lane_valid |-> wbb_rsv_i[0].addr != wbb_rsv_i[1].addr)
-  `BLR_ASSERT(LaneEntriesDiffer, &lane_valid |-> wbb_rsv_idx_o[0] != wbb_rsv_idx_o[1])
   `BLR_ASSERT(OneLanePerEntry, lane_twice == '0)
   `BLR_ASSERT(
       FillExpected,
@@ -604,15 +622,23 @@ module blr_mem_wbb
   `BLR_COVER(DrainWaitsForB, drain_stall)
   `BLR_COVER(VictimDropped, fill_take && !fill_write)
   `BLR_COVER(LaneRedirected, lane_valid[1] && lane_found[1] && !wbb_rsv_i[1].reuse)
+  `BLR_COVER(DrainLanes, $countones(lane_valid[Lanes-1:WBB_LANES]) > 1)
+  `BLR_COVER(DrainLaneRedirected, (lane_valid[Lanes-1:WBB_LANES] & lane_found[Lanes-1:WBB_LANES]) != '0)
   `BLR_COVER(KeptForReservation, launch && rsv_q[drain_idx_q] != '0)
   /* verilator lint_on SYNCASYNCNET */
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_check
     /* verilator lint_off SYNCASYNCNET */
+    for (genvar m = l + 1; m < Lanes; m++) begin : g_pair
+      `BLR_ASSERT(LaneLinesDiffer,
+                  lane_valid[l] && lane_valid[m] |-> lane_in[l].addr != lane_in[m].addr)
+      `BLR_ASSERT(LaneEntriesDiffer,
+                  lane_valid[l] && lane_valid[m] |-> lane_idx[l] != lane_idx[m])
+    end
     `BLR_ASSERT(ReuseFindsEntry,
-                lane_valid[l] && wbb_rsv_i[l].reuse |->
-                lane_found[l] && lane_found_idx[l] == wbb_rsv_i[l].idx)
-    `BLR_ASSERT(NewEntryIsFree, lane_valid[l] && !lane_found[l] |-> !alloc_q[wbb_rsv_i[l].idx])
+                lane_valid[l] && lane_in[l].reuse |->
+                lane_found[l] && lane_found_idx[l] == lane_in[l].idx)
+    `BLR_ASSERT(NewEntryIsFree, lane_valid[l] && !lane_found[l] |-> !alloc_q[lane_in[l].idx])
     /* verilator lint_on SYNCASYNCNET */
   end
 

@@ -412,9 +412,10 @@ package blr_pkg;
   // Data array and data buffer
   // ===========================================================================
   typedef enum logic [1:0] {
-    BANK_READ_DBUF = 2'd0,
-    BANK_READ_WBB  = 2'd1,
-    BANK_WRITE     = 2'd2
+    BANK_READ_DBUF  = 2'd0,
+    BANK_READ_WBB   = 2'd1,
+    BANK_WRITE      = 2'd2,
+    BANK_READ_DRAIN = 2'd3
   } bank_op_e;
 
   typedef struct packed {
@@ -424,6 +425,13 @@ package blr_pkg;
     logic [HOME_ID_W-1:0] id;
     logic [WBB_W-1:0]     wbb_idx;
   } bank_cmd_t;
+
+  // Ways of a BANK_READ_DRAIN command and the WBB entry of each. The bank
+  // holds one such command at a time and reads its ways lowest first.
+  typedef struct packed {
+    logic [WAYS-1:0]             ways;
+    logic [WAYS-1:0][WBB_W-1:0] idx;
+  } bank_drain_t;
 
   // Data buffer fill sources in priority order, highest first
   typedef enum logic [1:0] {
@@ -572,6 +580,8 @@ package blr_pkg;
   endfunction
 
   localparam int unsigned QUOTA_W       = 17;
+  // Occupancy minus quota, clamped to -2 .. WAYS, for the pipeline's quota test
+  localparam int unsigned QUOTA_SLACK_W = 6;
   localparam int unsigned SCRUB_INTVL_W = 24;
   localparam int unsigned SLEEP_IDLE_W  = 8;
   localparam int unsigned BW_CNT_W      = 32;

@@ -26,11 +26,9 @@ module blr_tag_pipe
     input  wbb_match_t mem_match_i,
 
     // Partition lookup
-    output logic [PART_W-1:0] part_lookup_o,
-    input  logic [  WAYS-1:0] part_mask_i,
-    input  logic              part_at_quota_i,
-    input  logic              part_near_quota_i,
-    input  logic              part_over_quota_i,
+    output logic        [       PART_W-1:0] part_lookup_o,
+    input  logic        [         WAYS-1:0] part_mask_i,
+    input  logic signed [QUOTA_SLACK_W-1:0] part_slack_i,
 
     // Configuration
     input logic              alloc_en_i,
@@ -41,6 +39,7 @@ module blr_tag_pipe
 
     // Resources, each already net of the pass in P5
     input logic [        BANKS-1:0] bankq_free_i,
+    input logic [        BANKS-1:0] bank_drain_free_i,
     input logic                     snp_q_free_i,
     input logic [MEM_RD_FREE_W-1:0] mem_rd_free_i,
     input logic [  WBB_ENTRIES-1:0] wbb_free_i,
@@ -54,6 +53,7 @@ module blr_tag_pipe
     output logic      [PASS_BANK_CMDS-1:0] bank_cmd_valid_o,
     output bank_t                          bank_cmd_bank_o,
     output bank_cmd_t [PASS_BANK_CMDS-1:0] bank_cmd_o,
+    output bank_drain_t                    bank_drain_o,
 
     // Snoop request and memory read
     output snp_req_t    snp_req_o,
@@ -62,15 +62,17 @@ module blr_tag_pipe
     // WBB reservations and the entries the memory port gives them
     output wbb_lane_t [WBB_LANES-1:0]            wbb_rsv_o,
     input  logic      [WBB_LANES-1:0][WBB_W-1:0] wbb_rsv_idx_i,
+    output wbb_lane_t [     WAYS-1:0]            wbb_drain_o,
+    input  logic      [     WAYS-1:0][WBB_W-1:0] wbb_drain_idx_i,
 
     // Back-invalidation
     output bi_create_t bi_create_o,
 
     // Occupancy and bandwidth
-    output logic              occ_inc_valid_o,
-    output logic [PART_W-1:0] occ_inc_part_o,
-    output logic              occ_dec_valid_o,
-    output logic [PART_W-1:0] occ_dec_part_o,
+    output logic                          occ_inc_valid_o,
+    output logic [PART_W-1:0]             occ_inc_part_o,
+    output logic [  WAYS-1:0]             occ_dec_ways_o,
+    output logic [  WAYS-1:0][PART_W-1:0] occ_dec_part_o,
     output logic              bw_rd_valid_o,
     output logic [PART_W-1:0] bw_rd_part_o,
     output logic              bw_wr_valid_o,
@@ -197,10 +199,9 @@ module blr_tag_pipe
       .gated_ways_i     (gated_ways_i),
       .drain_ways_i     (drain_ways_i),
       .part_mask_i      (part_mask_i),
-      .part_at_quota_i  (part_at_quota_i),
-      .part_near_quota_i(part_near_quota_i),
-      .part_over_quota_i(part_over_quota_i),
+      .part_slack_i     (part_slack_i),
       .bankq_free_i     (bankq_free_i),
+      .bank_drain_free_i(bank_drain_free_i),
       .snp_q_free_i     (snp_q_free_i),
       .mem_rd_free_i    (mem_rd_free_i),
       .wbb_free_i       (wbb_free_i),
@@ -373,6 +374,18 @@ module blr_tag_pipe
     bank_cmd_o[0]         = out.bank_cmd;
     bank_cmd_o[0].wbb_idx = (out.bank_cmd.op == BANK_READ_WBB) ? line_entry : '0;
 
+    // Drain reads, each into the entry that the memory port gives its line
+    bank_drain_o.ways     = out.drain.ways;
+    bank_drain_o.idx      = wbb_drain_idx_i;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      wbb_drain_o[w].valid     = out.drain.ways[w];
+      wbb_drain_o[w].reuse     = 1'b0;
+      wbb_drain_o[w].from_bank = 1'b1;
+      wbb_drain_o[w].idx       = out.drain.idx[w];
+      wbb_drain_o[w].addr      = addr_of(out.drain_tag[w], p5_q.set);
+      wbb_drain_o[w].part      = out.held.occ_dec_part[w];
+    end
+
     snp_req_o             = out.snp;
     mem_rd_o              = out.mem_rd;
     wbb_rsv_o             = out.wbb_rsv;
@@ -382,7 +395,7 @@ module blr_tag_pipe
 
     occ_inc_valid_o       = out.held.occ_inc;
     occ_inc_part_o        = out.held.occ_inc_part;
-    occ_dec_valid_o       = out.held.occ_dec;
+    occ_dec_ways_o        = out.held.occ_dec;
     occ_dec_part_o        = out.held.occ_dec_part;
     bw_rd_valid_o         = out.bw_rd;
     bw_rd_part_o          = out.bw_rd_part;
@@ -441,6 +454,7 @@ module blr_tag_pipe
 `ifndef BLR_NO_SVA
   // Resources taken in P5 were offered to the pass in P4
   logic [BANKS-1:0] bankq_free_q;
+  logic [BANKS-1:0] bank_drain_free_q;
   logic snp_q_free_q;
   logic [MEM_RD_FREE_W-1:0] mem_rd_free_q;
   logic [WBB_ENTRIES-1:0] wbb_free_q;
@@ -451,6 +465,7 @@ module blr_tag_pipe
 
   always_ff @(posedge clk_i) begin
     bankq_free_q  <= bankq_free_i;
+    bank_drain_free_q <= bank_drain_free_i;
     snp_q_free_q  <= snp_q_free_i;
     mem_rd_free_q <= mem_rd_free_i;
     wbb_free_q    <= wbb_free_i;
@@ -463,7 +478,7 @@ module blr_tag_pipe
   assign replay_out = p5_valid_q && out.result.replay;
   assign side_effect = tag_write || sf_write || (bank_cmd_valid_o != '0) || snp_req_o.valid ||
       mem_rd_o.valid || wbb_rsv_o[0].valid || wbb_rsv_o[1].valid || bi_create_o.valid ||
-      occ_inc_valid_o || occ_dec_valid_o;
+      occ_inc_valid_o || (occ_dec_ways_o != '0) || (bank_drain_o.ways != '0);
 
   `BLR_ASSERT(a_bank_slot, !bank_cmd_valid_o[0] || bankq_free_q[bank_cmd_bank_o])
   `BLR_ASSERT(a_snp_slot, !snp_req_o.valid || snp_q_free_q)
@@ -475,6 +490,33 @@ module blr_tag_pipe
               !(wbb_fresh[0] && wbb_fresh[1]) || (wbb_rsv_o[0].idx != wbb_rsv_o[1].idx))
   `BLR_ASSERT(a_bi_offered, !bi_create_o.valid || (bi_free_q && (bi_create_o.id == bi_free_idx_q)))
   `BLR_ASSERT(a_bank_lane_idle, !bank_cmd_valid_o[1])
+
+  // A drain command comes with its reads and finds the bank's drain
+  // register free. Every drain lane takes a fresh entry that was offered
+  // and that no other lane of the pass takes.
+  logic is_drain_cmd;
+  logic [WBB_LANES+WAYS-1:0] fresh_all;
+  logic [WBB_LANES+WAYS-1:0][WBB_W-1:0] fresh_idx;
+
+  assign is_drain_cmd = bank_cmd_valid_o[0] && (bank_cmd_o[0].op == BANK_READ_DRAIN);
+  assign fresh_all = {bank_drain_o.ways, wbb_fresh};
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < WBB_LANES; lane++) fresh_idx[lane] = wbb_rsv_o[lane].idx;
+    for (int unsigned w = 0; w < WAYS; w++) fresh_idx[WBB_LANES+w] = wbb_drain_o[w].idx;
+  end
+
+  `BLR_ASSERT(a_drain_cmd_has_reads, is_drain_cmd == (bank_drain_o.ways != '0))
+  `BLR_ASSERT(a_drain_register_free, !is_drain_cmd || bank_drain_free_q[bank_cmd_bank_o])
+  for (genvar w = 0; w < WAYS; w++) begin : g_drain_check
+    `BLR_ASSERT(a_drain_entry_offered, !wbb_drain_o[w].valid || wbb_free_q[wbb_drain_o[w].idx])
+  end
+  for (genvar i = 0; i < WBB_LANES + WAYS; i++) begin : g_fresh_i
+    for (genvar j = i + 1; j < WBB_LANES + WAYS; j++) begin : g_fresh_j
+      `BLR_ASSERT(a_entry_reserved_once,
+                  !(fresh_all[i] && fresh_all[j]) || (fresh_idx[i] != fresh_idx[j]))
+    end
+  end
 
   // A replayed pass has no side effect.
   `BLR_ASSERT(a_replay_silent, !(replay_out && side_effect))

@@ -24,13 +24,12 @@ module blr_tag_pipe_decide
     input way_vec_t drain_ways_i,
 
     // Partition of the pass
-    input way_vec_t part_mask_i,
-    input logic     part_at_quota_i,
-    input logic     part_near_quota_i,
-    input logic     part_over_quota_i,
+    input way_vec_t                          part_mask_i,
+    input logic signed [QUOTA_SLACK_W-1:0] part_slack_i,
 
     // Resources, each already net of the pass in P5
     input logic [        BANKS-1:0] bankq_free_i,
+    input logic [        BANKS-1:0] bank_drain_free_i,
     input logic                     snp_q_free_i,
     input logic [MEM_RD_FREE_W-1:0] mem_rd_free_i,
     input logic [  WBB_ENTRIES-1:0] wbb_free_i,
@@ -251,11 +250,34 @@ module blr_tag_pipe_decide
   end
 
   // ===========================================================================
+  // Quota test
+  // ===========================================================================
+  // The slack counts every pass up to the one in P5. That pass's own delta
+  // in this partition is folded in here.
+  localparam int unsigned DecW = $clog2(WAYS + 1);
+
+  logic inc_here, at_quota;
+  way_vec_t dec_here;
+  logic [DecW-1:0] dec_count;
+  logic signed [QUOTA_SLACK_W:0] quota_need;
+
+  assign inc_here = held_i.occ_inc && (held_i.occ_inc_part == ctx_i.part);
+
+  always_comb begin
+    dec_count = '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      dec_here[w] = held_i.occ_dec[w] && (held_i.occ_dec_part[w] == ctx_i.part);
+      dec_count   = dec_count + DecW'(dec_here[w]);
+    end
+  end
+
+  assign quota_need = $signed({{(QUOTA_SLACK_W + 1 - DecW) {1'b0}}, dec_count}) -
+      $signed({{QUOTA_SLACK_W{1'b0}}, inc_here});
+  assign at_quota = $signed({part_slack_i[QUOTA_SLACK_W-1], part_slack_i}) >= quota_need;
+
+  // ===========================================================================
   // Victim choice
   // ===========================================================================
-  // The quota flags count every pass up to the one in P5. Its own delta is
-  // folded in here by taking the flag one line away.
-  logic inc_here, dec_here, at_quota;
   way_vec_t base, cand, llc_invalid, victim;
   logic [WAYS-1:0][1:0] llc_rrpv;
   logic found, aged;
@@ -264,19 +286,6 @@ module blr_tag_pipe_decide
   tag_entry_t victim_entry;
   way_t victim_way;
   logic victim_valid, victim_dirty;
-
-  assign inc_here = held_i.occ_inc && (held_i.occ_inc_part == ctx_i.part);
-  assign dec_here = held_i.occ_dec && (held_i.occ_dec_part == ctx_i.part);
-
-  always_comb begin
-    unique case ({
-      inc_here, dec_here
-    })
-      2'b10:   at_quota = part_near_quota_i;
-      2'b01:   at_quota = part_over_quota_i;
-      default: at_quota = part_at_quota_i;
-    endcase
-  end
 
   always_comb begin
     for (int unsigned w = 0; w < WAYS; w++) begin
@@ -379,15 +388,15 @@ module blr_tag_pipe_decide
   // ===========================================================================
   // Maintenance lines
   // ===========================================================================
-  // A maintenance pass cleans and invalidates one selected line that no live
-  // transaction reserves. The partition unit takes one decrement per cycle,
-  // so one line per pass is the limit. A dirty line needs a bank-queue slot
-  // and a WBB entry, and without them it is left for the revisit.
+  // Selections other than the way groups clean one selected line per pass,
+  // the lowest that no live transaction reserves. A dirty line needs a
+  // bank-queue slot and a WBB entry, and without them it is left for the
+  // revisit.
   maint_sel_e maint_sel;
   tag_t maint_arg;
-  way_vec_t m_select, m_free, m_onehot, m_taken, m_left;
+  way_vec_t m_select, m_free, m_onehot, m_taken, m_left, maint_taken;
   way_t m_way;
-  logic m_found, m_dirty, m_take;
+  logic m_found, m_dirty, m_take, drain_pass;
   tag_entry_t m_entry;
 
   assign maint_sel = maint_sel_e'(3'(pass_i.id - HOME_ID_W'(HOME_IDS)));
@@ -425,10 +434,65 @@ module blr_tag_pipe_decide
     end
   end
 
+  assign drain_pass = is_maint && (maint_sel == MSEL_GROUPS);
   assign m_dirty = m_found && m_entry.dirty;
-  assign m_take  = m_found && (!m_dirty || (bankq_free_i[bank_of(pass_i.set)] && wbb_first_ok));
+  assign m_take = !drain_pass && m_found &&
+      (!m_dirty || (bankq_free_i[bank_of(pass_i.set)] && wbb_first_ok));
   assign m_taken = m_take ? m_onehot : '0;
-  assign m_left  = m_select & ~m_taken;
+
+  // ===========================================================================
+  // Drain lines
+  // ===========================================================================
+  // A drain pass takes every selected clean line that is not busy, and the
+  // dirty ones lowest way first, one per free WBB entry. The n-th dirty way
+  // gets the n-th free entry, so both sides are ranked by prefix counts and
+  // matched by rank. The reads share one bank command, which needs a queue
+  // slot and the bank's drain register.
+  way_vec_t d_clean, d_dirty, d_read, d_taken;
+  logic [WAYS-1:0][WAY_W-1:0] way_rank;
+  logic [WBB_ENTRIES-1:0][WBB_W-1:0] entry_rank;
+  logic [WAYS-1:0][WBB_ENTRIES-1:0] d_match;
+  logic [WAYS-1:0][WBB_W-1:0] d_idx;
+  logic d_bank_ok;
+
+  always_comb begin
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      d_clean[w] = drain_pass && m_free[w] && !lookup_i.tag[w].dirty;
+      d_dirty[w] = drain_pass && m_free[w] && lookup_i.tag[w].dirty;
+    end
+  end
+
+  always_comb begin
+    logic [WAY_W-1:0] ways_below;
+    logic [WBB_W-1:0] entries_below;
+    ways_below = '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      way_rank[w] = ways_below;
+      ways_below  = ways_below + WAY_W'(d_dirty[w]);
+    end
+    entries_below = '0;
+    for (int unsigned e = 0; e < WBB_ENTRIES; e++) begin
+      entry_rank[e] = entries_below;
+      entries_below = entries_below + WBB_W'(wbb_free_i[e]);
+    end
+  end
+
+  assign d_bank_ok = bankq_free_i[bank_of(pass_i.set)] && bank_drain_free_i[bank_of(pass_i.set)];
+
+  always_comb begin
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      d_idx[w] = '0;
+      for (int unsigned e = 0; e < WBB_ENTRIES; e++) begin
+        d_match[w][e] = wbb_free_i[e] && (32'(entry_rank[e]) == 32'(way_rank[w]));
+        if (d_match[w][e]) d_idx[w] = d_idx[w] | WBB_W'(e);
+      end
+      d_read[w] = d_dirty[w] && d_bank_ok && (d_match[w] != '0);
+    end
+  end
+
+  assign d_taken     = d_clean | d_read;
+  assign maint_taken = m_taken | d_taken;
+  assign m_left      = m_select & ~maint_taken;
 
   // ===========================================================================
   // Full-flush SF entry
@@ -537,7 +601,7 @@ module blr_tag_pipe_decide
       end
       if (y_to_llc && y_onehot[w]) tag_row[w].dirty = 1'b1;
       if (f_take && f_to_llc && f_llc_onehot[w]) tag_row[w].dirty = 1'b1;
-      if (m_taken[w]) tag_row[w] = '0;
+      if (maint_taken[w]) tag_row[w] = '0;
       if (is_init) tag_row[w] = '0;
     end
   end
@@ -587,7 +651,7 @@ module blr_tag_pipe_decide
     if (complete && !is_init) effect_o.result.err_fatal = lookup_i.fatal;
 
     // Rows
-    effect_o.tag_we = complete && (is_init || hit_use || alloc || y_to_llc || m_take ||
+    effect_o.tag_we = complete && (is_init || hit_use || alloc || y_to_llc || (maint_taken != '0) ||
                                    (f_take && f_to_llc) || lookup_i.tag_err);
     effect_o.tag_row = tag_row;
     effect_o.sf_we = complete && (is_init || sf_line_write || f_take || lookup_i.sf_err);
@@ -637,8 +701,11 @@ module blr_tag_pipe_decide
     // Occupancy and bandwidth
     effect_o.held.occ_inc = complete && alloc;
     effect_o.held.occ_inc_part = ctx_i.part;
-    effect_o.held.occ_dec = complete && victim_valid;
-    effect_o.held.occ_dec_part = victim_entry.part;
+    effect_o.held.occ_dec = (complete && victim_valid) ? victim : '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      effect_o.held.occ_dec_part[w] = lookup_i.tag[w].part;
+      effect_o.drain_tag[w] = lookup_i.tag[w].tag;
+    end
     effect_o.bw_rd = complete && (data_src == SRC_MEM);
     effect_o.bw_rd_part = ctx_i.part;
     effect_o.bw_wr = complete && victim_dirty;
@@ -660,9 +727,11 @@ module blr_tag_pipe_decide
     // Maintenance pass
     if (is_maint) begin
       effect_o.result.revisit               = replay || ((m_left | f_left) != '0);
-      effect_o.bank_valid                   = complete && m_take && m_dirty;
-      effect_o.bank_cmd.op                  = BANK_READ_WBB;
-      effect_o.bank_cmd.way                 = m_way;
+      effect_o.bank_valid                   = complete && ((m_take && m_dirty) || (d_read != '0));
+      effect_o.bank_cmd.op                  = drain_pass ? BANK_READ_DRAIN : BANK_READ_WBB;
+      effect_o.bank_cmd.way                 = drain_pass ? '0 : m_way;
+      effect_o.drain.ways                   = complete ? d_read : '0;
+      effect_o.drain.idx                    = d_idx;
       effect_o.wbb_rsv[WBB_LANE_LINE].valid = complete && m_take && m_dirty;
       effect_o.wbb_rsv[WBB_LANE_LINE].reuse = 1'b0;
       effect_o.wbb_rsv[WBB_LANE_LINE].from_bank = 1'b1;
@@ -680,8 +749,7 @@ module blr_tag_pipe_decide
       effect_o.bi.excl = f_entry.excl;
       effect_o.bi.to_llc = f_to_llc;
       effect_o.bi.way = f_llc_way;
-      effect_o.held.occ_dec = complete && m_take;
-      effect_o.held.occ_dec_part = m_entry.part;
+      effect_o.held.occ_dec = complete ? maint_taken : '0;
       effect_o.bw_wr = complete && m_take && m_dirty;
       effect_o.bw_wr_part = m_entry.part;
     end
@@ -690,12 +758,28 @@ module blr_tag_pipe_decide
   // ===========================================================================
   // Assertions
   // ===========================================================================
+  // Every read way has a free entry of its own.
+  function automatic logic drain_entries_ok(input way_vec_t reads,
+                                            input logic [WAYS-1:0][WBB_W-1:0] idx,
+                                            input logic [WBB_ENTRIES-1:0] free);
+    logic [WBB_ENTRIES-1:0] used;
+    used = '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      if (reads[w]) begin
+        if (!free[idx[w]] || used[idx[w]]) return 1'b0;
+        used[idx[w]] = 1'b1;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   `BLR_COVER(c_y_way_excluded, complete && alloc && y_resident)
   `BLR_COVER(c_bi_to_llc, complete && y_to_llc)
   `BLR_COVER(c_hit_way_busy, valid_i && !pass_i.kill && hit_busy)
   `BLR_COVER(c_quota_own_line, complete && alloc && at_quota)
-  `BLR_COVER(c_quota_near, valid_i && inc_here && !dec_here)
-  `BLR_COVER(c_quota_over, valid_i && dec_here && !inc_here)
+  `BLR_COVER(c_quota_inc, valid_i && inc_here && (dec_count == '0))
+  `BLR_COVER(c_quota_dec, valid_i && !inc_here && (dec_count != '0))
+  `BLR_COVER(c_quota_multi_dec, valid_i && (dec_count > DecW'(1)))
   `BLR_COVER(c_two_wbb_entries, complete && need_wbb_line && need_wbb_bi)
   `BLR_COVER(c_overflow_tracker, complete && need_bi && !bi_entry)
   `BLR_COVER(c_maint_dirty, complete && m_take && m_dirty)
@@ -703,12 +787,24 @@ module blr_tag_pipe_decide
   `BLR_COVER(c_maint_wbb_short, complete && m_found && !m_take)
   `BLR_COVER(c_flush_bi_to_llc, complete && f_take && f_to_llc)
   `BLR_COVER(c_flush_bi_wbb, complete && f_take && f_wbb && m_take && m_dirty)
+  `BLR_COVER(c_drain_many_reads, complete && ($countones(d_read) > 1))
+  `BLR_COVER(c_drain_clean_and_dirty, complete && (d_clean != '0) && (d_read != '0))
+  `BLR_COVER(c_drain_wbb_short, complete && d_bank_ok && (d_read != d_dirty))
+  `BLR_COVER(c_drain_bank_short, complete && (d_dirty != '0) && !d_bank_ok)
 
   `BLR_ASSERT(a_y_onehot, !valid_i || is_init || $onehot0(y_llc))
   `BLR_ASSERT(
       a_victim_legal,
       !(complete && alloc) || ((victim & (ctx_i.busy | gated_ways_i | drain_ways_i | y_llc)) == '0))
   `BLR_ASSERT(a_maint_not_busy, !(complete && m_take) || ((m_onehot & ctx_i.busy) == '0))
+  `BLR_ASSERT(a_drain_not_busy, !complete || ((d_taken & ctx_i.busy) == '0))
+  `BLR_ASSERT(a_drain_not_gated, !complete || ((d_read & gated_ways_i) == '0))
+  `BLR_ASSERT(a_drain_only_groups, drain_pass || (d_taken == '0))
+  `BLR_ASSERT(a_drain_entries, !complete || drain_entries_ok(d_read, d_idx, wbb_free_i))
+  `BLR_ASSERT(a_drain_count,
+              !(complete && d_bank_ok) ||
+              ($countones(d_read) == (($countones(d_dirty) < $countones(wbb_free_i)) ?
+                                      $countones(d_dirty) : $countones(wbb_free_i))))
   `BLR_ASSERT(a_maint_sel_known, !(valid_i && is_maint) || (32'(maint_sel) < MAINT_SELS))
   `BLR_ASSERT(a_maint_no_request_effect,
               !(valid_i && is_maint) || !(alloc || need_bi || need_snp || need_mem))

@@ -46,12 +46,13 @@ package blr_tag_pipe_pkg;
     err_report_t           sf_report;
   } lookup_t;
 
-  // Occupancy delta of the pass in P5, which the quota flags do not show yet
+  // Occupancy delta of the pass in P5, which the quota slack does not show
+  // yet. occ_dec_part holds the PartID of every way, evicted or not.
   typedef struct packed {
-    logic              occ_inc;
-    logic [PART_W-1:0] occ_inc_part;
-    logic              occ_dec;
-    logic [PART_W-1:0] occ_dec_part;
+    logic                         occ_inc;
+    logic [PART_W-1:0]            occ_inc_part;
+    way_vec_t                     occ_dec;
+    logic [WAYS-1:0][PART_W-1:0]  occ_dec_part;
   } held_t;
 
   // Decision of P4, applied in P5. WBB indices in the bank command, BI and
@@ -66,6 +67,8 @@ package blr_tag_pipe_pkg;
     logic                      bank_valid;
     bank_t                     bank;
     bank_cmd_t                 bank_cmd;
+    bank_drain_t               drain;
+    tag_t [WAYS-1:0]           drain_tag;
     snp_req_t                  snp;
     mem_rd_req_t               mem_rd;
     wbb_lane_t [WBB_LANES-1:0] wbb_rsv;

@@ -218,12 +218,11 @@ module blr_slice
   wbb_match_t                                 mem_match;
   logic      [       PART_W-1:0]              part_lookup;
   logic      [         WAYS-1:0]              lookup_mask;
-  logic                                       lookup_at_quota;
-  logic                                       lookup_near_quota;
-  logic                                       lookup_over_quota;
+  logic signed [QUOTA_SLACK_W-1:0]            lookup_slack;
   logic      [         WAYS-1:0]              gated_ways;
   logic      [         WAYS-1:0]              drain_ways;
   logic      [        BANKS-1:0]              bankq_free;
+  logic      [        BANKS-1:0]              bank_drain_free;
   logic                                       snp_q_free;
   logic                                       free_snp_q;
   logic      [MEM_RD_FREE_W-1:0]              mem_rd_free;
@@ -234,15 +233,18 @@ module blr_slice
   logic      [PASS_BANK_CMDS-1:0]             pass_cmd_valid;
   bank_t                                      pass_cmd_bank;
   bank_cmd_t [PASS_BANK_CMDS-1:0]             pass_cmd;
+  bank_drain_t                                pass_drain;
   snp_req_t                                   snp_req;
   mem_rd_req_t                                mem_rd;
   wbb_lane_t [    WBB_LANES-1:0]              wbb_rsv;
   logic      [    WBB_LANES-1:0][WBB_W-1:0]   wbb_rsv_idx;
+  wbb_lane_t [         WAYS-1:0]              wbb_drain;
+  logic      [         WAYS-1:0][WBB_W-1:0]   wbb_drain_idx;
   bi_create_t                                 bi_create;
   logic                                       occ_inc_valid;
   logic      [       PART_W-1:0]              occ_inc_part;
-  logic                                       occ_dec_valid;
-  logic      [       PART_W-1:0]              occ_dec_part;
+  logic      [         WAYS-1:0]              occ_dec_ways;
+  logic      [         WAYS-1:0][PART_W-1:0]  occ_dec_part;
   logic                                       pass_bw_rd_valid;
   logic      [       PART_W-1:0]              pass_bw_rd_part;
   logic                                       pass_bw_wr_valid;
@@ -628,15 +630,14 @@ module blr_slice
       .mem_match_i        (mem_match),
       .part_lookup_o      (part_lookup),
       .part_mask_i        (lookup_mask),
-      .part_at_quota_i    (lookup_at_quota),
-      .part_near_quota_i  (lookup_near_quota),
-      .part_over_quota_i  (lookup_over_quota),
+      .part_slack_i       (lookup_slack),
       .alloc_en_i         (alloc_en),
       .stash_en_i         (stash_en),
       .stash_part_i       (stash_part),
       .gated_ways_i       (gated_ways),
       .drain_ways_i       (drain_ways),
       .bankq_free_i       (bankq_free),
+      .bank_drain_free_i  (bank_drain_free),
       .snp_q_free_i       (snp_q_free),
       .mem_rd_free_i      (mem_rd_free),
       .wbb_free_i         (wbb_free),
@@ -646,14 +647,17 @@ module blr_slice
       .bank_cmd_valid_o   (pass_cmd_valid),
       .bank_cmd_bank_o    (pass_cmd_bank),
       .bank_cmd_o         (pass_cmd),
+      .bank_drain_o       (pass_drain),
       .snp_req_o          (snp_req),
       .mem_rd_o           (mem_rd),
       .wbb_rsv_o          (wbb_rsv),
       .wbb_rsv_idx_i      (wbb_rsv_idx),
+      .wbb_drain_o        (wbb_drain),
+      .wbb_drain_idx_i    (wbb_drain_idx),
       .bi_create_o        (bi_create),
       .occ_inc_valid_o    (occ_inc_valid),
       .occ_inc_part_o     (occ_inc_part),
-      .occ_dec_valid_o    (occ_dec_valid),
+      .occ_dec_ways_o     (occ_dec_ways),
       .occ_dec_part_o     (occ_dec_part),
       .bw_rd_valid_o      (pass_bw_rd_valid),
       .bw_rd_part_o       (pass_bw_rd_part),
@@ -681,7 +685,7 @@ module blr_slice
       .part_quota_i       (part_quota),
       .occ_inc_valid_i    (occ_inc_valid),
       .occ_inc_part_i     (occ_inc_part),
-      .occ_dec_valid_i    (occ_dec_valid),
+      .occ_dec_ways_i     (occ_dec_ways),
       .occ_dec_part_i     (occ_dec_part),
       .bw_rd_valid_i      (bw_rd_valid),
       .bw_rd_part_i       (bw_rd_part),
@@ -689,9 +693,7 @@ module blr_slice
       .bw_wr_part_i       (bw_wr_part),
       .lookup_part_i      (part_lookup),
       .lookup_mask_o      (lookup_mask),
-      .lookup_at_quota_o  (lookup_at_quota),
-      .lookup_near_quota_o(lookup_near_quota),
-      .lookup_over_quota_o(lookup_over_quota),
+      .lookup_slack_o     (lookup_slack),
       .occ_o              (part_occ),
       .at_quota_o         (part_at_quota),
       .bw_rd_cnt_o        (part_bw_rd),
@@ -740,7 +742,9 @@ module blr_slice
       .pass_cmd_valid_i    (pass_cmd_valid),
       .pass_cmd_bank_i     (pass_cmd_bank),
       .pass_cmd_i          (pass_cmd),
+      .pass_drain_i        (pass_drain),
       .bankq_free_o        (bankq_free),
+      .bank_drain_free_o   (bank_drain_free),
       .wr_cmd_valid_i      (trk_wr_valid),
       .wr_cmd_i            (trk_wr_cmd),
       .wr_cmd_ready_o      (trk_wr_ready),
@@ -818,6 +822,8 @@ module blr_slice
       .mem_rd_i        (mem_rd),
       .wbb_rsv_i       (wbb_rsv),
       .wbb_rsv_idx_o   (wbb_rsv_idx),
+      .wbb_drain_i     (wbb_drain),
+      .wbb_drain_idx_o (wbb_drain_idx),
       .wbb_fill_valid_i(wbb_fill_valid),
       .wbb_fill_i      (wbb_fill),
       .wbb_fill_ready_o(wbb_fill_ready),

@@ -64,12 +64,14 @@ package tagpipe_tb_pkg;
     ways_t                  mask;
     int unsigned            quota;
     bit                     bankq_free[BANKS];
+    bit                     bank_drain_free[BANKS];
     bit                     snp_q_free;
     int unsigned            mem_rd_free;
     logic [WBB_ENTRIES-1:0] wbb_free;
     bit                     bi_free;
     logic [HOME_ID_W-1:0]   bi_free_idx;
     logic [WBB_W-1:0]       given_idx[2];
+    logic [WBB_W-1:0]       drain_given[WAYS];
   } pass_rec_t;
 
   // ===========================================================================
@@ -91,6 +93,11 @@ package tagpipe_tb_pkg;
     logic [PART_W-1:0] occ_inc_part;
     bit                occ_dec;
     logic [PART_W-1:0] occ_dec_part;
+    ways_t             occ_dec_ways;
+    logic [PART_W-1:0] occ_dec_parts[WAYS];
+    ways_t             drain_ways;
+    logic [WBB_W-1:0]  drain_idx[WAYS];
+    wbb_lane_t         wbb_drain[WAYS];
     bit                bw_rd;
     logic [PART_W-1:0] bw_rd_part;
     bit                bw_wr;
@@ -205,11 +212,18 @@ package tagpipe_tb_pkg;
       tag_t marg;
       ways_t m_vec, f_vec;
       int m_way, f_slot, f_way;
+      bit is_drain, drain_bank_ok;
+      ways_t d_clean, d_read;
+      int d_entry[WAYS];
+      logic [WBB_ENTRIES-1:0] d_avail;
 
       e = '{default: '0};
       foreach (e.tag_row[w]) begin
-        e.tag_row[w] = '0;
-        e.sf_row[w]  = '0;
+        e.tag_row[w]       = '0;
+        e.sf_row[w]        = '0;
+        e.occ_dec_parts[w] = '0;
+        e.drain_idx[w]     = '0;
+        e.wbb_drain[w]     = '0;
       end
       s           = int'(set_of(p.pick.addr));
       st          = sets[s];
@@ -426,8 +440,34 @@ package tagpipe_tb_pkg;
       end
       for (int w = WAYS - 1; w >= 0; w--) if (m_vec[w] && !p.busy[w]) m_way = w;
       m_dirty = m_way >= 0 && tag[m_way].dirty;
-      m_take = m_way >= 0 && (!m_dirty || (p.bankq_free[bank] && first >= 0));
+      is_drain = is_maint && msel == MSEL_GROUPS;
+      m_take = !is_drain && m_way >= 0 && (!m_dirty || (p.bankq_free[bank] && first >= 0));
       if (m_take) m_vec[m_way] = 0;
+
+      // Drain: every clean selected way that is not busy, and dirty ones in
+      // way order while free WBB entries last, each taking the lowest entry
+      // still free. All reads share one bank command and the bank's drain
+      // register.
+      d_clean = '0;
+      d_read = '0;
+      d_avail = p.wbb_free;
+      drain_bank_ok = p.bankq_free[bank] && p.bank_drain_free[bank];
+      foreach (d_entry[w]) d_entry[w] = -1;
+      if (is_drain) begin
+        for (int w = 0; w < WAYS; w++) begin
+          if (m_vec[w] && !p.busy[w]) begin
+            if (!tag[w].dirty) d_clean[w] = 1;
+            else if (drain_bank_ok) begin
+              d_entry[w] = lowest(64'(d_avail), WBB_ENTRIES);
+              if (d_entry[w] >= 0) begin
+                d_read[w] = 1;
+                d_avail[d_entry[w]] = 0;
+              end
+            end
+          end
+        end
+        m_vec = m_vec & ~d_clean & ~d_read;
+      end
       if (is_maint && msel == MSEL_ALL) begin
         for (int w = 0; w < WAYS; w++)
         f_vec[w] = sf[w].valid && !(m_way >= 0 && sf[w].tag == tag[m_way].tag);
@@ -492,8 +532,9 @@ package tagpipe_tb_pkg;
       if (y_to_llc) e.tag_row[y_way].dirty = 1;
       if (f_take && f_to_llc) e.tag_row[f_way].dirty = 1;
       if (m_take) e.tag_row[m_way] = '0;
+      for (int w = 0; w < WAYS; w++) if (d_clean[w] || d_read[w]) e.tag_row[w] = '0;
       e.tag_we = is_init || (llc_hit && uses_data) || alloc || y_to_llc || any_tag_err || m_take ||
-          (f_take && f_to_llc);
+          (f_take && f_to_llc) || (d_clean != 0) || (d_read != 0);
 
       // SF row
       for (int w = 0; w < WAYS; w++) begin
@@ -536,6 +577,26 @@ package tagpipe_tb_pkg;
         e.wbb[0].idx       = WBB_W'(first);
         e.wbb[0].addr      = addr_of(tag[m_way].tag, set_t'(s));
         e.wbb[0].part      = tag[m_way].part;
+      end
+
+      if (d_read != 0) begin
+        e.bank_valid       = BANKS'(1) << bank;
+        e.bank_cmd.op      = BANK_READ_DRAIN;
+        e.bank_cmd.row     = row_of(set_t'(s));
+        e.bank_cmd.way     = '0;
+        e.bank_cmd.id      = p.pick.id;
+        e.bank_cmd.wbb_idx = '0;
+        e.drain_ways       = d_read;
+        for (int w = 0; w < WAYS; w++) begin
+          if (d_read[w]) begin
+            e.drain_idx[w]           = p.drain_given[w];
+            e.wbb_drain[w].valid     = 1;
+            e.wbb_drain[w].from_bank = 1;
+            e.wbb_drain[w].idx       = WBB_W'(d_entry[w]);
+            e.wbb_drain[w].addr      = addr_of(tag[w].tag, set_t'(s));
+            e.wbb_drain[w].part      = tag[w].part;
+          end
+        end
       end
 
       // Snoop
@@ -614,6 +675,16 @@ package tagpipe_tb_pkg;
         e.bw_wr        = m_dirty;
         e.bw_wr_part   = m_dirty ? tag[m_way].part : '0;
       end
+      e.occ_dec_ways = d_clean | d_read;
+      if (vict_valid) e.occ_dec_ways[victim] = 1;
+      if (m_take) e.occ_dec_ways[m_way] = 1;
+      for (int w = WAYS - 1; w >= 0; w--) begin
+        if (e.occ_dec_ways[w]) begin
+          e.occ_dec_parts[w] = tag[w].part;
+          e.occ_dec          = 1;
+          e.occ_dec_part     = tag[w].part;
+        end
+      end
 
       // Error reports: first uncorrectable way, else first corrected way
       if (!is_init) begin
@@ -675,7 +746,7 @@ package tagpipe_tb_pkg;
       end
       if (p.pick.kind == PASS_INIT) sets[s].init = 1;
       if (e.occ_inc) occ[e.occ_inc_part]++;
-      if (e.occ_dec) occ[e.occ_dec_part]--;
+      for (int w = 0; w < WAYS; w++) if (e.occ_dec_ways[w]) occ[e.occ_dec_parts[w]]--;
     endfunction
   endclass
 

@@ -31,11 +31,12 @@ module tb_tagpipe;
   wbb_match_t mem_match;
   logic [PART_W-1:0] part_lookup;
   logic [WAYS-1:0] lookup_mask;
-  logic lookup_at, lookup_near, lookup_over;
+  logic signed [QUOTA_SLACK_W-1:0] lookup_slack;
   logic alloc_en, stash_en;
   logic [PART_W-1:0] stash_part;
   logic [WAYS-1:0] gated_ways, drain_ways;
   logic [BANKS-1:0] bankq_free;
+  logic [BANKS-1:0] bank_drain_free;
   logic snp_q_free;
   logic [MEM_RD_FREE_W-1:0] mem_rd_free;
   logic [WBB_ENTRIES-1:0] wbb_free;
@@ -45,13 +46,18 @@ module tb_tagpipe;
   logic [PASS_BANK_CMDS-1:0] bank_cmd_valid;
   bank_t bank_cmd_bank;
   bank_cmd_t [PASS_BANK_CMDS-1:0] bank_cmd;
+  bank_drain_t bank_drain;
   snp_req_t snp_req;
   mem_rd_req_t mem_rd;
   wbb_lane_t [WBB_LANES-1:0] wbb_rsv;
   logic [WBB_LANES-1:0][WBB_W-1:0] wbb_rsv_idx;
+  wbb_lane_t [WAYS-1:0] wbb_drain;
+  logic [WAYS-1:0][WBB_W-1:0] wbb_drain_idx;
   bi_create_t bi_create;
-  logic occ_inc_valid, occ_dec_valid, bw_rd_valid, bw_wr_valid;
-  logic [PART_W-1:0] occ_inc_part, occ_dec_part, bw_rd_part, bw_wr_part;
+  logic occ_inc_valid, bw_rd_valid, bw_wr_valid;
+  logic [PART_W-1:0] occ_inc_part, bw_rd_part, bw_wr_part;
+  logic [WAYS-1:0] occ_dec_ways;
+  logic [WAYS-1:0][PART_W-1:0] occ_dec_part;
   logic evt_rd_hit, evt_rd_miss, evt_wr_hit, evt_wr_miss, evt_evict, evt_bi, evt_replay;
   err_report_t tag_err, sf_err;
   logic [PARTS-1:0][WAYS-1:0] part_mask;
@@ -73,15 +79,14 @@ module tb_tagpipe;
       .mem_match_i      (mem_match),
       .part_lookup_o    (part_lookup),
       .part_mask_i      (lookup_mask),
-      .part_at_quota_i  (lookup_at),
-      .part_near_quota_i(lookup_near),
-      .part_over_quota_i(lookup_over),
+      .part_slack_i     (lookup_slack),
       .alloc_en_i       (alloc_en),
       .stash_en_i       (stash_en),
       .stash_part_i     (stash_part),
       .gated_ways_i     (gated_ways),
       .drain_ways_i     (drain_ways),
       .bankq_free_i     (bankq_free),
+      .bank_drain_free_i(bank_drain_free),
       .snp_q_free_i     (snp_q_free),
       .mem_rd_free_i    (mem_rd_free),
       .wbb_free_i       (wbb_free),
@@ -91,14 +96,17 @@ module tb_tagpipe;
       .bank_cmd_valid_o (bank_cmd_valid),
       .bank_cmd_bank_o  (bank_cmd_bank),
       .bank_cmd_o       (bank_cmd),
+      .bank_drain_o     (bank_drain),
       .snp_req_o        (snp_req),
       .mem_rd_o         (mem_rd),
       .wbb_rsv_o        (wbb_rsv),
       .wbb_rsv_idx_i    (wbb_rsv_idx),
+      .wbb_drain_o      (wbb_drain),
+      .wbb_drain_idx_i  (wbb_drain_idx),
       .bi_create_o      (bi_create),
       .occ_inc_valid_o  (occ_inc_valid),
       .occ_inc_part_o   (occ_inc_part),
-      .occ_dec_valid_o  (occ_dec_valid),
+      .occ_dec_ways_o   (occ_dec_ways),
       .occ_dec_part_o   (occ_dec_part),
       .bw_rd_valid_o    (bw_rd_valid),
       .bw_rd_part_o     (bw_rd_part),
@@ -126,7 +134,7 @@ module tb_tagpipe;
       .part_quota_i       (part_quota),
       .occ_inc_valid_i    (occ_inc_valid),
       .occ_inc_part_i     (occ_inc_part),
-      .occ_dec_valid_i    (occ_dec_valid),
+      .occ_dec_ways_i     (occ_dec_ways),
       .occ_dec_part_i     (occ_dec_part),
       .bw_rd_valid_i      (bw_rd_valid),
       .bw_rd_part_i       (bw_rd_part),
@@ -134,9 +142,7 @@ module tb_tagpipe;
       .bw_wr_part_i       (bw_wr_part),
       .lookup_part_i      (part_lookup),
       .lookup_mask_o      (lookup_mask),
-      .lookup_at_quota_o  (lookup_at),
-      .lookup_near_quota_o(lookup_near),
-      .lookup_over_quota_o(lookup_over),
+      .lookup_slack_o     (lookup_slack),
       .occ_o              (occ),
       .at_quota_o         (at_quota),
       .bw_rd_cnt_o        (bw_rd_cnt),
@@ -193,6 +199,7 @@ module tb_tagpipe;
     ways_t                  mask[PARTS];
     int unsigned            quota[PARTS];
     bit                     bankq_free[BANKS];
+    bit                     bank_drain_free[BANKS];
     bit                     snp_q_free;
     int unsigned            mem_rd_free;
     logic [WBB_ENTRIES-1:0] wbb_free;
@@ -255,6 +262,9 @@ module tb_tagpipe;
 
   // Resource state
   int bank_occ[BANKS];
+  bit drain_reg_busy[BANKS];
+  int drain_reg_release[BANKS];
+  bit hold_drain_reg;
   int snp_occ, mem_occ;
   wbb_entry_t wbb[WBB_ENTRIES];
   int bi_release[BI_ENTRIES];
@@ -272,6 +282,7 @@ module tb_tagpipe;
   int n_pass, n_replay, n_kill, n_hit, n_miss, n_bi, n_bi_llc, n_ce, n_ue, n_evict;
   int n_dirty_victim, n_y_excluded, n_fwd, n_wbb_line, n_no_alloc;
   int n_maint, n_maint_line, n_maint_dirty, n_maint_bi, n_maint_revisit;
+  int n_drain_multi, n_drain_short, n_drain_bank_short, n_quota_multi;
   int wake_count[8];
   int bw_rd_model[PARTS], bw_wr_model[PARTS];
   int lost_lines;
@@ -386,8 +397,19 @@ module tb_tagpipe;
     // Occupancy, bandwidth and events
     `CHECK_EQ("occ_inc_valid", occ_inc_valid, e.occ_inc)
     if (e.occ_inc) `CHECK_EQ("occ_inc_part", occ_inc_part, e.occ_inc_part)
-    `CHECK_EQ("occ_dec_valid", occ_dec_valid, e.occ_dec)
-    if (e.occ_dec) `CHECK_EQ("occ_dec_part", occ_dec_part, e.occ_dec_part)
+    `CHECK_EQ("occ_dec_ways", occ_dec_ways, e.occ_dec_ways)
+    for (int w = 0; w < WAYS; w++) begin
+      if (e.occ_dec_ways[w]) `CHECK_EQ($sformatf("occ_dec_part[%0d]", w), occ_dec_part[w],
+                                       e.occ_dec_parts[w])
+    end
+    `CHECK_EQ("bank_drain.ways", bank_drain.ways, e.drain_ways)
+    for (int w = 0; w < WAYS; w++) begin
+      if (e.drain_ways[w]) `CHECK_EQ($sformatf("bank_drain.idx[%0d]", w), bank_drain.idx[w],
+                                     e.drain_idx[w])
+      `CHECK_EQ($sformatf("wbb_drain[%0d].valid", w), wbb_drain[w].valid, e.wbb_drain[w].valid)
+      if (e.wbb_drain[w].valid) `CHECK_EQ($sformatf("wbb_drain[%0d]", w), wbb_drain[w],
+                                          e.wbb_drain[w])
+    end
     `CHECK_EQ("bw_rd_valid", bw_rd_valid, e.bw_rd)
     if (e.bw_rd) `CHECK_EQ("bw_rd_part", bw_rd_part, e.bw_rd_part)
     `CHECK_EQ("bw_wr_valid", bw_wr_valid, e.bw_wr)
@@ -413,9 +435,29 @@ module tb_tagpipe;
   // ===========================================================================
   // Statistics and resource takes of one checked pass
   // ===========================================================================
+  int prev_p1_cycle = -10;
+  bit prev_done;
+  ways_t prev_dec_ways;
+  logic [PART_W-1:0] prev_dec_parts[WAYS];
+
+  // A request that allocates right behind a pass that evicted two or more
+  // lines of its partition, so its quota test needed the full P5 delta
+  function automatic void note_quota_multi(pass_rec_t rec, expect_t e);
+    int count;
+    count = 0;
+    if (prev_done && prev_p1_cycle == rec.p1_cycle - 1)
+      for (int w = 0; w < WAYS; w++) if (prev_dec_ways[w] && prev_dec_parts[w] == rec.part) count++;
+    if (count >= 2 && rec.pick.kind == PASS_REQ && e.occ_inc) n_quota_multi++;
+    prev_p1_cycle  = rec.p1_cycle;
+    prev_done      = !e.replay;
+    prev_dec_ways  = e.occ_dec_ways;
+    prev_dec_parts = e.occ_dec_parts;
+  endfunction
+
   function automatic void account(pass_rec_t rec, expect_t e);
     int s;
     s = int'(set_of(rec.pick.addr));
+    note_quota_multi(rec, e);
     n_pass++;
     if (rec.pick.kind == PASS_MAINT) begin
       n_maint++;
@@ -423,6 +465,7 @@ module tb_tagpipe;
       if (!e.replay && e.occ_dec) n_maint_line++;
       if (!e.replay && e.bw_wr) n_maint_dirty++;
       if (!e.replay && e.bi.valid) n_maint_bi++;
+      if (!e.replay && $countones(e.drain_ways) > 1) n_drain_multi++;
     end
     if (e.replay) begin
       n_replay++;
@@ -463,20 +506,31 @@ module tb_tagpipe;
       mem_occ++;
       if (mem_occ > mem_cap) fail("memory read trackers overbooked");
     end
-    for (int lane = 0; lane < WBB_LANES; lane++) begin
-      if (e.wbb[lane].valid) begin
+    for (int lane = 0; lane < WBB_LANES + WAYS; lane++) begin
+      wbb_lane_t l;
+      logic [WBB_W-1:0] given;
+      l = (lane < WBB_LANES) ? e.wbb[lane] : e.wbb_drain[lane-WBB_LANES];
+      given = (lane < WBB_LANES) ? rec.given_idx[lane] : rec.drain_given[lane-WBB_LANES];
+      if (l.valid) begin
         int idx;
-        idx = int'(rec.given_idx[lane]);
+        idx = int'(given);
         if (wbb[idx].valid) begin
-          if (wbb[idx].addr != e.wbb[lane].addr) fail("WBB entry given to a second line");
+          if (wbb[idx].addr != l.addr) fail("WBB entry given to a second line");
         end else begin
-          if (idx != int'(e.wbb[lane].idx)) fail("memory port model gave an unmatched entry");
+          if (idx != int'(l.idx)) fail("memory port model gave an unmatched entry");
           wbb[idx].valid = 1;
-          wbb[idx].addr  = e.wbb[lane].addr;
+          wbb[idx].addr  = l.addr;
         end
         wbb[idx].state   = 0;
         wbb[idx].next_at = cycle + $urandom_range(4, 30);
       end
+    end
+    if (e.drain_ways != 0) begin
+      int b;
+      b = int'(bank_of(set_t'(s)));
+      if (drain_reg_busy[b]) fail($sformatf("bank %0d drain register taken twice", b));
+      drain_reg_busy[b]    = 1;
+      drain_reg_release[b] = cycle + $urandom_range(1, 24);
     end
     if (e.bi.valid) begin
       if (e.bi.id >= HOME_ID_W'(TRACKERS)) begin
@@ -511,6 +565,8 @@ module tb_tagpipe;
   function automatic void progress();
     if (hold_resources) return;
     for (int b = 0; b < BANKS; b++) if (bank_occ[b] > 0 && pct(p_bank_pop)) bank_occ[b]--;
+    for (int b = 0; b < BANKS; b++)
+    if (drain_reg_busy[b] && !hold_drain_reg && cycle >= drain_reg_release[b]) drain_reg_busy[b] = 0;
     if (snp_occ > 0 && pct(p_snp_pop)) snp_occ--;
     if (mem_occ > 0 && pct(p_mem_pop)) mem_occ--;
     for (int i = 0; i < WBB_ENTRIES; i++) begin
@@ -557,6 +613,7 @@ module tb_tagpipe;
   // A lane whose line already has an entry gets that entry. The answer is
   // driven between the clock edge and the checks at the falling edge.
   logic [WBB_W-1:0] given_idx[2];
+  logic [WBB_W-1:0] drain_given[WAYS];
 
   always @(posedge clk) begin
     #1;
@@ -565,6 +622,13 @@ module tb_tagpipe;
       for (int i = 0; i < WBB_ENTRIES; i++)
       if (wbb[i].valid && wbb[i].addr == wbb_rsv[lane].addr) given_idx[lane] = WBB_W'(i);
       wbb_rsv_idx[lane] = given_idx[lane];
+    end
+    for (int w = 0; w < WAYS; w++) begin
+      drain_given[w] = wbb_drain[w].idx;
+      for (int i = 0; i < WBB_ENTRIES; i++)
+      if (wbb_drain[w].valid && wbb[i].valid && wbb[i].addr == wbb_drain[w].addr)
+        drain_given[w] = WBB_W'(i);
+      wbb_drain_idx[w] = drain_given[w];
     end
   end
 
@@ -602,6 +666,9 @@ module tb_tagpipe;
       pending = bank_occ[b] + ((bank_cmd_valid[0] && bank_cmd_bank == bank_t'(b)) ? 1 : 0);
       bankq_free[b] = pending + PASS_BANK_CMDS <= bank_cap[b];
       in.bankq_free[b] = bankq_free[b];
+      bank_drain_free[b] = !drain_reg_busy[b] &&
+          !(bank_cmd_valid[0] && bank_cmd[0].op == BANK_READ_DRAIN && bank_cmd_bank == bank_t'(b));
+      in.bank_drain_free[b] = bank_drain_free[b];
     end
     snp_q_free = (snp_cap - snp_occ - (snp_req.valid ? 1 : 0)) >= 1;
     in.snp_q_free = snp_q_free;
@@ -614,6 +681,7 @@ module tb_tagpipe;
     for (int i = 0; i < WBB_ENTRIES; i++) wbb_free[i] = !wbb[i].valid;
     for (int lane = 0; lane < WBB_LANES; lane++)
       if (wbb_rsv[lane].valid && !wbb_rsv[lane].reuse) wbb_free[wbb_rsv[lane].idx] = 1'b0;
+    for (int w = 0; w < WAYS; w++) if (wbb_drain[w].valid) wbb_free[wbb_drain[w].idx] = 1'b0;
     in.wbb_free = wbb_free;
     offer_bi();
     in.bi_free = bi_free;
@@ -648,12 +716,14 @@ module tb_tagpipe;
       rec.mask        = hist[slot(c+3)].mask[rec.part];
       rec.quota       = hist[slot(c+2)].quota[rec.part];
       rec.bankq_free  = hist[slot(c+3)].bankq_free;
+      rec.bank_drain_free = hist[slot(c+3)].bank_drain_free;
       rec.snp_q_free  = hist[slot(c+3)].snp_q_free;
       rec.mem_rd_free = hist[slot(c+3)].mem_rd_free;
       rec.wbb_free    = hist[slot(c+3)].wbb_free;
       rec.bi_free     = hist[slot(c+3)].bi_free;
       rec.bi_free_idx = hist[slot(c+3)].bi_free_idx;
       rec.given_idx   = given_idx;
+      rec.drain_given = drain_given;
       recs[slot(c)]   = rec;
       check_pass(c);
     end else begin
@@ -1308,6 +1378,100 @@ module tb_tagpipe;
     foreach (model.sets[s].sf[w]) require(!model.sets[s].sf[w].valid, "its SF entry flushed");
   endtask
 
+  // Dummy WBB entries on lines of set s that are never resident, held until
+  // released, so that a drain pass finds only a few entries free
+  function automatic void hold_wbb_entries(int s, int count);
+    int held;
+    held = 0;
+    for (int i = 0; i < WBB_ENTRIES && held < count; i++) begin
+      if (!wbb[i].valid) begin
+        wbb[i].valid     = 1;
+        wbb[i].addr      = addr_of(tag_t'(32'h7000 + i), set_t'(s));
+        wbb[i].state     = 1;
+        wbb[i].next_at   = cycle + 1000000;
+        wbb[i].pin_until = 0;
+        held++;
+      end
+    end
+  endfunction
+
+  function automatic void release_wbb_entries(int s);
+    for (int i = 0; i < WBB_ENTRIES; i++)
+    if (wbb[i].valid && wbb[i].addr == addr_of(tag_t'(32'h7000 + i), set_t'(s))) wbb[i].valid = 0;
+  endfunction
+
+  function automatic int free_wbb_entries();
+    int count;
+    count = 0;
+    for (int i = 0; i < WBB_ENTRIES; i++) if (!wbb[i].valid) count++;
+    return count;
+  endfunction
+
+  // Drain by way groups: the bank's drain register held, then too few WBB
+  // entries with a busy way, then the drain to the end, and a quota reached
+  // only through the decrements of the drain pass in P5.
+  task automatic test_drain();
+    int s, s2, b, label, miss, passes;
+    ways_t expect_reads;
+    s = pool_sets[0];
+    s2 = pool_sets[1];
+    b = int'(bank_of(set_t'(s)));
+    fill_set(s);
+    settle(40);
+
+    // Drain register held: the clean lines of group 0 go, the dirty ones of
+    // group 1 wait
+    hold_drain_reg = 1;
+    drain_reg_busy[b] = 1;
+    label = push_maint(MSEL_GROUPS, tag_t'(4'b0011), s);
+    settle(12);
+    require(seen(label) && observed[label].occ_dec_ways == 16'h000f, "clean lines of group 0 taken");
+    require(observed[label].drain_ways == '0 && observed[label].result.revisit,
+            "dirty lines left while the drain register is held");
+    hold_drain_reg = 0;
+    drain_reg_busy[b] = 0;
+    settle(40);
+
+    // Three free entries and way 9 busy: ways 4, 5 and 6 are read
+    hold_wbb_entries(s, free_wbb_entries() - 3);
+    reserve(s, 9);
+    busy[$].release_at = cycle + 200;
+    label = push_maint(MSEL_GROUPS, tag_t'(4'b1110), s);
+    settle(12);
+    expect_reads = 16'h0070;
+    require(seen(label) && observed[label].drain_ways == expect_reads,
+            "three dirty lines read, one per free entry");
+    require(observed[label].result.revisit, "drain revisits for the lines left");
+    require(model.sets[s].tag[9].valid, "busy way kept");
+    release_wbb_entries(s);
+
+    // The rest, with the busy way released on the way
+    maint_until_done(MSEL_GROUPS, tag_t'(4'b1111), s, passes);
+    foreach (model.sets[s].tag[w]) require(!model.sets[s].tag[w].valid, "set drained");
+    require(n_drain_multi >= 2, "drain passes reading several lines");
+    for (int p = 0; p < 3; p++) require(model.occ[p] == 0, "occupancy back to zero");
+    settle(60);
+
+    // Partition 1 holds ways 1, 4 and 7 of the refilled set. With its quota
+    // one below its count, the drain of groups 0 and 1 takes it below quota,
+    // and a miss of partition 1 right behind the drain allocates from its
+    // mask in the empty set s2.
+    fill_set(s);
+    settle(60);
+    quota_q[1] = model.occ[1] - 1;
+    settle(4);
+    label = push_maint(MSEL_GROUPS, tag_t'(4'b0011), s);
+    miss = push(PASS_REQ, line(s2, 3), REQ_READ_SHARED, from_cluster(5, 1));
+    settle(12);
+    require(seen(label) && $countones(observed[label].occ_dec_ways & 16'h0092) == 3,
+            "drain takes three lines of partition 1");
+    require(seen(miss) && observed_rec[miss].p1_cycle == observed_rec[label].p1_cycle + 1,
+            "miss picked right behind the drain");
+    require(observed[miss].occ_inc, "miss allocates below quota");
+    require(n_quota_multi > 0, "quota test with a multi-line delta in P5");
+    quota_q[1] = 32768;
+  endtask
+
   function automatic void random_knobs();
     p_busy_noise = 10;
     busy_life_min = 3;
@@ -1331,6 +1495,7 @@ module tb_tagpipe;
     if (p_later >= 10) begin
       require(n_maint_line > 0 && n_maint_dirty > 0, "maintenance passes cleaning dirty lines");
       require(n_maint_bi > 0 && n_maint_revisit > 0, "flush BIs and revisits");
+      require(n_drain_multi > 0, "drain passes reading several lines");
     end
   endtask
 
@@ -1400,6 +1565,10 @@ module tb_tagpipe;
     bi_free = 0;
     bi_free_idx = '0;
     wbb_rsv_idx = '0;
+    wbb_drain_idx = '0;
+    bank_drain_free = '0;
+    hold_drain_reg = 0;
+    foreach (drain_reg_busy[b]) drain_reg_busy[b] = 0;
     offer_valid_q = 0;
     offer_q = '0;
     foreach (ovf_busy_until[k]) ovf_busy_until[k] = 0;
@@ -1439,6 +1608,7 @@ module tb_tagpipe;
       "tagpipe_quota_mask": test_quota_mask();
       "tagpipe_ecc": test_ecc();
       "tagpipe_maint": test_maint();
+      "tagpipe_drain": test_drain();
       "tagpipe_random": begin
         random_knobs();
         test_random(cycles);
@@ -1493,6 +1663,7 @@ module tb_tagpipe;
     $display("RESULT bi %0d bi_to_llc %0d y_way_excluded %0d", n_bi, n_bi_llc, n_y_excluded);
     $display("RESULT maint %0d lines %0d dirty %0d bi %0d revisit %0d", n_maint, n_maint_line,
              n_maint_dirty, n_maint_bi, n_maint_revisit);
+    $display("RESULT drain_multi %0d quota_multi %0d", n_drain_multi, n_quota_multi);
     $display("RESULT ce %0d ue %0d wbb_forward %0d wbb_line %0d no_alloc %0d", n_ce, n_ue, n_fwd,
              n_wbb_line, n_no_alloc);
     $display("RESULT wakes set_busy %0d bank_q %0d snp_q %0d mem_rd %0d wbb %0d bi %0d none %0d",
