@@ -10,39 +10,39 @@ module blr_data_bank
     parameter int unsigned QUEUE_DEPTH  = 8,
     parameter int unsigned RETURN_DEPTH = 3
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
     // Commands
-    input  logic      [PASS_BANK_CMDS-1:0] pass_valid_i,
-    input  bank_cmd_t [PASS_BANK_CMDS-1:0] pass_cmd_i,
-    input  bank_drain_t                    pass_drain_i,
-    input  logic                           write_push_i,
-    input  bank_cmd_t                      write_cmd_i,
-    output logic                           free_o,
-    output logic                           drain_free_o,
-    output logic                           write_ready_o,
+    input  logic        [PASS_BANK_CMDS-1:0] pass_valid_i,
+    input  bank_cmd_t   [PASS_BANK_CMDS-1:0] pass_cmd_i,
+    input  bank_drain_t                      pass_drain_i,
+    input  logic                             write_push_i,
+    input  bank_cmd_t                        write_cmd_i,
+    output logic                             free_o,
+    output logic                             drain_free_o,
+    output logic                             write_ready_o,
     // Write path
-    output logic                           write_request_o,
-    output bank_cmd_t                      head_o,
-    input  logic                           write_start_i,
-    input  logic                           write_stage1_i,
-    input  row_t                           write_stage1_row_i,
-    input  way_t                           write_stage1_way_i,
-    input  logic                           write_land_i,
-    input  bank_cmd_t                      write_land_cmd_i,
-    input  logic      [       LINE_CW-1:0] write_data_i,
+    output logic                             write_request_o,
+    output bank_cmd_t                        head_o,
+    input  logic                             write_start_i,
+    input  logic                             write_stage1_i,
+    input  row_t                             write_stage1_row_i,
+    input  way_t                             write_stage1_way_i,
+    input  logic                             write_land_i,
+    input  bank_cmd_t                        write_land_cmd_i,
+    input  logic        [       LINE_CW-1:0] write_data_i,
     // Read return
-    output logic                           return_valid_o,
-    output bank_cmd_t                      return_cmd_o,
-    output logic                           return_blocked_o,
-    output logic      [       LINE_CW-1:0] return_code_o,
-    input  logic                           return_pop_i,
+    output logic                             return_valid_o,
+    output bank_cmd_t                        return_cmd_o,
+    output logic                             return_blocked_o,
+    output logic        [       LINE_CW-1:0] return_code_o,
+    input  logic                             return_pop_i,
     // Power
-    input  logic      [  SLEEP_IDLE_W-1:0] sleep_idle_i,
-    input  logic                           wake_i,
-    input  logic      [    WAY_GROUPS-1:0] group_gate_i,
-    output logic                           clk_en_o,
-    output logic                           asleep_o
+    input  logic        [  SLEEP_IDLE_W-1:0] sleep_idle_i,
+    input  logic                             wake_i,
+    input  logic        [    WAY_GROUPS-1:0] group_gate_i,
+    output logic                             clk_en_o,
+    output logic                             asleep_o
 );
 
   localparam int unsigned Pushes = PASS_BANK_CMDS + 1;
@@ -106,17 +106,17 @@ module blr_data_bank
   // A BANK_READ_DRAIN command keeps its ways and WBB entries here. At the
   // head of the queue it issues one read per way, lowest first, and leaves
   // the queue with the last, so the queue order holds for every read.
-  logic                             drain_load;
-  logic                             drain_valid_q;
-  logic      [    WAYS-1:0]         drain_ways_q;
-  logic      [    WAYS-1:0][WBB_W-1:0] drain_idx_q;
-  logic                             head_is_drain;
-  logic      [    WAYS-1:0]         drain_onehot;
-  way_t                             drain_way;
-  logic                             drain_any;
-  logic                             drain_last;
-  bank_cmd_t                        issue_cmd;
-  logic                             read_pop;
+  logic                            drain_load;
+  logic                            drain_valid_q;
+  logic      [WAYS-1:0]            drain_ways_q;
+  logic      [WAYS-1:0][WBB_W-1:0] drain_idx_q;
+  logic                            head_is_drain;
+  logic      [WAYS-1:0]            drain_onehot;
+  way_t                            drain_way;
+  logic                            drain_any;
+  logic                            drain_last;
+  bank_cmd_t                       issue_cmd;
+  logic                            read_pop;
 
   always_comb begin
     drain_load = 1'b0;

@@ -59,11 +59,11 @@ module blr_mem_wbb
     output logic [HOME_ID_W-1:0] fwd_data_id_o,
 
     // Drain to the write trackers
-    output logic       launch_valid_o,
-    output line_addr_t        launch_addr_o,
-    output logic [PART_W-1:0] launch_part_o,
-    input  logic              launch_ready_i,
-    output logic       wdata_valid_o,
+    output logic                    launch_valid_o,
+    output line_addr_t              launch_addr_o,
+    output logic       [PART_W-1:0] launch_part_o,
+    input  logic                    launch_ready_i,
+    output logic                    wdata_valid_o,
 
     // Entry data, two cycles after a forward or a launch
     output logic [  LINE_W-1:0] rdata_o,
@@ -126,15 +126,15 @@ module blr_mem_wbb
   // Line lookups
   // ===========================================================================
   wbb_lane_t  [  Lanes-1:0]               lane_in;
-  logic       [  Lanes-1:0][  WBB_W-1:0]  lane_idx;
+  logic       [  Lanes-1:0][   WBB_W-1:0] lane_idx;
 
   assign lane_in = {wbb_drain_i, wbb_rsv_i};
   assign wbb_rsv_idx_o = lane_idx[WBB_LANES-1:0];
   assign wbb_drain_idx_o = lane_idx[Lanes-1:WBB_LANES];
 
-  logic       [Entries-1:0]               match_hit;
-  logic       [Entries-1:0]               read_hit;
-  logic       [  Lanes-1:0][ Entries-1:0] lane_hit;
+  logic [Entries-1:0]              match_hit;
+  logic [Entries-1:0]              read_hit;
+  logic [  Lanes-1:0][Entries-1:0] lane_hit;
 
   for (genvar e = 0; e < Entries; e++) begin : g_lookup
     assign match_hit[e] = alloc_q[e] && (addr_q[e] == match_addr_i);
@@ -150,16 +150,16 @@ module blr_mem_wbb
   // ===========================================================================
   // A lane whose line already has an entry reserves that entry, whatever
   // index P4 proposed, so a line never holds two entries.
-  logic       [  Lanes-1:0]              lane_valid;
-  logic       [  Lanes-1:0]              lane_found;
-  logic       [  Lanes-1:0][  WBB_W-1:0] lane_found_idx;
-  logic       [  Lanes-1:0][Entries-1:0] lane_onehot;
-  logic       [  Lanes-1:0][Entries-1:0] lane_proposed;
-  logic       [Entries-1:0]              lane_new;
-  logic       [Entries-1:0]              lane_victim;
+  logic       [  Lanes-1:0]                 lane_valid;
+  logic       [  Lanes-1:0]                 lane_found;
+  logic       [  Lanes-1:0][     WBB_W-1:0] lane_found_idx;
+  logic       [  Lanes-1:0][   Entries-1:0] lane_onehot;
+  logic       [  Lanes-1:0][   Entries-1:0] lane_proposed;
+  logic       [Entries-1:0]                 lane_new;
+  logic       [Entries-1:0]                 lane_victim;
   logic       [Entries-1:0][LaneCountW-1:0] lane_count;
-  line_addr_t [Entries-1:0]              lane_addr;
-  logic       [Entries-1:0][ PART_W-1:0] lane_part;
+  line_addr_t [Entries-1:0]                 lane_addr;
+  logic       [Entries-1:0][    PART_W-1:0] lane_part;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_target
     assign lane_valid[l] = lane_in[l].valid;
@@ -181,9 +181,9 @@ module blr_mem_wbb
 
   // At most one lane reaches an entry, so the lane fields are OR-ed in
   // rather than chained through 18 priority muxes.
-  logic       [Entries-1:0]              lane_any;
-  line_addr_t [Entries-1:0]              lane_addr_or;
-  logic       [Entries-1:0][ PART_W-1:0] lane_part_or;
+  logic       [Entries-1:0]             lane_any;
+  line_addr_t [Entries-1:0]             lane_addr_or;
+  logic       [Entries-1:0][PART_W-1:0] lane_part_or;
 
   always_comb begin
     lane_any     = '0;
@@ -623,7 +623,8 @@ module blr_mem_wbb
   `BLR_COVER(VictimDropped, fill_take && !fill_write)
   `BLR_COVER(LaneRedirected, lane_valid[1] && lane_found[1] && !wbb_rsv_i[1].reuse)
   `BLR_COVER(DrainLanes, $countones(lane_valid[Lanes-1:WBB_LANES]) > 1)
-  `BLR_COVER(DrainLaneRedirected, (lane_valid[Lanes-1:WBB_LANES] & lane_found[Lanes-1:WBB_LANES]) != '0)
+  `BLR_COVER(DrainLaneRedirected,
+             (lane_valid[Lanes-1:WBB_LANES] & lane_found[Lanes-1:WBB_LANES]) != '0)
   `BLR_COVER(KeptForReservation, launch && rsv_q[drain_idx_q] != '0)
   /* verilator lint_on SYNCASYNCNET */
 
@@ -632,12 +633,11 @@ module blr_mem_wbb
     for (genvar m = l + 1; m < Lanes; m++) begin : g_pair
       `BLR_ASSERT(LaneLinesDiffer,
                   lane_valid[l] && lane_valid[m] |-> lane_in[l].addr != lane_in[m].addr)
-      `BLR_ASSERT(LaneEntriesDiffer,
-                  lane_valid[l] && lane_valid[m] |-> lane_idx[l] != lane_idx[m])
+      `BLR_ASSERT(LaneEntriesDiffer, lane_valid[l] && lane_valid[m] |-> lane_idx[l] != lane_idx[m])
     end
-    `BLR_ASSERT(ReuseFindsEntry,
-                lane_valid[l] && lane_in[l].reuse |->
-                lane_found[l] && lane_found_idx[l] == lane_in[l].idx)
+    `BLR_ASSERT(
+        ReuseFindsEntry,
+        lane_valid[l] && lane_in[l].reuse |-> lane_found[l] && lane_found_idx[l] == lane_in[l].idx)
     `BLR_ASSERT(NewEntryIsFree, lane_valid[l] && !lane_found[l] |-> !alloc_q[lane_in[l].idx])
     /* verilator lint_on SYNCASYNCNET */
   end

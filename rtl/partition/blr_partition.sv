@@ -18,9 +18,9 @@ module blr_partition
     input logic [PARTS-1:0][OCC_W-1:0] part_quota_i,
 
     // Occupancy deltas: one insert, and the evicted ways of one pass
-    input logic                         occ_inc_valid_i,
-    input logic [PART_W-1:0]            occ_inc_part_i,
-    input logic [  WAYS-1:0]            occ_dec_ways_i,
+    input logic                          occ_inc_valid_i,
+    input logic [PART_W-1:0]             occ_inc_part_i,
+    input logic [  WAYS-1:0]             occ_dec_ways_i,
     input logic [  WAYS-1:0][PART_W-1:0] occ_dec_part_i,
 
     // Memory traffic pulses
@@ -64,7 +64,7 @@ module blr_partition
 
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
-      inc_hit[p] = occ_inc_valid_i && (occ_inc_part_i == PART_W'(p));
+      inc_hit[p]   = occ_inc_valid_i && (occ_inc_part_i == PART_W'(p));
       dec_count[p] = '0;
       for (int w = 0; w < WAYS; w++) begin
         dec_vec[p][w] = occ_dec_ways_i[w] && (occ_dec_part_i[w] == PART_W'(p));

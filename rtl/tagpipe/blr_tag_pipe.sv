@@ -50,10 +50,10 @@ module blr_tag_pipe
     output pass_result_t pass_result_o,
 
     // Data-bank reads, all to the bank of the pass
-    output logic      [PASS_BANK_CMDS-1:0] bank_cmd_valid_o,
-    output bank_t                          bank_cmd_bank_o,
-    output bank_cmd_t [PASS_BANK_CMDS-1:0] bank_cmd_o,
-    output bank_drain_t                    bank_drain_o,
+    output logic        [PASS_BANK_CMDS-1:0] bank_cmd_valid_o,
+    output bank_t                            bank_cmd_bank_o,
+    output bank_cmd_t   [PASS_BANK_CMDS-1:0] bank_cmd_o,
+    output bank_drain_t                      bank_drain_o,
 
     // Snoop request and memory read
     output snp_req_t    snp_req_o,
@@ -73,10 +73,10 @@ module blr_tag_pipe
     output logic [PART_W-1:0]             occ_inc_part_o,
     output logic [  WAYS-1:0]             occ_dec_ways_o,
     output logic [  WAYS-1:0][PART_W-1:0] occ_dec_part_o,
-    output logic              bw_rd_valid_o,
-    output logic [PART_W-1:0] bw_rd_part_o,
-    output logic              bw_wr_valid_o,
-    output logic [PART_W-1:0] bw_wr_part_o,
+    output logic                          bw_rd_valid_o,
+    output logic [PART_W-1:0]             bw_rd_part_o,
+    output logic                          bw_wr_valid_o,
+    output logic [PART_W-1:0]             bw_wr_part_o,
 
     // Events
     output logic evt_rd_hit_o,
@@ -386,32 +386,32 @@ module blr_tag_pipe
       wbb_drain_o[w].part      = out.held.occ_dec_part[w];
     end
 
-    snp_req_o             = out.snp;
-    mem_rd_o              = out.mem_rd;
-    wbb_rsv_o             = out.wbb_rsv;
+    snp_req_o           = out.snp;
+    mem_rd_o            = out.mem_rd;
+    wbb_rsv_o           = out.wbb_rsv;
 
-    bi_create_o           = out.bi;
-    bi_create_o.wbb_idx   = out.wbb_rsv[WBB_LANE_BI].valid ? bi_entry : '0;
+    bi_create_o         = out.bi;
+    bi_create_o.wbb_idx = out.wbb_rsv[WBB_LANE_BI].valid ? bi_entry : '0;
 
-    occ_inc_valid_o       = out.held.occ_inc;
-    occ_inc_part_o        = out.held.occ_inc_part;
-    occ_dec_ways_o        = out.held.occ_dec;
-    occ_dec_part_o        = out.held.occ_dec_part;
-    bw_rd_valid_o         = out.bw_rd;
-    bw_rd_part_o          = out.bw_rd_part;
-    bw_wr_valid_o         = out.bw_wr;
-    bw_wr_part_o          = out.bw_wr_part;
+    occ_inc_valid_o     = out.held.occ_inc;
+    occ_inc_part_o      = out.held.occ_inc_part;
+    occ_dec_ways_o      = out.held.occ_dec;
+    occ_dec_part_o      = out.held.occ_dec_part;
+    bw_rd_valid_o       = out.bw_rd;
+    bw_rd_part_o        = out.bw_rd_part;
+    bw_wr_valid_o       = out.bw_wr;
+    bw_wr_part_o        = out.bw_wr_part;
 
-    evt_rd_hit_o          = out.rd_hit;
-    evt_rd_miss_o         = out.rd_miss;
-    evt_wr_hit_o          = out.wr_hit;
-    evt_wr_miss_o         = out.wr_miss;
-    evt_evict_o           = out.evict;
-    evt_bi_o              = out.bi.valid;
-    evt_replay_o          = p5_valid_q && out.result.replay;
+    evt_rd_hit_o        = out.rd_hit;
+    evt_rd_miss_o       = out.rd_miss;
+    evt_wr_hit_o        = out.wr_hit;
+    evt_wr_miss_o       = out.wr_miss;
+    evt_evict_o         = out.evict;
+    evt_bi_o            = out.bi.valid;
+    evt_replay_o        = p5_valid_q && out.result.replay;
 
-    tag_err_o             = out.tag_report;
-    sf_err_o              = out.sf_report;
+    tag_err_o           = out.tag_report;
+    sf_err_o            = out.sf_report;
   end
 
   // ===========================================================================
@@ -464,13 +464,13 @@ module blr_tag_pipe
   logic replay_out, side_effect;
 
   always_ff @(posedge clk_i) begin
-    bankq_free_q  <= bankq_free_i;
+    bankq_free_q      <= bankq_free_i;
     bank_drain_free_q <= bank_drain_free_i;
-    snp_q_free_q  <= snp_q_free_i;
-    mem_rd_free_q <= mem_rd_free_i;
-    wbb_free_q    <= wbb_free_i;
-    bi_free_q     <= bi_free_i;
-    bi_free_idx_q <= bi_free_idx_i;
+    snp_q_free_q      <= snp_q_free_i;
+    mem_rd_free_q     <= mem_rd_free_i;
+    wbb_free_q        <= wbb_free_i;
+    bi_free_q         <= bi_free_i;
+    bi_free_idx_q     <= bi_free_idx_i;
   end
 
   assign wbb_fresh[WBB_LANE_LINE] = wbb_rsv_o[WBB_LANE_LINE].valid && !wbb_rsv_o[WBB_LANE_LINE].reuse;

@@ -24,7 +24,7 @@ module blr_tag_pipe_decide
     input way_vec_t drain_ways_i,
 
     // Partition of the pass
-    input way_vec_t                          part_mask_i,
+    input way_vec_t                        part_mask_i,
     input logic signed [QUOTA_SLACK_W-1:0] part_slack_i,
 
     // Resources, each already net of the pass in P5
@@ -259,7 +259,7 @@ module blr_tag_pipe_decide
   logic inc_here, at_quota;
   way_vec_t dec_here;
   logic [DecW-1:0] dec_count;
-  logic signed [QUOTA_SLACK_W:0] quota_need;
+  logic signed [QUOTA_SLACK_W:0] dec_signed, inc_signed, quota_need;
 
   assign inc_here = held_i.occ_inc && (held_i.occ_inc_part == ctx_i.part);
 
@@ -271,9 +271,10 @@ module blr_tag_pipe_decide
     end
   end
 
-  assign quota_need = $signed({{(QUOTA_SLACK_W + 1 - DecW) {1'b0}}, dec_count}) -
-      $signed({{QUOTA_SLACK_W{1'b0}}, inc_here});
-  assign at_quota = $signed({part_slack_i[QUOTA_SLACK_W-1], part_slack_i}) >= quota_need;
+  assign dec_signed = $signed({{(QUOTA_SLACK_W + 1 - DecW) {1'b0}}, dec_count});
+  assign inc_signed = $signed({{QUOTA_SLACK_W{1'b0}}, inc_here});
+  assign quota_need = dec_signed - inc_signed;
+  assign at_quota   = $signed({part_slack_i[QUOTA_SLACK_W-1], part_slack_i}) >= quota_need;
 
   // ===========================================================================
   // Victim choice
@@ -396,7 +397,7 @@ module blr_tag_pipe_decide
   tag_t maint_arg;
   way_vec_t m_select, m_free, m_onehot, m_taken, m_left, maint_taken;
   way_t m_way;
-  logic m_found, m_dirty, m_take, drain_pass;
+  logic m_found, m_dirty, m_take, m_read, drain_pass;
   tag_entry_t m_entry;
 
   assign maint_sel = maint_sel_e'(3'(pass_i.id - HOME_ID_W'(HOME_IDS)));
@@ -436,8 +437,8 @@ module blr_tag_pipe_decide
 
   assign drain_pass = is_maint && (maint_sel == MSEL_GROUPS);
   assign m_dirty = m_found && m_entry.dirty;
-  assign m_take = !drain_pass && m_found &&
-      (!m_dirty || (bankq_free_i[bank_of(pass_i.set)] && wbb_first_ok));
+  assign m_take = !drain_pass && m_found && (!m_dirty || (bankq_free_i[bank] && wbb_first_ok));
+  assign m_read = m_take && m_dirty;
   assign m_taken = m_take ? m_onehot : '0;
 
   // ===========================================================================
@@ -477,7 +478,7 @@ module blr_tag_pipe_decide
     end
   end
 
-  assign d_bank_ok = bankq_free_i[bank_of(pass_i.set)] && bank_drain_free_i[bank_of(pass_i.set)];
+  assign d_bank_ok = bankq_free_i[bank] && bank_drain_free_i[bank];
 
   always_comb begin
     for (int unsigned w = 0; w < WAYS; w++) begin
@@ -726,12 +727,12 @@ module blr_tag_pipe_decide
 
     // Maintenance pass
     if (is_maint) begin
-      effect_o.result.revisit               = replay || ((m_left | f_left) != '0);
-      effect_o.bank_valid                   = complete && ((m_take && m_dirty) || (d_read != '0));
-      effect_o.bank_cmd.op                  = drain_pass ? BANK_READ_DRAIN : BANK_READ_WBB;
-      effect_o.bank_cmd.way                 = drain_pass ? '0 : m_way;
-      effect_o.drain.ways                   = complete ? d_read : '0;
-      effect_o.drain.idx                    = d_idx;
+      effect_o.result.revisit = replay || ((m_left | f_left) != '0);
+      effect_o.bank_valid = complete && (m_read || (d_read != '0));
+      effect_o.bank_cmd.op = drain_pass ? BANK_READ_DRAIN : BANK_READ_WBB;
+      effect_o.bank_cmd.way = drain_pass ? '0 : m_way;
+      effect_o.drain.ways = complete ? d_read : '0;
+      effect_o.drain.idx = d_idx;
       effect_o.wbb_rsv[WBB_LANE_LINE].valid = complete && m_take && m_dirty;
       effect_o.wbb_rsv[WBB_LANE_LINE].reuse = 1'b0;
       effect_o.wbb_rsv[WBB_LANE_LINE].from_bank = 1'b1;
@@ -758,6 +759,13 @@ module blr_tag_pipe_decide
   // ===========================================================================
   // Assertions
   // ===========================================================================
+  int d_read_count, d_dirty_count, d_free_count, d_expect_count;
+
+  assign d_read_count   = $countones(d_read);
+  assign d_dirty_count  = $countones(d_dirty);
+  assign d_free_count   = $countones(wbb_free_i);
+  assign d_expect_count = (d_dirty_count < d_free_count) ? d_dirty_count : d_free_count;
+
   // Every read way has a free entry of its own.
   function automatic logic drain_entries_ok(input way_vec_t reads,
                                             input logic [WAYS-1:0][WBB_W-1:0] idx,
@@ -801,10 +809,7 @@ module blr_tag_pipe_decide
   `BLR_ASSERT(a_drain_not_gated, !complete || ((d_read & gated_ways_i) == '0))
   `BLR_ASSERT(a_drain_only_groups, drain_pass || (d_taken == '0))
   `BLR_ASSERT(a_drain_entries, !complete || drain_entries_ok(d_read, d_idx, wbb_free_i))
-  `BLR_ASSERT(a_drain_count,
-              !(complete && d_bank_ok) ||
-              ($countones(d_read) == (($countones(d_dirty) < $countones(wbb_free_i)) ?
-                                      $countones(d_dirty) : $countones(wbb_free_i))))
+  `BLR_ASSERT(a_drain_count, !(complete && d_bank_ok) || (d_read_count == d_expect_count))
   `BLR_ASSERT(a_maint_sel_known, !(valid_i && is_maint) || (32'(maint_sel) < MAINT_SELS))
   `BLR_ASSERT(a_maint_no_request_effect,
               !(valid_i && is_maint) || !(alloc || need_bi || need_snp || need_mem))

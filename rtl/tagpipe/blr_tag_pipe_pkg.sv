@@ -49,10 +49,10 @@ package blr_tag_pipe_pkg;
   // Occupancy delta of the pass in P5, which the quota slack does not show
   // yet. occ_dec_part holds the PartID of every way, evicted or not.
   typedef struct packed {
-    logic                         occ_inc;
-    logic [PART_W-1:0]            occ_inc_part;
-    way_vec_t                     occ_dec;
-    logic [WAYS-1:0][PART_W-1:0]  occ_dec_part;
+    logic                        occ_inc;
+    logic [PART_W-1:0]           occ_inc_part;
+    way_vec_t                    occ_dec;
+    logic [WAYS-1:0][PART_W-1:0] occ_dec_part;
   } held_t;
 
   // Decision of P4, applied in P5. WBB indices in the bank command, BI and
