@@ -61,9 +61,12 @@ caches scaled in proportion.
        in step over the same sets, which the test does not yet stagger. The
        Retry admission change raised the figure from 0.38.
    * - Drain of 16,384 dirty lines within 48,000 cycles at full size
-     - Not run at full size. The 256-set form passes: 2,048 lines in 4,538
-       cycles against 6,000, at most 48 writes in flight, hits to the other
-       ways at 0.508 of their unloaded rate (``pwr_drain``, ``make test``).
+     - Not run at full size. The 256-set form passes: 2,048 lines in 4,559
+       cycles against 6,000, hits to the other ways at 0.518 of their
+       unloaded rate (``pwr_drain``, ``make test``). The writes in flight reach
+       the limit of 48. At the test's 100-cycle write latency the write slots
+       alone need at least 4,267 cycles for 2,048 lines, so the drain passes
+       are not what sets the pace.
    * - Tracker table under 40,000 cells
      - Missed: 136,709 cells (13,658 flops) in the hierarchical synthesis of
        the slice (``make synth``) and 135,558 alone (``make synth
@@ -101,14 +104,6 @@ caches scaled in proportion.
    * - Patrol scrub and the scrub repair transaction (SR-5)
      - Not written. ``PASS_SCRUB`` passes return a replay with no effect,
        and ``CTRL.scrub_en`` and ``SCRUB_INTVL`` have no effect.
-   * - A drain pass that evicts as many dirty lines as WBB entries are free,
-       and a flush pass that back-invalidates as many SF entries as BI
-       entries are free
-     - A maintenance pass cleans one line and creates at most one BI, where
-       Bolster-LLC Slice Interface Specification section 10.2 has a drain
-       pass evict as many draining dirty lines as WBB entries are free. The
-       set is revisited until it is clean. The 256-set drain target is met
-       this way, and the full-size one is not run.
    * - Clock gates for the snoop engine and the memory port
      - Not built. The core clock gate (off in RETENTION and OFF), the data
        bank gates and the tag pipeline's stage gates are. Neither unit has a
@@ -231,3 +226,16 @@ caches scaled in proportion.
      - The core clock input of the ingress is no longer tied to 1, so the row
        reports GONE. Row M31 was drawn by ``mutants/draw.py`` to keep 30
        rows that apply.
+   * - A bank holds one drain command at a time.
+     - A drain pass whose bank still expands an earlier drain command
+       invalidates only its clean lines and revisits the set for the dirty
+       ones, as a pass does when the bank queue is full, even when WBB
+       entries are free.
+   * - The drain logic's area and timing are not measured.
+     - P4 gains two 16-entry prefix counts and a 16 by 16 rank compare, and
+       the WBB compares 18 reservation lanes with its 16 entries in P5
+       (``make synth`` has not been run on it).
+   * - The tag pipeline's own write-bandwidth pulse leaves out drain lines.
+     - ``bw_wr_valid_o`` carries one line per pass. The slice charges
+       ``PART_BW_WR`` from the memory port's launches, which count every
+       drained line, and leaves that pulse unused.
