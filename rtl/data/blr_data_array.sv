@@ -40,6 +40,7 @@ module blr_data_array
     output id_pulse_t   [         BANKS-1:0] rd_done_o,
     output id_pulse_t   [         BANKS-1:0] wr_done_o,
     output err_report_t                      err_o,
+    output scrub_check_t                     check_o,
     // Power
     input  logic        [  SLEEP_IDLE_W-1:0] sleep_idle_i,
     input  logic        [         BANKS-1:0] bank_wake_i,
@@ -209,7 +210,7 @@ module blr_data_array
   // Read return
   // ===========================================================================
   // One bank result leaves per cycle, to the buffer or to the WBB, when that
-  // output register is free or being taken.
+  // output register is free or being taken. A check read goes to neither.
   logic                   dbuf_out_valid_q;
   dbuf_wr_t               dbuf_out_q;
   bank_t                  dbuf_out_bank_q;
@@ -226,8 +227,13 @@ module blr_data_array
   assign wbb_slot_free  = !wbb_out_valid_q || wbb_fill_ready_i;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_return
-    assign return_request[bank] = bank_return_valid[bank] &&
-        ((bank_return_cmd[bank].op == BANK_READ_WBB) ? wbb_slot_free : dbuf_slot_free);
+    always_comb begin
+      unique case (bank_return_cmd[bank].op)
+        BANK_READ_WBB: return_request[bank] = bank_return_valid[bank] && wbb_slot_free;
+        BANK_CHECK:    return_request[bank] = bank_return_valid[bank];
+        default:       return_request[bank] = bank_return_valid[bank] && dbuf_slot_free;
+      endcase
+    end
   end
 
   blr_rr_arb #(
@@ -277,16 +283,18 @@ module blr_data_array
   // ===========================================================================
   // Output registers
   // ===========================================================================
-  logic return_to_wbb;
+  logic return_to_wbb, return_to_dbuf, return_to_check;
 
-  assign return_to_wbb = return_cmd.op == BANK_READ_WBB;
+  assign return_to_wbb   = return_cmd.op == BANK_READ_WBB;
+  assign return_to_check = return_cmd.op == BANK_CHECK;
+  assign return_to_dbuf  = !return_to_wbb && !return_to_check;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dbuf_out_valid_q <= 1'b0;
       wbb_out_valid_q  <= 1'b0;
     end else begin
-      if (return_valid && !return_to_wbb) begin
+      if (return_valid && return_to_dbuf) begin
         dbuf_out_valid_q <= 1'b1;
       end else if (dbuf_wr_ready_i) begin
         dbuf_out_valid_q <= 1'b0;
@@ -300,7 +308,7 @@ module blr_data_array
   end
 
   always_ff @(posedge clk_i) begin
-    if (return_valid && !return_to_wbb) begin
+    if (return_valid && return_to_dbuf) begin
       dbuf_out_q <= '{
           id: return_cmd.id,
           src: FILL_ARRAY,
@@ -349,9 +357,13 @@ module blr_data_array
   // Error report
   // ===========================================================================
   // One report per line read. An uncorrectable granule outranks a corrected
-  // one, and the lowest such granule gives the syndrome.
-  err_report_t err_d;
-  err_report_t err_q;
+  // one, and the lowest such granule gives the syndrome. The outcome of a
+  // check read goes to the scrub instead, which logs it with the line
+  // address. A granule stored as poison is not an error.
+  err_report_t  err_d;
+  err_report_t  err_q;
+  scrub_check_t check_d;
+  scrub_check_t check_q;
 
   always_comb begin
     err_d = '0;
@@ -376,17 +388,29 @@ module blr_data_array
       err_d.set   = {return_cmd.row, bank_t'(return_index)};
       err_d.way   = return_cmd.way;
     end
+
+    check_d               = '0;
+    check_d.valid         = return_valid && return_to_check;
+    check_d.set           = err_d.set;
+    check_d.way           = err_d.way;
+    check_d.corrected     = err_d.etype == ERR_DATA_CE;
+    check_d.uncorrectable = err_d.etype == ERR_DATA_UE;
+    check_d.syndrome      = err_d.syndrome;
+    if (return_to_check) err_d = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_q <= '0;
+      err_q   <= '0;
+      check_q <= '0;
     end else begin
-      err_q <= err_d;
+      err_q   <= err_d;
+      check_q <= check_d;
     end
   end
 
-  assign err_o = err_q;
+  assign err_o   = err_q;
+  assign check_o = check_q;
 
   // ===========================================================================
   // Assertions
@@ -424,7 +448,12 @@ module blr_data_array
   `BLR_ASSERT(BufferDataOnTime, write_stage2_valid_q |-> dbuf_rd_data_valid_i)
   `BLR_ASSERT(NoStrayBufferData, dbuf_rd_data_valid_i |-> write_stage2_valid_q)
   `BLR_ASSERT(LockedBankStillAsks, write_lock_q |-> bank_write_request[write_lock_bank_q])
+  `BLR_ASSERT(CheckNotBlocked, return_valid && return_to_check |-> !return_blocked)
+  `BLR_ASSERT(CheckOneOutcome, check_q.valid |-> !(check_q.corrected && check_q.uncorrectable))
+  `BLR_ASSERT(CheckSilent, check_q.valid |-> !err_q.valid)
   `BLR_COVER(CorrectedRead, err_q.valid && err_q.etype == ERR_DATA_CE)
+  `BLR_COVER(CheckCorrected, check_q.valid && check_q.corrected)
+  `BLR_COVER(CheckUncorrectable, check_q.valid && check_q.uncorrectable)
   `BLR_COVER(UncorrectableRead, err_q.valid && err_q.etype == ERR_DATA_UE)
   `BLR_COVER(BothOutputsBusy, dbuf_out_valid_q && wbb_out_valid_q)
   /* verilator lint_on SYNCASYNCNET */

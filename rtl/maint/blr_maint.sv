@@ -1,5 +1,5 @@
 // =============================================================================
-// blr_maint.sv : maintenance engine, initialization sweep, drain and flush
+// blr_maint.sv : maintenance engine, sweep, drain, flush and scrub
 // =============================================================================
 
 `include "blr_assert.svh"
@@ -42,7 +42,20 @@ module blr_maint
     output logic                  drain_done_o,
     input  logic                  flush_req_i,
     output logic                  flush_done_o,
-    input  logic                  init_req_i
+    input  logic                  init_req_i,
+
+    // Patrol scrub
+    input  logic                     scrub_en_i,
+    input  logic [SCRUB_INTVL_W-1:0] scrub_interval_i,
+    input  logic                     scrub_hold_i,
+    input  scrub_line_t              scrub_line_i,
+    input  scrub_check_t             scrub_check_i,
+    output err_report_t              scrub_err_o,
+
+    // Repair of a corrected line
+    output logic       repair_valid_o,
+    output line_addr_t repair_addr_o,
+    input  logic       repair_ready_i
 );
 
   localparam set_t LastSet = set_t'(SETS - 1);
@@ -128,7 +141,7 @@ module blr_maint
   logic [MAINT_SLOT_W-1:0] inflight_q;
   logic                    stop;
 
-  logic                    take, result_mine, revisit_push, slot_free;
+  logic                    take, take_job, take_scrub, result_mine, revisit_push, slot_free;
   logic                    load_fifo, load_walk;
   logic                    fifo_in_ready, fifo_out_valid, fifo_pop;
   set_t                    fifo_out_set;
@@ -146,7 +159,7 @@ module blr_maint
 
   assign circulating = (MAINT_SLOT_W + 2)'(fifo_count) + (MAINT_SLOT_W + 2)'(inflight_q) +
       (MAINT_SLOT_W + 2)'(offer_valid_q);
-  assign slot_free = !offer_valid_q || take;
+  assign slot_free = !offer_valid_q || take_job;
   assign load_fifo = slot_free && fifo_out_valid && !stop;
   assign load_walk = slot_free && !fifo_out_valid && walk_open_q && !stop &&
       (circulating < (MAINT_SLOT_W + 2)'(MAINT_SLOTS));
@@ -164,7 +177,7 @@ module blr_maint
       track_valid_q <= '0;
       track_set_q   <= '0;
     end else begin
-      track_valid_q <= {track_valid_q[PASS_LATENCY-2:0], take};
+      track_valid_q <= {track_valid_q[PASS_LATENCY-2:0], take_job};
       track_set_q   <= {track_set_q[PASS_LATENCY-2:0], offer_set_q};
     end
   end
@@ -210,11 +223,11 @@ module blr_maint
       end else if (load_walk) begin
         offer_valid_q <= 1'b1;
         offer_set_q   <= cursor_q;
-      end else if (take) begin
+      end else if (take_job) begin
         offer_valid_q <= 1'b0;
       end
 
-      inflight_q <= inflight_q + MAINT_SLOT_W'(take) - MAINT_SLOT_W'(result_mine);
+      inflight_q <= inflight_q + MAINT_SLOT_W'(take_job) - MAINT_SLOT_W'(result_mine);
     end
   end
 
@@ -273,6 +286,139 @@ module blr_maint
     end
   end
 
+
+  // ===========================================================================
+  // Patrol scrub walk
+  // ===========================================================================
+  // One scrub pass is in flight at a time. It reads the first valid way from
+  // the walk's way onwards, and the walk resumes after that way. A set with
+  // no line left costs one pass and no wait, so the wait between lines is
+  // spent only on lines read. A lap that finds no line waits once at the
+  // wrap, so an empty cache is not walked back to back.
+  scrub_state_e                     scrub_state_q;
+  set_t                             scrub_set_q;
+  way_t                             scrub_way_q;
+  logic         [SCRUB_INTVL_W-1:0] scrub_timer_q;
+  logic                             scrub_lap_found_q;
+  line_addr_t                       scrub_addr_q;
+  way_t                             scrub_line_way_q;
+  err_report_t                      scrub_err_q;
+
+  logic scrub_run, scrub_result, scrub_last_way, scrub_wrap, scrub_read;
+  set_t scrub_next_set;
+
+  assign scrub_run = scrub_en_i && init_done_q && !init_pending_q && (job_q != JOB_INIT) &&
+      !scrub_hold_i;
+  assign scrub_result = pass_result_i.valid && (pass_result_i.id == SCRUB_ID);
+  assign scrub_read = scrub_result && !pass_result_i.replay && pass_result_i.llc_hit;
+
+  // The walk leaves the set after the way just read, or at once when the
+  // pass found no line left in it.
+  assign scrub_last_way = !scrub_read || (pass_result_i.way == way_t'(WAYS - 1));
+  assign scrub_wrap = scrub_last_way && (scrub_set_q == LastSet);
+  assign scrub_next_set = scrub_wrap ? '0 : scrub_set_q + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_state_q     <= SCRUB_IDLE;
+      scrub_set_q       <= '0;
+      scrub_way_q       <= '0;
+      scrub_timer_q     <= '0;
+      scrub_lap_found_q <= 1'b0;
+      scrub_addr_q      <= '0;
+      scrub_line_way_q  <= '0;
+      scrub_err_q       <= '0;
+    end else begin
+      scrub_err_q <= '0;
+      if (scrub_timer_q != '0) scrub_timer_q <= scrub_timer_q - 1'b1;
+
+      unique case (scrub_state_q)
+        SCRUB_IDLE: begin
+          if (scrub_run && (scrub_timer_q == '0)) scrub_state_q <= SCRUB_OFFER;
+        end
+
+        SCRUB_OFFER: begin
+          if (take_scrub) scrub_state_q <= SCRUB_PASS;
+        end
+
+        // A replay or a busy way repeats the same position.
+        SCRUB_PASS: begin
+          if (scrub_result) begin
+            scrub_state_q <= SCRUB_IDLE;
+            if (scrub_read) begin
+              scrub_state_q     <= SCRUB_CHECK;
+              scrub_timer_q     <= scrub_interval_i;
+              scrub_addr_q      <= scrub_line_i.addr;
+              scrub_line_way_q  <= scrub_line_i.way;
+              scrub_lap_found_q <= !scrub_wrap;
+              scrub_way_q       <= scrub_last_way ? '0 : pass_result_i.way + 1'b1;
+              if (scrub_last_way) scrub_set_q <= scrub_next_set;
+            end else if (!pass_result_i.replay && !pass_result_i.revisit) begin
+              scrub_way_q <= '0;
+              scrub_set_q <= scrub_next_set;
+              if (scrub_wrap) begin
+                scrub_lap_found_q <= 1'b0;
+                if (!scrub_lap_found_q) scrub_timer_q <= scrub_interval_i;
+              end
+            end
+          end
+        end
+
+        // A corrected line is logged and sent for repair. An uncorrectable
+        // one is logged only, and its granule stays poisoned.
+        SCRUB_CHECK: begin
+          if (scrub_check_i.valid) begin
+            scrub_state_q <= scrub_check_i.corrected ? SCRUB_REPAIR : SCRUB_IDLE;
+            if (scrub_check_i.corrected || scrub_check_i.uncorrectable) begin
+              scrub_err_q.valid    <= 1'b1;
+              scrub_err_q.etype    <= scrub_check_i.corrected ? ERR_DATA_CE : ERR_DATA_UE;
+              scrub_err_q.addr     <= scrub_addr_q;
+              scrub_err_q.set      <= scrub_check_i.set;
+              scrub_err_q.way      <= scrub_check_i.way;
+              scrub_err_q.syndrome <= scrub_check_i.syndrome;
+            end
+          end
+        end
+
+        SCRUB_REPAIR: begin
+          if (repair_ready_i) scrub_state_q <= SCRUB_IDLE;
+        end
+
+        default: scrub_state_q <= SCRUB_IDLE;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Port to the pick
+  // ===========================================================================
+  // Job passes go first. A scrub pass that has waited SCRUB_PATIENCE cycles
+  // goes ahead of the next job pass. A pass on the port stays there until
+  // the pick takes it.
+  logic                        scrub_offer, show_scrub, urgent;
+  logic                        locked_q, locked_scrub_q;
+  logic [SCRUB_PATIENCE_W-1:0] patience_q;
+
+  assign scrub_offer = scrub_state_q == SCRUB_OFFER;
+  assign urgent = patience_q == SCRUB_PATIENCE_W'(SCRUB_PATIENCE);
+  assign show_scrub = locked_q ? locked_scrub_q :
+      (scrub_offer && !scrub_hold_i && (!offer_valid_q || urgent));
+  assign take_job = take && !show_scrub;
+  assign take_scrub = take && show_scrub;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locked_q       <= 1'b0;
+      locked_scrub_q <= 1'b0;
+      patience_q     <= '0;
+    end else begin
+      locked_q       <= maint_pick_valid_o && !maint_pick_ready_i;
+      locked_scrub_q <= show_scrub;
+      if (!scrub_offer || take_scrub) patience_q <= '0;
+      else if (!urgent) patience_q <= patience_q + 1'b1;
+    end
+  end
+
   // ===========================================================================
   // Outputs
   // ===========================================================================
@@ -283,9 +429,18 @@ module blr_maint
     maint_pick_o.id     = maint_id(walk_q.sel);
     maint_pick_o.addr   = addr_of(walk_q.arg, offer_set_q);
     maint_pick_o.opcode = REQ_READ_SHARED;
+    if (show_scrub) begin
+      maint_pick_o.valid = scrub_offer;
+      maint_pick_o.kind  = PASS_SCRUB;
+      maint_pick_o.id    = SCRUB_ID;
+      maint_pick_o.addr  = addr_of(tag_t'(scrub_way_q), scrub_set_q);
+    end
   end
 
-  assign maint_pick_valid_o = offer_valid_q;
+  assign maint_pick_valid_o = show_scrub ? scrub_offer : offer_valid_q;
+  assign scrub_err_o        = scrub_err_q;
+  assign repair_valid_o     = scrub_state_q == SCRUB_REPAIR;
+  assign repair_addr_o      = scrub_addr_q;
   assign init_done_o        = init_done_q;
   assign maint_busy_o       = (job_q == JOB_SW) || (job_q == JOB_DRAIN) || (job_q == JOB_FLUSH);
   assign sw_busy_o          = job_q == JOB_SW;
@@ -303,8 +458,9 @@ module blr_maint
               maint_pick_valid_o && !maint_pick_ready_i |=> maint_pick_valid_o && $stable
               (maint_pick_o))
   `BLR_ASSERT(PickIdUnowned, maint_pick_valid_o |-> maint_pick_o.id >= HOME_ID_W'(HOME_IDS))
-  `BLR_ASSERT(PickSetMatches, maint_pick_valid_o |-> set_of(maint_pick_o.addr) == offer_set_q)
-  `BLR_ASSERT(PickOnlyInJob, maint_pick_valid_o |-> job_q != JOB_NONE)
+  `BLR_ASSERT(PickSetMatches, maint_pick_valid_o |->
+                             set_of(maint_pick_o.addr) == (show_scrub ? scrub_set_q : offer_set_q))
+  `BLR_ASSERT(PickOnlyInJob, maint_pick_valid_o && !show_scrub |-> job_q != JOB_NONE)
   `BLR_ASSERT(RevisitAccepted, revisit_push |-> fifo_in_ready)
   `BLR_ASSERT(ResultHasPass, result_mine |-> inflight_q != '0)
   `BLR_ASSERT(CirculationBound, circulating <= (MAINT_SLOT_W + 2)'(MAINT_SLOTS))
@@ -315,6 +471,25 @@ module blr_maint
   `BLR_ASSERT(FlushDoneHeld, flush_done_o && flush_req_i |=> flush_done_o || !flush_req_i)
   `BLR_ASSERT(NoInitPassAfterSweep, init_done_o |-> !(maint_pick_valid_o &&
                                                      maint_pick_o.kind == PASS_INIT))
+  `BLR_ASSERT(ScrubOfferHeld, scrub_offer && !take_scrub |=> scrub_offer)
+  `BLR_ASSERT(ScrubShownOnlyOffered, show_scrub |-> scrub_offer)
+  `BLR_ASSERT(ScrubResultExpected, scrub_result |-> scrub_state_q == SCRUB_PASS)
+  `BLR_ASSERT(ScrubLineWithRead, scrub_line_i.valid |-> scrub_read)
+  `BLR_ASSERT(ScrubLineInSet, scrub_read |-> set_of(scrub_line_i.addr) == scrub_set_q &&
+                                            scrub_line_i.way == pass_result_i.way &&
+                                            pass_result_i.way >= scrub_way_q)
+  `BLR_ASSERT(ScrubCheckExpected, scrub_check_i.valid |-> scrub_state_q == SCRUB_CHECK)
+  `BLR_ASSERT(ScrubCheckMatches, scrub_check_i.valid |-> scrub_check_i.way == scrub_line_way_q &&
+                                                      scrub_check_i.set == set_of(scrub_addr_q))
+  `BLR_ASSERT(ScrubNotInSweep, maint_pick_valid_o && maint_pick_o.kind == PASS_SCRUB |->
+                               init_done_o)
+  `BLR_ASSERT(RepairHeld, repair_valid_o && !repair_ready_i |=> repair_valid_o && $stable
+                          (repair_addr_o))
+  `BLR_ASSERT(ScrubErrorIsData, scrub_err_o.valid |-> scrub_err_o.etype inside {ERR_DATA_CE,
+                                                                                 ERR_DATA_UE})
+  `BLR_COVER(ScrubUrgent, take_scrub && offer_valid_q)
+  `BLR_COVER(ScrubRepairWaits, repair_valid_o && !repair_ready_i)
+  `BLR_COVER(ScrubWrapped, scrub_result && scrub_wrap && !pass_result_i.replay)
   `BLR_COVER(SweepFinished, init_done_o && !$past(init_done_o))
   `BLR_COVER(RevisitUsed, load_fifo)
   `BLR_COVER(SoftwareDone, maint_done_o)

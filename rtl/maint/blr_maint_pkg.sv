@@ -18,6 +18,10 @@ package blr_maint_pkg;
   localparam int unsigned FLUSH_SETTLE = 3;
   localparam int unsigned FLUSH_SETTLE_W = $clog2(FLUSH_SETTLE + 1);
 
+  // Cycles a scrub pass waits behind job passes before it goes first
+  localparam int unsigned SCRUB_PATIENCE = 32;
+  localparam int unsigned SCRUB_PATIENCE_W = $clog2(SCRUB_PATIENCE + 1);
+
   typedef enum logic [2:0] {
     JOB_NONE  = 3'd0,
     JOB_INIT  = 3'd1,
@@ -25,6 +29,14 @@ package blr_maint_pkg;
     JOB_DRAIN = 3'd3,
     JOB_FLUSH = 3'd4
   } maint_job_e;
+
+  typedef enum logic [2:0] {
+    SCRUB_IDLE   = 3'd0,
+    SCRUB_OFFER  = 3'd1,
+    SCRUB_PASS   = 3'd2,
+    SCRUB_CHECK  = 3'd3,
+    SCRUB_REPAIR = 3'd4
+  } scrub_state_e;
 
   // A walk visits the sets from first to last with one selection
   typedef struct packed {

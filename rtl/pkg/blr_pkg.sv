@@ -414,7 +414,8 @@ package blr_pkg;
   typedef enum logic [1:0] {
     BANK_READ_DBUF = 2'd0,
     BANK_READ_WBB  = 2'd1,
-    BANK_WRITE     = 2'd2
+    BANK_WRITE     = 2'd2,
+    BANK_CHECK     = 2'd3
   } bank_op_e;
 
   typedef struct packed {
@@ -570,6 +571,28 @@ package blr_pkg;
   function automatic logic [HOME_ID_W-1:0] maint_id(input maint_sel_e sel);
     return HOME_ID_W'(HOME_IDS) + HOME_ID_W'(sel);
   endfunction
+
+  // Patrol scrub. Its passes take the home ID after the maintenance
+  // selections, and the tag field of the pass address holds the first way
+  // that the pass may read.
+  localparam logic [HOME_ID_W-1:0] SCRUB_ID = HOME_ID_W'(HOME_IDS + MAINT_SELS);
+
+  // Line whose check read a scrub pass queued, from P5
+  typedef struct packed {
+    logic       valid;
+    line_addr_t addr;
+    way_t       way;
+  } scrub_line_t;
+
+  // Outcome of a check read, from the data array's decoders
+  typedef struct packed {
+    logic       valid;
+    set_t       set;
+    way_t       way;
+    logic       corrected;
+    logic       uncorrectable;
+    logic [7:0] syndrome;
+  } scrub_check_t;
 
   localparam int unsigned QUOTA_W       = 17;
   localparam int unsigned SCRUB_INTVL_W = 24;

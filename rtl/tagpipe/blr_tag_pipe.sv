@@ -66,6 +66,9 @@ module blr_tag_pipe
     // Back-invalidation
     output bi_create_t bi_create_o,
 
+    // Line of a scrub check read
+    output scrub_line_t scrub_line_o,
+
     // Occupancy and bandwidth
     output logic              occ_inc_valid_o,
     output logic [PART_W-1:0] occ_inc_part_o,
@@ -379,6 +382,7 @@ module blr_tag_pipe
 
     bi_create_o           = out.bi;
     bi_create_o.wbb_idx   = out.wbb_rsv[WBB_LANE_BI].valid ? bi_entry : '0;
+    scrub_line_o          = out.scrub;
 
     occ_inc_valid_o       = out.held.occ_inc;
     occ_inc_part_o        = out.held.occ_inc_part;
@@ -475,6 +479,8 @@ module blr_tag_pipe
               !(wbb_fresh[0] && wbb_fresh[1]) || (wbb_rsv_o[0].idx != wbb_rsv_o[1].idx))
   `BLR_ASSERT(a_bi_offered, !bi_create_o.valid || (bi_free_q && (bi_create_o.id == bi_free_idx_q)))
   `BLR_ASSERT(a_bank_lane_idle, !bank_cmd_valid_o[1])
+  `BLR_ASSERT(a_scrub_line_has_check,
+              scrub_line_o.valid == (bank_cmd_valid_o[0] && (bank_cmd_o[0].op == BANK_CHECK)))
 
   // A replayed pass has no side effect.
   `BLR_ASSERT(a_replay_silent, !(replay_out && side_effect))

@@ -46,7 +46,7 @@ module blr_tag_pipe_decide
   // ===========================================================================
   // Request decode
   // ===========================================================================
-  logic is_req, is_init, is_clear, is_maint, is_later;
+  logic is_req, is_init, is_clear, is_maint, is_scrub, is_later;
   logic is_rs, is_ru, is_cu, is_wb, is_ev, is_wu, is_sw;
   logic [CLUSTERS-1:0] req_vec, tgt_vec;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -59,7 +59,8 @@ module blr_tag_pipe_decide
   assign is_init = pass_i.kind == PASS_INIT;
   assign is_clear = pass_i.kind == PASS_STASH_CLEAR;
   assign is_maint = pass_i.kind == PASS_MAINT;
-  assign is_later = !(is_req || is_init || is_clear || is_maint);
+  assign is_scrub = pass_i.kind == PASS_SCRUB;
+  assign is_later = !(is_req || is_init || is_clear || is_maint || is_scrub);
 
   assign is_rs = is_req && (pass_i.opcode == REQ_READ_SHARED);
   assign is_ru = is_req && (pass_i.opcode == REQ_READ_UNIQUE);
@@ -495,6 +496,45 @@ module blr_tag_pipe_decide
   end
 
   // ===========================================================================
+  // Scrub read
+  // ===========================================================================
+  // A scrub pass checks the lowest valid way from the first way named in its
+  // address. Gated ways hold no line and are never read. A busy way is left
+  // for a revisit, because the transaction that holds it may be writing it.
+  way_t scrub_first, s_way;
+  way_vec_t s_select, s_onehot;
+  logic s_found, s_busy, s_read;
+  tag_entry_t s_entry;
+
+  assign scrub_first = maint_arg[WAY_W-1:0];
+
+  always_comb begin
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      s_select[w] = is_scrub && lookup_i.tag[w].valid && !gated_ways_i[w] &&
+          (way_t'(w) >= scrub_first);
+    end
+  end
+
+  blr_prio_enc #(
+      .N(WAYS)
+  ) u_scrub_way (
+      .in_i    (s_select),
+      .onehot_o(s_onehot),
+      .index_o (s_way),
+      .valid_o (s_found)
+  );
+
+  always_comb begin
+    s_entry = '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      if (s_onehot[w]) s_entry = s_entry | lookup_i.tag[w];
+    end
+  end
+
+  assign s_busy = s_found && ((s_onehot & ctx_i.busy) != '0);
+  assign s_read = s_found && !s_busy;
+
+  // ===========================================================================
   // Replay
   // ===========================================================================
   logic replay, complete;
@@ -505,7 +545,7 @@ module blr_tag_pipe_decide
     wake   = RES_NONE;
     if (pass_i.kill || hit_busy) wake = RES_SET_BUSY;
     else if (is_later) wake = RES_NONE;
-    else if (need_bank && !bankq_free_i[bank]) wake = RES_BANK_Q;
+    else if ((need_bank || (is_scrub && s_read)) && !bankq_free_i[bank]) wake = RES_BANK_Q;
     else if (need_snp && !snp_q_free_i) wake = RES_SNP_Q;
     else if (need_mem && (mem_rd_free_i == '0)) wake = RES_MEM_RD;
     else if (!wbb_ok) wake = RES_WBB;
@@ -685,6 +725,19 @@ module blr_tag_pipe_decide
       effect_o.bw_wr = complete && m_take && m_dirty;
       effect_o.bw_wr_part = m_entry.part;
     end
+
+    // Scrub pass
+    if (is_scrub) begin
+      effect_o.result.llc_hit = complete && s_read;
+      effect_o.result.way     = (complete && s_found) ? s_way : '0;
+      effect_o.result.revisit = complete && s_busy;
+      effect_o.bank_valid     = complete && s_read;
+      effect_o.bank_cmd.op    = BANK_CHECK;
+      effect_o.bank_cmd.way   = s_way;
+      effect_o.scrub.valid    = complete && s_read;
+      effect_o.scrub.addr     = addr_of(s_entry.tag, pass_i.set);
+      effect_o.scrub.way      = s_way;
+    end
   end
 
   // ===========================================================================
@@ -703,6 +756,9 @@ module blr_tag_pipe_decide
   `BLR_COVER(c_maint_wbb_short, complete && m_found && !m_take)
   `BLR_COVER(c_flush_bi_to_llc, complete && f_take && f_to_llc)
   `BLR_COVER(c_flush_bi_wbb, complete && f_take && f_wbb && m_take && m_dirty)
+  `BLR_COVER(c_scrub_read, complete && is_scrub && s_read)
+  `BLR_COVER(c_scrub_busy_way, complete && is_scrub && s_busy)
+  `BLR_COVER(c_scrub_bank_short, valid_i && is_scrub && s_read && wake == RES_BANK_Q)
 
   `BLR_ASSERT(a_y_onehot, !valid_i || is_init || $onehot0(y_llc))
   `BLR_ASSERT(
@@ -712,6 +768,13 @@ module blr_tag_pipe_decide
   `BLR_ASSERT(a_maint_sel_known, !(valid_i && is_maint) || (32'(maint_sel) < MAINT_SELS))
   `BLR_ASSERT(a_maint_no_request_effect,
               !(valid_i && is_maint) || !(alloc || need_bi || need_snp || need_mem))
+  `BLR_ASSERT(a_scrub_no_request_effect,
+              !(valid_i && is_scrub) || !(alloc || need_bi || need_snp || need_mem || sf_line_write ||
+                                          m_take || f_take))
+  `BLR_ASSERT(a_scrub_way_legal,
+              !(complete && is_scrub && s_read) || ((s_onehot & (ctx_i.busy | gated_ways_i)) == '0))
+  `BLR_ASSERT(a_scrub_from_first_way,
+              !(complete && is_scrub && s_found) || (s_way >= scrub_first))
   `BLR_ASSERT(a_read_from_cluster,
               !(valid_i && (is_rs || is_ru || is_cu || is_wb || is_ev)) || payload.src_is_cluster)
 

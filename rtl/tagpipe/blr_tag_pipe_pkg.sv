@@ -82,6 +82,7 @@ package blr_tag_pipe_pkg;
     logic                      evict;
     err_report_t               tag_report;
     err_report_t               sf_report;
+    scrub_line_t               scrub;
   } effect_t;
 
   localparam int unsigned WBB_LANE_LINE = 0;

@@ -117,7 +117,8 @@ module blr_slice
   localparam int unsigned ErrSnoop   = ErrTagPipe + 2;
   localparam int unsigned ErrData    = ErrSnoop + 1;
   localparam int unsigned ErrMemPort = ErrData + 1;
-  localparam int unsigned ErrPorts   = ErrMemPort + MEM_ERR_PORTS;
+  localparam int unsigned ErrScrub   = ErrMemPort + MEM_ERR_PORTS;
+  localparam int unsigned ErrPorts   = ErrScrub + 1;
 
   // ===========================================================================
   // Reset
@@ -166,6 +167,13 @@ module blr_slice
   logic                                       maint_flush_done;
   logic                                       maint_init_req;
   logic                                       maint_sw_busy;
+
+  // Patrol scrub
+  scrub_line_t                                scrub_line;
+  scrub_check_t                               scrub_check;
+  logic                                       scrub_repair_valid;
+  line_addr_t                                 scrub_repair_addr;
+  logic                                       scrub_repair_ready;
 
   // Clocks, sleep and gates
   logic                                       core_clk;
@@ -487,8 +495,26 @@ module blr_slice
       .drain_done_o      (maint_drain_done),
       .flush_req_i       (maint_flush_req),
       .flush_done_o      (maint_flush_done),
-      .init_req_i        (maint_init_req)
+      .init_req_i        (maint_init_req),
+      .scrub_en_i        (scrub_en),
+      .scrub_interval_i  (scrub_interval),
+      .scrub_hold_i      (pick_block),
+      .scrub_line_i      (scrub_line),
+      .scrub_check_i     (scrub_check),
+      .scrub_err_o       (err_report[ErrScrub]),
+      .repair_valid_o    (scrub_repair_valid),
+      .repair_addr_o     (scrub_repair_addr),
+      .repair_ready_i    (scrub_repair_ready)
   );
+
+  // The tracker table's repair source is not connected in this build, so a
+  // corrected line holds the scrub at its repair request.
+  assign scrub_repair_ready = 1'b0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_repair;
+  assign unused_repair = ^{scrub_repair_valid, scrub_repair_addr};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Ingress
@@ -651,6 +677,7 @@ module blr_slice
       .wbb_rsv_o          (wbb_rsv),
       .wbb_rsv_idx_i      (wbb_rsv_idx),
       .bi_create_o        (bi_create),
+      .scrub_line_o       (scrub_line),
       .occ_inc_valid_o    (occ_inc_valid),
       .occ_inc_part_o     (occ_inc_part),
       .occ_dec_valid_o    (occ_dec_valid),
@@ -759,6 +786,7 @@ module blr_slice
       .rd_done_o           (rd_done_bank),
       .wr_done_o           (wr_done_bank),
       .err_o               (err_report[ErrData]),
+      .check_o             (scrub_check),
       .sleep_idle_i        (sleep_idle),
       .bank_wake_i         (bank_wake),
       .group_gate_i        (data_group_gate),
@@ -939,7 +967,7 @@ module blr_slice
   // ===========================================================================
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_status;
-  assign unused_status = ^{alloc_id, scrub_en, scrub_interval, part_at_quota, ev_retire,
+  assign unused_status = ^{alloc_id, part_at_quota, ev_retire,
                            ev_bi_create, bank_asleep, dat_wr_done, egr_rd_data_valid,
                            mem_dbuf_rd_data_valid};
   /* verilator lint_on UNUSEDSIGNAL */

@@ -98,6 +98,7 @@ package tagpipe_tb_pkg;
     bit                rd_hit,          rd_miss, wr_hit, wr_miss, evict, replay;
     err_report_t       tag_err;
     err_report_t       sf_err;
+    scrub_line_t       scrub;
     bit                y_way_excluded;
     bit                lost_valid_line;
   } expect_t;
@@ -205,6 +206,8 @@ package tagpipe_tb_pkg;
       tag_t marg;
       ways_t m_vec, f_vec;
       int m_way, f_slot, f_way;
+      bit is_scrub, s_busy, s_read;
+      int s_way;
 
       e = '{default: '0};
       foreach (e.tag_row[w]) begin
@@ -238,7 +241,8 @@ package tagpipe_tb_pkg;
       is_init  = p.pick.kind == PASS_INIT;
       is_clear = p.pick.kind == PASS_STASH_CLEAR;
       is_maint = p.pick.kind == PASS_MAINT;
-      later    = !(is_req || is_init || is_clear || is_maint);
+      is_scrub = p.pick.kind == PASS_SCRUB;
+      later    = !(is_req || is_init || is_clear || is_maint || is_scrub);
       rs = is_req && p.pick.opcode == REQ_READ_SHARED;
       ru = is_req && p.pick.opcode == REQ_READ_UNIQUE;
       cu = is_req && p.pick.opcode == REQ_CLEAN_UNIQUE;
@@ -379,6 +383,16 @@ package tagpipe_tb_pkg;
       wr_llc = hit_write || alloc;
       wr_wbb = uses_data && !llc_hit && !alloc && line_dirty;
 
+      // Scrub: the first valid way that is not gated, from the way in the
+      // address's tag field; a busy way is left for the revisit
+      s_way = -1;
+      if (is_scrub) begin
+        for (int w = WAYS - 1; w >= int'(tag_of(p.pick.addr) % WAYS); w--)
+        if (tag[w].valid && !p.gated[w]) s_way = w;
+      end
+      s_busy = s_way >= 0 && p.busy[s_way];
+      s_read = s_way >= 0 && !s_busy;
+
       // Resources, as offered net of the pass in P5
       bank = int'(bank_of(set_t'(s)));
       need_wbb_line = ((wr_wbb && !p.mem.hit) || vict_dirty) ? 1 : 0;
@@ -392,7 +406,7 @@ package tagpipe_tb_pkg;
       wake = RES_NONE;
       if (p.killed || (hit_write && p.busy[hit_way])) wake = RES_SET_BUSY;
       else if (later) wake = RES_NONE;
-      else if (((src == SRC_LLC) || vict_dirty) && !p.bankq_free[bank]) wake = RES_BANK_Q;
+      else if (((src == SRC_LLC) || vict_dirty || s_read) && !p.bankq_free[bank]) wake = RES_BANK_Q;
       else if (snp_targets != 0 && !p.snp_q_free) wake = RES_SNP_Q;
       else if ((src == SRC_MEM || src == SRC_WBB) && p.mem_rd_free == 0) wake = RES_MEM_RD;
       else if ((need_wbb_line + need_wbb_bi == 2 && second < 0) ||
@@ -472,6 +486,11 @@ package tagpipe_tb_pkg;
         e.result.stash_snp         = stash;
       end
       if (!is_init) e.result.err_fatal = any_ue;
+      if (is_scrub) begin
+        e.result.llc_hit = s_read;
+        e.result.way     = (s_way >= 0) ? way_t'(s_way) : '0;
+        e.result.revisit = s_busy;
+      end
 
       // Tag row
       for (int w = 0; w < WAYS; w++) begin
@@ -522,6 +541,18 @@ package tagpipe_tb_pkg;
         e.bank_cmd.way     = (src == SRC_LLC) ? way_t'(hit_way) : way_t'(victim);
         e.bank_cmd.id      = p.pick.id;
         e.bank_cmd.wbb_idx = (src == SRC_LLC) ? '0 : p.given_idx[0];
+      end
+
+      if (s_read) begin
+        e.bank_valid       = BANKS'(1) << bank;
+        e.bank_cmd.op      = BANK_CHECK;
+        e.bank_cmd.row     = row_of(set_t'(s));
+        e.bank_cmd.way     = way_t'(s_way);
+        e.bank_cmd.id      = p.pick.id;
+        e.bank_cmd.wbb_idx = '0;
+        e.scrub.valid      = 1;
+        e.scrub.addr       = addr_of(tag[s_way].tag, set_t'(s));
+        e.scrub.way        = way_t'(s_way);
       end
 
       if (m_take && m_dirty) begin

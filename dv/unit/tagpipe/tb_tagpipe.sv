@@ -50,6 +50,7 @@ module tb_tagpipe;
   wbb_lane_t [WBB_LANES-1:0] wbb_rsv;
   logic [WBB_LANES-1:0][WBB_W-1:0] wbb_rsv_idx;
   bi_create_t bi_create;
+  scrub_line_t scrub_line;
   logic occ_inc_valid, occ_dec_valid, bw_rd_valid, bw_wr_valid;
   logic [PART_W-1:0] occ_inc_part, occ_dec_part, bw_rd_part, bw_wr_part;
   logic evt_rd_hit, evt_rd_miss, evt_wr_hit, evt_wr_miss, evt_evict, evt_bi, evt_replay;
@@ -96,6 +97,7 @@ module tb_tagpipe;
       .wbb_rsv_o        (wbb_rsv),
       .wbb_rsv_idx_i    (wbb_rsv_idx),
       .bi_create_o      (bi_create),
+      .scrub_line_o     (scrub_line),
       .occ_inc_valid_o  (occ_inc_valid),
       .occ_inc_part_o   (occ_inc_part),
       .occ_dec_valid_o  (occ_dec_valid),
@@ -272,6 +274,7 @@ module tb_tagpipe;
   int n_pass, n_replay, n_kill, n_hit, n_miss, n_bi, n_bi_llc, n_ce, n_ue, n_evict;
   int n_dirty_victim, n_y_excluded, n_fwd, n_wbb_line, n_no_alloc;
   int n_maint, n_maint_line, n_maint_dirty, n_maint_bi, n_maint_revisit;
+  int n_scrub, n_scrub_read, n_scrub_revisit, n_scrub_none;
   int wake_count[8];
   int bw_rd_model[PARTS], bw_wr_model[PARTS];
   int lost_lines;
@@ -382,6 +385,8 @@ module tb_tagpipe;
     end
     `CHECK_EQ("bi_create.valid", bi_create.valid, e.bi.valid)
     if (e.bi.valid) `CHECK_EQ("bi_create", bi_create, e.bi)
+    `CHECK_EQ("scrub_line.valid", scrub_line.valid, e.scrub.valid)
+    if (e.scrub.valid) `CHECK_EQ("scrub_line", scrub_line, e.scrub)
 
     // Occupancy, bandwidth and events
     `CHECK_EQ("occ_inc_valid", occ_inc_valid, e.occ_inc)
@@ -423,6 +428,12 @@ module tb_tagpipe;
       if (!e.replay && e.occ_dec) n_maint_line++;
       if (!e.replay && e.bw_wr) n_maint_dirty++;
       if (!e.replay && e.bi.valid) n_maint_bi++;
+    end
+    if (rec.pick.kind == PASS_SCRUB) begin
+      n_scrub++;
+      if (!e.replay && e.scrub.valid) n_scrub_read++;
+      if (!e.replay && e.result.revisit) n_scrub_revisit++;
+      if (!e.replay && !e.result.llc_hit && !e.result.revisit) n_scrub_none++;
     end
     if (e.replay) begin
       n_replay++;
@@ -801,6 +812,10 @@ module tb_tagpipe;
       sel = maint_sel_e'($urandom_range(int'(MSEL_LINE), int'(MSEL_GROUPS)));
       item.id = maint_id(sel);
       if (sel != MSEL_LINE) item.addr = addr_of(tag_t'($urandom_range(15)), set_t'(s));
+    end
+    if (item.kind == PASS_SCRUB) begin
+      item.id   = SCRUB_ID;
+      item.addr = addr_of(tag_t'($urandom_range(15)), set_t'(s));
     end
     r = $urandom_range(99);
     if (r < 30) item.opcode = REQ_READ_SHARED;
@@ -1227,6 +1242,115 @@ module tb_tagpipe;
     settle(10);
   endtask
 
+  // ===========================================================================
+  // Scrub passes
+  // ===========================================================================
+  function automatic int push_scrub(int s, int first_way);
+    int label;
+    label = push(PASS_SCRUB, addr_of(tag_t'(first_way), set_t'(s)), REQ_READ_SHARED, '0);
+    plan[$].id = SCRUB_ID;
+    return label;
+  endfunction
+
+  function automatic bit scrub_read(int label, int way);
+    return seen(label) && !observed[label].replay && observed[label].result.llc_hit &&
+        observed[label].scrub.valid && int'(observed[label].result.way) == way &&
+        observed[label].bank_cmd.op == BANK_CHECK && int'(observed[label].bank_cmd.way) == way;
+  endfunction
+
+  function automatic bit scrub_none(int label);
+    return seen(label) && !observed[label].replay && !observed[label].result.llc_hit &&
+        !observed[label].result.revisit && observed[label].bank_valid == '0;
+  endfunction
+
+  task automatic test_scrub();
+    int s, t, label, first, lines_read;
+    bank_t b;
+    busy_t hold;
+    s = pool_sets[0];
+    t = pool_sets[1];
+    b = bank_of(set_t'(s));
+
+    // Six lines in ways 0 to 5, the first two written back dirty
+    for (int i = 0; i < 6; i++) begin
+      void'(push(PASS_REQ, line(s, i), (i < 2) ? REQ_WRITE_BACK : REQ_READ_UNIQUE,
+                 from_cluster(i, i % 2)));
+      settle(12);
+    end
+
+    // A walk over the set reads each line once, in way order, then finds none
+    first = 0;
+    lines_read = 0;
+    do begin
+      label = push_scrub(s, first);
+      settle(12);
+      if (seen(label) && observed[label].result.llc_hit) begin
+        require(observed[label].scrub.addr == line(s, int'(observed[label].result.way)),
+                "scrub line address is the way's line");
+        lines_read++;
+        first = int'(observed[label].result.way) + 1;
+      end
+    end while (lines_read < 16 && first < WAYS && seen(label) && observed[label].result.llc_hit);
+    require(lines_read == 6, "the walk read the six lines of the set");
+    require(scrub_none(label), "no line after the last");
+    label = push_scrub(t, 0);
+    settle(12);
+    require(scrub_none(label), "an empty set has nothing to read");
+
+    // A way held by a live transaction is left for a revisit
+    hold = '{valid: 1, set: s, way: 2, release_at: cycle + 100000};
+    busy.push_back(hold);
+    label = push_scrub(s, 2);
+    settle(12);
+    require(seen(label) && observed[label].result.revisit && int'(observed[label].result.way) == 2 &&
+            observed[label].bank_valid == '0, "busy way revisited, not read");
+    for (int i = busy.size() - 1; i >= 0; i--) if (busy[i].set == s && busy[i].way == 2) busy.delete(i);
+    label = push_scrub(s, 2);
+    settle(12);
+    require(scrub_read(label, 2), "the way is read once free");
+
+    // Gated ways are skipped
+    gated_ways = 16'h000f;
+    settle(2);
+    label = push_scrub(s, 0);
+    settle(12);
+    require(scrub_read(label, 4), "group 0 gated, way 4 read");
+    gated_ways = '0;
+    settle(2);
+
+    // No bank-queue slot: replayed
+    hold_resources = 1;
+    bank_occ[b] = bank_cap[b];
+    settle(2);
+    label = push_scrub(s, 1);
+    settle(12);
+    require(seen(label) && observed[label].replay && observed[label].result.wake_res == RES_BANK_Q,
+            "scrub read replayed for the bank queue");
+    bank_occ[b] = 0;
+    hold_resources = 0;
+
+    // Tag and SF single-bit errors in the row are corrected and rewritten
+    inject(s, 1, 1, 3);
+    inject(s, 0, 1, 1);
+    label = push_scrub(s, 0);
+    settle(12);
+    require(scrub_read(label, 0) && observed[label].tag_we && observed[label].sf_we &&
+            observed[label].tag_err.etype == ERR_TAG_CE && observed[label].sf_err.etype == ERR_SF_CE,
+            "row errors corrected and rewritten by a scrub pass");
+    label = push_scrub(s, 0);
+    settle(12);
+    require(scrub_read(label, 0) && !observed[label].tag_we && !observed[label].sf_we &&
+            !observed[label].tag_err.valid, "a clean row is not rewritten");
+
+    // A double-bit tag error makes the way invalid, so the next way is read
+    inject(s, 1, 2, 0);
+    label = push_scrub(s, 0);
+    settle(12);
+    require(scrub_read(label, 1) && observed[label].result.err_fatal &&
+            observed[label].tag_err.etype == ERR_TAG_UE, "uncorrectable way skipped and reported");
+    require(n_scrub_read > 0 && n_scrub_revisit > 0 && n_scrub_none > 0, "scrub outcomes seen");
+  endtask
+
   // Runs one selection on a set until a pass leaves nothing to revisit
   task automatic maint_until_done(maint_sel_e sel, tag_t arg, int s, output int passes);
     int label;
@@ -1331,6 +1455,7 @@ module tb_tagpipe;
     if (p_later >= 10) begin
       require(n_maint_line > 0 && n_maint_dirty > 0, "maintenance passes cleaning dirty lines");
       require(n_maint_bi > 0 && n_maint_revisit > 0, "flush BIs and revisits");
+      require(n_scrub_read > 0 && n_scrub_none > 0, "scrub reads and scrub passes with no line");
     end
   endtask
 
@@ -1439,6 +1564,7 @@ module tb_tagpipe;
       "tagpipe_quota_mask": test_quota_mask();
       "tagpipe_ecc": test_ecc();
       "tagpipe_maint": test_maint();
+      "tagpipe_scrub": test_scrub();
       "tagpipe_random": begin
         random_knobs();
         test_random(cycles);
@@ -1493,6 +1619,8 @@ module tb_tagpipe;
     $display("RESULT bi %0d bi_to_llc %0d y_way_excluded %0d", n_bi, n_bi_llc, n_y_excluded);
     $display("RESULT maint %0d lines %0d dirty %0d bi %0d revisit %0d", n_maint, n_maint_line,
              n_maint_dirty, n_maint_bi, n_maint_revisit);
+    $display("RESULT scrub %0d read %0d revisit %0d none %0d", n_scrub, n_scrub_read,
+             n_scrub_revisit, n_scrub_none);
     $display("RESULT ce %0d ue %0d wbb_forward %0d wbb_line %0d no_alloc %0d", n_ce, n_ue, n_fwd,
              n_wbb_line, n_no_alloc);
     $display("RESULT wakes set_busy %0d bank_q %0d snp_q %0d mem_rd %0d wbb %0d bi %0d none %0d",
