@@ -214,7 +214,8 @@ command.
 
 Every bank has an in-order queue of 8 ``bank_cmd_t`` entries. P5 may queue up
 to two reads per pass, both to the bank of the pass (``BANK_READ_DBUF`` and
-``BANK_READ_WBB``, in slot order). The tracker table queues ``BANK_WRITE`` on a
+``BANK_READ_WBB``, in slot order). A scrub pass queues one ``BANK_CHECK`` read
+in slot 0. The tracker table queues ``BANK_WRITE`` on a
 valid/ready port per bank. Commands that enter in one cycle take queue order
 P5 slot 0, P5 slot 1, then the write. ``bankq_free_o[b]`` is high when bank
 ``b`` can take both P5 slots in the next cycle, counting the P5 commands that
@@ -226,9 +227,10 @@ codeword is in the wrapper's output flop two cycles after the access and
 enters a 3-entry return buffer. One line per cycle leaves the four return
 buffers, round robin, is decoded, and is registered towards its destination:
 the data buffer write port (``FILL_ARRAY``, all byte enables set) for
-``BANK_READ_DBUF``, or the WBB fill port for ``BANK_READ_WBB``. A read is
-issued only when its bank's return buffer has room for it and every read
-already in flight.
+``BANK_READ_DBUF``, or the WBB fill port for ``BANK_READ_WBB``. The line of a
+``BANK_CHECK`` goes nowhere, so it never waits for an output register, and only
+its decode outcome leaves the array. A read is issued only when its bank's
+return buffer has room for it and every read already in flight.
 
 A write leaves the queue head in the cycle the data buffer accepts its read
 request (cycle T). The line arrives in cycle T+2, is encoded, and is written to
@@ -246,7 +248,8 @@ The completion pulses follow the timing below.
      - Timing
    * - ``rd_done_o[b]``
      - Cycle after the data buffer accepted the line of a ``BANK_READ_DBUF``
-       from bank ``b``. No pulse is given for ``BANK_READ_WBB``.
+       from bank ``b``. No pulse is given for ``BANK_READ_WBB`` or
+       ``BANK_CHECK``.
    * - ``wr_done_o[b]``
      - Cycle after the macro write of a ``BANK_WRITE`` in bank ``b``
        (cycle T+4).
@@ -265,6 +268,11 @@ reported kind, and ``addr`` is zero because the array does not hold tags.
 Corrected data is not written back. A single-bit error on a granule stored as
 poison reads as uncorrectable, stays poisoned and is reported as
 ``ERR_DATA_UE``.
+
+A ``BANK_CHECK`` read makes no report on ``err_o``. Its outcome is registered
+on ``check_o`` in the cycle after the decode instead: ``corrected`` or
+``uncorrectable`` as the report would have said, the same syndrome, and the set
+and way. The maintenance engine logs it with the line address.
 
 3.4 Ports
 ---------
@@ -346,6 +354,10 @@ the bank queue and return buffer depths.
      - out
      - ``err_report_t``
      - ``ERR_DATA_CE`` or ``ERR_DATA_UE`` report.
+   * - ``check_o``
+     - out
+     - ``scrub_check_t``
+     - Outcome of a ``BANK_CHECK`` read, a pulse (section 3.3).
    * - ``sleep_idle_i``
      - in
      - ``SLEEP_IDLE_W``

@@ -98,9 +98,11 @@ caches scaled in proportion.
 
    * - Feature
      - State
-   * - Patrol scrub and the scrub repair transaction (SR-5)
-     - Not written. ``PASS_SCRUB`` passes return a replay with no effect,
-       and ``CTRL.scrub_en`` and ``SCRUB_INTVL`` have no effect.
+   * - Scrub repair transaction (SR-5)
+     - Not built. The patrol scrub walks the sets, checks each line and logs
+       data errors (Bolster-LLC Tag Pipeline and Partitions, sections 3.5 and
+       9.4), but the tracker table has no repair source yet, so the scrub
+       holds the repair request of the first corrected line and stops there.
    * - A drain pass that evicts as many dirty lines as WBB entries are free,
        and a flush pass that back-invalidates as many SF entries as BI
        entries are free
@@ -184,7 +186,22 @@ caches scaled in proportion.
    * - A set whose selected line stays reserved is revisited about every
        seven cycles.
      - Each revisit takes a maintenance slot of the pick until the
-       transaction retires.
+       transaction retires. A scrub pass on a busy way is repeated the same
+       way.
+   * - The patrol scrub has one pass in flight at a time.
+     - A line read takes the pass, the check read and any repair request
+       before the next pass starts, so a ``SCRUB_INTVL`` shorter than that
+       gives fewer lines than one per interval. The shortest time per line has
+       not been measured. Sets with no valid line are passed at about one
+       per seven cycles, with no interval, and use the pick's maintenance
+       slot meanwhile.
+   * - A scrub pass on the pick port when the power controller blocks the
+       pick stays there through OFF.
+     - The port holds an offer until the pick takes it. After the wake from
+       OFF the pass is taken before the initialization sweep reaches its
+       set, reads a row that the power gate left random, and can log tag or
+       SF errors. ``blr_maint`` asserts against it (``ScrubNotInSweep``), and
+       no test has produced it. Found by reasoning.
    * - The power-state table is judged only where the testbench can decide
        idleness.
      - A request counts as made while busy when a memory transfer stays

@@ -156,6 +156,10 @@ active-low asynchronous reset ``rst_ni``. P5 outputs are pulses.
      - out
      - ``bi_create_t``
      - BI entry or overflow tracker created for the SF victim.
+   * - ``scrub_line_o``
+     - out
+     - ``scrub_line_t``
+     - Line address and way of the check read that a scrub pass queued.
    * - ``occ_inc_valid_o``, ``occ_inc_part_o``, ``occ_dec_valid_o``, ``occ_dec_part_o``
      - out
      - 1, ``PART_W``
@@ -290,8 +294,7 @@ no way, a WBB entry is reserved for the line (``wr_wbb``). A write that misses a
 cannot allocate goes to a WBB entry of the line. ``PASS_STASH_CLEAR`` removes the
 target cluster from the line's SF entry as Evict does for r. ``PASS_INIT`` writes both
 rows with every way invalid (all-zero entries, valid ECC) and changes no counter.
-``PASS_MAINT`` is described in section 3.4. ``PASS_SCRUB`` returns a replay with no
-effect.
+``PASS_MAINT`` is described in section 3.4 and ``PASS_SCRUB`` in section 3.5.
 
 3.2 Replacement and partitions
 ------------------------------
@@ -377,6 +380,41 @@ when the same-set check kills it. It allocates nothing, sends no snoop and reads
 line from memory. Tag and SF errors found by the pass are corrected and reported as for
 a request.
 
+3.5 Scrub passes
+----------------
+
+A ``PASS_SCRUB`` pass checks one LLC line of its set for the patrol scrub (section
+9.4). Its home ID is ``SCRUB_ID`` (118), and the low four bits of the tag field of its
+address give the first way w0 that the pass may read. The pass selects the
+lowest-numbered way from w0 up that holds a valid line and is not gated. A way whose
+tag had an uncorrectable error reads as invalid and is not selected. The outcomes are
+listed below.
+
+.. list-table:: Scrub pass outcomes
+   :header-rows: 1
+
+   * - Selected way
+     - Result
+     - Bank command
+   * - None
+     - ``llc_hit`` and ``revisit`` clear
+     - None
+   * - Not busy
+     - ``llc_hit`` set, ``way`` is the selected way
+     - ``BANK_CHECK`` of that way to lane 0, with ``SCRUB_ID``
+   * - Busy
+     - ``revisit`` set, ``way`` is the selected way
+     - None
+
+A check read needs a slot in the set's bank queue and is replayed with ``RES_BANK_Q``
+without one. With the check read, ``scrub_line_o`` gives the line address, built from
+the way's corrected tag, and the way. The data array decodes every granule of the line,
+sends the data nowhere, and returns the outcome to the maintenance engine (section 9.4).
+
+A scrub pass allocates nothing, sends no snoop, changes no RRPV, partition counter,
+bandwidth monitor or event, and writes a row only to correct a tag or SF error. Such
+errors are corrected, rewritten and reported exactly as for a request.
+
 4 Resources and Replay
 ======================
 
@@ -390,9 +428,10 @@ The first failing cause in the order below sets ``wake_res``.
      - ``wake_res``
    * - Same set in P2 to P5 at P1, or the hit way must be reserved and is busy
      - ``RES_SET_BUSY``
-   * - ``PASS_SCRUB``
+   * - Pass kind not defined (5 to 7)
      - ``RES_NONE``
-   * - Bank read (hit data or dirty victim) and no free slot in the set's bank queue
+   * - Bank read (hit data, dirty victim or scrub check) and no free slot in the set's
+       bank queue
      - ``RES_BANK_Q``
    * - Snoop to send and ``snp_q_free_i`` low
      - ``RES_SNP_Q``
@@ -433,6 +472,7 @@ pass reports nothing and writes nothing, and an initialization pass reports noth
 
 The tag row is written when the pass hits with a request that uses data, allocates,
 sets Y's dirty bit, invalidates a line for maintenance, or found an error in the row.
+A scrub pass writes either row only for an error.
 The SF row is written when the line's entry changes or is allocated, an entry is freed
 for a full flush, or the row had an error. Both rows are written by ``PASS_INIT``.
 
@@ -486,12 +526,19 @@ until an uncorrectable tag error has dropped a line.
        line, by way, by partition, by way group, and the full flush with its BIs. The
        test checks that exactly the selected lines left and that the counters are zero
        after the flush.
+   * - ``tagpipe_scrub``
+     - Six lines in one set, two of them dirty, read by scrub passes from way 0 until a
+       pass finds none, and an empty set. Then a busy way, which is revisited and read
+       once free, a gated way group, a full bank queue, tag and SF single-bit errors
+       in the row, and a double-bit tag error on the first way, which moves the read to
+       the next way.
    * - ``tagpipe_random``, ``tagpipe_random_errors``, ``tagpipe_random_tight``,
        ``tagpipe_random_maint``
      - Random traffic on eight sets. The second adds error injection and mask and quota
        changes, the third scarce resources, busy ways and two masked partitions. The
        fourth makes 15% of the passes maintenance passes of random selection and
-       argument, with error injection.
+       argument and 15% scrub passes from a random first way, with error injection.
+       The other three make 1% of the passes scrub passes.
 
 The sequences of the directed tests also check that the intended case happened.
 
@@ -505,7 +552,9 @@ The maintenance engine (``blr_maint``) runs the initialization sweep, the softwa
 operations of ``MAINT_CMD``, the way drain for WAYS_REDUCED and the full flush for OFF
 as walks over the sets. Each walk sends ``PASS_MAINT`` passes (``PASS_INIT`` for the
 sweep) through the maintenance class of the pick, so they meet requests in the
-same-set check and the busy-way CAM like any pass. One job runs at a time.
+same-set check and the busy-way CAM like any pass. One job runs at a time. The patrol
+scrub (section 9.4) walks the sets on its own beside the jobs and shares their port to
+the pick.
 
 Sets leave a cursor at up to one per cycle. A pass that returns ``revisit`` or a replay
 puts its set into a 16-entry revisit FIFO, which goes ahead of the cursor. At most 16
@@ -585,6 +634,32 @@ active-low asynchronous reset ``rst_ni``.
      - in
      - 1
      - Pulse that reruns the initialization sweep. ``init_done_o`` drops at once.
+   * - ``scrub_en_i``, ``scrub_interval_i``
+     - in
+     - 1, ``SCRUB_INTVL_W``
+     - ``CTRL.scrub_en`` and ``SCRUB_INTVL`` from the registers.
+   * - ``scrub_hold_i``
+     - in
+     - 1
+     - The power controller blocks the pick. No scrub pass is offered while it is
+       high.
+   * - ``scrub_line_i``
+     - in
+     - ``scrub_line_t``
+     - Line of the check read queued by a scrub pass, from P5 of the tag pipeline.
+   * - ``scrub_check_i``
+     - in
+     - ``scrub_check_t``
+     - Outcome of the check read, from the data array.
+   * - ``scrub_err_o``
+     - out
+     - ``err_report_t``
+     - Data error found by the scrub, a pulse to the error logs.
+   * - ``repair_valid_o``, ``repair_addr_o``, ``repair_ready_i``
+     - out, out, in
+     - 1, ``line_addr_t``, 1
+     - Repair request to the tracker table for a line with a corrected error. The
+       request is held until ready.
 
 9.3 Jobs
 --------
@@ -640,14 +715,90 @@ The drain relies on the power controller to drive the tag pipeline's draining-wa
 from the same cycle as ``drain_req_i``, so that no pass allocates in a draining way
 after the walk has visited its set.
 
-9.4 Verification and limits
+9.4 Patrol scrub
+----------------
+
+While ``scrub_en_i`` is set, the scrub walks every way of every set in order, from
+set 0 and way 0, and wraps after the last set. The walk keeps a set and a first way
+w0, and one scrub pass is in flight at a time. Each pass reads the lowest valid way
+from w0 up that is not gated (section 3.5). The walk then moves on as listed below.
+
+.. list-table:: Scrub walk steps
+   :header-rows: 1
+
+   * - Pass outcome
+     - Next position
+     - Wait before the next pass
+   * - Line read in way w
+     - Way w + 1 of the set, or way 0 of the next set after way 15
+     - ``SCRUB_INTVL`` cycles from the result, and the check outcome
+   * - No line from w0 up
+     - Way 0 of the next set
+     - None, or ``SCRUB_INTVL`` cycles at the wrap when the whole lap read no line
+   * - Busy way, or replay
+     - Unchanged
+     - None
+
+Invalid ways and sets with no line cost one pass and no wait, so the interval is
+spent on lines read, and one valid line is read every ``SCRUB_INTVL`` cycles while
+the pass, its check read and any repair request take less. The wait after a lap with
+no line keeps an empty cache from being walked back to back. A way held by a live
+transaction is read after the transaction retires, because the pass on it is repeated
+until the way is free.
+
+The check outcome is handled as listed below. A granule stored as poison is not an
+error.
+
+.. list-table:: Check outcomes
+   :header-rows: 1
+
+   * - Outcome
+     - Report on ``scrub_err_o``
+     - Action
+   * - No error
+     - None
+     - None
+   * - A single-bit error in any granule
+     - ``ERR_DATA_CE`` with the line address, set, way and syndrome
+     - Repair request for the line address, held until the tracker table takes it.
+       The walk waits meanwhile.
+   * - A double-bit error in any granule
+     - ``ERR_DATA_UE`` with the line address, set, way and syndrome
+     - None. The line is not rewritten and the granule stays poisoned.
+
+An uncorrectable granule outranks a corrected one, and the lowest such granule gives
+the syndrome, as for any read. The report reaches the error logs as a port of its own,
+so it is logged and counted in ``EVT_CNT[8]``.
+
+Scrub passes and job passes share the port to the pick. Job passes go first. A scrub
+pass that has waited ``SCRUB_PATIENCE`` (32) cycles goes ahead of the next job pass, so
+the scrub takes at most one pass in 33 while a job runs, and is never held back for
+longer. A pass on the port stays there until the pick takes it.
+
+The scrub starts no pass during the initialization sweep or while ``scrub_hold_i`` is
+high, and runs on the core clock, so it stops in RETENTION and OFF. It raises neither
+``maint_busy_o`` nor ``sw_busy_o``, so it never makes the slice look busy to the power
+controller. A scrub pass in flight when the power controller blocks the pick leaves
+P5 within the quiesce, and the quiesce waits for its check read to leave the bank
+queue.
+
+9.5 Verification and limits
 ---------------------------
 
 The pass rules are checked by the tag pipeline tests of section 8. The engine is
 exercised at the top level by ``top_maint_bringup`` (``make test``), which runs
 operations 1 to 4 on four slices and checks ``PART_OCC``, ``IRQ_STATUS[3]``, the
 memory contents and the clusters' states. No test of this unit drives the drain or
-the flush for OFF, which the power controller requests. The patrol scrub is not built.
+the flush for OFF, which the power controller requests. The scrub rules of the pass
+are checked by ``tagpipe_scrub`` and the random tag pipeline tests. The walk, its
+port sharing, the check read and the repair request are exercised only at the top
+level, by ``maint_scrub``. No unit test of the engine drives the scrub.
+
+A scrub pass that is on the port when the power controller blocks the pick cannot be
+withdrawn. When the slice then goes to OFF, that pass is taken after the wake, before
+the initialization sweep has visited its set, so it reads a row that the power gate
+left random and can log tag or SF errors. The assertion ``ScrubNotInSweep`` of
+``blr_maint`` fails in that case. No test has produced it.
 
 A pass cleans one line, where Bolster-LLC Slice Interface Specification section 10.2
 has a drain pass evict as many draining dirty lines of its set as WBB entries are free.

@@ -10,43 +10,43 @@ module blr_data_array
     parameter int unsigned QUEUE_DEPTH  = 8,
     parameter int unsigned RETURN_DEPTH = 3
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
     // Reads queued by P5
-    input  logic        [PASS_BANK_CMDS-1:0] pass_cmd_valid_i,
-    input  bank_t                            pass_cmd_bank_i,
-    input  bank_cmd_t   [PASS_BANK_CMDS-1:0] pass_cmd_i,
-    output logic        [         BANKS-1:0] bankq_free_o,
+    input  logic         [PASS_BANK_CMDS-1:0] pass_cmd_valid_i,
+    input  bank_t                             pass_cmd_bank_i,
+    input  bank_cmd_t    [PASS_BANK_CMDS-1:0] pass_cmd_i,
+    output logic         [         BANKS-1:0] bankq_free_o,
     // Writes from the tracker table
-    input  logic        [         BANKS-1:0] wr_cmd_valid_i,
-    input  bank_cmd_t   [         BANKS-1:0] wr_cmd_i,
-    output logic        [         BANKS-1:0] wr_cmd_ready_o,
+    input  logic         [         BANKS-1:0] wr_cmd_valid_i,
+    input  bank_cmd_t    [         BANKS-1:0] wr_cmd_i,
+    output logic         [         BANKS-1:0] wr_cmd_ready_o,
     // Data buffer read for writes
-    output logic                             dbuf_rd_valid_o,
-    output logic        [     HOME_ID_W-1:0] dbuf_rd_id_o,
-    input  logic                             dbuf_rd_ready_i,
-    input  logic                             dbuf_rd_data_valid_i,
-    input  logic        [      GRANULES-1:0] dbuf_rd_poison_i,
-    input  logic        [        LINE_W-1:0] dbuf_rd_data_i,
+    output logic                              dbuf_rd_valid_o,
+    output logic         [     HOME_ID_W-1:0] dbuf_rd_id_o,
+    input  logic                              dbuf_rd_ready_i,
+    input  logic                              dbuf_rd_data_valid_i,
+    input  logic         [      GRANULES-1:0] dbuf_rd_poison_i,
+    input  logic         [        LINE_W-1:0] dbuf_rd_data_i,
     // Read data to the data buffer
-    output logic                             dbuf_wr_valid_o,
-    output dbuf_wr_t                         dbuf_wr_o,
-    input  logic                             dbuf_wr_ready_i,
+    output logic                              dbuf_wr_valid_o,
+    output dbuf_wr_t                          dbuf_wr_o,
+    input  logic                              dbuf_wr_ready_i,
     // Read data to a WBB entry
-    output logic                             wbb_fill_valid_o,
-    output wbb_fill_t                        wbb_fill_o,
-    input  logic                             wbb_fill_ready_i,
+    output logic                              wbb_fill_valid_o,
+    output wbb_fill_t                         wbb_fill_o,
+    input  logic                              wbb_fill_ready_i,
     // Completion and errors
-    output id_pulse_t   [         BANKS-1:0] rd_done_o,
-    output id_pulse_t   [         BANKS-1:0] wr_done_o,
-    output err_report_t                      err_o,
-    output scrub_check_t                     check_o,
+    output id_pulse_t    [         BANKS-1:0] rd_done_o,
+    output id_pulse_t    [         BANKS-1:0] wr_done_o,
+    output err_report_t                       err_o,
+    output scrub_check_t                      check_o,
     // Power
-    input  logic        [  SLEEP_IDLE_W-1:0] sleep_idle_i,
-    input  logic        [         BANKS-1:0] bank_wake_i,
-    input  logic        [    WAY_GROUPS-1:0] group_gate_i,
-    output logic        [         BANKS-1:0] bank_clk_en_o,
-    output logic        [         BANKS-1:0] bank_asleep_o
+    input  logic         [  SLEEP_IDLE_W-1:0] sleep_idle_i,
+    input  logic         [         BANKS-1:0] bank_wake_i,
+    input  logic         [    WAY_GROUPS-1:0] group_gate_i,
+    output logic         [         BANKS-1:0] bank_clk_en_o,
+    output logic         [         BANKS-1:0] bank_asleep_o
 );
 
   // ===========================================================================

@@ -45,12 +45,12 @@ module blr_maint
     input  logic                  init_req_i,
 
     // Patrol scrub
-    input  logic                     scrub_en_i,
-    input  logic [SCRUB_INTVL_W-1:0] scrub_interval_i,
-    input  logic                     scrub_hold_i,
-    input  scrub_line_t              scrub_line_i,
-    input  scrub_check_t             scrub_check_i,
-    output err_report_t              scrub_err_o,
+    input  logic                             scrub_en_i,
+    input  logic         [SCRUB_INTVL_W-1:0] scrub_interval_i,
+    input  logic                             scrub_hold_i,
+    input  scrub_line_t                      scrub_line_i,
+    input  scrub_check_t                     scrub_check_i,
+    output err_report_t                      scrub_err_o,
 
     // Repair of a corrected line
     output logic       repair_valid_o,
@@ -286,15 +286,12 @@ module blr_maint
     end
   end
 
-
   // ===========================================================================
   // Patrol scrub walk
   // ===========================================================================
-  // One scrub pass is in flight at a time. It reads the first valid way from
-  // the walk's way onwards, and the walk resumes after that way. A set with
-  // no line left costs one pass and no wait, so the wait between lines is
-  // spent only on lines read. A lap that finds no line waits once at the
-  // wrap, so an empty cache is not walked back to back.
+  // One scrub pass is in flight at a time. A set with no line left costs a
+  // pass and no wait. A lap that reads no line waits once at the wrap, so an
+  // empty cache is not walked back to back.
   scrub_state_e                     scrub_state_q;
   set_t                             scrub_set_q;
   way_t                             scrub_way_q;
@@ -305,6 +302,8 @@ module blr_maint
   err_report_t                      scrub_err_q;
 
   logic scrub_run, scrub_result, scrub_last_way, scrub_wrap, scrub_read;
+  logic scrub_offer, show_scrub;
+  logic [SCRUB_INTVL_W-1:0] scrub_wait;
   set_t scrub_next_set;
 
   assign scrub_run = scrub_en_i && init_done_q && !init_pending_q && (job_q != JOB_INIT) &&
@@ -317,6 +316,10 @@ module blr_maint
   assign scrub_last_way = !scrub_read || (pass_result_i.way == way_t'(WAYS - 1));
   assign scrub_wrap = scrub_last_way && (scrub_set_q == LastSet);
   assign scrub_next_set = scrub_wrap ? '0 : scrub_set_q + 1'b1;
+
+  // The interval runs from pick to pick.
+  assign scrub_wait = (scrub_interval_i > SCRUB_INTVL_W'(SCRUB_LEAD)) ?
+      scrub_interval_i - SCRUB_INTVL_W'(SCRUB_LEAD) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -337,8 +340,10 @@ module blr_maint
           if (scrub_run && (scrub_timer_q == '0)) scrub_state_q <= SCRUB_OFFER;
         end
 
+        // An offer that the port has not shown yet can still be dropped.
         SCRUB_OFFER: begin
           if (take_scrub) scrub_state_q <= SCRUB_PASS;
+          else if (!scrub_en_i && !show_scrub) scrub_state_q <= SCRUB_IDLE;
         end
 
         // A replay or a busy way repeats the same position.
@@ -347,7 +352,7 @@ module blr_maint
             scrub_state_q <= SCRUB_IDLE;
             if (scrub_read) begin
               scrub_state_q     <= SCRUB_CHECK;
-              scrub_timer_q     <= scrub_interval_i;
+              scrub_timer_q     <= scrub_wait;
               scrub_addr_q      <= scrub_line_i.addr;
               scrub_line_way_q  <= scrub_line_i.way;
               scrub_lap_found_q <= !scrub_wrap;
@@ -358,7 +363,7 @@ module blr_maint
               scrub_set_q <= scrub_next_set;
               if (scrub_wrap) begin
                 scrub_lap_found_q <= 1'b0;
-                if (!scrub_lap_found_q) scrub_timer_q <= scrub_interval_i;
+                if (!scrub_lap_found_q) scrub_timer_q <= scrub_wait;
               end
             end
           end
@@ -395,8 +400,7 @@ module blr_maint
   // Job passes go first. A scrub pass that has waited SCRUB_PATIENCE cycles
   // goes ahead of the next job pass. A pass on the port stays there until
   // the pick takes it.
-  logic                        scrub_offer, show_scrub, urgent;
-  logic                        locked_q, locked_scrub_q;
+  logic locked_q, locked_scrub_q, urgent;
   logic [SCRUB_PATIENCE_W-1:0] patience_q;
 
   assign scrub_offer = scrub_state_q == SCRUB_OFFER;
@@ -471,7 +475,7 @@ module blr_maint
   `BLR_ASSERT(FlushDoneHeld, flush_done_o && flush_req_i |=> flush_done_o || !flush_req_i)
   `BLR_ASSERT(NoInitPassAfterSweep, init_done_o |-> !(maint_pick_valid_o &&
                                                      maint_pick_o.kind == PASS_INIT))
-  `BLR_ASSERT(ScrubOfferHeld, scrub_offer && !take_scrub |=> scrub_offer)
+  `BLR_ASSERT(ScrubOfferHeld, show_scrub && !take_scrub |=> scrub_offer)
   `BLR_ASSERT(ScrubShownOnlyOffered, show_scrub |-> scrub_offer)
   `BLR_ASSERT(ScrubResultExpected, scrub_result |-> scrub_state_q == SCRUB_PASS)
   `BLR_ASSERT(ScrubLineWithRead, scrub_line_i.valid |-> scrub_read)
@@ -481,12 +485,12 @@ module blr_maint
   `BLR_ASSERT(ScrubCheckExpected, scrub_check_i.valid |-> scrub_state_q == SCRUB_CHECK)
   `BLR_ASSERT(ScrubCheckMatches, scrub_check_i.valid |-> scrub_check_i.way == scrub_line_way_q &&
                                                       scrub_check_i.set == set_of(scrub_addr_q))
-  `BLR_ASSERT(ScrubNotInSweep, maint_pick_valid_o && maint_pick_o.kind == PASS_SCRUB |->
-                               init_done_o)
+  `BLR_ASSERT(ScrubNotInSweep,
+              maint_pick_valid_o && maint_pick_o.kind == PASS_SCRUB |-> init_done_o)
   `BLR_ASSERT(RepairHeld, repair_valid_o && !repair_ready_i |=> repair_valid_o && $stable
                           (repair_addr_o))
-  `BLR_ASSERT(ScrubErrorIsData, scrub_err_o.valid |-> scrub_err_o.etype inside {ERR_DATA_CE,
-                                                                                 ERR_DATA_UE})
+  `BLR_ASSERT(ScrubErrorIsData,
+              scrub_err_o.valid |-> scrub_err_o.etype inside {ERR_DATA_CE, ERR_DATA_UE})
   `BLR_COVER(ScrubUrgent, take_scrub && offer_valid_q)
   `BLR_COVER(ScrubRepairWaits, repair_valid_o && !repair_ready_i)
   `BLR_COVER(ScrubWrapped, scrub_result && scrub_wrap && !pass_result_i.replay)

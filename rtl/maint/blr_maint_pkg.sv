@@ -18,6 +18,10 @@ package blr_maint_pkg;
   localparam int unsigned FLUSH_SETTLE = 3;
   localparam int unsigned FLUSH_SETTLE_W = $clog2(FLUSH_SETTLE + 1);
 
+  // Cycles from a scrub pass's pick to the earliest pick of the next one,
+  // which the interval timer leaves out
+  localparam int unsigned SCRUB_LEAD = PASS_LATENCY + 2;
+
   // Cycles a scrub pass waits behind job passes before it goes first
   localparam int unsigned SCRUB_PATIENCE = 32;
   localparam int unsigned SCRUB_PATIENCE_W = $clog2(SCRUB_PATIENCE + 1);

@@ -773,8 +773,7 @@ module blr_tag_pipe_decide
                                           m_take || f_take))
   `BLR_ASSERT(a_scrub_way_legal,
               !(complete && is_scrub && s_read) || ((s_onehot & (ctx_i.busy | gated_ways_i)) == '0))
-  `BLR_ASSERT(a_scrub_from_first_way,
-              !(complete && is_scrub && s_found) || (s_way >= scrub_first))
+  `BLR_ASSERT(a_scrub_from_first_way, !(complete && is_scrub && s_found) || (s_way >= scrub_first))
   `BLR_ASSERT(a_read_from_cluster,
               !(valid_i && (is_rs || is_ru || is_cu || is_wb || is_ev)) || payload.src_is_cluster)
 
