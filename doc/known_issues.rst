@@ -190,11 +190,12 @@ caches scaled in proportion.
        way.
    * - The patrol scrub has one pass in flight at a time.
      - A line read takes the pass, the check read and any repair request
-       before the next pass starts, so a ``SCRUB_INTVL`` shorter than that
-       gives fewer lines than one per interval. The shortest time per line has
-       not been measured. Sets with no valid line are passed at about one
-       per seven cycles, with no interval, and use the pick's maintenance
-       slot meanwhile.
+       before the next pass starts, at least seven cycles plus the check
+       read's latency, so a ``SCRUB_INTVL`` shorter than that gives fewer
+       lines than one per interval. The time per line has been measured only
+       in the unit testbench of the walk, with its own check delays. Sets with
+       no valid line are passed at about one per seven cycles, with no
+       interval, and use the pick's maintenance slot meanwhile.
    * - A scrub pass on the pick port when the power controller blocks the
        pick stays there through OFF.
      - The port holds an offer until the pick takes it. After the wake from

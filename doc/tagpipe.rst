@@ -731,17 +731,21 @@ from w0 up that is not gated (section 3.5). The walk then moves on as listed bel
      - Wait before the next pass
    * - Line read in way w
      - Way w + 1 of the set, or way 0 of the next set after way 15
-     - ``SCRUB_INTVL`` cycles from the result, and the check outcome
+     - Until ``SCRUB_INTVL`` cycles after the pick of this pass, and until the
+       check outcome and any repair request are done
    * - No line from w0 up
      - Way 0 of the next set
-     - None, or ``SCRUB_INTVL`` cycles at the wrap when the whole lap read no line
+     - None. At the wrap of a lap that read no line, until ``SCRUB_INTVL``
+       cycles after the pick of this pass.
    * - Busy way, or replay
      - Unchanged
      - None
 
 Invalid ways and sets with no line cost one pass and no wait, so the interval is
-spent on lines read, and one valid line is read every ``SCRUB_INTVL`` cycles while
-the pass, its check read and any repair request take less. The wait after a lap with
+spent on lines read. The next pass is picked ``SCRUB_LEAD`` (7) cycles after a
+result at the earliest, so the engine loads its interval timer with ``SCRUB_INTVL``
+less ``SCRUB_LEAD`` and one valid line is read every ``SCRUB_INTVL`` cycles, pick to
+pick, while the pass, its check read and any repair request take less. The wait after a lap with
 no line keeps an empty cache from being walked back to back. A way held by a live
 transaction is read after the transaction retires, because the pass on it is repeated
 until the way is free.
@@ -790,9 +794,42 @@ exercised at the top level by ``top_maint_bringup`` (``make test``), which runs
 operations 1 to 4 on four slices and checks ``PART_OCC``, ``IRQ_STATUS[3]``, the
 memory contents and the clusters' states. No test of this unit drives the drain or
 the flush for OFF, which the power controller requests. The scrub rules of the pass
-are checked by ``tagpipe_scrub`` and the random tag pipeline tests. The walk, its
-port sharing, the check read and the repair request are exercised only at the top
-level, by ``maint_scrub``. No unit test of the engine drives the scrub.
+are checked by ``tagpipe_scrub`` and the random tag pipeline tests.
+
+The scrub walk is checked by the unit testbench in ``dv/unit/maint``, which drives
+``blr_maint`` alone at 256 sets. It models the pick, returns each pass result five
+cycles after the pick from a cache of its own with random busy ways and replays,
+answers each check read after a random delay with a random outcome, and takes repair
+requests with random back-pressure. It checks every scrub pass against the walk
+table above, that every stored line is read exactly once in each lap, that lines are
+read no closer than ``SCRUB_INTVL``, every error report and repair request, and that
+no scrub pass starts in the sweep, while the pick is blocked (unless it was already
+on the port), with the scrub off, or with a check or repair outstanding. The tests
+are listed below.
+
+.. list-table:: Scrub walk tests
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``maint_unit_scrub_walk_s1``, ``maint_unit_scrub_walk_s2``
+     - Four laps over a sparse cache with the pick taking 70 % of offers, busy
+       ways, replays, corrected and uncorrectable outcomes, intervals of 16 and 0,
+       and a repair port that is slow in the last lap.
+   * - ``maint_unit_scrub_jobs``
+     - Six software flushes while the scrub runs with short waits. Each flush
+       must end within ``SETS`` plus ``SETS/32`` plus 40 cycles and let at least
+       ``SETS/48`` scrub passes through.
+   * - ``maint_unit_scrub_rate``
+     - A full cache, an interval of 40 and nothing else in the way. From the
+       second lap, consecutive lines must be read exactly 40 cycles apart, with
+       one cycle of slack.
+   * - ``maint_unit_scrub_hold``
+     - The pick blocked and the scrub turned off at random, then three laps over
+       an empty cache, which must wait the interval at each wrap.
+
+The check read in the data array and the repair transaction are exercised at the top
+level only, by ``maint_scrub``.
 
 A scrub pass that is on the port when the power controller blocks the pick cannot be
 withdrawn. When the slice then goes to OFF, that pass is taken after the wake, before
