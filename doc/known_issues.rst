@@ -98,9 +98,12 @@ caches scaled in proportion.
 
    * - Feature
      - State
-   * - Patrol scrub and the scrub repair transaction (SR-5)
+   * - Patrol scrub (SR-5)
      - Not written. ``PASS_SCRUB`` passes return a replay with no effect,
-       and ``CTRL.scrub_en`` and ``SCRUB_INTVL`` have no effect.
+       and ``CTRL.scrub_en`` and ``SCRUB_INTVL`` have no effect. The scrub
+       repair transaction that it feeds is built in the tracker table and the
+       tag pipeline and tested at unit level, but nothing requests it yet:
+       the repair request at the slice top is tied off.
    * - A drain pass that evicts as many dirty lines as WBB entries are free,
        and a flush pass that back-invalidates as many SF entries as BI
        entries are free
@@ -227,6 +230,15 @@ caches scaled in proportion.
      - Forwarding is inferred from a read served while the line's write had
        not completed at memory, and BIs held in a reserved tracker are not
        counted.
+   * - A scrub repair's own read of the line logs the corrected data error a
+       second time.
+     - The data array logs every corrected read, so one error found by the
+       scrub counts twice in ``ERR_STATUS[0].count`` and sets ``overflow``.
+   * - A scrub repair allocated while ``free_cnt - held_cnt`` is one can take
+       the tracker of a PCrdGrant issued in the same cycle.
+     - The ingress and the tracker table see the grant a cycle apart. The
+       resend then waits for the next retirement, as it does after an
+       overflow BI.
    * - Mutant row M05's line is gone.
      - The core clock input of the ingress is no longer tied to 1, so the row
        reports GONE. Row M31 was drawn by ``mutants/draw.py`` to keep 30

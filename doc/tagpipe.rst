@@ -283,6 +283,12 @@ other than r. The outcome of each request is listed below.
      - none
      - with stash enabled and a cluster target: {target}, unique. Else invalidated.
      - as WriteUnique, in the stash partition
+   * - Scrub repair (``REQ_SCRUB_FIX``)
+     - none
+     - none
+     - unchanged
+     - hit: hit way reserved, bank read into the buffer line, then written back. Miss:
+       none.
 
 A read whose snooped holder is unique may receive dirty data. Its hit or allocated way
 is then reserved, written dirty in this pass's row, and reported with ``wr_llc``. With
@@ -292,6 +298,16 @@ target cluster from the line's SF entry as Evict does for r. ``PASS_INIT`` write
 rows with every way invalid (all-zero entries, valid ECC) and changes no counter.
 ``PASS_MAINT`` is described in section 3.4. ``PASS_SCRUB`` returns a replay with no
 effect.
+
+A scrub repair is a ``PASS_REQ`` pass with ``REQ_SCRUB_FIX``, made by the tracker
+table for a correctable data error that the patrol scrub found. On a hit the result
+carries ``llc_hit``, ``way_rsv`` and ``wr_llc`` with the hit way and ``data_src`` set
+to ``SRC_LLC``, and the pass issues a ``BANK_READ_DBUF`` of that way. The tracker
+writes the corrected line back to the same way once the read has landed. The tag row,
+dirty bit, RRPV, PartID, SF entry, occupancy and bandwidth counters and events are left
+as they are, and no snoop, memory read or WBB entry is made. A repair whose line has
+left the LLC completes with no effect. It replays for the same set in flight, a busy
+hit way or a full bank queue like any other pass.
 
 3.2 Replacement and partitions
 ------------------------------
@@ -388,7 +404,8 @@ The first failing cause in the order below sets ``wake_res``.
 
    * - Cause
      - ``wake_res``
-   * - Same set in P2 to P5 at P1, or the hit way must be reserved and is busy
+   * - Same set in P2 to P5 at P1, or the hit way must be reserved and is busy (a
+       hit that writes, or a scrub repair that hits)
      - ``RES_SET_BUSY``
    * - ``PASS_SCRUB``
      - ``RES_NONE``
@@ -480,6 +497,9 @@ until an uncorrectable tag error has dropped a line.
    * - ``tagpipe_ecc``
      - Single and double errors in tag and SF ways, a check-bit error, two errors in one
        row, an error held over a replay.
+   * - ``tagpipe_scrub_fix``
+     - Scrub repair of a resident dirty line held shared, the same repair with its
+       way reserved, and a repair of a line that is not resident.
    * - ``tagpipe_maint``
      - A set filled with four clean lines held unique and twelve dirty lines in three
        partitions, then each selection run until a pass leaves nothing to revisit: by
@@ -488,10 +508,11 @@ until an uncorrectable tag error has dropped a line.
        after the flush.
    * - ``tagpipe_random``, ``tagpipe_random_errors``, ``tagpipe_random_tight``,
        ``tagpipe_random_maint``
-     - Random traffic on eight sets. The second adds error injection and mask and quota
-       changes, the third scarce resources, busy ways and two masked partitions. The
-       fourth makes 15% of the passes maintenance passes of random selection and
-       argument, with error injection.
+     - Random traffic on eight sets, in which 4% of the requests are scrub repairs.
+       The second adds error injection and mask and quota changes, the third scarce
+       resources, busy ways and two masked partitions. The fourth makes 15% of the
+       passes maintenance passes of random selection and argument, with error
+       injection.
 
 The sequences of the directed tests also check that the intended case happened.
 

@@ -12,8 +12,8 @@ its line address in the hazard CAM, a next pointer and a tail bit for its same-l
 chain, and a small state machine. Every node advances on its own events in every cycle,
 so there is no shared sequencer.
 
-Requests are allocated one per cycle in two stages. In A0 the lowest free tracker is
-taken. In A1 the CAM is searched with the new line, the tracker is appended behind the
+Requests are allocated one per cycle in two stages. The ingress and the scrub repair
+port share the stages. In A0 the lowest free tracker is taken. In A1 the CAM is searched with the new line, the tracker is appended behind the
 tail of that line's chain (or becomes the active head if there is none), its payload is
 written and the data-buffer line is cleared. Because A1 updates the CAM at the end of
 the cycle and the next A1 reads it, back-to-back requests to one line chain without a
@@ -75,6 +75,14 @@ are listed in the following table.
      - out
      - 1
      - Registered. Some pass sleeps waiting for a BI entry or an overflow tracker
+   * - ``repair_valid_i``, ``repair_addr_i``
+     - in
+     - 1, ``line_addr_t``
+     - Scrub repair of a line with a correctable data error, held until ready
+   * - ``repair_ready_o``
+     - out
+     - 1
+     - A tracker is taken for the repair this cycle
    * - ``dbuf_clear_o[1:0]``
      - out
      - ``id_pulse_t``
@@ -180,7 +188,7 @@ are listed in the following table.
    * - ``idle_o``
      - out
      - 1
-     - Registered. No live tracker or BI entry and no request offered
+     - Registered. No live tracker or BI entry, and no request or repair offered
    * - ``err_report_o[2:0]``
      - out
      - ``err_report_t``
@@ -264,6 +272,15 @@ order, even after the tracker has retired.
        the target with the home ID as TxnID. A decline makes a ``PASS_STASH_CLEAR``
        pass
      - The write, and CompAck after a pull or the second pass after a decline
+   * - Scrub repair (``REQ_SCRUB_FIX``)
+     - Active
+     - On a hit, gather of the array read, then the data write to the same way. On a
+       miss, nothing
+     - The write, or the pass after a miss
+
+A scrub repair sends no flit of any kind. Its buffer line is cleared in A1, filled by
+the array read with the corrected data (a poisoned granule stays poisoned), and written
+back whole, so it is treated as carrying its own data.
 
 The data write of a complete line depends on the destination that the pass reserved.
 A tracker with ``wr_llc`` always writes its line to the reserved way. A tracker with
@@ -317,6 +334,21 @@ may still take it. When no slot can be offered the pipeline replays the pass wit
 PCrdGrant in the ingress until a freed tracker has gone to the waiting pass. A BI sends
 its SnpUnique to its presence vector only once it is the head of its line, and retires
 after its write.
+
+A scrub repair is allocated through A0 and A1 like a request from the ingress. It has
+no source node, PartID, TxnID or credit, and joins the chain of its line as a request
+does. A0 gives it a tracker only when all of the following hold:
+
+* ``free_cnt - held_cnt``, minus a tracker offered to P4 in the previous cycle and a
+  tracker offered as an overflow BI in this cycle, is above zero,
+* ``trk_wait_o`` is low,
+* the lowest free tracker is not the one offered as an overflow BI in this cycle.
+
+The repair goes ahead of the ingress, so an ingress offer in the same cycle waits
+with ``alloc_ready_o`` low and is held by the ingress until a later cycle. When
+``free_cnt - held_cnt`` is one, a PCrdGrant issued in the same cycle can find its
+tracker taken by the repair for some cycles. The resend then waits for the next
+retirement, as after an overflow BI.
 
 A replay with ``RES_SET_BUSY``, ``RES_BANK_Q`` or ``RES_NONE`` makes the tracker ready
 at once. ``RES_SNP_Q``, ``RES_MEM_RD`` and ``RES_WBB`` wake on the matching free pulse.
@@ -393,7 +425,9 @@ their placement, the pass outcomes it chose, and the completions it sent. It che
 every pick (head of its line, data present, bank not blocked, payload), every
 response, snoop request, data-array write and WBB command (due, once, correct fields),
 every retirement (head, all waits met), the busy-way mask, the data-buffer clears and
-the error reports. A cycle watchdog stops a test that makes no progress. The tests are
+the error reports. A scrub repair must be allocated only while ``free_cnt - held_cnt``
+is above zero and ``trk_wait_o`` is low, never in the same cycle as an ingress request,
+and must send no response, CompData or snoop request. A cycle watchdog stops a test that makes no progress. The tests are
 listed in the following table.
 
 .. list-table::
@@ -413,13 +447,18 @@ listed in the following table.
    * - ``tracker_stash``
      - StashWrite pull, decline, and a BI behind a declined StashWrite
    * - ``tracker_exhaust``
-     - 64 lines, full arrival rate, long latencies, many BIs, Retry and PCrdGrant
+     - 64 lines, full arrival rate, long latencies, many BIs, Retry and PCrdGrant, and
+       scrub repairs held back by owed credits
    * - ``tracker_errors``
      - Random traffic with unexpected CompAck and data
    * - ``tracker_reset``
      - Reset in mid-traffic and an access in the first cycle after it
+   * - ``tracker_repair``
+     - Scrub repair behind a ReadUnique waiting for snoops, a repair that misses, and
+       a WriteUnique behind a repair waiting for its read
    * - ``tracker_random``, ``tracker_random_wide``
-     - Random traffic with back-pressure, replays, BIs and maintenance picks
+     - Random traffic with back-pressure, replays, BIs, maintenance picks and scrub
+       repairs
 
 The testbench reads the retire vector and a few internal strobes of the design to time
 its retirement checks and to count coverage. Expected values come only from the

@@ -139,7 +139,9 @@ package blr_pkg;
     REQ_WRITE_BACK   = 4'd3,
     REQ_EVICT        = 4'd4,
     REQ_WRITE_UNIQUE = 4'd5,
-    REQ_STASH_WRITE  = 4'd6
+    REQ_STASH_WRITE  = 4'd6,
+    // Scrub repair, made inside the slice and never taken from the fabric
+    REQ_SCRUB_FIX    = 4'd7
   } req_op_e;
 
   typedef enum logic [1:0] {

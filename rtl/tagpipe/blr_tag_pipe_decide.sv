@@ -47,7 +47,7 @@ module blr_tag_pipe_decide
   // Request decode
   // ===========================================================================
   logic is_req, is_init, is_clear, is_maint, is_later;
-  logic is_rs, is_ru, is_cu, is_wb, is_ev, is_wu, is_sw;
+  logic is_rs, is_ru, is_cu, is_wb, is_ev, is_wu, is_sw, is_fix;
   logic [CLUSTERS-1:0] req_vec, tgt_vec;
   /* verilator lint_off UNUSEDSIGNAL */
   // Node IDs and the TxnID serve the tracker's responses only
@@ -68,6 +68,7 @@ module blr_tag_pipe_decide
   assign is_ev = is_req && (pass_i.opcode == REQ_EVICT);
   assign is_wu = is_req && (pass_i.opcode == REQ_WRITE_UNIQUE);
   assign is_sw = is_req && (pass_i.opcode == REQ_STASH_WRITE);
+  assign is_fix = is_req && (pass_i.opcode == REQ_SCRUB_FIX);
 
   assign req_vec = payload.src_is_cluster ? CLUSTERS'(1) << payload.src_cluster : '0;
   assign tgt_vec = payload.tgt_is_cluster ? CLUSTERS'(1) << payload.tgt_cluster : '0;
@@ -212,7 +213,7 @@ module blr_tag_pipe_decide
   // ===========================================================================
   // LLC hit
   // ===========================================================================
-  logic llc_hit, hit_use, miss, hit_write, hit_busy;
+  logic llc_hit, hit_use, miss, hit_write, hit_busy, fix_hit;
   way_t hit_way;
   logic line_dirty;
 
@@ -231,7 +232,10 @@ module blr_tag_pipe_decide
   assign miss       = !llc_hit && uses_data;
   assign line_dirty = wb_data || write_line || unique_holder;
   assign hit_write  = hit_use && line_dirty;
-  assign hit_busy   = hit_write && ((hit_onehot & ctx_i.busy) != '0);
+
+  // A scrub repair rewrites the line in place and leaves the tag row alone
+  assign fix_hit    = is_fix && llc_hit;
+  assign hit_busy   = (hit_write || fix_hit) && ((hit_onehot & ctx_i.busy) != '0);
 
   // ===========================================================================
   // Data source
@@ -246,7 +250,7 @@ module blr_tag_pipe_decide
 
   always_comb begin
     data_src = SRC_NONE;
-    if (need_fill && hit_use) data_src = SRC_LLC;
+    if ((need_fill && hit_use) || fix_hit) data_src = SRC_LLC;
     else if (need_fill && miss) data_src = (ctx_i.mem.hit && ctx_i.mem.data) ? SRC_WBB : SRC_MEM;
   end
 
@@ -317,7 +321,7 @@ module blr_tag_pipe_decide
   // ===========================================================================
   logic wr_llc, wr_wbb;
 
-  assign wr_llc = hit_write || alloc;
+  assign wr_llc = hit_write || alloc || fix_hit;
   assign wr_wbb = miss && !alloc && line_dirty;
 
   // ===========================================================================
@@ -712,6 +716,18 @@ module blr_tag_pipe_decide
   `BLR_ASSERT(a_maint_sel_known, !(valid_i && is_maint) || (32'(maint_sel) < MAINT_SELS))
   `BLR_ASSERT(a_maint_no_request_effect,
               !(valid_i && is_maint) || !(alloc || need_bi || need_snp || need_mem))
+  `BLR_COVER(c_fix_hit, complete && fix_hit)
+  `BLR_COVER(c_fix_miss, complete && is_fix && !llc_hit)
+  `BLR_COVER(c_fix_busy, valid_i && !pass_i.kill && fix_hit && hit_busy)
+
+  `BLR_ASSERT(a_fix_local,
+              !(valid_i && is_fix) || !(uses_data || alloc || need_bi || need_snp || need_mem ||
+                                        sf_line_write || wr_wbb || victim_valid))
+  `BLR_ASSERT(a_fix_row_kept, !(complete && is_fix) || !effect_o.tag_we || lookup_i.tag_err)
+  `BLR_ASSERT(a_fix_reads_hit_way,
+              !(complete && fix_hit) || (effect_o.bank_valid &&
+                                         effect_o.bank_cmd.op == BANK_READ_DBUF &&
+                                         effect_o.bank_cmd.way == hit_way))
   `BLR_ASSERT(a_read_from_cluster,
               !(valid_i && (is_rs || is_ru || is_cu || is_wb || is_ev)) || payload.src_is_cluster)
 

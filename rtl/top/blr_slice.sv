@@ -290,6 +290,11 @@ module blr_slice
   logic                                       ev_bi_create;
   logic                                       tracker_idle;
 
+  // Scrub repair
+  logic                                       scrub_repair_valid;
+  line_addr_t                                 scrub_repair_addr;
+  logic                                       scrub_repair_ready;
+
   // Data array and data buffer
   logic                                       arr_rd_valid;
   logic      [    HOME_ID_W-1:0]              arr_rd_id;
@@ -553,6 +558,9 @@ module blr_slice
       .held_cnt_i        (held_cnt),
       .trk_wait_o        (trk_wait),
       .dbuf_clear_o      (dbuf_clear),
+      .repair_valid_i    (scrub_repair_valid),
+      .repair_addr_i     (scrub_repair_addr),
+      .repair_ready_o    (scrub_repair_ready),
       .block_bank_i      (pick_block_bank),
       .pick_o            (pick),
       .pick_payload_o    (pick_payload),
@@ -595,6 +603,15 @@ module blr_slice
       .idle_o            (tracker_idle),
       .err_report_o      (err_report[ErrTracker+:TRK_ERR_PORTS])
   );
+
+  // Repair request held idle until the patrol scrub drives it
+  assign scrub_repair_valid = 1'b0;
+  assign scrub_repair_addr  = '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_repair_ready;
+  assign unused_repair_ready = scrub_repair_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // A WBB copy is performed once the memory port has taken it: the buffer
   // line is read in that cycle. A release carries no data and is complete

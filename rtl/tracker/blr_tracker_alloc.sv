@@ -18,6 +18,12 @@ module blr_tracker_alloc
     output logic       [    TRK_W-1:0] alloc_id_o,
     input  logic       [TRK_CNT_W-1:0] held_cnt_i,
     output logic       [TRK_CNT_W-1:0] free_cnt_o,
+    input  logic                       trk_wait_i,
+
+    // Scrub repair
+    input  logic       repair_valid_i,
+    input  line_addr_t repair_addr_i,
+    output logic       repair_ready_o,
 
     // Trackers
     input  logic [TRACKERS-1:0] free_i,
@@ -172,12 +178,34 @@ module blr_tracker_alloc
   // ===========================================================================
   // Allocation stage A0
   // ===========================================================================
-  logic fire;
+  // A repair takes a tracker only while one stays for every owed PCrdGrant
+  // and for the overflow tracker offered now, and never while a pass sleeps
+  // waiting for a tracker. It goes ahead of the ingress, which holds its offer.
+  logic                        slot_ok;
+  logic signed [TRK_CNT_W+1:0] repair_spare;
+  logic                        repair_fire;
+  logic                        ingress_fire;
+  logic                        fire;
+  alloc_req_t                  repair_req;
 
-  assign alloc_ready_o = low_valid && !(ovf_ok && single);
-  assign alloc_id_o    = low_index;
-  assign fire          = alloc_valid_i && alloc_ready_o;
-  assign take_o        = fire ? low_onehot : '0;
+  assign slot_ok        = low_valid && !(ovf_ok && single);
+  assign repair_spare   = spare - $signed((TRK_CNT_W + 2)'(ovf_ok));
+  assign repair_ready_o = slot_ok && !trk_wait_i && (repair_spare > 0);
+  assign repair_fire    = repair_valid_i && repair_ready_o;
+
+  assign alloc_ready_o  = slot_ok && !repair_fire;
+  assign alloc_id_o     = low_index;
+  assign ingress_fire   = alloc_valid_i && alloc_ready_o;
+  assign fire           = ingress_fire || repair_fire;
+  assign take_o         = fire ? low_onehot : '0;
+
+  // The repair has no source node, PartID or credit
+  always_comb begin
+    repair_req             = '0;
+    repair_req.flit.opcode = REQ_SCRUB_FIX;
+    repair_req.flit.addr   = repair_addr_i;
+    repair_req.cls         = CLASS_NORMAL;
+  end
 
   // ===========================================================================
   // Allocation stage A1
@@ -200,7 +228,7 @@ module blr_tracker_alloc
 
   always_ff @(posedge clk_i) begin
     if (fire) begin
-      join_req_q <= alloc_req_i;
+      join_req_q <= repair_fire ? repair_req : alloc_req_i;
     end
   end
 
@@ -250,8 +278,17 @@ module blr_tracker_alloc
   `BLR_ASSERT(RetireNotFree, (retire_i & free_i) == '0)
   `BLR_ASSERT(FreeCountExact, free_cnt_q == TRK_CNT_W'($countones(free_i)))
   `BLR_ASSERT(OfferNotPending, bi_free_o |-> !(pend_valid_q && bi_free_idx_o == pend_id_q))
+  `BLR_ASSERT(RepairReqStable, repair_valid_i && !repair_ready_o |=> repair_valid_i && $stable
+                               (repair_addr_i))
+  `BLR_ASSERT(OneAllocPerCycle, !(ingress_fire && repair_fire))
+  `BLR_ASSERT(RepairLeavesHeld, repair_fire |-> (spare > 0) && !trk_wait_i)
+  `BLR_ASSERT(RepairNotOffered, repair_fire |-> (take_o & pend_trk_mask) == '0)
+  `BLR_ASSERT(RepairNotLent, repair_fire && ovf_ok |-> low_index != high_index)
   `BLR_ASSERT_KNOWN(ReadyKnown, alloc_ready_o)
-  `BLR_ASSERT_IN_RESET(NothingInReset, !alloc_ready_o && !bi_free_o)
+  `BLR_ASSERT_KNOWN(RepairReadyKnown, repair_ready_o)
+  `BLR_ASSERT_IN_RESET(NothingInReset, !alloc_ready_o && !bi_free_o && !repair_ready_o)
+  `BLR_COVER(RepairBeatsIngress, repair_fire && alloc_valid_i)
+  `BLR_COVER(RepairWaitsForHeld, repair_valid_i && slot_ok && !trk_wait_i && !repair_ready_o)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

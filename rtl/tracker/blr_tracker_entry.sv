@@ -124,11 +124,13 @@ module blr_tracker_entry
   logic ack_wait_d, ack_wait_q;
 
   logic has_data;
+  logic is_fix;
   logic respond_data;
   logic expect_data;
   logic gathered;
 
   assign has_data     = op_has_data(op_q);
+  assign is_fix       = op_q == REQ_SCRUB_FIX;
   assign respond_data = op_is_read(op_q) && !comp_only_q;
   assign expect_data  = (state_q == TRK_PRE) && has_data && !second_q && dbid_sent_q && !data_in_q;
 
@@ -276,11 +278,13 @@ module blr_tracker_entry
         end
       end
 
+      // A scrub repair writes back the corrected line that it read, so it
+      // counts as carrying its own data. It sends nothing on the fabric.
       TRK_GATHER: begin
         if (gathered) begin
-          wr_kind_d = write_kind(dest_q, dirty_d, is_bi_q, has_data, rd_llc_q);
-          wr_req_d  = write_kind(dest_q, dirty_d, is_bi_q, has_data, rd_llc_q) != WR_NONE;
-          state_d   = (is_bi_q || op_q == REQ_WRITE_BACK) ? TRK_DONE : TRK_RESPOND;
+          wr_kind_d = write_kind(dest_q, dirty_d, is_bi_q, has_data || is_fix, rd_llc_q);
+          wr_req_d  = write_kind(dest_q, dirty_d, is_bi_q, has_data || is_fix, rd_llc_q) != WR_NONE;
+          state_d   = (is_bi_q || op_q == REQ_WRITE_BACK || is_fix) ? TRK_DONE : TRK_RESPOND;
         end
       end
 
@@ -438,6 +442,13 @@ module blr_tracker_entry
   // ===========================================================================
   // Assertions
   // ===========================================================================
+  // A scrub repair's pass either missed or reserved and read its hit way
+  logic fix_result_ok;
+
+  assign fix_result_ok = !pass_i.snp_sent && !pass_i.wr_wbb && !pass_i.bi_alloc &&
+      !pass_i.stash_snp && (pass_i.way_rsv == pass_i.wr_llc) &&
+      (pass_i.data_src == (pass_i.wr_llc ? SRC_LLC : SRC_NONE));
+
   // The macros read rst_ni in disable iff, which Verilator counts as a
   // synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
@@ -456,6 +467,10 @@ module blr_tracker_entry
   `BLR_ASSERT(
       ActiveAfterPass,
       state_q inside {TRK_GATHER, TRK_RESPOND, TRK_STASH_SNP, TRK_STASH_WAIT, TRK_STASH_DATA, TRK_DONE, TRK_BI_SNP} |-> active_i)
+  `BLR_ASSERT(FixNoFabric,
+              is_fix && !is_bi_q |-> !rsp_req_o && !dat_req_o && !snp_req_o && !ack_wait_q)
+  `BLR_ASSERT(FixResultLocal, result_hit && !pass_i.replay && is_fix && !is_bi_q |-> fix_result_ok)
+  `BLR_ASSERT(FixWritesOwnWay, wr_req_q && is_fix && !is_bi_q |-> wr_kind_q == WR_LLC && way_rsv_q)
   `BLR_ASSERT_KNOWN(StateKnown, state_q)
   /* verilator lint_on SYNCASYNCNET */
 

@@ -22,6 +22,11 @@ module blr_tracker_table
     output logic                       trk_wait_o,
     output id_pulse_t  [          1:0] dbuf_clear_o,
 
+    // Scrub repair
+    input  logic       repair_valid_i,
+    input  line_addr_t repair_addr_i,
+    output logic       repair_ready_o,
+
     // Pick
     input  logic     [BANKS-1:0] block_bank_i,
     output pick_t                pick_o,
@@ -296,6 +301,7 @@ module blr_tracker_table
   // ===========================================================================
   // Allocation
   // ===========================================================================
+  logic                   trk_wait_q;
   logic                   join_valid;
   logic       [TRK_W-1:0] join_id;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -314,6 +320,10 @@ module blr_tracker_table
       .alloc_id_o     (alloc_id_o),
       .held_cnt_i     (held_cnt_i),
       .free_cnt_o     (free_cnt_o),
+      .trk_wait_i     (trk_wait_q),
+      .repair_valid_i (repair_valid_i),
+      .repair_addr_i  (repair_addr_i),
+      .repair_ready_o (repair_ready_o),
       .free_i         (trk_free),
       .retire_i       (node_retire[TRACKERS-1:0]),
       .take_o         (take),
@@ -610,11 +620,14 @@ module blr_tracker_table
   // ===========================================================================
   // Status outputs
   // ===========================================================================
-  logic      trk_wait_q;
   logic      retire_q;
   logic      bi_create_q;
+  logic      idle_d;
   logic      idle_q;
   id_pulse_t bi_clear_q;
+
+  assign idle_d = (&trk_free) && (&bi_entry_free) && !alloc_valid_i && !repair_valid_i &&
+      !bi_create_i.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -627,7 +640,7 @@ module blr_tracker_table
       trk_wait_q       <= |trk_wait_bi;
       retire_q         <= |node_retire;
       bi_create_q      <= bi_create_i.valid;
-      idle_q           <= (&trk_free) && (&bi_entry_free) && !alloc_valid_i && !bi_create_i.valid;
+      idle_q           <= idle_d;
       bi_clear_q.valid <= bi_create_i.valid;
       bi_clear_q.id    <= bi_create_i.id;
     end
@@ -655,6 +668,10 @@ module blr_tracker_table
                          (wbb_cmd_o))
   `BLR_ASSERT(AllocStable, alloc_valid_i && !alloc_ready_o |=> alloc_valid_i && $stable(alloc_req_i
                                                                                            ))
+  `BLR_ASSERT(RepairStable, repair_valid_i && !repair_ready_o |=> repair_valid_i && $stable
+                            (repair_addr_i))
+  `BLR_ASSERT(RepairJoinsAsFix, join_valid && join_req.flit.opcode == REQ_SCRUB_FIX |-> $past
+                                (repair_valid_i && repair_ready_o))
   `BLR_ASSERT(MaintStable,
               maint_pick_valid_i && !maint_pick_ready_o |=> maint_pick_valid_i && $stable
               (maint_pick_i))

@@ -180,7 +180,7 @@ package tagpipe_tb_pkg;
       bit tag_ce[WAYS], tag_ue[WAYS], sf_ce[WAYS], sf_ue[WAYS];
       bit any_tag_err, any_sf_err, any_ue;
       bit is_req, is_init, is_clear, later;
-      bit rs, ru, cu, wb, ev, wu, sw;
+      bit rs, ru, cu, wb, ev, wu, sw, fx, fix_hit;
       logic [CLUSTERS-1:0] rvec, tvec, pres, others;
       int sf_way, hit_way, victim, y_slot, y_way, free_slot, age, sf_age;
       bit sf_hit, llc_hit, comp_only, read, read_unique, write_line, wb_data, stash;
@@ -246,6 +246,7 @@ package tagpipe_tb_pkg;
       ev = is_req && p.pick.opcode == REQ_EVICT;
       wu = is_req && p.pick.opcode == REQ_WRITE_UNIQUE;
       sw = is_req && p.pick.opcode == REQ_STASH_WRITE;
+      fx = is_req && p.pick.opcode == REQ_SCRUB_FIX;
       rvec = p.payload.src_is_cluster ? (CLUSTERS'(1) << p.payload.src_cluster) : '0;
       tvec = p.payload.tgt_is_cluster ? (CLUSTERS'(1) << p.payload.tgt_cluster) : '0;
 
@@ -262,6 +263,10 @@ package tagpipe_tb_pkg;
       for (int w = 0; w < WAYS; w++)
       if (tag[w].valid && tag[w].tag == tag_of(p.pick.addr)) hit_way = w;
       llc_hit       = hit_way >= 0;
+
+      // A scrub repair that hits reads its way and writes it back. It touches
+      // neither row, no snoop, no counter and no memory.
+      fix_hit       = fx && llc_hit;
 
       comp_only     = cu && ((pres & rvec) != 0);
       read_unique   = ru || (cu && !comp_only);
@@ -358,6 +363,7 @@ package tagpipe_tb_pkg;
       if (need_fill && llc_hit) src = SRC_LLC;
       else if (need_fill && !llc_hit && uses_data)
         src = (p.mem.hit && p.mem.data) ? SRC_WBB : SRC_MEM;
+      if (fix_hit) src = SRC_LLC;
 
       // Quota and candidates
       at_quota = occ[p.part] >= p.quota;
@@ -376,7 +382,7 @@ package tagpipe_tb_pkg;
       end
       vict_valid = alloc && tag[victim].valid;
       vict_dirty = vict_valid && tag[victim].dirty;
-      wr_llc = hit_write || alloc;
+      wr_llc = hit_write || alloc || fix_hit;
       wr_wbb = uses_data && !llc_hit && !alloc && line_dirty;
 
       // Resources, as offered net of the pass in P5
@@ -390,7 +396,7 @@ package tagpipe_tb_pkg;
 
       replay = 1;
       wake = RES_NONE;
-      if (p.killed || (hit_write && p.busy[hit_way])) wake = RES_SET_BUSY;
+      if (p.killed || ((hit_write || fix_hit) && p.busy[hit_way])) wake = RES_SET_BUSY;
       else if (later) wake = RES_NONE;
       else if (((src == SRC_LLC) || vict_dirty) && !p.bankq_free[bank]) wake = RES_BANK_Q;
       else if (snp_targets != 0 && !p.snp_q_free) wake = RES_SNP_Q;

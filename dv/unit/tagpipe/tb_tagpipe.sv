@@ -272,6 +272,7 @@ module tb_tagpipe;
   int n_pass, n_replay, n_kill, n_hit, n_miss, n_bi, n_bi_llc, n_ce, n_ue, n_evict;
   int n_dirty_victim, n_y_excluded, n_fwd, n_wbb_line, n_no_alloc;
   int n_maint, n_maint_line, n_maint_dirty, n_maint_bi, n_maint_revisit;
+  int n_fix_hit, n_fix_miss;
   int wake_count[8];
   int bw_rd_model[PARTS], bw_wr_model[PARTS];
   int lost_lines;
@@ -429,6 +430,10 @@ module tb_tagpipe;
       wake_count[int'(e.result.wake_res)]++;
       if (rec.killed) n_kill++;
       return;
+    end
+    if (rec.pick.kind == PASS_REQ && rec.pick.opcode == REQ_SCRUB_FIX) begin
+      if (e.result.llc_hit) n_fix_hit++;
+      else n_fix_miss++;
     end
     if (e.rd_hit || e.wr_hit) n_hit++;
     if (e.rd_miss || e.wr_miss) n_miss++;
@@ -808,8 +813,9 @@ module tb_tagpipe;
     else if (r < 52) item.opcode = REQ_CLEAN_UNIQUE;
     else if (r < 67) item.opcode = REQ_WRITE_BACK;
     else if (r < 77) item.opcode = REQ_EVICT;
-    else if (r < 90) item.opcode = REQ_WRITE_UNIQUE;
-    else item.opcode = REQ_STASH_WRITE;
+    else if (r < 88) item.opcode = REQ_WRITE_UNIQUE;
+    else if (r < 96) item.opcode = REQ_STASH_WRITE;
+    else item.opcode = REQ_SCRUB_FIX;
     item.payload = random_payload(item.opcode);
     return item;
   endfunction
@@ -1308,6 +1314,59 @@ module tb_tagpipe;
     foreach (model.sets[s].sf[w]) require(!model.sets[s].sf[w].valid, "its SF entry flushed");
   endtask
 
+  // A repair of a resident dirty line, the same line with its way reserved,
+  // and a line that has left
+  task automatic test_scrub_fix();
+    int s, w, hit_label, busy_label, miss_label;
+    busy_t hold;
+    s = pool_sets[1];
+    void'(push(PASS_REQ, line(s, 1), REQ_READ_UNIQUE, from_cluster(3, 0)));
+    settle(12);
+    void'(push(PASS_REQ, line(s, 1), REQ_WRITE_BACK, from_cluster(3, 0)));
+    settle(12);
+    void'(push(PASS_REQ, line(s, 1), REQ_READ_SHARED, from_cluster(4, 1)));
+    settle(12);
+
+    hit_label = push(PASS_REQ, line(s, 1), REQ_SCRUB_FIX, '0);
+    settle(12);
+    require(seen(hit_label) && !observed[hit_label].replay && observed[hit_label].result.llc_hit,
+            "repair hit");
+    if (seen(hit_label)) begin
+      w = int'(observed[hit_label].result.way);
+      require(model.sets[s].tag[w].valid && model.sets[s].tag[w].dirty,
+              "repaired line still valid and dirty");
+      require(observed[hit_label].result.wr_llc && observed[hit_label].result.way_rsv &&
+              observed[hit_label].result.data_src == SRC_LLC &&
+              observed[hit_label].bank_valid != 0 &&
+              observed[hit_label].bank_cmd.op == BANK_READ_DBUF &&
+              observed[hit_label].bank_cmd.way == way_t'(w),
+              "repair hit reserves and reads its way");
+      require(!observed[hit_label].tag_we && !observed[hit_label].sf_we &&
+              !observed[hit_label].snp.valid && !observed[hit_label].mem_rd &&
+              !observed[hit_label].occ_inc && !observed[hit_label].bw_rd,
+              "repair hit leaves rows, snoops, memory and counters alone");
+
+      hold.valid      = 1;
+      hold.set        = s;
+      hold.way        = w;
+      hold.release_at = cycle + 100;
+      busy.push_back(hold);
+      busy_label = push(PASS_REQ, line(s, 1), REQ_SCRUB_FIX, '0);
+      settle(12);
+      require(seen(busy_label) && observed[busy_label].replay &&
+              observed[busy_label].result.wake_res == RES_SET_BUSY,
+              "repair of a reserved way replays");
+    end
+
+    miss_label = push(PASS_REQ, line(s, 2), REQ_SCRUB_FIX, '0);
+    settle(12);
+    require(seen(miss_label) && !observed[miss_label].replay &&
+            !observed[miss_label].result.llc_hit && !observed[miss_label].result.wr_llc &&
+            observed[miss_label].result.data_src == SRC_NONE &&
+            observed[miss_label].bank_valid == 0 && !observed[miss_label].tag_we,
+            "repair of a line that left has no effect");
+  endtask
+
   function automatic void random_knobs();
     p_busy_noise = 10;
     busy_life_min = 3;
@@ -1327,6 +1386,7 @@ module tb_tagpipe;
     require(n_y_excluded > 0, "allocation with Y's way excluded");
     require(n_kill > 0, "same-set kills");
     require(n_evict > 0, "LLC evictions");
+    require(n_fix_hit > 0 && n_fix_miss > 0, "scrub repairs that hit and that missed");
     if (p_inject > 0) require(n_ce > 0 && n_ue > 0, "corrected and uncorrectable errors");
     if (p_later >= 10) begin
       require(n_maint_line > 0 && n_maint_dirty > 0, "maintenance passes cleaning dirty lines");
@@ -1439,6 +1499,7 @@ module tb_tagpipe;
       "tagpipe_quota_mask": test_quota_mask();
       "tagpipe_ecc": test_ecc();
       "tagpipe_maint": test_maint();
+      "tagpipe_scrub_fix": test_scrub_fix();
       "tagpipe_random": begin
         random_knobs();
         test_random(cycles);

@@ -27,6 +27,9 @@ module tracker_tb;
       .held_cnt_i        (vif.held_cnt),
       .trk_wait_o        (vif.trk_wait),
       .dbuf_clear_o      (vif.dbuf_clear),
+      .repair_valid_i    (vif.repair_valid),
+      .repair_addr_i     (vif.repair_addr),
+      .repair_ready_o    (vif.repair_ready),
       .block_bank_i      (vif.block_bank),
       .pick_o            (vif.pick),
       .pick_payload_o    (vif.pick_payload),
@@ -89,6 +92,8 @@ module tracker_tb;
     vif.alloc_valid  = 1'b0;
     vif.alloc_req    = '0;
     vif.held_cnt     = '0;
+    vif.repair_valid = 1'b0;
+    vif.repair_addr  = '0;
     vif.block_bank   = '0;
     vif.maint_valid  = 1'b0;
     vif.maint_pick   = '0;
@@ -151,6 +156,14 @@ module tracker_tb;
         cfg.bi_pct        = 0;
         cfg.maint_pct     = 0;
       end
+      "tracker_repair": begin
+        cfg.random_stream = 0;
+        cfg.sets          = 1;
+        cfg.tags          = 3;
+        cfg.replay_pct    = 0;
+        cfg.bi_pct        = 0;
+        cfg.maint_pct     = 0;
+      end
       "tracker_exhaust": begin
         cfg.sets         = 16;
         cfg.tags         = 4;
@@ -164,6 +177,7 @@ module tracker_tb;
         cfg.replay_pct   = 5;
         cfg.ready_pct    = 60;
         cfg.free_pct     = 3;
+        cfg.repair_pct   = 2;
       end
       "tracker_errors": begin
         cfg.requests = 1500;
@@ -174,14 +188,16 @@ module tracker_tb;
         cfg.reset_at = 3000;
       end
       "tracker_random": begin
-        cfg.requests = 2500;
+        cfg.requests   = 2500;
+        cfg.repair_pct = 2;
       end
       "tracker_random_wide": begin
         cfg.sets      = 8;
         cfg.tags      = 4;
         cfg.requests  = 3000;
         cfg.ready_pct = 50;
-        cfg.bi_pct    = 25;
+        cfg.bi_pct     = 25;
+        cfg.repair_pct = 2;
       end
       default: $fatal(1, "unknown test %s", test);
     endcase
@@ -199,6 +215,14 @@ module tracker_tb;
     while (it.retired_at == 0) begin
       @(posedge clk);
       if (++waited > limit) $fatal(1, "transaction %0d did not retire", it.uid);
+    end
+  endtask
+
+  task automatic wait_allocated(tb_item it, int unsigned limit = 5000);
+    int unsigned waited = 0;
+    while (it.id < 0) begin
+      @(posedge clk);
+      if (++waited > limit) $fatal(1, "transaction %0d got no tracker", it.uid);
     end
   endtask
 
@@ -420,6 +444,76 @@ module tracker_tb;
     expect_cover("stash_decline");
   endtask
 
+  task automatic script_repair();
+    line_addr_t x;
+    line_addr_t y;
+    tb_item     reader;
+    tb_item     fix;
+    tb_item     writer;
+    x                  = env.pool[0];
+    y                  = env.pool[1];
+
+    // Behind a ReadUnique of the line that waits for its snoops
+    reader             = request(REQ_READ_UNIQUE, x);
+    reader.f_comp_only = 0;
+    reader.f_snp       = 1;
+    reader.hold_snoop  = 1;
+    env.submit(reader);
+    wait_until_passed(reader);
+    fix           = env.new_repair(x);
+    fix.f_src     = SRC_LLC;
+    fix.no_replay = 1;
+    env.submit_repair(fix);
+    wait_allocated(fix);
+    cycles(300);
+    if (fix.passes != 0) env.fail("scrub repair picked behind a live transaction of its line");
+    release_held(reader);
+    wait_retired(fix);
+    if (!(fix.picked_at > reader.retired_at)) env.fail("scrub repair picked before the reader retired");
+    check_repair_quiet(fix, 1);
+    wait_drained();
+
+    // The line left meanwhile
+    fix           = env.new_repair(x);
+    fix.f_src     = SRC_NONE;
+    fix.no_replay = 1;
+    env.submit_repair(fix);
+    wait_retired(fix);
+    check_repair_quiet(fix, 0);
+    wait_drained();
+
+    // A WriteUnique behind a repair waiting for its read
+    fix           = env.new_repair(y);
+    fix.f_src     = SRC_LLC;
+    fix.no_replay = 1;
+    fix.hold_read = 1;
+    env.submit_repair(fix);
+    wait_until_passed(fix);
+    writer = request(REQ_WRITE_UNIQUE, y);
+    env.submit(writer);
+    cycles(300);
+    if (writer.passes != 0) env.fail("WriteUnique picked behind a live scrub repair");
+    release_held(fix);
+    wait_retired(writer);
+    if (!(writer.picked_at > fix.retired_at)) env.fail("WriteUnique picked before the repair retired");
+    check_repair_quiet(fix, 1);
+    wait_drained();
+    expect_cover("repair_chained");
+    expect_cover("repair_hit");
+    expect_cover("repair_miss");
+  endtask
+
+  // No flit of any kind, and a write only after a hit
+  function automatic void check_repair_quiet(tb_item fix, bit hit_line);
+    if (fix.dbid_cnt + fix.comp_cnt + fix.cdata_cnt + fix.stash_cnt + fix.stash_data_cnt != 0) begin
+      env.fail($sformatf("scrub repair %0d sent a flit", fix.uid));
+    end
+    if (fix.wr_cnt != int'(hit_line) || fix.wbb_cnt != 0) begin
+      env.fail($sformatf("scrub repair %0d made %0d array and %0d WBB writes", fix.uid, fix.wr_cnt,
+                         fix.wbb_cnt));
+    end
+  endfunction
+
   // ===========================================================================
   // Main loop
   // ===========================================================================
@@ -447,7 +541,9 @@ module tracker_tb;
     repeat (length) begin
       @(posedge clk);
       #1;
-      if (vif.alloc_ready || vif.maint_ready || vif.bi_free) env.fail("port ready in reset");
+      if (vif.alloc_ready || vif.repair_ready || vif.maint_ready || vif.bi_free) begin
+        env.fail("port ready in reset");
+      end
       if (vif.rsp_valid || vif.dat_valid || vif.snp_valid || vif.wbb_valid || |vif.wr_valid ||
           vif.pick.valid) begin
         env.fail("output valid in reset");
@@ -496,6 +592,7 @@ module tracker_tb;
           "tracker_bi_place": script_bi_place();
           "tracker_dr1":      script_dr1();
           "tracker_stash":    script_stash();
+          "tracker_repair":   script_repair();
           "tracker_reset": begin
             script_reset();
             wait_drained(500000);
@@ -519,6 +616,8 @@ module tracker_tb;
         expect_cover("bi_overflow");
         expect_cover("trk_wait");
         expect_cover("bi_replay");
+        expect_cover("repair_alloc");
+        expect_cover("repair_held_back");
       end
       "tracker_errors": begin
         expect_cover("err_rsp");
@@ -531,6 +630,10 @@ module tracker_tb;
         expect_cover("stash_decline");
         expect_cover("wb_cancel");
         expect_cover("chained");
+        expect_cover("repair_hit");
+        expect_cover("repair_miss");
+        expect_cover("repair_chained");
+        expect_cover("repair_beats_request");
       end
       default: ;
     endcase

@@ -21,6 +21,11 @@ interface tracker_tb_if
   logic                               trk_wait;
   id_pulse_t      [              1:0] dbuf_clear;
 
+  // Scrub repair
+  logic                               repair_valid;
+  line_addr_t                         repair_addr;
+  logic                               repair_ready;
+
   // Pipeline
   logic           [        BANKS-1:0] block_bank;
   pick_t                              pick;

@@ -42,6 +42,8 @@ package tracker_tb_pkg;
     int unsigned ready_pct        = 80;
     int unsigned err_pct          = 0;
     int unsigned maint_pct        = 2;
+    int unsigned repair_pct       = 0;
+    int unsigned repair_hit_pct   = 70;
     int unsigned cancel_pct       = 20;
     int unsigned mem_err_pct      = 3;
     int unsigned free_pct         = 5;
@@ -71,6 +73,7 @@ package tracker_tb_pkg;
     bit                             resend;
     longint unsigned                arrive;
     longint unsigned                alloc_at;
+    longint unsigned                picked_at;
     longint unsigned                retired_at;
 
     // Overrides set by directed tests (-1 means random)
@@ -212,6 +215,8 @@ package tracker_tb_pkg;
     // Ingress
     tb_item                           arrivals       [            $];
     tb_item                           offer;
+    tb_item                           repairs        [            $];
+    tb_item                           repair_offer;
     int                               held;
     tb_item                           owed           [            $];
     int unsigned                      grant_ptr;
@@ -286,6 +291,8 @@ package tracker_tb_pkg;
       rsp_owed.delete();
       wbb_owed.delete();
       arrivals.delete();
+      repairs.delete();
+      repair_offer = null;
       owed.delete();
       snp_q.delete();
       mem_q.delete();
@@ -344,7 +351,7 @@ package tracker_tb_pkg;
       if (it.dest == DEST_LLC) begin
         if (it.dirty) return WRITE_LLC;
         if (it.is_bi) return WRITE_NONE;
-        return (op_writes(it.op) || !it.rd_llc) ? WRITE_LLC : WRITE_NONE;
+        return (op_writes(it.op) || it.op == REQ_SCRUB_FIX || !it.rd_llc) ? WRITE_LLC : WRITE_NONE;
       end
       if (it.dest == DEST_WBB) begin
         if (it.dirty || (!it.is_bi && op_writes(it.op))) return WRITE_WBB;
@@ -367,7 +374,7 @@ package tracker_tb_pkg;
     // 0 none, 1 Comp, 2 CompData
     function int resp_kind(tb_item it);
       if (op_read(it.op)) return it.comp_only ? 1 : 2;
-      if (it.op == REQ_WRITE_BACK) return 0;
+      if (it.op == REQ_WRITE_BACK || it.op == REQ_SCRUB_FIX) return 0;
       return 1;
     endfunction
 
@@ -474,6 +481,29 @@ package tracker_tb_pkg;
       return it;
     endfunction
 
+    // A scrub repair has no source node, TxnID, PartID or credit
+    function tb_item new_repair(line_addr_t addr);
+      tb_item it;
+      it                 = new();
+      it.uid             = uid_next++;
+      it.op              = REQ_SCRUB_FIX;
+      it.addr            = addr;
+      it.arrive          = cycle;
+      it.node            = -1;
+      it.req             = '0;
+      it.req.flit.opcode = REQ_SCRUB_FIX;
+      it.req.flit.addr   = addr;
+      it.req.cls         = CLASS_NORMAL;
+      requests_made++;
+      all_items.push_back(it);
+      return it;
+    endfunction
+
+    function void submit_repair(tb_item it);
+      it.arrive = cycle;
+      repairs.push_back(it);
+    endfunction
+
     function req_op_e random_op();
       int unsigned total;
       int unsigned pick;
@@ -524,6 +554,8 @@ package tracker_tb_pkg;
       vif.alloc_valid = offer != null;
       vif.alloc_req = (offer != null) ? offer.req : '0;
       vif.held_cnt = TRK_CNT_W'(held);
+      vif.repair_valid = repair_offer != null;
+      vif.repair_addr = (repair_offer != null) ? repair_offer.addr : '0;
 
       // Pipeline
       vif.block_bank = block_q;
@@ -733,6 +765,7 @@ package tracker_tb_pkg;
       apply_pulses();
       decide_p4();
       plan_ingress();
+      plan_repair();
       plan_maint();
       shift_pipe();
       plan_bw_query();
@@ -813,6 +846,7 @@ package tracker_tb_pkg;
         if (pick.kind != (it.passed ? PASS_STASH_CLEAR : PASS_REQ)) fail("pick kind");
         if (pick.addr != it.addr || pick.opcode != it.op) fail("pick address or opcode");
         it.in_pass = 1;
+        if (it.passes == 0) it.picked_at = cycle;
         it.passes++;
       end
       // Set already in P2 to P5: killed
@@ -959,13 +993,32 @@ package tracker_tb_pkg;
     function void observe_alloc();
       tb_item it;
       int     id;
-      if (!(vif.alloc_valid && vif.alloc_ready)) return;
-      it = offer;
-      id = int'(vif.alloc_id);
-      if (it == null) begin
-        fail("allocation with no offer");
-        return;
+      bit     repair_fire;
+      repair_fire = vif.repair_valid && vif.repair_ready;
+      if (vif.repair_valid && !vif.repair_ready && int'(vif.free_cnt) - int'(vif.held_cnt) <= 0) begin
+        hit("repair_held_back");
       end
+      if (repair_fire) begin
+        if (vif.alloc_valid && vif.alloc_ready) fail("repair and request allocated in one cycle");
+        if (vif.alloc_valid) hit("repair_beats_request");
+        if (!(int'(vif.free_cnt) - int'(vif.held_cnt) > 0)) begin
+          fail("repair took a tracker held for a PCrdGrant");
+        end
+        if (vif.trk_wait) fail("repair allocated while a pass waits for a tracker");
+        it = repair_offer;
+        repair_offer = null;
+        hit("repair_alloc");
+        if (line_q.exists(it.addr) && line_q[it.addr].size() != 0) hit("repair_chained");
+      end else begin
+        if (!(vif.alloc_valid && vif.alloc_ready)) return;
+        it    = offer;
+        offer = null;
+        if (it == null) begin
+          fail("allocation with no offer");
+          return;
+        end
+      end
+      id = int'(vif.alloc_id);
       if (id >= TRACKERS || by_id.exists(id))
         fail($sformatf("allocation to live or bad ID %0d", id));
       it.id       = id;
@@ -980,7 +1033,6 @@ package tracker_tb_pkg;
       if (line_q[it.addr].size() > 8) hit("long_chain");
       clear_expect_next = 1;
       clear_id_next     = id;
-      offer             = null;
       last_progress     = cycle;
     endfunction
 
@@ -1034,6 +1086,7 @@ package tracker_tb_pkg;
       end
       it = lookup(int'(flit.dbid), "response");
       if (it == null) return;
+      if (it.op == REQ_SCRUB_FIX && !it.is_bi) fail($sformatf("response for scrub repair %0d", it.id));
       if (it.is_bi) begin
         fail($sformatf("response for BI %0d", it.id));
         return;
@@ -1086,6 +1139,7 @@ package tracker_tb_pkg;
       tb_item it;
       it = lookup(int'(req.dbid), "CompData");
       if (it == null) return;
+      if (it.op == REQ_SCRUB_FIX && !it.is_bi) fail($sformatf("CompData for scrub repair %0d", it.id));
       if (req.src_id != vif.node_id) fail("CompData source");
       if (it.is_bi) begin
         fail("CompData for a BI");
@@ -1120,6 +1174,7 @@ package tracker_tb_pkg;
       tb_pulse p;
       it = lookup(int'(req.id), "snoop request");
       if (it == null) return;
+      if (it.op == REQ_SCRUB_FIX && !it.is_bi) fail($sformatf("snoop for scrub repair %0d", it.id));
       p = new(
           it.is_bi ? PULSE_SNP : PULSE_STASH,
           it.id,
@@ -1346,6 +1401,16 @@ package tracker_tb_pkg;
           end
         end
         REQ_EVICT: ;
+        REQ_SCRUB_FIX: begin
+          // A hit reads the way into the buffer line and writes it back. A
+          // line that left meanwhile retires with no effect.
+          hit_llc = (it.f_src >= 0) ? (it.f_src == SRC_LLC) : chance(cfg.repair_hit_pct);
+          ps.res.grant = ST_I;
+          ps.res.llc_hit = hit_llc;
+          ps.res.data_src = hit_llc ? SRC_LLC : SRC_NONE;
+          ps.res.wr_llc = hit_llc;
+          hit(hit_llc ? "repair_hit" : "repair_miss");
+        end
         REQ_WRITE_BACK: begin
           if (!it.cancel) begin
             ps.res.wr_llc = chance(70);
@@ -1517,6 +1582,18 @@ package tracker_tb_pkg;
       if (vif.trk_wait) hit("trk_wait");
     endfunction
 
+    function void plan_repair();
+      if (cfg.random_stream && cfg.repair_pct != 0 && requests_made < cfg.requests &&
+          chance(cfg.repair_pct)) begin
+        submit_repair(new_repair(pool[$urandom_range(pool.size()-1)]));
+      end
+      // Held until ready, one at a time. The allocation checks the wait.
+      if (repair_offer == null && repairs.size() != 0) begin
+        repair_offer        = repairs.pop_front();
+        repair_offer.arrive = cycle;
+      end
+    endfunction
+
     function void plan_maint();
       maint_prev_ready = vif.maint_valid && vif.maint_ready;
       maint_prev       = vif.maint_pick;
@@ -1564,6 +1641,7 @@ package tracker_tb_pkg;
     // =========================================================================
     function bit drained();
       if (by_id.size() != 0 || arrivals.size() != 0 || owed.size() != 0 || offer != null ||
+          repairs.size() != 0 || repair_offer != null ||
           rsp_owed.size() != 0 || wbb_owed.size() != 0) begin
         return 0;
       end
