@@ -98,11 +98,10 @@ caches scaled in proportion.
 
    * - Feature
      - State
-   * - Scrub repair transaction (SR-5)
-     - Not built. The patrol scrub walks the sets, checks each line and logs
-       data errors (Bolster-LLC Tag Pipeline and Partitions, sections 3.5 and
-       9.4), but the tracker table has no repair source yet, so the scrub
-       holds the repair request of the first corrected line and stops there.
+   * - Patrol scrub (SR-5)
+     - Built and tested at unit level, with the scrub repair transaction in the
+       tracker table and the tag pipeline, but ``maint_scrub`` has not yet
+       passed with both.
    * - A drain pass that evicts as many dirty lines as WBB entries are free,
        and a flush pass that back-invalidates as many SF entries as BI
        entries are free
@@ -245,6 +244,15 @@ caches scaled in proportion.
      - Forwarding is inferred from a read served while the line's write had
        not completed at memory, and BIs held in a reserved tracker are not
        counted.
+   * - A scrub repair's own read of the line logs the corrected data error a
+       second time.
+     - The data array logs every corrected read, so one error found by the
+       scrub counts twice in ``ERR_STATUS[0].count`` and sets ``overflow``.
+   * - A scrub repair allocated while ``free_cnt - held_cnt`` is one can take
+       the tracker of a PCrdGrant issued in the same cycle.
+     - The ingress and the tracker table see the grant a cycle apart. The
+       resend then waits for the next retirement, as it does after an
+       overflow BI.
    * - Mutant row M05's line is gone.
      - The core clock input of the ingress is no longer tied to 1, so the row
        reports GONE. Row M31 was drawn by ``mutants/draw.py`` to keep 30

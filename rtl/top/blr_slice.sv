@@ -507,15 +507,6 @@ module blr_slice
       .repair_ready_i    (scrub_repair_ready)
   );
 
-  // The tracker table's repair source is not connected in this build, so a
-  // corrected line holds the scrub at its repair request.
-  assign scrub_repair_ready = 1'b0;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_repair;
-  assign unused_repair = ^{scrub_repair_valid, scrub_repair_addr};
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // ===========================================================================
   // Ingress
   // ===========================================================================
@@ -579,6 +570,9 @@ module blr_slice
       .held_cnt_i        (held_cnt),
       .trk_wait_o        (trk_wait),
       .dbuf_clear_o      (dbuf_clear),
+      .repair_valid_i    (scrub_repair_valid),
+      .repair_addr_i     (scrub_repair_addr),
+      .repair_ready_o    (scrub_repair_ready),
       .block_bank_i      (pick_block_bank),
       .pick_o            (pick),
       .pick_payload_o    (pick_payload),
