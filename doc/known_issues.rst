@@ -22,12 +22,6 @@ suite. Each keeps its checks unchanged.
    * - ``top_miss_rate``, ``top_miss_rate_slots24``
      - The streaming miss target is missed (section 2). The slice is at
        fault: the tag pipeline's pick is the stage that limits.
-   * - ``maint_scrub``
-     - With ``CTRL.scrub_en`` set and ``SCRUB_INTVL`` at 8, a single-bit
-       error flipped into the only valid line of the slice through the RAM
-       backdoor is not logged within 2,000 cycles. The slice is at fault: the
-       patrol scrub is not built (section 3). The rounds in which writes race
-       the scrub, and the read-back, pass.
    * - ``top_random_bp400``
      - The test stops on its own count check: with the mesh stalled 40 % of
        the time, seed 2 draws no RetryAck, because the tracker storm no longer
@@ -98,10 +92,6 @@ caches scaled in proportion.
 
    * - Feature
      - State
-   * - Patrol scrub (SR-5)
-     - Built and tested at unit level, with the scrub repair transaction in the
-       tracker table and the tag pipeline, but ``maint_scrub`` has not yet
-       passed with both.
    * - A drain pass that evicts as many dirty lines as WBB entries are free,
        and a flush pass that back-invalidates as many SF entries as BI
        entries are free

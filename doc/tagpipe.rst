@@ -663,7 +663,7 @@ active-low asynchronous reset ``rst_ni``.
      - in
      - 1
      - The power controller blocks the pick. No scrub pass is offered while it is
-       high.
+       high, and a pass already on the port stays there.
    * - ``scrub_line_i``
      - in
      - ``scrub_line_t``

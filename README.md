@@ -51,7 +51,7 @@ What is built and connected at the top level (`rtl/top/blr_slice.sv`):
 | Memory port | AXI4 manager, 64 read and 48 write slots, 16-entry WBB with one entry per line |
 | Partition unit | Way masks, quotas, occupancy counters, bandwidth monitors |
 | Registers | APB4 configuration, error syndrome log, interrupts, event counters, monitors; C header `sw/include/blr_regs.h` |
-| Maintenance engine | Initialization sweep; clean and invalidate by address, by set and way and by partition; full flush with back-invalidation; way drain and flush for OFF |
+| Maintenance engine | Initialization sweep; clean and invalidate by address, by set and way and by partition; full flush with back-invalidation; way drain and flush for OFF; patrol scrub that checks every valid line, logs data errors and asks the tracker table to repair corrected lines |
 | Power controller | PMU handshake, RETENTION with the core clock stopped and the link front on, tag and SF light sleep, WAYS_REDUCED and OFF through the maintenance engine's drain and flush |
 
 The features that are specified but not built yet, and every failing test and missed
@@ -70,7 +70,7 @@ make lint elab test mutants
 | `make lint` | Verilator `-Wall` and slang on the whole slice at 2,048 and 256 sets, and the register-header check |
 | `make elab` | Yosys (`read_slang`) elaboration at both sizes: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | The mutant rows of the units whose tests pass (common library, tracker table, tag pipeline, and the ingress, snoop engine, partition unit and slice top through the top-level tests), each applied to a copy and run against its test; a surviving row must be waived with a reason or proved equivalent |
-| `make test` | Unit tests of the common library, the tag pipeline and the tracker table, and the four-slice top-level tests in `dv/tests.txt`; tests named in `dv/known_failures.txt` may fail without failing the suite |
+| `make test` | Unit tests of the common library, the tag pipeline, the tracker table, the power controller and the maintenance engine's scrub walk, and the four-slice top-level tests in `dv/tests.txt`; tests named in `dv/known_failures.txt` may fail without failing the suite |
 | `make model` | The Murphi protocol and pipeline models with rumur (outside CI) |
 | `make synth` | ASAP7 synthesis of the slice through the OpenROAD flow's synthesis step, cells per unit and OpenSTA setup timing at 384 MHz at the slow corner (outside CI); `SYNTH_TOP` selects one unit |
 
@@ -107,6 +107,9 @@ otherwise.
 | `top_smoke` (full size) and eight random tests with backpressure, Evict notices, errors, reset and a second hash, every request type, Retry, BI, WBB forwarding and AXI error counted nonzero | pass | `make test` |
 | Partition and stash tests with the quota and stash scoreboards, mask and quota changes under traffic | pass | `make test` |
 | Power transitions, RETENTION, OFF abort, way gating with drain, PMU random sequences, maintenance operations (`top_maint_bringup`), ECC injection | pass | `make test` |
+| Patrol scrub: a flipped data bit found, logged and repaired, then writes racing the scrub (256 sets) | pass; seeds 2 to 4 also pass when run by hand | `make test` (`maint_scrub`) |
+| Scrub walk unit tests: every line read once per lap, job passes and scrub sharing the pick, pick blocked, scrub off | pass | `make test` (`maint_unit_scrub_*`) |
+| One line every `SCRUB_INTVL` cycles with nothing else in the way, interval 40 | 40 cycles pick to pick, met in the unit testbench | `make test` (`maint_unit_scrub_rate`) |
 | Read hits per cycle per slice, target 0.85 | 0.984, met | `make test` (`top_hit_rate`) |
 | Same with the second hash | 0.982, met; bank balance 0.92 to 0.93 | `make test` (`top_hit_rate_hash1`) |
 | Streaming miss lines per cycle per slice, 100-cycle memory, target 0.5 | 0.449, missed; the tag pipeline pick limits (half the picks are same-set replays) | `make test` (`top_miss_rate`) |
