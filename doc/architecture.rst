@@ -342,7 +342,8 @@ The slice follows Bolster-LLC Slice Architecture with the changes below.
        logged as a protocol error.
      - Only the stash target may pull.
    * - Maintenance passes carry home IDs 112 to 117, which no tracker or BI
-       entry owns. The ID names the pass's line selection.
+       entry owns. The ID names the pass's line selection. Scrub passes carry
+       118.
      - The pipeline returns a result for every pass, and a tracker takes
        every result that carries its own ID.
    * - The BI table must hold at least one entry. Its size is not a

@@ -606,7 +606,8 @@ active-low asynchronous reset ``rst_ni``.
    * - ``pass_result_i``
      - in
      - ``pass_result_t``
-     - Every pass result. Results with home IDs 112 to 117 belong to the engine.
+     - Every pass result. Results with home IDs 112 to 117 belong to the jobs, and
+       results with ``SCRUB_ID`` (118) to the scrub.
    * - ``tracker_idle_i``
      - in
      - 1
