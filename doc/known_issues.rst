@@ -22,12 +22,6 @@ suite. Each keeps its checks unchanged.
    * - ``top_miss_rate``, ``top_miss_rate_slots24``
      - The streaming miss target is missed (section 2). The slice is at
        fault: the tag pipeline's pick is the stage that limits.
-   * - ``maint_scrub``
-     - With ``CTRL.scrub_en`` set and ``SCRUB_INTVL`` at 8, a single-bit
-       error flipped into the only valid line of the slice through the RAM
-       backdoor is not logged within 2,000 cycles. The slice is at fault: the
-       patrol scrub is not built (section 3). The rounds in which writes race
-       the scrub, and the read-back, pass.
    * - ``top_random_bp400``
      - The test stops on its own count check: with the mesh stalled 40 % of
        the time, seed 2 draws no RetryAck, because the tracker storm no longer
@@ -101,9 +95,6 @@ caches scaled in proportion.
 
    * - Feature
      - State
-   * - Patrol scrub and the scrub repair transaction (SR-5)
-     - Not written. ``PASS_SCRUB`` passes return a replay with no effect,
-       and ``CTRL.scrub_en`` and ``SCRUB_INTVL`` have no effect.
    * - Clock gates for the snoop engine and the memory port
      - Not built. The core clock gate (off in RETENTION and OFF), the data
        bank gates and the tag pipeline's stage gates are. Neither unit has a
@@ -179,7 +170,23 @@ caches scaled in proportion.
    * - A set whose selected line stays reserved is revisited about every
        seven cycles.
      - Each revisit takes a maintenance slot of the pick until the
-       transaction retires.
+       transaction retires. A scrub pass on a busy way is repeated the same
+       way.
+   * - The patrol scrub has one pass in flight at a time.
+     - A line read takes the pass, the check read and any repair request
+       before the next pass starts, at least seven cycles plus the check
+       read's latency, so a ``SCRUB_INTVL`` shorter than that gives fewer
+       lines than one per interval. The time per line has been measured only
+       in the unit testbench of the walk, with its own check delays. Sets with
+       no valid line are passed at about one per seven cycles, with no
+       interval, and use the pick's maintenance slot meanwhile.
+   * - A scrub pass on the pick port when the power controller blocks the
+       pick stays there through OFF.
+     - The port holds an offer until the pick takes it. After the wake from
+       OFF the pass is taken before the initialization sweep reaches its
+       set, reads a row that the power gate left random, and can log tag or
+       SF errors. ``blr_maint`` asserts against it (``ScrubNotInSweep``), and
+       no test has produced it. Found by reasoning.
    * - The power-state table is judged only where the testbench can decide
        idleness.
      - A request counts as made while busy when a memory transfer stays
@@ -222,6 +229,15 @@ caches scaled in proportion.
      - Forwarding is inferred from a read served while the line's write had
        not completed at memory, and BIs held in a reserved tracker are not
        counted.
+   * - A scrub repair's own read of the line logs the corrected data error a
+       second time.
+     - The data array logs every corrected read, so one error found by the
+       scrub counts twice in ``ERR_STATUS[0].count`` and sets ``overflow``.
+   * - A scrub repair allocated while ``free_cnt - held_cnt`` is one can take
+       the tracker of a PCrdGrant issued in the same cycle.
+     - The ingress and the tracker table see the grant a cycle apart. The
+       resend then waits for the next retirement, as it does after an
+       overflow BI.
    * - Mutant row M05's line is gone.
      - The core clock input of the ingress is no longer tied to 1, so the row
        reports GONE. Row M31 was drawn by ``mutants/draw.py`` to keep 30

@@ -10,44 +10,45 @@ module blr_data_array
     parameter int unsigned QUEUE_DEPTH  = 8,
     parameter int unsigned RETURN_DEPTH = 3
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
     // Reads queued by P5
-    input  logic        [PASS_BANK_CMDS-1:0] pass_cmd_valid_i,
-    input  bank_t                            pass_cmd_bank_i,
-    input  bank_cmd_t   [PASS_BANK_CMDS-1:0] pass_cmd_i,
-    input  bank_drain_t                      pass_drain_i,
-    output logic        [         BANKS-1:0] bankq_free_o,
-    output logic        [         BANKS-1:0] bank_drain_free_o,
+    input  logic         [PASS_BANK_CMDS-1:0] pass_cmd_valid_i,
+    input  bank_t                             pass_cmd_bank_i,
+    input  bank_cmd_t    [PASS_BANK_CMDS-1:0] pass_cmd_i,
+    input  bank_drain_t                       pass_drain_i,
+    output logic         [         BANKS-1:0] bankq_free_o,
+    output logic         [         BANKS-1:0] bank_drain_free_o,
     // Writes from the tracker table
-    input  logic        [         BANKS-1:0] wr_cmd_valid_i,
-    input  bank_cmd_t   [         BANKS-1:0] wr_cmd_i,
-    output logic        [         BANKS-1:0] wr_cmd_ready_o,
+    input  logic         [         BANKS-1:0] wr_cmd_valid_i,
+    input  bank_cmd_t    [         BANKS-1:0] wr_cmd_i,
+    output logic         [         BANKS-1:0] wr_cmd_ready_o,
     // Data buffer read for writes
-    output logic                             dbuf_rd_valid_o,
-    output logic        [     HOME_ID_W-1:0] dbuf_rd_id_o,
-    input  logic                             dbuf_rd_ready_i,
-    input  logic                             dbuf_rd_data_valid_i,
-    input  logic        [      GRANULES-1:0] dbuf_rd_poison_i,
-    input  logic        [        LINE_W-1:0] dbuf_rd_data_i,
+    output logic                              dbuf_rd_valid_o,
+    output logic         [     HOME_ID_W-1:0] dbuf_rd_id_o,
+    input  logic                              dbuf_rd_ready_i,
+    input  logic                              dbuf_rd_data_valid_i,
+    input  logic         [      GRANULES-1:0] dbuf_rd_poison_i,
+    input  logic         [        LINE_W-1:0] dbuf_rd_data_i,
     // Read data to the data buffer
-    output logic                             dbuf_wr_valid_o,
-    output dbuf_wr_t                         dbuf_wr_o,
-    input  logic                             dbuf_wr_ready_i,
+    output logic                              dbuf_wr_valid_o,
+    output dbuf_wr_t                          dbuf_wr_o,
+    input  logic                              dbuf_wr_ready_i,
     // Read data to a WBB entry
-    output logic                             wbb_fill_valid_o,
-    output wbb_fill_t                        wbb_fill_o,
-    input  logic                             wbb_fill_ready_i,
+    output logic                              wbb_fill_valid_o,
+    output wbb_fill_t                         wbb_fill_o,
+    input  logic                              wbb_fill_ready_i,
     // Completion and errors
-    output id_pulse_t   [         BANKS-1:0] rd_done_o,
-    output id_pulse_t   [         BANKS-1:0] wr_done_o,
-    output err_report_t                      err_o,
+    output id_pulse_t    [         BANKS-1:0] rd_done_o,
+    output id_pulse_t    [         BANKS-1:0] wr_done_o,
+    output err_report_t                       err_o,
+    output scrub_check_t                      check_o,
     // Power
-    input  logic        [  SLEEP_IDLE_W-1:0] sleep_idle_i,
-    input  logic        [         BANKS-1:0] bank_wake_i,
-    input  logic        [    WAY_GROUPS-1:0] group_gate_i,
-    output logic        [         BANKS-1:0] bank_clk_en_o,
-    output logic        [         BANKS-1:0] bank_asleep_o
+    input  logic         [  SLEEP_IDLE_W-1:0] sleep_idle_i,
+    input  logic         [         BANKS-1:0] bank_wake_i,
+    input  logic         [    WAY_GROUPS-1:0] group_gate_i,
+    output logic         [         BANKS-1:0] bank_clk_en_o,
+    output logic         [         BANKS-1:0] bank_asleep_o
 );
 
   // ===========================================================================
@@ -213,7 +214,7 @@ module blr_data_array
   // Read return
   // ===========================================================================
   // One bank result leaves per cycle, to the buffer or to the WBB, when that
-  // output register is free or being taken.
+  // output register is free or being taken. A check read goes to neither.
   logic                   dbuf_out_valid_q;
   dbuf_wr_t               dbuf_out_q;
   bank_t                  dbuf_out_bank_q;
@@ -230,8 +231,13 @@ module blr_data_array
   assign wbb_slot_free  = !wbb_out_valid_q || wbb_fill_ready_i;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_return
-    assign return_request[bank] = bank_return_valid[bank] &&
-        ((bank_return_cmd[bank].op == BANK_READ_WBB) ? wbb_slot_free : dbuf_slot_free);
+    always_comb begin
+      unique case (bank_return_cmd[bank].op)
+        BANK_READ_WBB: return_request[bank] = bank_return_valid[bank] && wbb_slot_free;
+        BANK_CHECK:    return_request[bank] = bank_return_valid[bank];
+        default:       return_request[bank] = bank_return_valid[bank] && dbuf_slot_free;
+      endcase
+    end
   end
 
   blr_rr_arb #(
@@ -281,16 +287,18 @@ module blr_data_array
   // ===========================================================================
   // Output registers
   // ===========================================================================
-  logic return_to_wbb;
+  logic return_to_wbb, return_to_dbuf, return_to_check;
 
-  assign return_to_wbb = return_cmd.op == BANK_READ_WBB;
+  assign return_to_wbb   = return_cmd.op == BANK_READ_WBB;
+  assign return_to_check = return_cmd.op == BANK_CHECK;
+  assign return_to_dbuf  = !return_to_wbb && !return_to_check;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dbuf_out_valid_q <= 1'b0;
       wbb_out_valid_q  <= 1'b0;
     end else begin
-      if (return_valid && !return_to_wbb) begin
+      if (return_valid && return_to_dbuf) begin
         dbuf_out_valid_q <= 1'b1;
       end else if (dbuf_wr_ready_i) begin
         dbuf_out_valid_q <= 1'b0;
@@ -304,7 +312,7 @@ module blr_data_array
   end
 
   always_ff @(posedge clk_i) begin
-    if (return_valid && !return_to_wbb) begin
+    if (return_valid && return_to_dbuf) begin
       dbuf_out_q <= '{
           id: return_cmd.id,
           src: FILL_ARRAY,
@@ -353,9 +361,13 @@ module blr_data_array
   // Error report
   // ===========================================================================
   // One report per line read. An uncorrectable granule outranks a corrected
-  // one, and the lowest such granule gives the syndrome.
-  err_report_t err_d;
-  err_report_t err_q;
+  // one, and the lowest such granule gives the syndrome. The outcome of a
+  // check read goes to the scrub instead, which logs it with the line
+  // address. A granule stored as poison is not an error.
+  err_report_t  err_d;
+  err_report_t  err_q;
+  scrub_check_t check_d;
+  scrub_check_t check_q;
 
   always_comb begin
     err_d = '0;
@@ -380,17 +392,29 @@ module blr_data_array
       err_d.set   = {return_cmd.row, bank_t'(return_index)};
       err_d.way   = return_cmd.way;
     end
+
+    check_d               = '0;
+    check_d.valid         = return_valid && return_to_check;
+    check_d.set           = err_d.set;
+    check_d.way           = err_d.way;
+    check_d.corrected     = err_d.etype == ERR_DATA_CE;
+    check_d.uncorrectable = err_d.etype == ERR_DATA_UE;
+    check_d.syndrome      = err_d.syndrome;
+    if (return_to_check) err_d = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_q <= '0;
+      err_q   <= '0;
+      check_q <= '0;
     end else begin
-      err_q <= err_d;
+      err_q   <= err_d;
+      check_q <= check_d;
     end
   end
 
-  assign err_o = err_q;
+  assign err_o   = err_q;
+  assign check_o = check_q;
 
   // ===========================================================================
   // Assertions
@@ -428,7 +452,12 @@ module blr_data_array
   `BLR_ASSERT(BufferDataOnTime, write_stage2_valid_q |-> dbuf_rd_data_valid_i)
   `BLR_ASSERT(NoStrayBufferData, dbuf_rd_data_valid_i |-> write_stage2_valid_q)
   `BLR_ASSERT(LockedBankStillAsks, write_lock_q |-> bank_write_request[write_lock_bank_q])
+  `BLR_ASSERT(CheckNotBlocked, return_valid && return_to_check |-> !return_blocked)
+  `BLR_ASSERT(CheckOneOutcome, check_q.valid |-> !(check_q.corrected && check_q.uncorrectable))
+  `BLR_ASSERT(CheckSilent, check_q.valid |-> !err_q.valid)
   `BLR_COVER(CorrectedRead, err_q.valid && err_q.etype == ERR_DATA_CE)
+  `BLR_COVER(CheckCorrected, check_q.valid && check_q.corrected)
+  `BLR_COVER(CheckUncorrectable, check_q.valid && check_q.uncorrectable)
   `BLR_COVER(UncorrectableRead, err_q.valid && err_q.etype == ERR_DATA_UE)
   `BLR_COVER(BothOutputsBusy, dbuf_out_valid_q && wbb_out_valid_q)
   /* verilator lint_on SYNCASYNCNET */

@@ -45,8 +45,8 @@ module blr_tag_pipe_decide
   // ===========================================================================
   // Request decode
   // ===========================================================================
-  logic is_req, is_init, is_clear, is_maint, is_later;
-  logic is_rs, is_ru, is_cu, is_wb, is_ev, is_wu, is_sw;
+  logic is_req, is_init, is_clear, is_maint, is_scrub, is_later;
+  logic is_rs, is_ru, is_cu, is_wb, is_ev, is_wu, is_sw, is_fix;
   logic [CLUSTERS-1:0] req_vec, tgt_vec;
   /* verilator lint_off UNUSEDSIGNAL */
   // Node IDs and the TxnID serve the tracker's responses only
@@ -58,7 +58,8 @@ module blr_tag_pipe_decide
   assign is_init = pass_i.kind == PASS_INIT;
   assign is_clear = pass_i.kind == PASS_STASH_CLEAR;
   assign is_maint = pass_i.kind == PASS_MAINT;
-  assign is_later = !(is_req || is_init || is_clear || is_maint);
+  assign is_scrub = pass_i.kind == PASS_SCRUB;
+  assign is_later = !(is_req || is_init || is_clear || is_maint || is_scrub);
 
   assign is_rs = is_req && (pass_i.opcode == REQ_READ_SHARED);
   assign is_ru = is_req && (pass_i.opcode == REQ_READ_UNIQUE);
@@ -67,6 +68,7 @@ module blr_tag_pipe_decide
   assign is_ev = is_req && (pass_i.opcode == REQ_EVICT);
   assign is_wu = is_req && (pass_i.opcode == REQ_WRITE_UNIQUE);
   assign is_sw = is_req && (pass_i.opcode == REQ_STASH_WRITE);
+  assign is_fix = is_req && (pass_i.opcode == REQ_SCRUB_FIX);
 
   assign req_vec = payload.src_is_cluster ? CLUSTERS'(1) << payload.src_cluster : '0;
   assign tgt_vec = payload.tgt_is_cluster ? CLUSTERS'(1) << payload.tgt_cluster : '0;
@@ -211,7 +213,7 @@ module blr_tag_pipe_decide
   // ===========================================================================
   // LLC hit
   // ===========================================================================
-  logic llc_hit, hit_use, miss, hit_write, hit_busy;
+  logic llc_hit, hit_use, miss, hit_write, hit_busy, fix_hit;
   way_t hit_way;
   logic line_dirty;
 
@@ -230,7 +232,10 @@ module blr_tag_pipe_decide
   assign miss       = !llc_hit && uses_data;
   assign line_dirty = wb_data || write_line || unique_holder;
   assign hit_write  = hit_use && line_dirty;
-  assign hit_busy   = hit_write && ((hit_onehot & ctx_i.busy) != '0);
+
+  // A scrub repair rewrites the line in place and leaves the tag row alone
+  assign fix_hit    = is_fix && llc_hit;
+  assign hit_busy   = (hit_write || fix_hit) && ((hit_onehot & ctx_i.busy) != '0);
 
   // ===========================================================================
   // Data source
@@ -245,7 +250,7 @@ module blr_tag_pipe_decide
 
   always_comb begin
     data_src = SRC_NONE;
-    if (need_fill && hit_use) data_src = SRC_LLC;
+    if ((need_fill && hit_use) || fix_hit) data_src = SRC_LLC;
     else if (need_fill && miss) data_src = (ctx_i.mem.hit && ctx_i.mem.data) ? SRC_WBB : SRC_MEM;
   end
 
@@ -327,7 +332,7 @@ module blr_tag_pipe_decide
   // ===========================================================================
   logic wr_llc, wr_wbb;
 
-  assign wr_llc = hit_write || alloc;
+  assign wr_llc = hit_write || alloc || fix_hit;
   assign wr_wbb = miss && !alloc && line_dirty;
 
   // ===========================================================================
@@ -560,6 +565,45 @@ module blr_tag_pipe_decide
   end
 
   // ===========================================================================
+  // Scrub read
+  // ===========================================================================
+  // A scrub pass checks the lowest valid way from the first way named in its
+  // address. Gated ways hold no line and are never read. A busy way is left
+  // for a revisit, because the transaction that holds it may be writing it.
+  way_t scrub_first, s_way;
+  way_vec_t s_select, s_onehot;
+  logic s_found, s_busy, s_read;
+  tag_entry_t s_entry;
+
+  assign scrub_first = maint_arg[WAY_W-1:0];
+
+  always_comb begin
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      s_select[w] = is_scrub && lookup_i.tag[w].valid && !gated_ways_i[w] &&
+          (way_t'(w) >= scrub_first);
+    end
+  end
+
+  blr_prio_enc #(
+      .N(WAYS)
+  ) u_scrub_way (
+      .in_i    (s_select),
+      .onehot_o(s_onehot),
+      .index_o (s_way),
+      .valid_o (s_found)
+  );
+
+  always_comb begin
+    s_entry = '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      if (s_onehot[w]) s_entry = s_entry | lookup_i.tag[w];
+    end
+  end
+
+  assign s_busy = s_found && ((s_onehot & ctx_i.busy) != '0);
+  assign s_read = s_found && !s_busy;
+
+  // ===========================================================================
   // Replay
   // ===========================================================================
   logic replay, complete;
@@ -570,7 +614,7 @@ module blr_tag_pipe_decide
     wake   = RES_NONE;
     if (pass_i.kill || hit_busy) wake = RES_SET_BUSY;
     else if (is_later) wake = RES_NONE;
-    else if (need_bank && !bankq_free_i[bank]) wake = RES_BANK_Q;
+    else if ((need_bank || (is_scrub && s_read)) && !bankq_free_i[bank]) wake = RES_BANK_Q;
     else if (need_snp && !snp_q_free_i) wake = RES_SNP_Q;
     else if (need_mem && (mem_rd_free_i == '0)) wake = RES_MEM_RD;
     else if (!wbb_ok) wake = RES_WBB;
@@ -754,6 +798,19 @@ module blr_tag_pipe_decide
       effect_o.bw_wr = complete && m_take && m_dirty;
       effect_o.bw_wr_part = m_entry.part;
     end
+
+    // Scrub pass
+    if (is_scrub) begin
+      effect_o.result.llc_hit = complete && s_read;
+      effect_o.result.way     = (complete && s_found) ? s_way : '0;
+      effect_o.result.revisit = complete && s_busy;
+      effect_o.bank_valid     = complete && s_read;
+      effect_o.bank_cmd.op    = BANK_CHECK;
+      effect_o.bank_cmd.way   = s_way;
+      effect_o.scrub.valid    = complete && s_read;
+      effect_o.scrub.addr     = addr_of(s_entry.tag, pass_i.set);
+      effect_o.scrub.way      = s_way;
+    end
   end
 
   // ===========================================================================
@@ -799,6 +856,9 @@ module blr_tag_pipe_decide
   `BLR_COVER(c_drain_clean_and_dirty, complete && (d_clean != '0) && (d_read != '0))
   `BLR_COVER(c_drain_wbb_short, complete && d_bank_ok && (d_read != d_dirty))
   `BLR_COVER(c_drain_bank_short, complete && (d_dirty != '0) && !d_bank_ok)
+  `BLR_COVER(c_scrub_read, complete && is_scrub && s_read)
+  `BLR_COVER(c_scrub_busy_way, complete && is_scrub && s_busy)
+  `BLR_COVER(c_scrub_bank_short, valid_i && is_scrub && s_read && wake == RES_BANK_Q)
 
   `BLR_ASSERT(a_y_onehot, !valid_i || is_init || $onehot0(y_llc))
   `BLR_ASSERT(
@@ -813,6 +873,24 @@ module blr_tag_pipe_decide
   `BLR_ASSERT(a_maint_sel_known, !(valid_i && is_maint) || (32'(maint_sel) < MAINT_SELS))
   `BLR_ASSERT(a_maint_no_request_effect,
               !(valid_i && is_maint) || !(alloc || need_bi || need_snp || need_mem))
+  `BLR_ASSERT(a_scrub_no_request_effect,
+              !(valid_i && is_scrub) || !(alloc || need_bi || need_snp || need_mem || sf_line_write ||
+                                          m_take || f_take))
+  `BLR_ASSERT(a_scrub_way_legal,
+              !(complete && is_scrub && s_read) || ((s_onehot & (ctx_i.busy | gated_ways_i)) == '0))
+  `BLR_ASSERT(a_scrub_from_first_way, !(complete && is_scrub && s_found) || (s_way >= scrub_first))
+  `BLR_COVER(c_fix_hit, complete && fix_hit)
+  `BLR_COVER(c_fix_miss, complete && is_fix && !llc_hit)
+  `BLR_COVER(c_fix_busy, valid_i && !pass_i.kill && fix_hit && hit_busy)
+
+  `BLR_ASSERT(a_fix_local,
+              !(valid_i && is_fix) || !(uses_data || alloc || need_bi || need_snp || need_mem ||
+                                        sf_line_write || wr_wbb || victim_valid))
+  `BLR_ASSERT(a_fix_row_kept, !(complete && is_fix) || !effect_o.tag_we || lookup_i.tag_err)
+  `BLR_ASSERT(a_fix_reads_hit_way,
+              !(complete && fix_hit) || (effect_o.bank_valid &&
+                                         effect_o.bank_cmd.op == BANK_READ_DBUF &&
+                                         effect_o.bank_cmd.way == hit_way))
   `BLR_ASSERT(a_read_from_cluster,
               !(valid_i && (is_rs || is_ru || is_cu || is_wb || is_ev)) || payload.src_is_cluster)
 

@@ -105,6 +105,7 @@ package tagpipe_tb_pkg;
     bit                rd_hit,          rd_miss, wr_hit, wr_miss, evict, replay;
     err_report_t       tag_err;
     err_report_t       sf_err;
+    scrub_line_t       scrub;
     bit                y_way_excluded;
     bit                lost_valid_line;
   } expect_t;
@@ -187,7 +188,7 @@ package tagpipe_tb_pkg;
       bit tag_ce[WAYS], tag_ue[WAYS], sf_ce[WAYS], sf_ue[WAYS];
       bit any_tag_err, any_sf_err, any_ue;
       bit is_req, is_init, is_clear, later;
-      bit rs, ru, cu, wb, ev, wu, sw;
+      bit rs, ru, cu, wb, ev, wu, sw, fx, fix_hit;
       logic [CLUSTERS-1:0] rvec, tvec, pres, others;
       int sf_way, hit_way, victim, y_slot, y_way, free_slot, age, sf_age;
       bit sf_hit, llc_hit, comp_only, read, read_unique, write_line, wb_data, stash;
@@ -216,6 +217,8 @@ package tagpipe_tb_pkg;
       ways_t d_clean, d_read;
       int d_entry[WAYS];
       logic [WBB_ENTRIES-1:0] d_avail;
+      bit is_scrub, s_busy, s_read;
+      int s_way;
 
       e = '{default: '0};
       foreach (e.tag_row[w]) begin
@@ -252,7 +255,8 @@ package tagpipe_tb_pkg;
       is_init  = p.pick.kind == PASS_INIT;
       is_clear = p.pick.kind == PASS_STASH_CLEAR;
       is_maint = p.pick.kind == PASS_MAINT;
-      later    = !(is_req || is_init || is_clear || is_maint);
+      is_scrub = p.pick.kind == PASS_SCRUB;
+      later    = !(is_req || is_init || is_clear || is_maint || is_scrub);
       rs = is_req && p.pick.opcode == REQ_READ_SHARED;
       ru = is_req && p.pick.opcode == REQ_READ_UNIQUE;
       cu = is_req && p.pick.opcode == REQ_CLEAN_UNIQUE;
@@ -260,6 +264,7 @@ package tagpipe_tb_pkg;
       ev = is_req && p.pick.opcode == REQ_EVICT;
       wu = is_req && p.pick.opcode == REQ_WRITE_UNIQUE;
       sw = is_req && p.pick.opcode == REQ_STASH_WRITE;
+      fx = is_req && p.pick.opcode == REQ_SCRUB_FIX;
       rvec = p.payload.src_is_cluster ? (CLUSTERS'(1) << p.payload.src_cluster) : '0;
       tvec = p.payload.tgt_is_cluster ? (CLUSTERS'(1) << p.payload.tgt_cluster) : '0;
 
@@ -276,6 +281,10 @@ package tagpipe_tb_pkg;
       for (int w = 0; w < WAYS; w++)
       if (tag[w].valid && tag[w].tag == tag_of(p.pick.addr)) hit_way = w;
       llc_hit       = hit_way >= 0;
+
+      // A scrub repair that hits reads its way and writes it back. It touches
+      // neither row, no snoop, no counter and no memory.
+      fix_hit       = fx && llc_hit;
 
       comp_only     = cu && ((pres & rvec) != 0);
       read_unique   = ru || (cu && !comp_only);
@@ -372,6 +381,7 @@ package tagpipe_tb_pkg;
       if (need_fill && llc_hit) src = SRC_LLC;
       else if (need_fill && !llc_hit && uses_data)
         src = (p.mem.hit && p.mem.data) ? SRC_WBB : SRC_MEM;
+      if (fix_hit) src = SRC_LLC;
 
       // Quota and candidates
       at_quota = occ[p.part] >= p.quota;
@@ -390,8 +400,18 @@ package tagpipe_tb_pkg;
       end
       vict_valid = alloc && tag[victim].valid;
       vict_dirty = vict_valid && tag[victim].dirty;
-      wr_llc = hit_write || alloc;
+      wr_llc = hit_write || alloc || fix_hit;
       wr_wbb = uses_data && !llc_hit && !alloc && line_dirty;
+
+      // Scrub: the first valid way that is not gated, from the way in the
+      // address's tag field; a busy way is left for the revisit
+      s_way = -1;
+      if (is_scrub) begin
+        for (int w = WAYS - 1; w >= int'(tag_of(p.pick.addr) % WAYS); w--)
+        if (tag[w].valid && !p.gated[w]) s_way = w;
+      end
+      s_busy = s_way >= 0 && p.busy[s_way];
+      s_read = s_way >= 0 && !s_busy;
 
       // Resources, as offered net of the pass in P5
       bank = int'(bank_of(set_t'(s)));
@@ -404,9 +424,9 @@ package tagpipe_tb_pkg;
 
       replay = 1;
       wake = RES_NONE;
-      if (p.killed || (hit_write && p.busy[hit_way])) wake = RES_SET_BUSY;
+      if (p.killed || ((hit_write || fix_hit) && p.busy[hit_way])) wake = RES_SET_BUSY;
       else if (later) wake = RES_NONE;
-      else if (((src == SRC_LLC) || vict_dirty) && !p.bankq_free[bank]) wake = RES_BANK_Q;
+      else if (((src == SRC_LLC) || vict_dirty || s_read) && !p.bankq_free[bank]) wake = RES_BANK_Q;
       else if (snp_targets != 0 && !p.snp_q_free) wake = RES_SNP_Q;
       else if ((src == SRC_MEM || src == SRC_WBB) && p.mem_rd_free == 0) wake = RES_MEM_RD;
       else if ((need_wbb_line + need_wbb_bi == 2 && second < 0) ||
@@ -512,6 +532,11 @@ package tagpipe_tb_pkg;
         e.result.stash_snp         = stash;
       end
       if (!is_init) e.result.err_fatal = any_ue;
+      if (is_scrub) begin
+        e.result.llc_hit = s_read;
+        e.result.way     = (s_way >= 0) ? way_t'(s_way) : '0;
+        e.result.revisit = s_busy;
+      end
 
       // Tag row
       for (int w = 0; w < WAYS; w++) begin
@@ -563,6 +588,18 @@ package tagpipe_tb_pkg;
         e.bank_cmd.way     = (src == SRC_LLC) ? way_t'(hit_way) : way_t'(victim);
         e.bank_cmd.id      = p.pick.id;
         e.bank_cmd.wbb_idx = (src == SRC_LLC) ? '0 : p.given_idx[0];
+      end
+
+      if (s_read) begin
+        e.bank_valid       = BANKS'(1) << bank;
+        e.bank_cmd.op      = BANK_CHECK;
+        e.bank_cmd.row     = row_of(set_t'(s));
+        e.bank_cmd.way     = way_t'(s_way);
+        e.bank_cmd.id      = p.pick.id;
+        e.bank_cmd.wbb_idx = '0;
+        e.scrub.valid      = 1;
+        e.scrub.addr       = addr_of(tag[s_way].tag, set_t'(s));
+        e.scrub.way        = way_t'(s_way);
       end
 
       if (m_take && m_dirty) begin
