@@ -417,8 +417,8 @@ package blr_pkg;
     BANK_READ_DBUF  = 3'd0,
     BANK_READ_WBB   = 3'd1,
     BANK_WRITE      = 3'd2,
-    BANK_CHECK      = 3'd3,
-    BANK_READ_DRAIN = 3'd4
+    BANK_READ_DRAIN = 3'd3,
+    BANK_CHECK      = 3'd4
   } bank_op_e;
 
   typedef struct packed {
