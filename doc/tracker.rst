@@ -12,12 +12,12 @@ its line address in the hazard CAM, a next pointer and a tail bit for its same-l
 chain, and a small state machine. Every node advances on its own events in every cycle,
 so there is no shared sequencer.
 
-Requests are allocated one per cycle in two stages. The ingress and the scrub repair
-port share the stages. In A0 the lowest free tracker is taken. In A1 the CAM is searched with the new line, the tracker is appended behind the
-tail of that line's chain (or becomes the active head if there is none), its payload is
-written and the data-buffer line is cleared. Because A1 updates the CAM at the end of
-the cycle and the next A1 reads it, back-to-back requests to one line chain without a
-bypass path.
+Requests are allocated one per cycle in two stages, which the ingress and the scrub
+repair port share. In A0 the lowest free tracker is taken. In A1 the CAM is searched
+with the new line, the tracker is appended behind the tail of that line's chain (or
+becomes the active head if there is none), its payload is written and the data-buffer
+line is cleared. Because A1 updates the CAM at the end of the cycle and the next A1
+reads it, back-to-back requests to one line chain without a bypass path.
 
 Only the head of a chain is active. It alone may be picked for a tag-pipeline pass and
 send responses, with the single exception of DBIDResp. When a head retires, the node
@@ -278,6 +278,8 @@ order, even after the tracker has retired.
        miss, nothing
      - The write, or the pass after a miss
 
+The scrub repair opcode (``REQ_SCRUB_FIX``, 7) is internal to the slice and is not a
+fabric opcode, so the ingress rejects a REQ flit that carries it as an unknown opcode.
 A scrub repair sends no flit of any kind. Its buffer line is cleared in A1, filled by
 the array read with the corrected data (a poisoned granule stays poisoned), and written
 back whole, so it is treated as carrying its own data.
@@ -427,8 +429,8 @@ response, snoop request, data-array write and WBB command (due, once, correct fi
 every retirement (head, all waits met), the busy-way mask, the data-buffer clears and
 the error reports. A scrub repair must be allocated only while ``free_cnt - held_cnt``
 is above zero and ``trk_wait_o`` is low, never in the same cycle as an ingress request,
-and must send no response, CompData or snoop request. A cycle watchdog stops a test that makes no progress. The tests are
-listed in the following table.
+and must send no response, CompData or snoop request. A cycle watchdog stops a test
+that makes no progress. The tests are listed in the following table.
 
 .. list-table::
    :header-rows: 1

@@ -234,8 +234,11 @@ class blr_env;
     req_op_e op;
     op = op.first();
     forever begin
-      n[op.name()] = io.done_by_op[op];
-      for (int c = 0; c < CLUSTERS; c++) n[op.name()] += cl[c].done_by_op[op];
+      // The scrub repair opcode never travels on the fabric
+      if (op != REQ_SCRUB_FIX) begin
+        n[op.name()] = io.done_by_op[op];
+        for (int c = 0; c < CLUSTERS; c++) n[op.name()] += cl[c].done_by_op[op];
+      end
       if (op == op.last()) break;
       op = op.next();
     end
