@@ -22,12 +22,6 @@ suite. Each keeps its checks unchanged.
    * - ``top_miss_rate``, ``top_miss_rate_slots24``
      - The streaming miss target is missed (section 2). The slice is at
        fault: the tag pipeline's pick is the stage that limits.
-   * - ``maint_scrub``
-     - With ``CTRL.scrub_en`` set and ``SCRUB_INTVL`` at 8, a single-bit
-       error flipped into the only valid line of the slice through the RAM
-       backdoor is not logged within 2,000 cycles. The slice is at fault: the
-       patrol scrub is not built (section 3). The rounds in which writes race
-       the scrub, and the read-back, pass.
    * - ``top_random_bp400``
      - The test stops on its own count check: with the mesh stalled 40 % of
        the time, seed 2 draws no RetryAck, because the tracker storm no longer
@@ -98,12 +92,6 @@ caches scaled in proportion.
 
    * - Feature
      - State
-   * - Patrol scrub (SR-5)
-     - Not written. ``PASS_SCRUB`` passes return a replay with no effect,
-       and ``CTRL.scrub_en`` and ``SCRUB_INTVL`` have no effect. The scrub
-       repair transaction that it feeds is built in the tracker table and the
-       tag pipeline and tested at unit level, but nothing requests it yet:
-       the repair request at the slice top is tied off.
    * - A drain pass that evicts as many dirty lines as WBB entries are free,
        and a flush pass that back-invalidates as many SF entries as BI
        entries are free
@@ -232,8 +220,10 @@ caches scaled in proportion.
        counted.
    * - A scrub repair's own read of the line logs the corrected data error a
        second time.
-     - The data array logs every corrected read, so one error found by the
-       scrub counts twice in ``ERR_STATUS[0].count`` and sets ``overflow``.
+     - The data array logs every corrected read that is not a scrub check,
+       so one error found by the scrub counts twice in ``ERR_STATUS[0].count``
+       and sets ``overflow``. This was found by reading the RTL. No test
+       checks the count.
    * - A scrub repair allocated while ``free_cnt - held_cnt`` is one can take
        the tracker of a PCrdGrant issued in the same cycle.
      - The ingress and the tracker table see the grant a cycle apart. The

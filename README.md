@@ -43,7 +43,7 @@ What is built and connected at the top level (`rtl/top/blr_slice.sv`):
 | Unit | Built |
 | --- | --- |
 | Ingress | Credited REQ, RSP (two lanes) and DAT queues; classification; Retry, owed credits, PCrdGrant and held trackers; error completion |
-| Tracker table | 96 trackers for all seven request types, 16-entry BI table, hazard CAM with same-line chains, busy-way CAM, pick arbiter, payload RAM |
+| Tracker table | 96 trackers for all seven request types and the scrub repair, 16-entry BI table, hazard CAM with same-line chains, busy-way CAM, pick arbiter, payload RAM |
 | Tag pipeline | P0 to P5 over four banks of tag and snoop-filter macros, SECDED, partition-aware SRRIP, SF victim and BI creation, reservation and replay, stage clock gates |
 | Snoop engine | One SNP flit per target cluster, response collection per home ID |
 | Data array | Four banks of way-group macros, in-order queues, SECDED (72,64) with poison, light sleep, bank clock gates |
