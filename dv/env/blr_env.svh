@@ -232,10 +232,11 @@ class blr_env;
   function void check_counts();
     longint  n[string];
     req_op_e op;
+    // Requester opcodes only. The enumeration may also hold internal
+    // transactions (the scrub repair), which no agent sends.
     op = op.first();
     forever begin
-      // The scrub repair opcode never travels on the fabric
-      if (op != REQ_SCRUB_FIX) begin
+      if (int'(op) <= int'(REQ_STASH_WRITE)) begin
         n[op.name()] = io.done_by_op[op];
         for (int c = 0; c < CLUSTERS; c++) n[op.name()] += cl[c].done_by_op[op];
       end
