@@ -764,13 +764,13 @@ from w0 up that is not gated (section 3.5). The walk then moves on as listed bel
      - None
 
 Invalid ways and sets with no line cost one pass and no wait, so the interval is
-spent on lines read. The next pass is picked ``SCRUB_LEAD`` (7) cycles after a
-result at the earliest, so the engine loads its interval timer with ``SCRUB_INTVL``
-less ``SCRUB_LEAD`` and one valid line is read every ``SCRUB_INTVL`` cycles, pick to
-pick, while the pass, its check read and any repair request take less. The wait after a lap with
-no line keeps an empty cache from being walked back to back. A way held by a live
-transaction is read after the transaction retires, because the pass on it is repeated
-until the way is free.
+spent on lines read. A scrub pass is picked ``SCRUB_LEAD`` (7) cycles after the pick
+of the one before at the earliest, so the engine loads its interval timer at the
+result with ``SCRUB_INTVL`` less ``SCRUB_LEAD``. One valid line is then read every
+``SCRUB_INTVL`` cycles, pick to pick, while the pass, its check read and any repair
+request take less. The wait after a lap with no line keeps an empty cache from being
+walked back to back. A way held by a live transaction is read after the transaction
+retires, because the pass on it is repeated until the way is free.
 
 The check outcome is handled as listed below. A granule stored as poison is not an
 error.
