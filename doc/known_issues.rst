@@ -22,12 +22,6 @@ suite. Each keeps its checks unchanged.
    * - ``top_miss_rate``, ``top_miss_rate_slots24``
      - The streaming miss target is missed (section 2). The slice is at
        fault: the tag pipeline's pick is the stage that limits.
-   * - ``maint_scrub``
-     - With ``CTRL.scrub_en`` set and ``SCRUB_INTVL`` at 8, a single-bit
-       error flipped into the only valid line of the slice through the RAM
-       backdoor is not logged within 2,000 cycles. The slice is at fault: the
-       patrol scrub is not built (section 3). The rounds in which writes race
-       the scrub, and the read-back, pass.
    * - ``top_random_bp400``
      - The test stops on its own count check: with the mesh stalled 40 % of
        the time, seed 2 draws no RetryAck, because the tracker storm no longer
@@ -61,9 +55,12 @@ caches scaled in proportion.
        in step over the same sets, which the test does not yet stagger. The
        Retry admission change raised the figure from 0.38.
    * - Drain of 16,384 dirty lines within 48,000 cycles at full size
-     - Not run at full size. The 256-set form passes: 2,048 lines in 4,538
-       cycles against 6,000, at most 48 writes in flight, hits to the other
-       ways at 0.508 of their unloaded rate (``pwr_drain``, ``make test``).
+     - Not run at full size. The 256-set form passes: 2,048 lines in 4,559
+       cycles against 6,000, hits to the other ways at 0.518 of their
+       unloaded rate (``pwr_drain``, ``make test``). The writes in flight reach
+       the limit of 48. At the test's 100-cycle write latency the write slots
+       alone need at least 4,267 cycles for 2,048 lines, so the drain passes
+       are not what sets the pace.
    * - Tracker table under 40,000 cells
      - Missed: 136,709 cells (13,658 flops) in the hierarchical synthesis of
        the slice (``make synth``) and 135,558 alone (``make synth
@@ -98,17 +95,6 @@ caches scaled in proportion.
 
    * - Feature
      - State
-   * - Patrol scrub and the scrub repair transaction (SR-5)
-     - Not written. ``PASS_SCRUB`` passes return a replay with no effect,
-       and ``CTRL.scrub_en`` and ``SCRUB_INTVL`` have no effect.
-   * - A drain pass that evicts as many dirty lines as WBB entries are free,
-       and a flush pass that back-invalidates as many SF entries as BI
-       entries are free
-     - A maintenance pass cleans one line and creates at most one BI, where
-       Bolster-LLC Slice Interface Specification section 10.2 has a drain
-       pass evict as many draining dirty lines as WBB entries are free. The
-       set is revisited until it is clean. The 256-set drain target is met
-       this way, and the full-size one is not run.
    * - Coverage and formal targets, ``make pnr``
      - Not written.
 
@@ -168,7 +154,23 @@ caches scaled in proportion.
    * - A set whose selected line stays reserved is revisited about every
        seven cycles.
      - Each revisit takes a maintenance slot of the pick until the
-       transaction retires.
+       transaction retires. A scrub pass on a busy way is repeated the same
+       way.
+   * - The patrol scrub has one pass in flight at a time.
+     - A line read takes the pass, the check read and any repair request
+       before the next pass starts, at least seven cycles plus the check
+       read's latency, so a ``SCRUB_INTVL`` shorter than that gives fewer
+       lines than one per interval. The time per line has been measured only
+       in the unit testbench of the walk, with its own check delays. Sets with
+       no valid line are passed at about one per seven cycles, with no
+       interval, and use the pick's maintenance slot meanwhile.
+   * - A scrub pass on the pick port when the power controller blocks the
+       pick stays there through OFF.
+     - The port holds an offer until the pick takes it. After the wake from
+       OFF the pass is taken before the initialization sweep reaches its
+       set, reads a row that the power gate left random, and can log tag or
+       SF errors. ``blr_maint`` asserts against it (``ScrubNotInSweep``), and
+       no test has produced it. Found by reasoning.
    * - The power-state table is judged only where the testbench can decide
        idleness.
      - A request counts as made while busy when a memory transfer stays
@@ -241,6 +243,17 @@ caches scaled in proportion.
        not used by any unit. With the row applied ``dir_dr17`` passes (no
        other existing test was run against it), and ``dir_wbb_full``, which
        fills the WBB while memory writes are held, kills it.
+   * - A scrub repair's own read of the line logs the corrected data error a
+       second time.
+     - The data array logs every corrected read that is not a scrub check,
+       so one error found by the scrub counts twice in ``ERR_STATUS[0].count``
+       and sets ``overflow``. This was found by reading the RTL. No test
+       checks the count.
+   * - A scrub repair allocated while ``free_cnt - held_cnt`` is one can take
+       the tracker of a PCrdGrant issued in the same cycle.
+     - The ingress and the tracker table see the grant a cycle apart. The
+       resend then waits for the next retirement, as it does after an
+       overflow BI.
    * - Mutant row M05's line is gone.
      - The core clock input of the ingress is no longer tied to 1, so the row
        reports GONE. Row M31 was drawn by ``mutants/draw.py`` to keep 30
@@ -256,8 +269,16 @@ caches scaled in proportion.
        only.
      - The set walk and the pick output were left out of the draw because
        the patrol scrub changes them, so no row tests the walk.
-   * - The maintenance engine is in ``mutants/enabled.txt`` while
-       ``maint_scrub`` fails.
-     - That test needs the patrol scrub, which the engine does not contain
-       yet (section 1). Its mutant rows come from the job logic, which
-       ``maint_ops`` and ``pwr_off_dirty`` exercise and pass.
+   * - A bank holds one drain command at a time.
+     - A drain pass whose bank still expands an earlier drain command
+       invalidates only its clean lines and revisits the set for the dirty
+       ones, as a pass does when the bank queue is full, even when WBB
+       entries are free.
+   * - The drain logic's area and timing are not measured.
+     - P4 gains two 16-entry prefix counts and a 16 by 16 rank compare, and
+       the WBB compares 18 reservation lanes with its 16 entries in P5
+       (``make synth`` has not been run on it).
+   * - The tag pipeline's own write-bandwidth pulse leaves out drain lines.
+     - ``bw_wr_valid_o`` carries one line per pass. The slice charges
+       ``PART_BW_WR`` from the memory port's launches, which count every
+       drained line, and leaves that pulse unused.

@@ -139,7 +139,9 @@ package blr_pkg;
     REQ_WRITE_BACK   = 4'd3,
     REQ_EVICT        = 4'd4,
     REQ_WRITE_UNIQUE = 4'd5,
-    REQ_STASH_WRITE  = 4'd6
+    REQ_STASH_WRITE  = 4'd6,
+    // Scrub repair, made inside the slice and never taken from the fabric
+    REQ_SCRUB_FIX    = 4'd7
   } req_op_e;
 
   typedef enum logic [1:0] {
@@ -411,10 +413,12 @@ package blr_pkg;
   // ===========================================================================
   // Data array and data buffer
   // ===========================================================================
-  typedef enum logic [1:0] {
-    BANK_READ_DBUF = 2'd0,
-    BANK_READ_WBB  = 2'd1,
-    BANK_WRITE     = 2'd2
+  typedef enum logic [2:0] {
+    BANK_READ_DBUF  = 3'd0,
+    BANK_READ_WBB   = 3'd1,
+    BANK_WRITE      = 3'd2,
+    BANK_READ_DRAIN = 3'd3,
+    BANK_CHECK      = 3'd4
   } bank_op_e;
 
   typedef struct packed {
@@ -424,6 +428,13 @@ package blr_pkg;
     logic [HOME_ID_W-1:0] id;
     logic [WBB_W-1:0]     wbb_idx;
   } bank_cmd_t;
+
+  // Ways of a BANK_READ_DRAIN command and the WBB entry of each. The bank
+  // holds one such command at a time and reads its ways lowest first.
+  typedef struct packed {
+    logic [WAYS-1:0]             ways;
+    logic [WAYS-1:0][WBB_W-1:0] idx;
+  } bank_drain_t;
 
   // Data buffer fill sources in priority order, highest first
   typedef enum logic [1:0] {
@@ -571,7 +582,31 @@ package blr_pkg;
     return HOME_ID_W'(HOME_IDS) + HOME_ID_W'(sel);
   endfunction
 
+  // Patrol scrub. Its passes take the home ID after the maintenance
+  // selections, and the tag field of the pass address holds the first way
+  // that the pass may read.
+  localparam logic [HOME_ID_W-1:0] SCRUB_ID = HOME_ID_W'(HOME_IDS + MAINT_SELS);
+
+  // Line whose check read a scrub pass queued, from P5
+  typedef struct packed {
+    logic       valid;
+    line_addr_t addr;
+    way_t       way;
+  } scrub_line_t;
+
+  // Outcome of a check read, from the data array's decoders
+  typedef struct packed {
+    logic       valid;
+    set_t       set;
+    way_t       way;
+    logic       corrected;
+    logic       uncorrectable;
+    logic [7:0] syndrome;
+  } scrub_check_t;
+
   localparam int unsigned QUOTA_W       = 17;
+  // Occupancy minus quota, clamped to -2 .. WAYS, for the pipeline's quota test
+  localparam int unsigned QUOTA_SLACK_W = 6;
   localparam int unsigned SCRUB_INTVL_W = 24;
   localparam int unsigned SLEEP_IDLE_W  = 8;
   localparam int unsigned BW_CNT_W      = 32;

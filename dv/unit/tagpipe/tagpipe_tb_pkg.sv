@@ -64,12 +64,14 @@ package tagpipe_tb_pkg;
     ways_t                  mask;
     int unsigned            quota;
     bit                     bankq_free[BANKS];
+    bit                     bank_drain_free[BANKS];
     bit                     snp_q_free;
     int unsigned            mem_rd_free;
     logic [WBB_ENTRIES-1:0] wbb_free;
     bit                     bi_free;
     logic [HOME_ID_W-1:0]   bi_free_idx;
     logic [WBB_W-1:0]       given_idx[2];
+    logic [WBB_W-1:0]       drain_given[WAYS];
   } pass_rec_t;
 
   // ===========================================================================
@@ -91,6 +93,11 @@ package tagpipe_tb_pkg;
     logic [PART_W-1:0] occ_inc_part;
     bit                occ_dec;
     logic [PART_W-1:0] occ_dec_part;
+    ways_t             occ_dec_ways;
+    logic [PART_W-1:0] occ_dec_parts[WAYS];
+    ways_t             drain_ways;
+    logic [WBB_W-1:0]  drain_idx[WAYS];
+    wbb_lane_t         wbb_drain[WAYS];
     bit                bw_rd;
     logic [PART_W-1:0] bw_rd_part;
     bit                bw_wr;
@@ -98,6 +105,7 @@ package tagpipe_tb_pkg;
     bit                rd_hit,          rd_miss, wr_hit, wr_miss, evict, replay;
     err_report_t       tag_err;
     err_report_t       sf_err;
+    scrub_line_t       scrub;
     bit                y_way_excluded;
     bit                lost_valid_line;
   } expect_t;
@@ -180,7 +188,7 @@ package tagpipe_tb_pkg;
       bit tag_ce[WAYS], tag_ue[WAYS], sf_ce[WAYS], sf_ue[WAYS];
       bit any_tag_err, any_sf_err, any_ue;
       bit is_req, is_init, is_clear, later;
-      bit rs, ru, cu, wb, ev, wu, sw;
+      bit rs, ru, cu, wb, ev, wu, sw, fx, fix_hit;
       logic [CLUSTERS-1:0] rvec, tvec, pres, others;
       int sf_way, hit_way, victim, y_slot, y_way, free_slot, age, sf_age;
       bit sf_hit, llc_hit, comp_only, read, read_unique, write_line, wb_data, stash;
@@ -205,11 +213,20 @@ package tagpipe_tb_pkg;
       tag_t marg;
       ways_t m_vec, f_vec;
       int m_way, f_slot, f_way;
+      bit is_drain, drain_bank_ok;
+      ways_t d_clean, d_read;
+      int d_entry[WAYS];
+      logic [WBB_ENTRIES-1:0] d_avail;
+      bit is_scrub, s_busy, s_read;
+      int s_way;
 
       e = '{default: '0};
       foreach (e.tag_row[w]) begin
-        e.tag_row[w] = '0;
-        e.sf_row[w]  = '0;
+        e.tag_row[w]       = '0;
+        e.sf_row[w]        = '0;
+        e.occ_dec_parts[w] = '0;
+        e.drain_idx[w]     = '0;
+        e.wbb_drain[w]     = '0;
       end
       s           = int'(set_of(p.pick.addr));
       st          = sets[s];
@@ -238,7 +255,8 @@ package tagpipe_tb_pkg;
       is_init  = p.pick.kind == PASS_INIT;
       is_clear = p.pick.kind == PASS_STASH_CLEAR;
       is_maint = p.pick.kind == PASS_MAINT;
-      later    = !(is_req || is_init || is_clear || is_maint);
+      is_scrub = p.pick.kind == PASS_SCRUB;
+      later    = !(is_req || is_init || is_clear || is_maint || is_scrub);
       rs = is_req && p.pick.opcode == REQ_READ_SHARED;
       ru = is_req && p.pick.opcode == REQ_READ_UNIQUE;
       cu = is_req && p.pick.opcode == REQ_CLEAN_UNIQUE;
@@ -246,6 +264,7 @@ package tagpipe_tb_pkg;
       ev = is_req && p.pick.opcode == REQ_EVICT;
       wu = is_req && p.pick.opcode == REQ_WRITE_UNIQUE;
       sw = is_req && p.pick.opcode == REQ_STASH_WRITE;
+      fx = is_req && p.pick.opcode == REQ_SCRUB_FIX;
       rvec = p.payload.src_is_cluster ? (CLUSTERS'(1) << p.payload.src_cluster) : '0;
       tvec = p.payload.tgt_is_cluster ? (CLUSTERS'(1) << p.payload.tgt_cluster) : '0;
 
@@ -262,6 +281,10 @@ package tagpipe_tb_pkg;
       for (int w = 0; w < WAYS; w++)
       if (tag[w].valid && tag[w].tag == tag_of(p.pick.addr)) hit_way = w;
       llc_hit       = hit_way >= 0;
+
+      // A scrub repair that hits reads its way and writes it back. It touches
+      // neither row, no snoop, no counter and no memory.
+      fix_hit       = fx && llc_hit;
 
       comp_only     = cu && ((pres & rvec) != 0);
       read_unique   = ru || (cu && !comp_only);
@@ -358,6 +381,7 @@ package tagpipe_tb_pkg;
       if (need_fill && llc_hit) src = SRC_LLC;
       else if (need_fill && !llc_hit && uses_data)
         src = (p.mem.hit && p.mem.data) ? SRC_WBB : SRC_MEM;
+      if (fix_hit) src = SRC_LLC;
 
       // Quota and candidates
       at_quota = occ[p.part] >= p.quota;
@@ -376,8 +400,18 @@ package tagpipe_tb_pkg;
       end
       vict_valid = alloc && tag[victim].valid;
       vict_dirty = vict_valid && tag[victim].dirty;
-      wr_llc = hit_write || alloc;
+      wr_llc = hit_write || alloc || fix_hit;
       wr_wbb = uses_data && !llc_hit && !alloc && line_dirty;
+
+      // Scrub: the first valid way that is not gated, from the way in the
+      // address's tag field; a busy way is left for the revisit
+      s_way = -1;
+      if (is_scrub) begin
+        for (int w = WAYS - 1; w >= int'(tag_of(p.pick.addr) % WAYS); w--)
+        if (tag[w].valid && !p.gated[w]) s_way = w;
+      end
+      s_busy = s_way >= 0 && p.busy[s_way];
+      s_read = s_way >= 0 && !s_busy;
 
       // Resources, as offered net of the pass in P5
       bank = int'(bank_of(set_t'(s)));
@@ -390,9 +424,9 @@ package tagpipe_tb_pkg;
 
       replay = 1;
       wake = RES_NONE;
-      if (p.killed || (hit_write && p.busy[hit_way])) wake = RES_SET_BUSY;
+      if (p.killed || ((hit_write || fix_hit) && p.busy[hit_way])) wake = RES_SET_BUSY;
       else if (later) wake = RES_NONE;
-      else if (((src == SRC_LLC) || vict_dirty) && !p.bankq_free[bank]) wake = RES_BANK_Q;
+      else if (((src == SRC_LLC) || vict_dirty || s_read) && !p.bankq_free[bank]) wake = RES_BANK_Q;
       else if (snp_targets != 0 && !p.snp_q_free) wake = RES_SNP_Q;
       else if ((src == SRC_MEM || src == SRC_WBB) && p.mem_rd_free == 0) wake = RES_MEM_RD;
       else if ((need_wbb_line + need_wbb_bi == 2 && second < 0) ||
@@ -426,8 +460,34 @@ package tagpipe_tb_pkg;
       end
       for (int w = WAYS - 1; w >= 0; w--) if (m_vec[w] && !p.busy[w]) m_way = w;
       m_dirty = m_way >= 0 && tag[m_way].dirty;
-      m_take = m_way >= 0 && (!m_dirty || (p.bankq_free[bank] && first >= 0));
+      is_drain = is_maint && msel == MSEL_GROUPS;
+      m_take = !is_drain && m_way >= 0 && (!m_dirty || (p.bankq_free[bank] && first >= 0));
       if (m_take) m_vec[m_way] = 0;
+
+      // Drain: every clean selected way that is not busy, and dirty ones in
+      // way order while free WBB entries last, each taking the lowest entry
+      // still free. All reads share one bank command and the bank's drain
+      // register.
+      d_clean = '0;
+      d_read = '0;
+      d_avail = p.wbb_free;
+      drain_bank_ok = p.bankq_free[bank] && p.bank_drain_free[bank];
+      foreach (d_entry[w]) d_entry[w] = -1;
+      if (is_drain) begin
+        for (int w = 0; w < WAYS; w++) begin
+          if (m_vec[w] && !p.busy[w]) begin
+            if (!tag[w].dirty) d_clean[w] = 1;
+            else if (drain_bank_ok) begin
+              d_entry[w] = lowest(64'(d_avail), WBB_ENTRIES);
+              if (d_entry[w] >= 0) begin
+                d_read[w] = 1;
+                d_avail[d_entry[w]] = 0;
+              end
+            end
+          end
+        end
+        m_vec = m_vec & ~d_clean & ~d_read;
+      end
       if (is_maint && msel == MSEL_ALL) begin
         for (int w = 0; w < WAYS; w++)
         f_vec[w] = sf[w].valid && !(m_way >= 0 && sf[w].tag == tag[m_way].tag);
@@ -472,6 +532,11 @@ package tagpipe_tb_pkg;
         e.result.stash_snp         = stash;
       end
       if (!is_init) e.result.err_fatal = any_ue;
+      if (is_scrub) begin
+        e.result.llc_hit = s_read;
+        e.result.way     = (s_way >= 0) ? way_t'(s_way) : '0;
+        e.result.revisit = s_busy;
+      end
 
       // Tag row
       for (int w = 0; w < WAYS; w++) begin
@@ -492,8 +557,9 @@ package tagpipe_tb_pkg;
       if (y_to_llc) e.tag_row[y_way].dirty = 1;
       if (f_take && f_to_llc) e.tag_row[f_way].dirty = 1;
       if (m_take) e.tag_row[m_way] = '0;
+      for (int w = 0; w < WAYS; w++) if (d_clean[w] || d_read[w]) e.tag_row[w] = '0;
       e.tag_we = is_init || (llc_hit && uses_data) || alloc || y_to_llc || any_tag_err || m_take ||
-          (f_take && f_to_llc);
+          (f_take && f_to_llc) || (d_clean != 0) || (d_read != 0);
 
       // SF row
       for (int w = 0; w < WAYS; w++) begin
@@ -524,6 +590,18 @@ package tagpipe_tb_pkg;
         e.bank_cmd.wbb_idx = (src == SRC_LLC) ? '0 : p.given_idx[0];
       end
 
+      if (s_read) begin
+        e.bank_valid       = BANKS'(1) << bank;
+        e.bank_cmd.op      = BANK_CHECK;
+        e.bank_cmd.row     = row_of(set_t'(s));
+        e.bank_cmd.way     = way_t'(s_way);
+        e.bank_cmd.id      = p.pick.id;
+        e.bank_cmd.wbb_idx = '0;
+        e.scrub.valid      = 1;
+        e.scrub.addr       = addr_of(tag[s_way].tag, set_t'(s));
+        e.scrub.way        = way_t'(s_way);
+      end
+
       if (m_take && m_dirty) begin
         e.bank_valid       = BANKS'(1) << bank;
         e.bank_cmd.op      = BANK_READ_WBB;
@@ -536,6 +614,26 @@ package tagpipe_tb_pkg;
         e.wbb[0].idx       = WBB_W'(first);
         e.wbb[0].addr      = addr_of(tag[m_way].tag, set_t'(s));
         e.wbb[0].part      = tag[m_way].part;
+      end
+
+      if (d_read != 0) begin
+        e.bank_valid       = BANKS'(1) << bank;
+        e.bank_cmd.op      = BANK_READ_DRAIN;
+        e.bank_cmd.row     = row_of(set_t'(s));
+        e.bank_cmd.way     = '0;
+        e.bank_cmd.id      = p.pick.id;
+        e.bank_cmd.wbb_idx = '0;
+        e.drain_ways       = d_read;
+        for (int w = 0; w < WAYS; w++) begin
+          if (d_read[w]) begin
+            e.drain_idx[w]           = p.drain_given[w];
+            e.wbb_drain[w].valid     = 1;
+            e.wbb_drain[w].from_bank = 1;
+            e.wbb_drain[w].idx       = WBB_W'(d_entry[w]);
+            e.wbb_drain[w].addr      = addr_of(tag[w].tag, set_t'(s));
+            e.wbb_drain[w].part      = tag[w].part;
+          end
+        end
       end
 
       // Snoop
@@ -614,6 +712,16 @@ package tagpipe_tb_pkg;
         e.bw_wr        = m_dirty;
         e.bw_wr_part   = m_dirty ? tag[m_way].part : '0;
       end
+      e.occ_dec_ways = d_clean | d_read;
+      if (vict_valid) e.occ_dec_ways[victim] = 1;
+      if (m_take) e.occ_dec_ways[m_way] = 1;
+      for (int w = WAYS - 1; w >= 0; w--) begin
+        if (e.occ_dec_ways[w]) begin
+          e.occ_dec_parts[w] = tag[w].part;
+          e.occ_dec          = 1;
+          e.occ_dec_part     = tag[w].part;
+        end
+      end
 
       // Error reports: first uncorrectable way, else first corrected way
       if (!is_init) begin
@@ -675,7 +783,7 @@ package tagpipe_tb_pkg;
       end
       if (p.pick.kind == PASS_INIT) sets[s].init = 1;
       if (e.occ_inc) occ[e.occ_inc_part]++;
-      if (e.occ_dec) occ[e.occ_dec_part]--;
+      for (int w = 0; w < WAYS; w++) if (e.occ_dec_ways[w]) occ[e.occ_dec_parts[w]]--;
     endfunction
   endclass
 
