@@ -98,9 +98,10 @@ caches scaled in proportion.
 
    * - Feature
      - State
-   * - Patrol scrub and the scrub repair transaction (SR-5)
-     - Not written. ``PASS_SCRUB`` passes return a replay with no effect,
-       and ``CTRL.scrub_en`` and ``SCRUB_INTVL`` have no effect.
+   * - Patrol scrub (SR-5)
+     - Built and tested at unit level, with the scrub repair transaction in the
+       tracker table and the tag pipeline, but ``maint_scrub`` has not yet
+       passed with both.
    * - A drain pass that evicts as many dirty lines as WBB entries are free,
        and a flush pass that back-invalidates as many SF entries as BI
        entries are free
@@ -184,7 +185,23 @@ caches scaled in proportion.
    * - A set whose selected line stays reserved is revisited about every
        seven cycles.
      - Each revisit takes a maintenance slot of the pick until the
-       transaction retires.
+       transaction retires. A scrub pass on a busy way is repeated the same
+       way.
+   * - The patrol scrub has one pass in flight at a time.
+     - A line read takes the pass, the check read and any repair request
+       before the next pass starts, at least seven cycles plus the check
+       read's latency, so a ``SCRUB_INTVL`` shorter than that gives fewer
+       lines than one per interval. The time per line has been measured only
+       in the unit testbench of the walk, with its own check delays. Sets with
+       no valid line are passed at about one per seven cycles, with no
+       interval, and use the pick's maintenance slot meanwhile.
+   * - A scrub pass on the pick port when the power controller blocks the
+       pick stays there through OFF.
+     - The port holds an offer until the pick takes it. After the wake from
+       OFF the pass is taken before the initialization sweep reaches its
+       set, reads a row that the power gate left random, and can log tag or
+       SF errors. ``blr_maint`` asserts against it (``ScrubNotInSweep``), and
+       no test has produced it. Found by reasoning.
    * - The power-state table is judged only where the testbench can decide
        idleness.
      - A request counts as made while busy when a memory transfer stays
@@ -227,6 +244,15 @@ caches scaled in proportion.
      - Forwarding is inferred from a read served while the line's write had
        not completed at memory, and BIs held in a reserved tracker are not
        counted.
+   * - A scrub repair's own read of the line logs the corrected data error a
+       second time.
+     - The data array logs every corrected read, so one error found by the
+       scrub counts twice in ``ERR_STATUS[0].count`` and sets ``overflow``.
+   * - A scrub repair allocated while ``free_cnt - held_cnt`` is one can take
+       the tracker of a PCrdGrant issued in the same cycle.
+     - The ingress and the tracker table see the grant a cycle apart. The
+       resend then waits for the next retirement, as it does after an
+       overflow BI.
    * - Mutant row M05's line is gone.
      - The core clock input of the ingress is no longer tied to 1, so the row
        reports GONE. Row M31 was drawn by ``mutants/draw.py`` to keep 30
