@@ -1,0 +1,6 @@
++define+BLR_SETS=256
+rtl/pkg/blr_pkg.sv
+rtl/common/blr_fifo.sv
+rtl/maint/blr_maint_pkg.sv
+rtl/maint/blr_maint.sv
+dv/unit/maint/tb_maint_ops.sv

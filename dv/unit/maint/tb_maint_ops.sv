@@ -1,0 +1,954 @@
+// =============================================================================
+// tb_maint_ops.sv : sweep, operations, drain and flush of blr_maint
+// =============================================================================
+
+`include "blr_assert.svh"
+
+module tb_maint_ops;
+
+  import blr_pkg::*;
+
+  localparam int unsigned MaxErrors = 20;
+  localparam int unsigned PassLatency = 5;
+  localparam int unsigned IdleLag = 3;
+  localparam int unsigned MaintIdBase = 112;
+  localparam int unsigned SfWays = 16;
+  localparam int unsigned GroupWays = WAYS / WAY_GROUPS;
+
+  // Cycles allowed from the moment a job has nothing left to do to its done
+  // flag. The flush waits three more cycles for the tracker table's flag.
+  localparam int unsigned DoneSlack = 8;
+  localparam int unsigned FlushSlack = 14;
+  localparam int unsigned StopSlack = 4;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #2 clk = ~clk;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+  logic                                 maint_pick_valid;
+  pick_t                                maint_pick;
+  logic                                 maint_pick_ready;
+  pass_result_t                         pass_result;
+  logic                                 tracker_idle;
+  logic                                 init_done;
+  logic                                 maint_start;
+  maint_op_e                            maint_op;
+  logic                 [   PART_W-1:0] maint_part;
+  line_addr_t                           maint_addr;
+  set_t                                 maint_set;
+  way_t                                 maint_way;
+  logic                                 maint_busy;
+  logic                                 maint_done;
+  logic                                 sw_busy;
+  logic                                 drain_req;
+  logic                 [WAY_GROUPS-1:0] drain_groups;
+  logic                                 drain_done;
+  logic                                 flush_req;
+  logic                                 flush_done;
+  logic                                 init_req;
+  logic                                 scrub_en;
+  logic            [SCRUB_INTVL_W-1:0] scrub_interval;
+  logic                                 scrub_hold;
+  scrub_line_t                          scrub_line;
+  scrub_check_t                         scrub_check;
+  err_report_t                          scrub_err;
+  logic                                 repair_valid;
+  line_addr_t                           repair_addr;
+  logic                                 repair_ready;
+
+  blr_maint u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .maint_pick_valid_o(maint_pick_valid),
+      .maint_pick_o      (maint_pick),
+      .maint_pick_ready_i(maint_pick_ready),
+      .pass_result_i     (pass_result),
+      .tracker_idle_i    (tracker_idle),
+      .init_done_o       (init_done),
+      .maint_start_i     (maint_start),
+      .maint_op_i        (maint_op),
+      .maint_part_i      (maint_part),
+      .maint_addr_i      (maint_addr),
+      .maint_set_i       (maint_set),
+      .maint_way_i       (maint_way),
+      .maint_busy_o      (maint_busy),
+      .maint_done_o      (maint_done),
+      .sw_busy_o         (sw_busy),
+      .drain_req_i       (drain_req),
+      .drain_groups_i    (drain_groups),
+      .drain_done_o      (drain_done),
+      .flush_req_i       (flush_req),
+      .flush_done_o      (flush_done),
+      .init_req_i        (init_req),
+      .scrub_en_i        (scrub_en),
+      .scrub_interval_i  (scrub_interval),
+      .scrub_hold_i      (scrub_hold),
+      .scrub_line_i      (scrub_line),
+      .scrub_check_i     (scrub_check),
+      .scrub_err_o       (scrub_err),
+      .repair_valid_o    (repair_valid),
+      .repair_addr_o     (repair_addr),
+      .repair_ready_i    (repair_ready)
+  );
+
+  // ===========================================================================
+  // Port rules
+  // ===========================================================================
+  `BLR_ASSERT(DrainDoneOnlyRequested, drain_done |-> drain_req, clk, rst_n)
+  `BLR_ASSERT(FlushDoneOnlyRequested, flush_done |-> flush_req, clk, rst_n)
+  `BLR_ASSERT(SwBusyIsBusy, sw_busy |-> maint_busy, clk, rst_n)
+  `BLR_ASSERT(NoScrubPass, !(maint_pick_valid && maint_pick.kind == PASS_SCRUB), clk, rst_n)
+  `BLR_ASSERT(NoRepair, !repair_valid && !scrub_err.valid, clk, rst_n)
+
+  // ===========================================================================
+  // Test state
+  // ===========================================================================
+  typedef enum int {
+    EXP_IDLE,
+    EXP_SWEEP,
+    EXP_OP,
+    EXP_DRAIN,
+    EXP_FLUSH
+  } expect_e;
+
+  typedef struct {
+    int    due;
+    pick_t pick;
+  } flight_t;
+
+  string             test_name;
+  int unsigned       seed;
+  int                cycle;
+  int                errors;
+
+  // Tag and SF arrays of the modelled tag pipeline
+  bit                valid      [SETS][WAYS];
+  bit                dirty      [SETS][WAYS];
+  int                part       [SETS][WAYS];
+  tag_t              tags       [SETS][WAYS];
+  int                busy_until [SETS][WAYS];
+  logic [SfWays-1:0] sf         [SETS];
+
+  // Tracker table: BIs by retire cycle, other work, and its lagging idle flag
+  int                bi_retire  [$];
+  bit                tracker_work;
+  bit                idle_hist  [IdleLag];
+
+  // Pick and pipeline
+  flight_t           flights    [$];
+  bit                held_prev;
+  pick_t             held_pick;
+
+  // The job that should run, from the stimulus and the specification
+  expect_e           exp_job;
+  maint_sel_e        exp_sel;
+  tag_t              exp_arg;
+  int                exp_first;
+  int                exp_last;
+  int                job_start;
+  bit                init_queued;
+  int                visits     [SETS];
+  int                init_count [SETS];
+  int                quiet;
+  bit                late_flagged;
+
+  // Stop of a drain or flush
+  bit                stopping;
+  bit                stop_offer_valid;
+  pick_t             stop_offer;
+  int                stop_takes;
+  int                stop_quiet;
+
+  // Previous cycle's outputs and requests
+  bit                init_done_prev;
+  bit                init_req_prev;
+  bit                drain_req_prev;
+  bit                flush_req_prev;
+  bit                drain_done_prev;
+  bit                flush_done_prev;
+  bit                maint_done_prev;
+  bit                done_prev_cycle;
+
+  // Knobs
+  int                p_ready;
+  int                p_replay;
+  int                p_short;
+  int                p_foreign;
+  int                p_work_on;
+  int                p_work_off;
+  int                p_alloc;
+  int                bi_life_max;
+
+  // Statistics
+  int n_picks, n_replays, n_cleaned, n_short, n_busy_left, n_bis, n_foreign;
+  int last_init_pick, sweep_lag_min, sweep_lag_max;
+  int n_sweeps, n_ops, n_drains, n_flushes, n_stops, n_dropped, n_allocs, n_ops_by[5];
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  function automatic bit pct(int p);
+    return $urandom_range(99) < p;
+  endfunction
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, msg);
+    if (errors >= MaxErrors) begin
+      $display("TEST FAILED (%0d errors)", errors);
+      $finish;
+    end
+  endfunction
+
+  function automatic logic [HOME_ID_W-1:0] sel_id(maint_sel_e sel);
+    return HOME_ID_W'(MaintIdBase + int'(sel));
+  endfunction
+
+  function automatic bit selected(int s, int w, maint_sel_e sel, tag_t arg);
+    if (!valid[s][w]) return 0;
+    case (sel)
+      MSEL_LINE:   return tags[s][w] == arg;
+      MSEL_WAY:    return w == int'(arg[WAY_W-1:0]);
+      MSEL_PART:   return part[s][w] == int'(arg[PART_W-1:0]);
+      MSEL_ALL:    return 1;
+      MSEL_GROUPS: return arg[w/GroupWays];
+      default:     return 0;
+    endcase
+  endfunction
+
+  function automatic bit set_clean(int s, maint_sel_e sel, tag_t arg);
+    for (int w = 0; w < WAYS; w++) if (selected(s, w, sel, arg)) return 0;
+    if (sel == MSEL_ALL && sf[s] != '0) return 0;
+    return 1;
+  endfunction
+
+  // Every set of the job visited, and nothing it selects left
+  function automatic bit job_complete();
+    if (exp_job == EXP_SWEEP) begin
+      foreach (init_count[s]) if (init_count[s] != 1) return 0;
+      return 1;
+    end
+    for (int s = exp_first; s <= exp_last; s++)
+    if (visits[s] == 0 || !set_clean(s, exp_sel, exp_arg)) return 0;
+    return 1;
+  endfunction
+
+  function automatic int lines_left();
+    int n = 0;
+    for (int s = exp_first; s <= exp_last; s++)
+    for (int w = 0; w < WAYS; w++) if (selected(s, w, exp_sel, exp_arg)) n++;
+    return n;
+  endfunction
+
+  function automatic bit bis_live();
+    return bi_retire.size() != 0;
+  endfunction
+
+  function automatic void start_job(expect_e job, maint_sel_e sel, tag_t arg, int first, int last);
+    exp_job      = job;
+    exp_sel      = sel;
+    exp_arg      = arg;
+    exp_first    = first;
+    exp_last     = last;
+    job_start    = cycle;
+    quiet        = 0;
+    late_flagged = 0;
+    foreach (visits[s]) visits[s] = 0;
+    if (job == EXP_SWEEP) foreach (init_count[s]) init_count[s] = 0;
+  endfunction
+
+  function automatic void end_job();
+    exp_job = EXP_IDLE;
+    if (init_queued) begin
+      init_queued = 0;
+      start_job(EXP_SWEEP, MSEL_INIT, '0, 0, SETS - 1);
+    end
+  endfunction
+
+  // Random lines, dirty flags, partitions, busy ways and SF entries
+  function automatic void fill(int density, int p_busy);
+    foreach (valid[s, w]) begin
+      valid[s][w]      = pct(density);
+      dirty[s][w]      = valid[s][w] && pct(50);
+      part[s][w]       = $urandom_range(3);
+      tags[s][w]       = tag_t'({$urandom_range(4095), 4'(w)});
+      busy_until[s][w] = pct(p_busy) ? cycle + $urandom_range(1, 120) : 0;
+    end
+    foreach (sf[s]) for (int e = 0; e < SfWays; e++) sf[s][e] = pct(density);
+  endfunction
+
+  // ===========================================================================
+  // Pass results, as the tag pipeline gives them five cycles after the pick
+  // ===========================================================================
+  function automatic pass_result_t give_result(pick_t pick);
+    pass_result_t r;
+    maint_sel_e sel;
+    tag_t arg;
+    int s, taken;
+    bit left;
+    r       = '0;
+    r.valid = 1'b1;
+    r.id    = pick.id;
+    sel     = maint_sel_e'(int'(pick.id) - MaintIdBase);
+    s       = int'(set_of(pick.addr));
+    arg     = tag_of(pick.addr);
+
+    // Killed by the same-set check
+    if (pct(p_replay)) begin
+      r.replay   = 1'b1;
+      r.revisit  = 1'b1;
+      r.wake_res = RES_SET_BUSY;
+      n_replays++;
+      return r;
+    end
+    visits[s]++;
+
+    if (sel == MSEL_INIT) begin
+      for (int w = 0; w < WAYS; w++) begin
+        valid[s][w] = 0;
+        dirty[s][w] = 0;
+      end
+      sf[s] = '0;
+      init_count[s]++;
+      if (init_count[s] > 1) fail($sformatf("set %0d initialized twice in one sweep", s));
+      return r;
+    end
+
+    // The lowest selected way that is not busy; a dirty line stays when the
+    // bank queue or the WBB is short
+    taken = -1;
+    left  = 0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (!selected(s, w, sel, arg)) continue;
+      if (taken < 0 && busy_until[s][w] <= cycle) begin
+        taken = w;
+        if (dirty[s][w] && pct(p_short)) begin
+          left = 1;
+          n_short++;
+        end else begin
+          valid[s][w] = 0;
+          dirty[s][w] = 0;
+          r.llc_hit   = 1'b1;
+          r.way       = way_t'(w);
+          n_cleaned++;
+        end
+      end else begin
+        left = 1;
+        if (busy_until[s][w] > cycle) n_busy_left++;
+      end
+    end
+
+    // The lowest SF entry is back-invalidated when a BI entry is free
+    if (sel == MSEL_ALL && sf[s] != '0) begin
+      int e;
+      e = 0;
+      while (!sf[s][e]) e++;
+      if (pct(p_short)) begin
+        n_short++;
+      end else begin
+        sf[s][e]   = 1'b0;
+        r.bi_alloc = 1'b1;
+        bi_retire.push_back(cycle + $urandom_range(1, bi_life_max));
+        n_bis++;
+      end
+      if (sf[s] != '0) left = 1;
+    end
+
+    r.revisit = left;
+    return r;
+  endfunction
+
+  // Results of tracker passes, which the engine must ignore
+  function automatic pass_result_t foreign_result();
+    pass_result_t r;
+    r         = pass_result_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+    r.valid   = 1'b1;
+    r.id      = HOME_ID_W'($urandom_range(MaintIdBase - 1));
+    n_foreign++;
+    return r;
+  endfunction
+
+  // ===========================================================================
+  // Checks of each pass taken
+  // ===========================================================================
+  function automatic void check_pick(pick_t p);
+    int s;
+    tag_t arg;
+    s   = int'(set_of(p.addr));
+    arg = tag_of(p.addr);
+    n_picks++;
+
+    if (stopping) begin
+      if (stop_takes > 0 || !stop_offer_valid || p != stop_offer)
+        fail("pass taken after its drain or flush was stopped");
+      stop_takes++;
+      return;
+    end
+
+    case (exp_job)
+      EXP_IDLE: begin
+        fail($sformatf("pass %p taken with no job running", p));
+      end
+      EXP_SWEEP: begin
+        if (p.kind != PASS_INIT || p.id != sel_id(MSEL_INIT) || arg != '0)
+          fail($sformatf("sweep pass %p is not PASS_INIT with ID %0d and tag 0", p,
+                         sel_id(MSEL_INIT)));
+      end
+      default: begin
+        if (p.kind != PASS_MAINT || p.id != sel_id(exp_sel))
+          fail($sformatf("pass kind %s ID %0d, expected PASS_MAINT ID %0d", p.kind.name(), p.id,
+                         sel_id(exp_sel)));
+        if (arg != exp_arg) fail($sformatf("pass tag field %h, expected %h", arg, exp_arg));
+        if (s < exp_first || s > exp_last)
+          fail($sformatf("pass to set %0d outside sets %0d to %0d", s, exp_first, exp_last));
+      end
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Per-cycle drive and check
+  // ===========================================================================
+  task automatic step();
+    bit take, done_event, offered, in_flight;
+
+    // Tracker table
+    for (int i = bi_retire.size() - 1; i >= 0; i--) if (bi_retire[i] <= cycle) bi_retire.delete(i);
+    if (!tracker_work && pct(p_work_on)) tracker_work = 1;
+    else if (tracker_work && pct(p_work_off)) tracker_work = 0;
+
+    // Result due now, else now and then a tracker's
+    pass_result = '0;
+    if (flights.size() > 0 && flights[0].due == cycle) begin
+      flight_t f;
+      f = flights.pop_front();
+      pass_result = give_result(f.pick);
+    end else if (pct(p_foreign)) begin
+      pass_result = foreign_result();
+    end
+
+    tracker_idle = idle_hist[IdleLag-1];
+    for (int i = IdleLag - 1; i > 0; i--) idle_hist[i] = idle_hist[i-1];
+    idle_hist[0] = !bis_live() && !tracker_work;
+
+    maint_pick_ready = pct(p_ready);
+
+    // Requests and commands of this cycle
+    if (init_req) begin
+      init_queued = 1;
+      foreach (init_count[s]) init_count[s] = 0;
+      if (exp_job == EXP_IDLE) end_job();
+    end
+    if (drain_req && !drain_req_prev) begin
+      if (exp_job != EXP_IDLE) fail("testbench raised a drain while a job runs");
+      start_job(EXP_DRAIN, MSEL_GROUPS, tag_t'(drain_groups), 0, SETS - 1);
+    end
+    if (flush_req && !flush_req_prev) begin
+      if (exp_job != EXP_IDLE) fail("testbench raised a flush while a job runs");
+      start_job(EXP_FLUSH, MSEL_ALL, '0, 0, SETS - 1);
+    end
+    if (maint_start && maint_op != MAINT_NONE) begin
+      if (exp_job == EXP_IDLE && !init_queued && !flush_req && !(drain_req && !drain_done_prev))
+      begin
+        n_ops++;
+        n_ops_by[int'(maint_op)]++;
+        unique case (maint_op)
+          MAINT_ADDR:
+          start_job(EXP_OP, MSEL_LINE, tag_of(maint_addr), int'(set_of(maint_addr)),
+                    int'(set_of(maint_addr)));
+          MAINT_SET_WAY:
+          start_job(EXP_OP, MSEL_WAY, tag_t'(maint_way), int'(maint_set), int'(maint_set));
+          MAINT_PART: start_job(EXP_OP, MSEL_PART, tag_t'(maint_part), 0, SETS - 1);
+          default: start_job(EXP_OP, MSEL_ALL, '0, 0, SETS - 1);
+        endcase
+      end else begin
+        n_dropped++;
+      end
+    end
+
+    #1;
+
+    // Stop
+    if (((exp_job == EXP_DRAIN && !drain_req) || (exp_job == EXP_FLUSH && !flush_req)) &&
+        !stopping) begin
+      stopping         = 1;
+      stop_offer_valid = maint_pick_valid;
+      stop_offer       = maint_pick;
+      stop_takes       = 0;
+      stop_quiet       = 0;
+      n_stops++;
+    end
+
+    // Pass offered and taken
+    if (held_prev && !(maint_pick_valid && maint_pick == held_pick))
+      fail("offered pass withdrawn or changed before the pick took it");
+    take = maint_pick_valid && maint_pick_ready;
+    if (maint_pick_valid && init_done && maint_pick.kind == PASS_INIT)
+      fail("initialization pass offered while init_done is high");
+    if (take) begin
+      flight_t f;
+      f.due  = cycle + PassLatency;
+      f.pick = maint_pick;
+      flights.push_back(f);
+      check_pick(maint_pick);
+      if (maint_pick.kind == PASS_INIT) last_init_pick = cycle;
+    end
+    held_prev = maint_pick_valid && !maint_pick_ready;
+    held_pick = maint_pick;
+    offered   = maint_pick_valid;
+    in_flight = flights.size() != 0;
+
+    // Sweep
+    done_event = 0;
+    if (init_req_prev && init_done) fail("init_done still high the cycle after init_req");
+    if (init_done && !init_done_prev) begin
+      n_sweeps++;
+      if (cycle - last_init_pick < sweep_lag_min) sweep_lag_min = cycle - last_init_pick;
+      if (cycle - last_init_pick > sweep_lag_max) sweep_lag_max = cycle - last_init_pick;
+      if (exp_job != EXP_SWEEP) fail("init_done rose with no sweep running");
+      else if (!job_complete()) fail("init_done rose before every set was initialized once");
+      else if (in_flight) fail("init_done rose with a sweep pass in flight");
+      end_job();
+      done_event = 1;
+    end
+    if (!init_done && init_done_prev && !init_req_prev) fail("init_done fell with no init_req");
+
+    // Software operation
+    if (maint_done) begin
+      if (maint_done_prev) fail("maint_done longer than one cycle");
+      if (exp_job != EXP_OP) begin
+        fail("maint_done with no operation running");
+      end else begin
+        if (!job_complete())
+          fail($sformatf("operation done with %0d selected lines left or sets not visited",
+                         lines_left()));
+        if (in_flight) fail("operation done with a pass in flight");
+        end_job();
+      end
+      done_event = 1;
+    end
+
+    // Drain
+    if (drain_done && !drain_req) fail("drain_done high with no drain requested");
+    if (drain_done && !drain_done_prev) begin
+      n_drains++;
+      if (exp_job != EXP_DRAIN || stopping) begin
+        fail("drain_done rose with no drain running");
+      end else begin
+        if (!job_complete())
+          fail($sformatf("drain done with %0d lines left in its groups or sets not visited",
+                         lines_left()));
+        if (in_flight) fail("drain done with a pass in flight");
+        end_job();
+      end
+      done_event = 1;
+    end
+    if (drain_done_prev && drain_req && drain_req_prev && !drain_done)
+      fail("drain_done dropped while the drain is requested");
+
+    // Flush
+    if (flush_done && !flush_req) fail("flush_done high with no flush requested");
+    if (flush_done && !flush_done_prev) begin
+      n_flushes++;
+      if (exp_job != EXP_FLUSH || stopping) begin
+        fail("flush_done rose with no flush running");
+      end else begin
+        if (!job_complete())
+          fail($sformatf("flush done with %0d lines or SF entries left or sets not visited",
+                         lines_left()));
+        if (bis_live()) fail($sformatf("flush done with %0d BIs live", bi_retire.size()));
+        if (in_flight) fail("flush done with a pass in flight");
+        end_job();
+      end
+      done_event = 1;
+    end
+    if (flush_done_prev && flush_req && flush_req_prev && !flush_done)
+      fail("flush_done dropped while the flush is requested");
+
+    // A stopped job ends once its last pass is back
+    if (stopping) begin
+      if (done_event) fail("done flag raised by a stopped drain or flush");
+      if (!offered && !in_flight) stop_quiet++;
+      else stop_quiet = 0;
+      if (!maint_busy && !done_prev_cycle) begin
+        stopping = 0;
+        exp_job  = EXP_IDLE;
+        if (init_queued) end_job();
+      end else if (stop_quiet > int'(StopSlack)) begin
+        fail("stopped drain or flush still busy after its last pass");
+        stop_quiet = -1000000;
+      end
+    end
+
+    // A job with nothing left must end
+    if (exp_job != EXP_IDLE && !stopping && !offered && !in_flight && job_complete() &&
+        (exp_job != EXP_FLUSH || (!bis_live() && !tracker_work)))
+      quiet++;
+    else quiet = 0;
+    if (!late_flagged && quiet > int'((exp_job == EXP_FLUSH) ? FlushSlack : DoneSlack)) begin
+      late_flagged = 1;
+      case (exp_job)
+        EXP_SWEEP: fail("every set initialized but init_done is still low");
+        EXP_OP:    fail("operation has nothing left but no maint_done");
+        EXP_DRAIN: fail("drain groups clean but no drain_done");
+        default:   fail("every set clean and the tracker table idle but no flush_done");
+      endcase
+    end
+
+    // Busy flags
+    if (!done_event && !stopping) begin
+      bit want_busy;
+      want_busy = exp_job inside {EXP_OP, EXP_DRAIN, EXP_FLUSH};
+      if (maint_busy && !want_busy) fail("maint_busy high with no operation, drain or flush");
+      if (!maint_busy && want_busy && cycle - job_start >= 2)
+        fail($sformatf("maint_busy low %0d cycles into a job", cycle - job_start));
+      if (sw_busy != (exp_job == EXP_OP) && (sw_busy || cycle - job_start >= 2))
+        fail($sformatf("sw_busy %0d while the expected job is %s", sw_busy, exp_job.name()));
+    end
+
+    init_done_prev  = init_done;
+    init_req_prev   = init_req;
+    drain_req_prev  = drain_req;
+    flush_req_prev  = flush_req;
+    drain_done_prev = drain_done;
+    flush_done_prev = flush_done;
+    maint_done_prev = maint_done;
+    done_prev_cycle = done_event;
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      step();
+      cycle++;
+    end
+  end
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+  // Inputs change just after the rising edge, so each step sees them settled.
+  task automatic next_cycle();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic run_cycles(int n);
+    repeat (n) next_cycle();
+  endtask
+
+  task automatic wait_idle(int limit, string what);
+    int start;
+    start = cycle;
+    while ((exp_job != EXP_IDLE || stopping) && cycle - start < limit) next_cycle();
+    if (exp_job != EXP_IDLE || stopping) begin
+      fail($sformatf("%s did not end within %0d cycles", what, limit));
+      exp_job  = EXP_IDLE;
+      stopping = 0;
+    end
+    next_cycle();
+  endtask
+
+  task automatic pulse_init();
+    init_req = 1'b1;
+    next_cycle();
+    init_req = 1'b0;
+  endtask
+
+  task automatic command(maint_op_e op, line_addr_t addr, set_t set, way_t way, int partition);
+    maint_op    = op;
+    maint_addr  = addr;
+    maint_set   = set;
+    maint_way   = way;
+    maint_part  = PART_W'(partition);
+    maint_start = 1'b1;
+    next_cycle();
+    maint_start = 1'b0;
+    maint_op    = MAINT_NONE;
+  endtask
+
+  // A command that must be dropped, sent while a long walk is under way
+  task automatic stray_command();
+    int dropped;
+    dropped = n_dropped;
+    command(maint_op_e'($urandom_range(1, 4)), line_addr_t'({$urandom(), $urandom()}),
+            set_t'($urandom()), way_t'($urandom()), $urandom_range(3));
+    if (n_dropped != dropped + 1) fail("testbench sent a stray command that would be accepted");
+  endtask
+
+  task automatic random_op();
+    int s, w, op;
+    op = $urandom_range(1, 4);
+    s  = $urandom_range(SETS - 1);
+    w  = $urandom_range(WAYS - 1);
+    unique case (op)
+      1: begin
+        // A resident line most of the time, else any address
+        line_addr_t addr;
+        if (pct(75)) begin
+          for (int i = 0; i < 64 && !valid[s][w]; i++) begin
+            s = $urandom_range(SETS - 1);
+            w = $urandom_range(WAYS - 1);
+          end
+          addr = addr_of(tags[s][w], set_t'(s));
+        end else begin
+          addr = line_addr_t'({$urandom(), $urandom()});
+        end
+        command(MAINT_ADDR, addr, '0, '0, 0);
+      end
+      2: command(MAINT_SET_WAY, '0, set_t'(s), way_t'(w), 0);
+      3: begin
+        command(MAINT_PART, '0, '0, '0, $urandom_range(3));
+        if (pct(40)) begin
+          run_cycles($urandom_range(3, 40));
+          stray_command();
+        end
+      end
+      default: begin
+        command(MAINT_FLUSH, '0, '0, '0, 0);
+        if (pct(40)) begin
+          run_cycles($urandom_range(3, 40));
+          stray_command();
+        end
+      end
+    endcase
+  endtask
+
+  // Requests keep allocating in the ways that do not drain
+  task automatic drain_traffic(int cycles, logic [WAY_GROUPS-1:0] groups);
+    repeat (cycles) begin
+      if (pct(p_alloc)) begin
+        int s, w;
+        s = $urandom_range(SETS - 1);
+        w = $urandom_range(WAYS - 1);
+        if (!groups[w/GroupWays] && !valid[s][w]) begin
+          valid[s][w] = 1;
+          dirty[s][w] = pct(50);
+          n_allocs++;
+        end
+      end
+      next_cycle();
+    end
+  endtask
+
+  task automatic drain_round(bit stop_early);
+    logic [WAY_GROUPS-1:0] groups;
+    int start;
+    groups = WAY_GROUPS'($urandom_range(1, (1 << WAY_GROUPS) - 1));
+    fill($urandom_range(5, 60), 4);
+    drain_groups = groups;
+    drain_req    = 1'b1;
+    next_cycle();
+    start = cycle;
+    if (pct(50)) begin
+      drain_traffic($urandom_range(2, 40), groups);
+      stray_command();
+    end
+    if (stop_early) begin
+      drain_traffic($urandom_range(2, 150), groups);
+      drain_req = 1'b0;
+      wait_idle(200, "stopped drain");
+      return;
+    end
+    while ((!drain_done || exp_job == EXP_DRAIN) && cycle - start < 20 * SETS)
+      drain_traffic(1, groups);
+    if (!drain_done) fail("drain not done within its limit");
+
+    // Held while requested; an operation meanwhile runs
+    drain_traffic($urandom_range(1, 30), groups);
+    if (pct(40)) begin
+      random_op();
+      wait_idle(40 * SETS, "operation during WAYS_REDUCED");
+      if (!drain_done) fail("drain_done dropped by an operation");
+    end
+    drain_req = 1'b0;
+    next_cycle();
+    drain_groups = '0;
+    run_cycles($urandom_range(1, 10));
+  endtask
+
+  task automatic flush_round(bit stop_early);
+    int start;
+    fill($urandom_range(5, 50), 4);
+    p_work_on  = 5;
+    p_work_off = 15;
+    flush_req  = 1'b1;
+    next_cycle();
+    start = cycle;
+    if (pct(50)) begin
+      run_cycles($urandom_range(2, 40));
+      stray_command();
+    end
+    if (stop_early) begin
+      run_cycles($urandom_range(2, 150));
+      flush_req = 1'b0;
+      wait_idle(200, "stopped flush");
+      p_work_on = 0;
+      tracker_work = 0;
+      return;
+    end
+    while ((!flush_done || exp_job == EXP_FLUSH) && cycle - start < 40 * SETS) next_cycle();
+    if (!flush_done) fail("flush not done within its limit");
+    run_cycles($urandom_range(1, 40));
+    flush_req = 1'b0;
+    p_work_on = 0;
+    tracker_work = 0;
+    run_cycles($urandom_range(1, 10));
+  endtask
+
+  function automatic void default_knobs();
+    p_ready     = 70;
+    p_replay    = 5;
+    p_short     = 20;
+    p_foreign   = 20;
+    p_work_on   = 0;
+    p_work_off  = 20;
+    p_alloc     = 30;
+    bi_life_max = 40;
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "ops_sweep";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    cycle            = 0;
+    errors           = 0;
+    maint_pick_ready = 1'b0;
+    pass_result      = '0;
+    tracker_idle     = 1'b1;
+    maint_start      = 1'b0;
+    maint_op         = MAINT_NONE;
+    maint_part       = '0;
+    maint_addr       = '0;
+    maint_set        = '0;
+    maint_way        = '0;
+    drain_req        = 1'b0;
+    drain_groups     = '0;
+    flush_req        = 1'b0;
+    init_req         = 1'b0;
+    scrub_en         = 1'b0;
+    scrub_interval   = '0;
+    scrub_hold       = 1'b0;
+    scrub_line       = '0;
+    scrub_check      = '0;
+    repair_ready     = 1'b1;
+    tracker_work     = 0;
+    foreach (idle_hist[i]) idle_hist[i] = 1;
+    held_prev        = 0;
+    stopping         = 0;
+    init_queued      = 0;
+    init_done_prev   = 0;
+    init_req_prev    = 0;
+    drain_req_prev   = 0;
+    flush_req_prev   = 0;
+    drain_done_prev  = 0;
+    flush_done_prev  = 0;
+    maint_done_prev  = 0;
+    done_prev_cycle  = 0;
+    foreach (n_ops_by[i]) n_ops_by[i] = 0;
+    last_init_pick   = 0;
+    sweep_lag_min    = 1 << 30;
+    sweep_lag_max    = 0;
+    default_knobs();
+    fill(30, 0);
+    start_job(EXP_SWEEP, MSEL_INIT, '0, 0, SETS - 1);
+
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // The sweep after reset, with a command arriving during it
+    run_cycles($urandom_range(5, 60));
+    stray_command();
+    wait_idle(20 * SETS, "sweep after reset");
+
+    case (test_name)
+      // Reruns at full rate and under back-pressure, one behind an operation
+      "ops_sweep": begin
+        run_cycles(300);
+        p_ready  = 100;
+        p_replay = 0;
+        pulse_init();
+        run_cycles(2);
+        if (init_done) fail("init_done high during the sweep");
+        wait_idle(SETS + 16, "full-rate sweep");
+        run_cycles(300);
+        default_knobs();
+        fill(30, 10);
+        pulse_init();
+        run_cycles($urandom_range(10, 60));
+        stray_command();
+        wait_idle(20 * SETS, "sweep under back-pressure");
+        fill(30, 10);
+        command(MAINT_FLUSH, '0, '0, '0, 0);
+        run_cycles($urandom_range(10, 100));
+        pulse_init();
+        wait_idle(40 * SETS, "operation with a sweep queued behind it");
+        wait_idle(20 * SETS, "sweep after an operation");
+        run_cycles(300);
+      end
+
+      // Operations 1 to 4 over random contents, with stray commands
+      "ops_sw": begin
+        for (int i = 0; i < 40; i++) begin
+          fill($urandom_range(5, 60), 8);
+          random_op();
+          wait_idle(40 * SETS, "operation");
+          run_cycles($urandom_range(0, 5));
+        end
+        foreach (n_ops_by[op])
+        if (op != 0 && n_ops_by[op] == 0) fail($sformatf("operation %0d never ran", op));
+      end
+
+      // Drains of random groups, stopped now and then
+      "ops_drain": begin
+        for (int i = 0; i < 12; i++) drain_round(i % 4 == 3);
+      end
+
+      // Flushes for OFF with BIs and tracker work, one stopped and rerun
+      "ops_flush": begin
+        for (int i = 0; i < 8; i++) begin
+          if (i == 2 || i == 5) flush_round(1);
+          flush_round(0);
+        end
+      end
+
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    run_cycles(50);
+    if (exp_job != EXP_IDLE || stopping) fail("a job was still expected at the end");
+    if (flights.size() != 0) fail("passes still in flight at the end");
+
+    $display("RESULT %s seed %0d picks %0d replays %0d cleaned %0d short %0d busy_left %0d bis %0d",
+             test_name, seed, n_picks, n_replays, n_cleaned, n_short, n_busy_left, n_bis);
+    $display("RESULT sweeps %0d ops %0d drains %0d flushes %0d stops %0d dropped %0d allocs %0d",
+             n_sweeps, n_ops, n_drains, n_flushes, n_stops, n_dropped, n_allocs);
+    $display("RESULT cycles %0d from_last_sweep_pick_to_init_done %0d to %0d", cycle,
+             sweep_lag_min, sweep_lag_max);
+    if (n_sweeps == 0 || n_picks == 0 || n_replays == 0 || n_foreign == 0)
+      fail("scenario not reached: a sweep with replays and foreign results");
+    if (test_name == "ops_sw" && (n_ops < 40 || n_cleaned == 0 || n_busy_left == 0 || n_short == 0))
+      fail("scenario not reached: operations with busy ways and short resources");
+    if (test_name == "ops_drain" && (n_drains < 9 || n_stops < 3 || n_allocs == 0))
+      fail("scenario not reached: drains, stops and allocations");
+    if (test_name == "ops_flush" && (n_flushes < 8 || n_stops < 2 || n_bis == 0))
+      fail("scenario not reached: flushes with BIs and stops");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    int limit;
+    if (!$value$plusargs("max_cycles=%d", limit)) limit = 400000;
+    repeat (limit) @(posedge clk);
+    $display("TEST FAILED (cycle watchdog at %0d cycles)", limit);
+    $finish;
+  end
+
+endmodule
