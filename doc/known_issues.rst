@@ -257,13 +257,26 @@ caches scaled in proportion.
      - The core clock input of the ingress is no longer tied to 1, so the row
        reports GONE. Row M31 was drawn by ``mutants/draw.py`` to keep 30
        rows that apply.
-   * - The maintenance engine's mutant rows (M37 to M40) are caught only by
-       four-slice tests.
-     - The engine has no unit testbench, so each of its rows rebuilds the
-       256-set four-slice model in ``make mutants`` and adds to the CI time.
-       M39 and M40 are caught only when a cycle limit of about 100,000 cycles
-       runs out. The nine power and maintenance rows took 24 minutes in
-       ``bash mutants/run.sh`` with one four-slice row at a time.
+   * - The maintenance engine's unit tests check its done flags with
+       testbench allowances.
+     - The specification gives no latency, so ``tb_maint_ops`` allows 8
+       cycles from a job having nothing left to its done flag, 14 for the
+       flush for OFF, 4 for a stopped job to drop ``maint_busy_o``, and
+       ``SETS`` plus 16 cycles for a sweep at full rate.
+   * - The maintenance engine's unit tests leave some inputs out.
+     - No line is allocated during operations 1 to 4 or the flush,
+       ``init_req_i`` is not pulsed during a sweep, the patrol scrub is off,
+       and no command is sent while a flush is requested and done. Bolster-LLC
+       Tag Pipeline and Partitions, section 9.3, drops a command only while a
+       drain or flush is requested and not done, but ``blr_maint`` drops
+       every command while ``flush_req_i`` is high. Found by reading, not
+       tested.
+   * - The sweep's ``init_done_o`` rises seven cycles after its last pick is
+       taken.
+     - Bolster-LLC Memory Port and Maintenance Engine, section 7, gives six
+       cycles. The figure was measured by ``maint_unit_ops_sweep`` (``make
+       test``), which checks no exact latency. The same document still
+       describes the operations as not built.
    * - The maintenance engine's mutant rows come from the job start and end
        only.
      - The set walk and the pick output were left out of the draw because
@@ -271,5 +284,6 @@ caches scaled in proportion.
    * - The maintenance engine is in ``mutants/enabled.txt`` while
        ``maint_scrub`` fails.
      - That test needs the patrol scrub, which the engine does not contain
-       yet (section 1). Its mutant rows come from the job logic, which
-       ``maint_ops`` and ``pwr_off_dirty`` exercise and pass.
+       yet (section 1). Its mutant rows come from the job logic, which the unit
+       tests ``maint_unit_ops_sweep`` and ``maint_unit_ops_flush_s1`` exercise
+       and pass.

@@ -395,6 +395,99 @@ The review cases are covered as listed below.
      - None
      - The scrub is not built.
 
+3.1 Maintenance engine unit tests
+---------------------------------
+
+The initialization sweep, operations 1 to 4, the way drain and the flush for
+OFF are also tested on ``blr_maint`` alone at 256 sets, by
+``dv/unit/maint/tb_maint_ops.sv``. The testbench drives the engine's ports as
+the slice does. The pick takes an offer in 70 % of cycles, and each pass result
+returns five cycles after the pick from a model of the maintenance pass rules
+(Bolster-LLC Tag Pipeline and Partitions, section 3.4). The model holds the LLC
+lines and SF entries of every set, takes the lowest selected way that is not
+busy, keeps a dirty line or an SF entry when a resource is short (20 %), sets
+``revisit`` when anything selected is left, and replays 5 % of the passes.
+Every BI that a pass creates lives 1 to 40 cycles. The tracker table's idle
+flag follows the model three cycles late, and other tracker work holds it low
+at random during the flush. In cycles without a result of the engine, 20 % carry
+a random tracker result, which the engine must ignore. The patrol scrub is off.
+
+The expected job comes from the stimulus and the job rules of Bolster-LLC Tag
+Pipeline and Partitions, section 9.3. The checks are listed below.
+
+.. list-table:: Maintenance engine unit checks
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Job
+     - Check
+   * - Every pass
+     - Taken only while a job is expected. Kind, home ID and tag field as the
+       selection table gives them, and a set inside the job's range. An offer
+       stays unchanged until the pick takes it.
+   * - Sweep
+     - Every set is initialized exactly once before ``init_done_o`` rises, and
+       no ``PASS_INIT`` pass is offered while it is high. ``init_done_o`` is
+       low in the cycle after ``init_req_i`` and falls at no other time.
+   * - Operations 1 to 4
+     - ``maint_busy_o`` and ``sw_busy_o`` are high from the second cycle of the
+       operation. ``maint_done_o`` is a one-cycle pulse, given only when every
+       set of the operation has been visited, no selected line (or SF entry for
+       operation 4) is left and no pass is in flight. Both busy flags are low
+       in the next cycle.
+   * - Drain
+     - ``drain_done_o`` rises only when no line of the draining groups is left
+       in any set and no pass is in flight, and is held while ``drain_req_i``
+       stays high, also through an operation that runs meanwhile.
+   * - Flush for OFF
+     - ``flush_done_o`` rises only when every set has been visited, no line or
+       SF entry is left and no BI is live, and is held while ``flush_req_i``
+       stays high.
+   * - Stop
+     - After ``drain_req_i`` or ``flush_req_i`` drops before its done, at most
+       the pass already offered is taken, no done flag rises, and
+       ``maint_busy_o`` falls once that pass is back.
+   * - Dropped command
+     - A command sent during the sweep, an operation, a drain or a flush is
+       dropped: no pass of its selection and no ``maint_done_o``.
+
+The specification gives no latency for the done flags, so the testbench allows
+them. Once a job has nothing left to do (every set visited, nothing selected
+left, no pass offered or in flight, and for the flush no BI live and no tracker
+work), its done flag must come within 8 cycles, or 14 for the flush, whose idle
+flag lags. A stopped job must drop ``maint_busy_o`` within 4 cycles after its
+last pass is back. A sweep with the pick always ready and no replays must end
+within ``SETS`` plus 16 cycles of ``init_req_i``. The tests are listed below.
+
+.. list-table:: Maintenance engine unit tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus
+   * - ``maint_unit_ops_sweep``
+     - The sweep after reset, a rerun at full rate, a rerun under
+       back-pressure with busy ways, and a rerun requested during operation
+       4, which must finish first. Commands arrive during the sweeps.
+   * - ``maint_unit_ops_sw_s1``, ``maint_unit_ops_sw_s2``
+     - 40 operations chosen at random over random contents with busy ways.
+       Operation 1 names a resident line three times in four. Stray commands
+       arrive during operations 3 and 4.
+   * - ``maint_unit_ops_drain``
+     - 12 drains of random way groups while requests allocate in the other
+       ways, every fourth one stopped, with an operation run while the drain is
+       held in 40 % of the rounds.
+   * - ``maint_unit_ops_flush_s1``, ``maint_unit_ops_flush_s2``
+     - 8 flushes for OFF with BIs and tracker work, and two flushes stopped
+       partway and then rerun.
+
+The testbench does not allocate lines during operations 1 to 4 or the flush,
+because the specification lets a line allocated during an operation be
+cleaned or not, and a request stops the flush for OFF. It does not pulse
+``init_req_i`` during a sweep, and it sends no command while a flush is
+requested and done. Each test has a cycle watchdog set in ``dv/tests.txt``
+(20,000 to 120,000 cycles).
+
 4 Cover points
 ==============
 
@@ -688,8 +781,8 @@ are left out because the patrol scrub is to change them.
 
 Each row was run with ``bash mutants/run.sh`` (the runner of ``make
 mutants``) against its catching test, with the results listed below. On the
-unchanged tree ``power_ctrl_s1`` to ``power_ctrl_s3``, ``maint_ops`` and
-``pwr_off_dirty`` pass.
+unchanged tree ``power_ctrl_s1`` to ``power_ctrl_s3`` and the tests of
+section 3.1 pass.
 
 .. list-table:: Power and maintenance rows
    :header-rows: 1
@@ -729,32 +822,34 @@ unchanged tree ``power_ctrl_s1`` to ``power_ctrl_s3``, ``maint_ops`` and
      - Initialization request outside OFF to ON
    * - M37
      - The sweep start never clears its pending flag
-     - ``maint_ops``
+     - ``maint_unit_ops_sweep``
      - Killed
-     - ``NoInitPassAfterSweep`` in the maintenance engine, because the
-       sweep starts again after ``init_done`` is set
+     - A ``PASS_INIT`` pass offered while ``init_done`` is high, in cycle
+       389, because the sweep starts again after it ends
    * - M38
      - The flush-done flag is set while no flush is requested
-     - ``pwr_off_dirty``
+     - ``maint_unit_ops_flush_s1``
      - Killed
-     - OFF accepted with lines still held in M by the clusters
+     - ``flush_done`` high as soon as the flush is requested, in cycle 389,
+       with 789 lines and SF entries left
    * - M39
      - A flush for OFF ends only while its settle count is not 0
-     - ``pwr_off_dirty``
+     - ``maint_unit_ops_flush_s1``
      - Killed
-     - No answer to OFF within 100,000 cycles. The job can end only in the
-       three cycles after its walk, so a flush whose BIs are still live then
-       never ends
+     - ``flush_done`` with a BI live, in cycle 2,288, because the job ends
+       before the tracker table's idle flag shows the BIs of the last pass
    * - M40
      - The sweep never sets ``init_done``
-     - ``maint_ops``
+     - ``maint_unit_ops_sweep``
      - Killed
-     - No REQ credit returned within 100,000 cycles, then the testbench's
-       progress watchdog, because ``init_done`` never rises
+     - ``init_done`` still low 9 cycles after every set was initialized, in
+       cycle 393
 
-The maintenance engine has no unit testbench, so rows M37 to M40 each rebuild
-the four-slice 256-set model in ``make mutants``. Rows M39 and M40 also run
-their tests until a cycle limit of the testbench stops them, about 100,000
-cycles of the four-slice model. The nine rows took 24 minutes with ``bash
-mutants/run.sh M32 M33 M34 M35 M36 M37 M38 M39 M40``, one four-slice row at a
-time on a warm compiler cache, and every row was killed.
+Rows M37 to M40 were first caught by the four-slice tests ``maint_ops`` and
+``pwr_off_dirty``, so each rebuilt the 256-set four-slice model, and M39 and
+M40 ran until a cycle limit of about 100,000 cycles. They now name the unit
+tests of section 3.1, which catch each of them by a testbench check within
+2,300 cycles, before any watchdog.
+``MUTANT_JOBS=2 bash mutants/run.sh M32 M33 M34 M35 M36 M37 M38 M39 M40`` took
+34 s on a warm compiler cache and killed all nine rows. The first build of the
+maintenance unit testbench took 38 s with ``BUILD_JOBS=2``.
