@@ -29,36 +29,36 @@ module tb_maint_ops;
   // ===========================================================================
   // Device under test
   // ===========================================================================
-  logic                                 maint_pick_valid;
-  pick_t                                maint_pick;
-  logic                                 maint_pick_ready;
-  pass_result_t                         pass_result;
-  logic                                 tracker_idle;
-  logic                                 init_done;
-  logic                                 maint_start;
-  maint_op_e                            maint_op;
-  logic                 [   PART_W-1:0] maint_part;
-  line_addr_t                           maint_addr;
-  set_t                                 maint_set;
-  way_t                                 maint_way;
-  logic                                 maint_busy;
-  logic                                 maint_done;
-  logic                                 sw_busy;
-  logic                                 drain_req;
-  logic                 [WAY_GROUPS-1:0] drain_groups;
-  logic                                 drain_done;
-  logic                                 flush_req;
-  logic                                 flush_done;
-  logic                                 init_req;
-  logic                                 scrub_en;
-  logic            [SCRUB_INTVL_W-1:0] scrub_interval;
-  logic                                 scrub_hold;
-  scrub_line_t                          scrub_line;
-  scrub_check_t                         scrub_check;
-  err_report_t                          scrub_err;
-  logic                                 repair_valid;
-  line_addr_t                           repair_addr;
-  logic                                 repair_ready;
+  logic                             maint_pick_valid;
+  pick_t                            maint_pick;
+  logic                             maint_pick_ready;
+  pass_result_t                     pass_result;
+  logic                             tracker_idle;
+  logic                             init_done;
+  logic                             maint_start;
+  maint_op_e                        maint_op;
+  logic         [       PART_W-1:0] maint_part;
+  line_addr_t                       maint_addr;
+  set_t                             maint_set;
+  way_t                             maint_way;
+  logic                             maint_busy;
+  logic                             maint_done;
+  logic                             sw_busy;
+  logic                             drain_req;
+  logic         [   WAY_GROUPS-1:0] drain_groups;
+  logic                             drain_done;
+  logic                             flush_req;
+  logic                             flush_done;
+  logic                             init_req;
+  logic                             scrub_en;
+  logic         [SCRUB_INTVL_W-1:0] scrub_interval;
+  logic                             scrub_hold;
+  scrub_line_t                      scrub_line;
+  scrub_check_t                     scrub_check;
+  err_report_t                      scrub_err;
+  logic                             repair_valid;
+  line_addr_t                       repair_addr;
+  logic                             repair_ready;
 
   blr_maint u_dut (
       .clk_i             (clk),
@@ -120,68 +120,68 @@ module tb_maint_ops;
     pick_t pick;
   } flight_t;
 
-  string             test_name;
-  int unsigned       seed;
-  int                cycle;
-  int                errors;
+  string                    test_name;
+  int unsigned              seed;
+  int                       cycle;
+  int                       errors;
 
   // Tag and SF arrays of the modelled tag pipeline
-  bit                valid      [SETS][WAYS];
-  bit                dirty      [SETS][WAYS];
-  int                part       [SETS][WAYS];
-  tag_t              tags       [SETS][WAYS];
-  int                busy_until [SETS][WAYS];
-  logic [SfWays-1:0] sf         [SETS];
+  bit                       valid            [   SETS] [WAYS];
+  bit                       dirty            [   SETS] [WAYS];
+  int                       part             [   SETS] [WAYS];
+  tag_t                     tags             [   SETS] [WAYS];
+  int                       busy_until       [   SETS] [WAYS];
+  logic        [SfWays-1:0] sf               [   SETS];
 
   // Tracker table: BIs by retire cycle, other work, and its lagging idle flag
-  int                bi_retire  [$];
-  bit                tracker_work;
-  bit                idle_hist  [IdleLag];
+  int                       bi_retire        [      $];
+  bit                       tracker_work;
+  bit                       idle_hist        [IdleLag];
 
   // Pick and pipeline
-  flight_t           flights    [$];
-  bit                held_prev;
-  pick_t             held_pick;
+  flight_t                  flights          [      $];
+  bit                       held_prev;
+  pick_t                    held_pick;
 
   // The job that should run, from the stimulus and the specification
-  expect_e           exp_job;
-  maint_sel_e        exp_sel;
-  tag_t              exp_arg;
-  int                exp_first;
-  int                exp_last;
-  int                job_start;
-  bit                init_queued;
-  int                visits     [SETS];
-  int                init_count [SETS];
-  int                quiet;
-  bit                late_flagged;
+  expect_e                  exp_job;
+  maint_sel_e               exp_sel;
+  tag_t                     exp_arg;
+  int                       exp_first;
+  int                       exp_last;
+  int                       job_start;
+  bit                       init_queued;
+  int                       visits           [   SETS];
+  int                       init_count       [   SETS];
+  int                       quiet;
+  bit                       late_flagged;
 
   // Stop of a drain or flush
-  bit                stopping;
-  bit                stop_offer_valid;
-  pick_t             stop_offer;
-  int                stop_takes;
-  int                stop_quiet;
+  bit                       stopping;
+  bit                       stop_offer_valid;
+  pick_t                    stop_offer;
+  int                       stop_takes;
+  int                       stop_quiet;
 
   // Previous cycle's outputs and requests
-  bit                init_done_prev;
-  bit                init_req_prev;
-  bit                drain_req_prev;
-  bit                flush_req_prev;
-  bit                drain_done_prev;
-  bit                flush_done_prev;
-  bit                maint_done_prev;
-  bit                done_prev_cycle;
+  bit                       init_done_prev;
+  bit                       init_req_prev;
+  bit                       drain_req_prev;
+  bit                       flush_req_prev;
+  bit                       drain_done_prev;
+  bit                       flush_done_prev;
+  bit                       maint_done_prev;
+  bit                       done_prev_cycle;
 
   // Knobs
-  int                p_ready;
-  int                p_replay;
-  int                p_short;
-  int                p_foreign;
-  int                p_work_on;
-  int                p_work_off;
-  int                p_alloc;
-  int                bi_life_max;
+  int                       p_ready;
+  int                       p_replay;
+  int                       p_short;
+  int                       p_foreign;
+  int                       p_work_on;
+  int                       p_work_off;
+  int                       p_alloc;
+  int                       bi_life_max;
 
   // Statistics
   int n_picks, n_replays, n_cleaned, n_short, n_busy_left, n_bis, n_foreign;
@@ -365,9 +365,9 @@ module tb_maint_ops;
   // Results of tracker passes, which the engine must ignore
   function automatic pass_result_t foreign_result();
     pass_result_t r;
-    r         = pass_result_t'({$urandom(), $urandom(), $urandom(), $urandom()});
-    r.valid   = 1'b1;
-    r.id      = HOME_ID_W'($urandom_range(MaintIdBase - 1));
+    r       = pass_result_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+    r.valid = 1'b1;
+    r.id    = HOME_ID_W'($urandom_range(MaintIdBase - 1));
     n_foreign++;
     return r;
   endfunction
@@ -376,7 +376,7 @@ module tb_maint_ops;
   // Checks of each pass taken
   // ===========================================================================
   function automatic void check_pick(pick_t p);
-    int s;
+    int   s;
     tag_t arg;
     s   = int'(set_of(p.addr));
     arg = tag_of(p.addr);
@@ -395,13 +395,19 @@ module tb_maint_ops;
       end
       EXP_SWEEP: begin
         if (p.kind != PASS_INIT || p.id != sel_id(MSEL_INIT) || arg != '0)
-          fail($sformatf("sweep pass %p is not PASS_INIT with ID %0d and tag 0", p,
-                         sel_id(MSEL_INIT)));
+          fail($sformatf(
+               "sweep pass %p is not PASS_INIT with ID %0d and tag 0", p, sel_id(MSEL_INIT)));
       end
       default: begin
         if (p.kind != PASS_MAINT || p.id != sel_id(exp_sel))
-          fail($sformatf("pass kind %s ID %0d, expected PASS_MAINT ID %0d", p.kind.name(), p.id,
-                         sel_id(exp_sel)));
+          fail($sformatf(
+               "pass kind %s ID %0d, expected PASS_MAINT ID %0d",
+               p.kind.name(),
+               p.id,
+               sel_id(
+                   exp_sel
+               )
+               ));
         if (arg != exp_arg) fail($sformatf("pass tag field %h, expected %h", arg, exp_arg));
         if (s < exp_first || s > exp_last)
           fail($sformatf("pass to set %0d outside sets %0d to %0d", s, exp_first, exp_last));
@@ -457,8 +463,8 @@ module tb_maint_ops;
         n_ops_by[int'(maint_op)]++;
         unique case (maint_op)
           MAINT_ADDR:
-          start_job(EXP_OP, MSEL_LINE, tag_of(maint_addr), int'(set_of(maint_addr)),
-                    int'(set_of(maint_addr)));
+          start_job(EXP_OP, MSEL_LINE, tag_of(maint_addr), int'(set_of(maint_addr)), int'(set_of(
+                    maint_addr)));
           MAINT_SET_WAY:
           start_job(EXP_OP, MSEL_WAY, tag_t'(maint_way), int'(maint_set), int'(maint_set));
           MAINT_PART: start_job(EXP_OP, MSEL_PART, tag_t'(maint_part), 0, SETS - 1);
@@ -498,7 +504,7 @@ module tb_maint_ops;
     end
     held_prev = maint_pick_valid && !maint_pick_ready;
     held_pick = maint_pick;
-    offered   = maint_pick_valid;
+    offered = maint_pick_valid;
     in_flight = flights.size() != 0;
 
     // Sweep
@@ -523,8 +529,8 @@ module tb_maint_ops;
         fail("maint_done with no operation running");
       end else begin
         if (!job_complete())
-          fail($sformatf("operation done with %0d selected lines left or sets not visited",
-                         lines_left()));
+          fail($sformatf(
+               "operation done with %0d selected lines left or sets not visited", lines_left()));
         if (in_flight) fail("operation done with a pass in flight");
         end_job();
       end
@@ -539,8 +545,8 @@ module tb_maint_ops;
         fail("drain_done rose with no drain running");
       end else begin
         if (!job_complete())
-          fail($sformatf("drain done with %0d lines left in its groups or sets not visited",
-                         lines_left()));
+          fail($sformatf(
+               "drain done with %0d lines left in its groups or sets not visited", lines_left()));
         if (in_flight) fail("drain done with a pass in flight");
         end_job();
       end
@@ -557,8 +563,8 @@ module tb_maint_ops;
         fail("flush_done rose with no flush running");
       end else begin
         if (!job_complete())
-          fail($sformatf("flush done with %0d lines or SF entries left or sets not visited",
-                         lines_left()));
+          fail($sformatf(
+               "flush done with %0d lines or SF entries left or sets not visited", lines_left()));
         if (bis_live()) fail($sformatf("flush done with %0d BIs live", bi_retire.size()));
         if (in_flight) fail("flush done with a pass in flight");
         end_job();
@@ -837,21 +843,21 @@ module tb_maint_ops;
     repair_ready     = 1'b1;
     tracker_work     = 0;
     foreach (idle_hist[i]) idle_hist[i] = 1;
-    held_prev        = 0;
-    stopping         = 0;
-    init_queued      = 0;
-    init_done_prev   = 0;
-    init_req_prev    = 0;
-    drain_req_prev   = 0;
-    flush_req_prev   = 0;
-    drain_done_prev  = 0;
-    flush_done_prev  = 0;
-    maint_done_prev  = 0;
-    done_prev_cycle  = 0;
+    held_prev       = 0;
+    stopping        = 0;
+    init_queued     = 0;
+    init_done_prev  = 0;
+    init_req_prev   = 0;
+    drain_req_prev  = 0;
+    flush_req_prev  = 0;
+    drain_done_prev = 0;
+    flush_done_prev = 0;
+    maint_done_prev = 0;
+    done_prev_cycle = 0;
     foreach (n_ops_by[i]) n_ops_by[i] = 0;
-    last_init_pick   = 0;
-    sweep_lag_min    = 1 << 30;
-    sweep_lag_max    = 0;
+    last_init_pick = 0;
+    sweep_lag_min  = 1 << 30;
+    sweep_lag_max  = 0;
     default_knobs();
     fill(30, 0);
     start_job(EXP_SWEEP, MSEL_INIT, '0, 0, SETS - 1);
