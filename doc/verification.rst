@@ -407,6 +407,9 @@ returns five cycles after the pick from a model of the maintenance pass rules
 lines and SF entries of every set, takes the lowest selected way that is not
 busy, keeps a dirty line or an SF entry when a resource is short (20 %), sets
 ``revisit`` when anything selected is left, and replays 5 % of the passes.
+Half of the drain passes instead take every clean line of the draining groups
+and as many dirty ones as 1 to 4 free WBB entries allow (Bolster-LLC Slice
+Interface Specification, section 10.2).
 Every BI that a pass creates lives 1 to 40 cycles. The tracker table's idle
 flag follows the model three cycles late, and other tracker work holds it low
 at random during the flush. In cycles without a result of the engine, 20 % carry
@@ -836,8 +839,11 @@ section 3.1 pass.
      - A flush for OFF ends only while its settle count is not 0
      - ``maint_unit_ops_flush_s1``
      - Killed
-     - ``flush_done`` with a BI live, in cycle 2,288, because the job ends
-       before the tracker table's idle flag shows the BIs of the last pass
+     - No ``flush_done`` 15 cycles after every set was clean, no pass was in
+       flight and the tracker table was idle, in cycle 2,318, because the job
+       can end only in the three cycles after its walk. Seed 1 of the same
+       test, before its model took several lines per drain pass, saw
+       ``flush_done`` with a BI live instead
    * - M40
      - The sweep never sets ``init_done``
      - ``maint_unit_ops_sweep``
@@ -849,7 +855,7 @@ Rows M37 to M40 were first caught by the four-slice tests ``maint_ops`` and
 ``pwr_off_dirty``, so each rebuilt the 256-set four-slice model, and M39 and
 M40 ran until a cycle limit of about 100,000 cycles. They now name the unit
 tests of section 3.1, which catch each of them by a testbench check within
-2,300 cycles, before any watchdog.
+2,400 cycles, before any watchdog.
 ``MUTANT_JOBS=2 bash mutants/run.sh M32 M33 M34 M35 M36 M37 M38 M39 M40`` took
-34 s on a warm compiler cache and killed all nine rows. The first build of the
+27 s on a warm compiler cache and killed all nine rows. The first build of the
 maintenance unit testbench took 38 s with ``BUILD_JOBS=2``.

@@ -184,7 +184,7 @@ module tb_maint_ops;
   int                       bi_life_max;
 
   // Statistics
-  int n_picks, n_replays, n_cleaned, n_short, n_busy_left, n_bis, n_foreign;
+  int n_picks, n_replays, n_cleaned, n_short, n_busy_left, n_bis, n_foreign, n_multi;
   int last_init_pick, sweep_lag_min, sweep_lag_max;
   int n_sweeps, n_ops, n_drains, n_flushes, n_stops, n_dropped, n_allocs, n_ops_by[5];
 
@@ -288,8 +288,8 @@ module tb_maint_ops;
     pass_result_t r;
     maint_sel_e sel;
     tag_t arg;
-    int s, taken;
-    bit left;
+    int s, taken, wbb_free;
+    bit left, multi;
     r       = '0;
     r.valid = 1'b1;
     r.id    = pick.id;
@@ -319,12 +319,32 @@ module tb_maint_ops;
     end
 
     // The lowest selected way that is not busy; a dirty line stays when the
-    // bank queue or the WBB is short
+    // bank queue or the WBB is short. Half of the drain passes instead take
+    // every clean line and as many dirty lines as WBB entries are free.
+    multi = (sel == MSEL_GROUPS) && pct(50);
+    wbb_free = pct(p_short) ? 0 : $urandom_range(1, 4);
     taken = -1;
-    left  = 0;
+    left = 0;
     for (int w = 0; w < WAYS; w++) begin
       if (!selected(s, w, sel, arg)) continue;
-      if (taken < 0 && busy_until[s][w] <= cycle) begin
+      if (busy_until[s][w] > cycle) begin
+        left = 1;
+        n_busy_left++;
+      end else if (multi) begin
+        if (dirty[s][w] && wbb_free == 0) begin
+          left = 1;
+          n_short++;
+        end else begin
+          if (dirty[s][w]) wbb_free--;
+          valid[s][w] = 0;
+          dirty[s][w] = 0;
+          r.llc_hit   = 1'b1;
+          if (taken < 0) r.way = way_t'(w);
+          taken = w;
+          n_cleaned++;
+          n_multi++;
+        end
+      end else if (taken < 0) begin
         taken = w;
         if (dirty[s][w] && pct(p_short)) begin
           left = 1;
@@ -338,7 +358,6 @@ module tb_maint_ops;
         end
       end else begin
         left = 1;
-        if (busy_until[s][w] > cycle) n_busy_left++;
       end
     end
 
@@ -939,7 +958,7 @@ module tb_maint_ops;
       fail("scenario not reached: a sweep with replays and foreign results");
     if (test_name == "ops_sw" && (n_ops < 40 || n_cleaned == 0 || n_busy_left == 0 || n_short == 0))
       fail("scenario not reached: operations with busy ways and short resources");
-    if (test_name == "ops_drain" && (n_drains < 9 || n_stops < 3 || n_allocs == 0))
+    if (test_name == "ops_drain" && (n_drains < 9 || n_stops < 3 || n_allocs == 0 || n_multi == 0))
       fail("scenario not reached: drains, stops and allocations");
     if (test_name == "ops_flush" && (n_flushes < 8 || n_stops < 2 || n_bis == 0))
       fail("scenario not reached: flushes with BIs and stops");
