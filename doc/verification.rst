@@ -842,7 +842,7 @@ section 3.1 pass.
      - No ``flush_done`` 15 cycles after every set was clean, no pass was in
        flight and the tracker table was idle, in cycle 2,318, because the job
        can end only in the three cycles after its walk. When the tracker
-       table is idle in those cycles, the flush ends with a BI live
+       table is idle in those cycles, the flush can end with a BI live
    * - M40
      - The sweep never sets ``init_done``
      - ``maint_unit_ops_sweep``
