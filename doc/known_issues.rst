@@ -262,7 +262,7 @@ caches scaled in proportion.
      - The specification gives no latency, so ``tb_maint_ops`` allows 8
        cycles from a job having nothing left to its done flag, 14 for the
        flush for OFF, 4 for a stopped job to drop ``maint_busy_o``, and
-       ``SETS`` plus 16 cycles for a sweep at full rate.
+       ``SETS`` plus 19 cycles for a sweep at full rate.
    * - The maintenance engine's unit tests leave some inputs out.
      - No line is allocated during operations 1 to 4 or the flush,
        ``init_req_i`` is not pulsed during a sweep, the patrol scrub is off,

@@ -433,14 +433,14 @@ Pipeline and Partitions, section 9.3. The checks are listed below.
        no ``PASS_INIT`` pass is offered while it is high. ``init_done_o`` is
        low in the cycle after ``init_req_i`` and falls at no other time.
    * - Operations 1 to 4
-     - ``maint_busy_o`` and ``sw_busy_o`` are high from the second cycle of the
-       operation. ``maint_done_o`` is a one-cycle pulse, given only when every
+     - ``maint_busy_o`` and ``sw_busy_o`` are high from the second cycle after
+       the command. ``maint_done_o`` is a one-cycle pulse, given only when every
        set of the operation has been visited, no selected line (or SF entry for
        operation 4) is left and no pass is in flight. Both busy flags are low
        in the next cycle.
    * - Drain
-     - ``drain_done_o`` rises only when no line of the draining groups is left
-       in any set and no pass is in flight, and is held while ``drain_req_i``
+     - ``drain_done_o`` rises only when every set has been visited, no line of
+       the draining groups is left and no pass is in flight, and is held while ``drain_req_i``
        stays high, also through an operation that runs meanwhile.
    * - Flush for OFF
      - ``flush_done_o`` rises only when every set has been visited, no line or
@@ -460,7 +460,7 @@ left, no pass offered or in flight, and for the flush no BI live and no tracker
 work), its done flag must come within 8 cycles, or 14 for the flush, whose idle
 flag lags. A stopped job must drop ``maint_busy_o`` within 4 cycles after its
 last pass is back. A sweep with the pick always ready and no replays must end
-within ``SETS`` plus 16 cycles of ``init_req_i``. The tests are listed below.
+within ``SETS`` plus 19 cycles of ``init_req_i``. The tests are listed below.
 
 .. list-table:: Maintenance engine unit tests
    :header-rows: 1
