@@ -834,7 +834,7 @@ section 3.1 pass.
      - ``maint_unit_ops_flush_s1``
      - Killed
      - ``flush_done`` high as soon as the flush is requested, in cycle 389,
-       with 789 lines and SF entries left
+       with 789 lines left
    * - M39
      - A flush for OFF ends only while its settle count is not 0
      - ``maint_unit_ops_flush_s1``

@@ -419,14 +419,7 @@ module tb_maint_ops;
       end
       default: begin
         if (p.kind != PASS_MAINT || p.id != sel_id(exp_sel))
-          fail($sformatf(
-               "pass kind %s ID %0d, expected PASS_MAINT ID %0d",
-               p.kind.name(),
-               p.id,
-               sel_id(
-                   exp_sel
-               )
-               ));
+          fail($sformatf("pass %s ID %0d, expected ID %0d", p.kind.name(), p.id, sel_id(exp_sel)));
         if (arg != exp_arg) fail($sformatf("pass tag field %h, expected %h", arg, exp_arg));
         if (s < exp_first || s > exp_last)
           fail($sformatf("pass to set %0d outside sets %0d to %0d", s, exp_first, exp_last));
@@ -583,7 +576,8 @@ module tb_maint_ops;
       end else begin
         if (!job_complete())
           fail($sformatf(
-               "flush done with %0d lines or SF entries left or sets not visited", lines_left()));
+               "flush done with %0d lines left, SF entries left or sets not visited", lines_left()
+               ));
         if (bis_live()) fail($sformatf("flush done with %0d BIs live", bi_retire.size()));
         if (in_flight) fail("flush done with a pass in flight");
         end_job();
