@@ -69,7 +69,7 @@ make lint elab test mutants
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the whole slice at 2,048 and 256 sets, and the register-header check |
 | `make elab` | Yosys (`read_slang`) elaboration at both sizes: no latch, combinational loop, undriven or multiply driven net |
-| `make mutants` | The mutant rows of the units whose tests pass (common library, tracker table, tag pipeline, power controller and array sleep, and the ingress, snoop engine, partition unit, maintenance engine and slice top through the top-level tests), each applied to a copy and run against its test; a surviving row must be waived with a reason or proved equivalent |
+| `make mutants` | The mutant rows of the units whose tests pass (common library, tracker table, tag pipeline, power controller and array sleep, maintenance engine, and the ingress, snoop engine, partition unit and slice top through the top-level tests), each applied to a copy and run against its test; a surviving row must be waived with a reason or proved equivalent |
 | `make test` | Unit tests of the common library, the tag pipeline and the tracker table, and the four-slice top-level tests in `dv/tests.txt`; tests named in `dv/known_failures.txt` may fail without failing the suite |
 | `make model` | The Murphi protocol and pipeline models with rumur (outside CI) |
 | `make synth` | ASAP7 synthesis of the slice through the OpenROAD flow's synthesis step, cells per unit and OpenSTA setup timing at 384 MHz at the slow corner (outside CI); `SYNTH_TOP` selects one unit |
@@ -102,7 +102,7 @@ otherwise.
 | Check | Result | Target that ran it |
 | --- | --- | --- |
 | Lint and elaboration at 2,048 and 256 sets | clean | `make lint`, `make elab` |
-| Common library, tracker table, tag pipeline and power controller unit tests | pass | `make test` |
+| Common library, tracker table, tag pipeline, power controller and maintenance engine unit tests | pass | `make test` |
 | Top-level directed flows (every request type, Retry, errors, APB map, reset, DR-1, DR-3, DR-6, DR-15, DR-16, DR-17, SR-3), full size | pass | `make test` |
 | `top_smoke` (full size) and eight random tests with backpressure, Evict notices, errors, reset and a second hash, every request type, Retry, BI, WBB forwarding and AXI error counted nonzero | pass | `make test` |
 | Partition and stash tests with the quota and stash scoreboards, mask and quota changes under traffic | pass | `make test` |
