@@ -102,7 +102,7 @@ otherwise.
 | Check | Result | Target that ran it |
 | --- | --- | --- |
 | Lint and elaboration at 2,048 and 256 sets | clean | `make lint`, `make elab` |
-| Common library, tracker table, tag pipeline and power controller unit tests | pass | `make test` |
+| Common library, tracker table, tag pipeline, power controller and maintenance engine unit tests | pass | `make test` |
 | Top-level directed flows (every request type, Retry, errors, APB map, reset, DR-1, DR-3, DR-6, DR-15, DR-16, DR-17, SR-3), full size | pass | `make test` |
 | `top_smoke` (full size) and eight random tests with backpressure, Evict notices, errors, reset and a second hash, every request type, Retry, BI, WBB forwarding and AXI error counted nonzero | pass | `make test` |
 | Partition and stash tests with the quota and stash scoreboards, mask and quota changes under traffic | pass | `make test` |
