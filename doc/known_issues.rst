@@ -22,12 +22,16 @@ suite. Each keeps its checks unchanged.
    * - ``top_miss_rate``, ``top_miss_rate_slots24``
      - The streaming miss target is missed (section 2). The slice is at
        fault: the tag pipeline's pick is the stage that limits.
-   * - ``maint_scrub``
-     - With ``CTRL.scrub_en`` set and ``SCRUB_INTVL`` at 8, a single-bit
-       error flipped into the only valid line of the slice through the RAM
-       backdoor is not logged within 2,000 cycles. The slice is at fault: the
-       patrol scrub is not built (section 3). The rounds in which writes race
-       the scrub, and the read-back, pass.
+   * - ``maint_scrub``, ``scrub_ue``, ``scrub_tag_sf``, ``scrub_walk``,
+       ``scrub_random``, ``scrub_gated``
+     - The slice is at fault: the patrol scrub and its repair transaction
+       are not built (section 3), so ``CTRL.scrub_en`` and ``SCRUB_INTVL``
+       have no effect. No error is logged by a scrub and no row is repaired
+       within the walk bound of Bolster-LLC Slice Verification, section 3.1,
+       ``scrub_walk`` sees no data-array read, and ``scrub_gated`` sees no
+       enable of an ungated way in its quiet window, so its gated-way check
+       is not made with the scrub running. The other checks of these tests
+       pass.
    * - ``top_random_bp400``
      - The test stops on its own count check: with the mesh stalled 40 % of
        the time, seed 2 draws no RetryAck, because the tracker storm no longer
@@ -185,6 +189,28 @@ caches scaled in proportion.
        seven cycles.
      - Each revisit takes a maintenance slot of the pick until the
        transaction retires.
+   * - The scrub tests allow 8 cycles per set stepped and 512 cycles per
+       scrub read beyond ``SCRUB_INTVL``.
+     - The specification gives one valid line per ``SCRUB_INTVL`` cycles and
+       no cost for sets without a valid line or for replayed passes, so a
+       scrub slower than the specification by less than the allowance
+       passes.
+   * - ``maint_scrub`` cannot show that a write was queued behind a scrub
+       repair in a given round.
+     - The write is sent 0 to 40 cycles after the flip, with the scrub
+       reading the line every 8 cycles, so the race is likely but not forced.
+       The read after each write's Comp and the final read-back catch an
+       overwrite whenever it happens.
+   * - ``scrub_random`` counts every corrected error logged, also those that
+       reads of the traffic find.
+     - The count alone does not show the scrub at work. The check that every
+       flipped row still holding a valid line equals its last port write
+       after one walk bound does.
+   * - The scrub tests read the arrays through the RAM model's backdoor at
+       the power probe's clock edge.
+     - A backdoor read in the cycle of a port write to the same row can see
+       either value. The tests compare rows only when the slice is quiet or
+       poll until the row settles.
    * - The power-state table is judged only where the testbench can decide
        idleness.
      - A request counts as made while busy when a memory transfer stays

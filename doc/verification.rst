@@ -342,6 +342,50 @@ listed below.
    * - ``top_hit_rate_slots24``, ``top_miss_rate_slots24``
      - Both targets with a mesh stop of 24 slots per outbound channel
        (``+out_slots``), to measure the slice past the 8-slot credit loop.
+   * - ``maint_scrub``
+     - One line in way 0 of an empty set of slice 0, ``SCRUB_INTVL`` at 8. A
+       single-bit data error flipped through the RAM backdoor must be logged
+       in log 0 as ``ERR_DATA_CE`` with the line's address, set and way
+       within the walk bound (section 3.1). The backdoor row must return to
+       its value before the flip, no error may be logged over one more walk,
+       and the line must still hit. Then 24 rounds each flip a bit and send a
+       full or partial WriteUnique 0 to 40 cycles later, and another cluster
+       reads the line after the write's Comp. A last flip with no write must
+       be repaired in place.
+   * - ``scrub_ue``
+     - Two bits of one granule flipped in the only line of slice 1. Log 1
+       must hold ``ERR_DATA_UE`` with the line's address, set and way within
+       the walk bound, and log 0 must stay empty. After two more walks a read
+       must hit and return that granule, and only it, poisoned, with
+       ``RESP_DERR``.
+   * - ``scrub_tag_sf``
+     - A single-bit error in way 0 of the tag row (slice 2), then of the SF
+       row (slice 3), of a set whose only line one cluster holds in E. Each
+       must be logged as ``ERR_TAG_CE`` or ``ERR_SF_CE`` with the line's
+       address, set and way within the walk bound, and the backdoor row must
+       return to its value before the flip. The holder must not be snooped,
+       the line must hit, a ReadShared must snoop the holder as the unique
+       holder, and a clean and invalidate by address must write the line,
+       which shows it stayed dirty.
+   * - ``scrub_walk``
+     - Six lines in sets 8, 9 and 200 of slice 0, ``SCRUB_INTVL`` at 1,024,
+       nothing else running, three walks. Every data-array read seen at the
+       wrapper ports must be of a valid line and the next one in set and way
+       order, and consecutive reads must be spaced within the gap bounds of
+       section 3.1.
+   * - ``scrub_random``
+     - ``top_random`` traffic with the scrub on in every slice at an interval
+       of 32. Every 100 to 300 cycles one data bit of a random valid line is
+       flipped, never twice in one granule and never in a line that may hold
+       poison from memory. The scoreboard, holder, protocol-log and count
+       checks run as in ``top_random``. Once traffic stops and one walk bound
+       has passed, every flipped row that still holds a valid line must equal
+       its last port write, and the corrected errors logged must be nonzero.
+   * - ``scrub_gated``
+     - As ``pwr_gated``, with the scrub on at an interval of 16 in every
+       slice. The gated way groups must see no enable over the mix and over a
+       quiet window of one walk bound, and the ungated groups must see
+       enables in that window, where only the scrub reads.
 
 The review cases are covered as listed below.
 
@@ -392,8 +436,37 @@ The review cases are covered as listed below.
      - The older WBB data is released at fixed delays after the SF victim's
        request, so the overlap with the BI is likely but not forced.
    * - SR-5
-     - None
-     - The scrub is not built.
+     - ``maint_scrub``, ``scrub_random``
+     - The write is sent 0 to 40 cycles after the flip with the scrub reading
+       the line every 8 cycles, so a write queued behind a repair is likely
+       but not forced. The ports cannot show which rounds had one.
+
+3.1 Scrub bounds
+----------------
+
+The patrol scrub reads one valid line every ``SCRUB_INTVL`` cycles
+(Bolster-LLC Slice Interface Specification, section 9.2). The specification
+gives no cost for stepping over sets that hold no valid line or for a scrub
+pass that is replayed, so the scrub tests allow 8 cycles per set stepped and
+512 cycles for replays and for polling the log over APB. A read may also come
+64 cycles early, for a bank queue that delayed the read before it. The bounds
+are listed below, for n valid lines in a slice of ``SETS`` sets.
+
+=========================================  =============================================
+Bound                                      Cycles
+=========================================  =============================================
+Walk: every valid line read once           (n + 1) x ``SCRUB_INTVL`` + 8 x ``SETS`` + 512
+Gap between consecutive scrub reads        At most ``SCRUB_INTVL`` + 8 per set stepped
+                                           + 512, at least ``SCRUB_INTVL`` - 64
+=========================================  =============================================
+
+The scrub tests see the arrays through two hooks. The power probe serves
+backdoor reads of a tag, SF or data row (``backdoor_read``) at its next clock
+edge, and the shadow module logs every data-array read at the wrapper ports
+with its slice, set, way and cycle. The row of a line comes from the layout in
+Bolster-LLC Common Block Library, section 2.6, and the way from the replacement
+rule, which fills an empty set from way 0. The tests check that the tag
+shadow agrees before they use a row.
 
 4 Cover points
 ==============

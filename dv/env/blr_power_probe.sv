@@ -21,6 +21,7 @@ module blr_ram_power_probe
 
   int                    id = -1;
   blr_tb_pkg::ram_flip_t flip;
+  int unsigned           row;
 
   initial begin
     string       path = $sformatf("%m");
@@ -43,11 +44,13 @@ module blr_ram_power_probe
       blr_tb_pkg::ram_sleep[id]  = sleep_i === 1'b1;
       if (pgate_i === 1'b1) blr_tb_pkg::ram_gated_cycles[id]++;
 
-      // Test-only error injection through the model's backdoor
+      // Test-only error injection and reads through the model's backdoor
       while (blr_tb_pkg::ram_flip_next(id, flip)) begin
         blr_ram_sp.g_flop.backdoor_flip(flip.row, flip.bit_index);
         blr_tb_pkg::ram_flips_done++;
       end
+      while (blr_tb_pkg::ram_read_next(id, row))
+        blr_tb_pkg::ram_read_done(id, row, blr_tb_pkg::ram_row_t'(blr_ram_sp.g_flop.backdoor_read(row)));
     end
 
 endmodule

@@ -67,6 +67,8 @@ module blr_tag_shadow
     always @(posedge clk_i)
       if (group >= 0 && req_i === 1'b1 && we_i === 1'b1)
         blr_tb_pkg::data_shadow_write(slice, bank, group, int'(addr_i), LINE_CW'(wdata_i));
+    always @(posedge clk_i)
+      if (group >= 0 && req_i === 1'b1 && we_i === 1'b0) blr_tb_pkg::data_read_seen(slice, bank, group, int'(addr_i));
   end
 
 endmodule

@@ -16,6 +16,7 @@ package blr_test_pkg;
   `include "blr_tests_part.svh"
   `include "blr_tests_power.svh"
   `include "blr_tests_maint.svh"
+  `include "blr_tests_scrub.svh"
 
   // ===========================================================================
   // Test selection by name
@@ -74,6 +75,11 @@ package blr_test_pkg;
       "maint_ops":       begin blr_test_maint_ops       t = new(); return t; end
       "maint_scrub":     begin blr_test_maint_scrub     t = new(); return t; end
       "ecc":             begin blr_test_ecc             t = new(); return t; end
+      "scrub_ue":        begin blr_test_scrub_ue        t = new(); return t; end
+      "scrub_tag_sf":    begin blr_test_scrub_tag_sf    t = new(); return t; end
+      "scrub_walk":      begin blr_test_scrub_walk      t = new(); return t; end
+      "scrub_random":    begin blr_test_scrub_random    t = new(); return t; end
+      "scrub_gated":     begin blr_test_scrub_gated     t = new(); return t; end
       default:          return null;
     endcase
   endfunction
