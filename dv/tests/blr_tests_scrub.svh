@@ -565,22 +565,21 @@ class blr_test_scrub_random extends blr_test_random;
     return (s << 16) | (int'(set) << 4) | way;
   endfunction
 
-  // One flip every 100 to 300 cycles into a granule of a valid line that has
-  // not had one, so no granule collects two. Lines that may hold poison from
-  // memory are left alone, because a flip on top of poison need not decode as
-  // a single error.
+  // One flip every 50 to 150 cycles into a granule of a hot line that is in
+  // the LLC and has not had a flip there, so no granule collects two. Lines
+  // that may hold poison from memory are left alone, because a flip on top of
+  // poison need not decode as a single error.
   task automatic inject();
     while (injecting) begin
-      int unsigned s   = urand(0, cfg.slices - 1);
-      set_t        set = set_t'(urand(0, SETS - 1));
-      int unsigned ways[$];
-      env.cycles(urand(100, 300));
+      line_addr_t  la = hot[urand(0, hot.size() - 1)];
+      int unsigned s  = cfg.slice_of(la);
+      set_t        set = set_of(la);
+      int          w;
+      env.cycles(urand(50, 150));
       if (!injecting) break;
-      for (int w = 0; w < WAYS; w++) if (tag_entry_at(s, set, w).valid === 1'b1) ways.push_back(w);
-      if (ways.size() != 0) begin
-        int unsigned w   = ways[urand(0, ways.size() - 1)];
+      w = llc_way_of(s, la);
+      if (w >= 0) begin
         int unsigned key = key_of(s, set, w);
-        line_addr_t  la  = addr_of(tag_entry_at(s, set, w).tag, set);
         int unsigned g   = urand(0, GRANULES - 1);
         if (!flipped.exists(key)) flipped[key] = '0;
         for (int k = 0; k < GRANULES && flipped[key][g]; k++) g = (g + 1) % GRANULES;
