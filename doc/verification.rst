@@ -375,9 +375,9 @@ listed below.
        section 3.1.
    * - ``scrub_random``
      - ``top_random`` traffic with the scrub on in every slice at an interval
-       of 32. Every 100 to 300 cycles one data bit of a random valid line is
-       flipped, never twice in one granule and never in a line that may hold
-       poison from memory. The scoreboard, holder, protocol-log and count
+       of 32. Every 50 to 150 cycles one data bit of a hot line that is in the
+       LLC is flipped, never twice in one granule of a way and never in a
+       line that may hold poison from memory. The scoreboard, holder, protocol-log and count
        checks run as in ``top_random``. Once traffic stops and one walk bound
        has passed, every flipped row that still holds a valid line must equal
        its last port write, and the corrected errors logged must be nonzero.
