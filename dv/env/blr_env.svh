@@ -232,10 +232,14 @@ class blr_env;
   function void check_counts();
     longint  n[string];
     req_op_e op;
+    // Requester opcodes only. The enumeration may also hold internal
+    // transactions (the scrub repair), which no agent sends.
     op = op.first();
     forever begin
-      n[op.name()] = io.done_by_op[op];
-      for (int c = 0; c < CLUSTERS; c++) n[op.name()] += cl[c].done_by_op[op];
+      if (int'(op) <= int'(REQ_STASH_WRITE)) begin
+        n[op.name()] = io.done_by_op[op];
+        for (int c = 0; c < CLUSTERS; c++) n[op.name()] += cl[c].done_by_op[op];
+      end
       if (op == op.last()) break;
       op = op.next();
     end
