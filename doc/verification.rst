@@ -703,3 +703,40 @@ listed below.
      - Fail
      - With the mesh stalled 40 % of the time, seed 2 draws no RetryAck, so
        the count check fails. No data or protocol check fails.
+
+The scrub tests of section 3 were run on two versions of the RTL. On the RTL
+without the patrol scrub, each fails on its first scrub check, as listed in
+Bolster-LLC Known Issues, and its other checks pass. On the RTL with the
+patrol scrub and the repair transaction, the results are as listed below.
+
+.. list-table:: Scrub test results on the RTL with the scrub
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Test
+     - Result
+     - Note
+   * - ``maint_scrub``
+     - Pass
+     - The corrected error was logged 364 cycles after the flip, against a
+       walk bound of 2,576. The 24 racing rounds logged 10 corrected errors.
+   * - ``scrub_ue``, ``scrub_tag_sf``
+     - Pass
+     - Logged 436 (data), 496 (tag) and 568 (SF) cycles after the flip.
+   * - ``scrub_walk``
+     - Pass
+     - 19 reads in 23,940 cycles at an interval of 1,024. The gaps ranged
+       from 1,026 to 2,363 cycles. The longest is the step over the 190 empty
+       sets between sets 9 and 200, which the allowance of section 3.1
+       covers and the rate of one line per interval alone does not.
+   * - ``scrub_random``
+     - Fail
+     - 34 flips, 51 corrected errors logged and every one of the 29 flipped
+       rows that still held a valid line repaired. The test then stopped on
+       the count check, which counted the repair's internal opcode as a
+       request type that no agent had sent. The check now counts requester
+       opcodes only, and the test has not been rerun with that change.
+   * - ``scrub_gated``
+     - Pass
+     - No enable of a gated way, and 227 to 257 scrub enables per slice in
+       the quiet window of 6,128 cycles.
