@@ -726,9 +726,11 @@ patrol scrub and the repair transaction, the results are as listed below.
    * - ``scrub_walk``
      - Pass
      - 19 reads in 23,940 cycles at an interval of 1,024. The gaps ranged
-       from 1,026 to 2,363 cycles. The longest is the step over the 190 empty
-       sets between sets 9 and 200, which the allowance of section 3.1
-       covers and the rate of one line per interval alone does not.
+       from 1,026 to 2,363 cycles. The longest is 1,339 cycles over the
+       interval, which matches a step over the 190 empty sets between sets 9
+       and 200 at about seven cycles a set (the test does not print which
+       pair it was). The allowance of section 3.1 covers it, the rate of one
+       line per interval alone does not.
    * - ``scrub_random``
      - Fail
      - 34 flips, 51 corrected errors logged and every one of the 29 flipped
