@@ -708,6 +708,8 @@ The scrub tests of section 3 were run on two versions of the RTL. On the RTL
 without the patrol scrub, each fails on its first scrub check, as listed in
 Bolster-LLC Known Issues, and its other checks pass. On the RTL with the
 patrol scrub and the repair transaction, the results are as listed below.
+Each test was run alone with the seed and arguments of its ``dv/tests.txt``
+entry, which ``make test`` uses, on the 256-set build.
 
 .. list-table:: Scrub test results on the RTL with the scrub
    :header-rows: 1
