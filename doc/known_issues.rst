@@ -205,7 +205,9 @@ caches scaled in proportion.
        reads of the traffic find.
      - The count alone does not show the scrub at work. The check that every
        flipped row still holding a valid line equals its last port write
-       after one walk bound does.
+       after one walk bound does, but traffic rewrites most flipped rows
+       first. On the RTL without the scrub, 3 of the 27 rows checked on seed
+       11 still held their flip when traffic stopped.
    * - The scrub tests read the arrays through the RAM model's backdoor at
        the power probe's clock edge.
      - A backdoor read in the cycle of a port write to the same row can see
