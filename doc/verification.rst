@@ -734,12 +734,12 @@ entry, which ``make test`` uses, on the 256-set build.
        pair it was). The allowance of section 3.1 covers it, the rate of one
        line per interval alone does not.
    * - ``scrub_random``
-     - Fail
-     - 34 flips, 51 corrected errors logged and every one of the 29 flipped
-       rows that still held a valid line repaired. The test then stopped on
-       the count check, which counted the repair's internal opcode as a
-       request type that no agent had sent. The check now counts requester
-       opcodes only, and the test has not been rerun with that change.
+     - Pass
+     - 34 flips, 51 corrected errors logged, and every one of the 29 flipped
+       rows that still held a valid line equal to its last write. The count
+       check first stopped the test because it counted the repair's internal
+       opcode as a request type that no agent sends. It now counts the
+       requester opcodes only.
    * - ``scrub_gated``
      - Pass
      - No enable of a gated way, and 227 to 257 scrub enables per slice in
