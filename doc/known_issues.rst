@@ -171,6 +171,30 @@ caches scaled in proportion.
        set, reads a row that the power gate left random, and can log tag or
        SF errors. ``blr_maint`` asserts against it (``ScrubNotInSweep``), and
        no test has produced it. Found by reasoning.
+   * - The scrub tests allow 8 cycles per set stepped and 512 cycles per
+       scrub read beyond ``SCRUB_INTVL``.
+     - The specification gives one valid line per ``SCRUB_INTVL`` cycles and
+       no cost for sets without a valid line or for replayed passes, so a
+       scrub slower than the specification by less than the allowance
+       passes.
+   * - ``maint_scrub`` cannot show that a write was queued behind a scrub
+       repair in a given round.
+     - The write is sent 0 to 40 cycles after the flip, with the scrub
+       reading the line every 8 cycles, so the race is likely but not forced.
+       The read after each write's Comp and the final read-back catch an
+       overwrite whenever it happens.
+   * - ``scrub_random`` counts every corrected error logged, also those that
+       reads of the traffic find.
+     - The count alone does not show the scrub at work. The check that every
+       flipped row still holding a valid line equals its last port write
+       after one walk bound does, but traffic rewrites most flipped rows
+       first. On the RTL without the scrub, 3 of the 27 rows checked on seed
+       11 still held their flip when traffic stopped.
+   * - The scrub tests read the arrays through the RAM model's backdoor at
+       the power probe's clock edge.
+     - A backdoor read in the cycle of a port write to the same row can see
+       either value. The tests compare rows only when the slice is quiet or
+       poll until the row settles.
    * - The power-state table is judged only where the testbench can decide
        idleness.
      - A request counts as made while busy when a memory transfer stays

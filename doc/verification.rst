@@ -351,6 +351,50 @@ listed below.
    * - ``top_hit_rate_slots24``, ``top_miss_rate_slots24``
      - Both targets with a mesh stop of 24 slots per outbound channel
        (``+out_slots``), to measure the slice past the 8-slot credit loop.
+   * - ``maint_scrub``
+     - One line in way 0 of an empty set of slice 0, ``SCRUB_INTVL`` at 8. A
+       single-bit data error flipped through the RAM backdoor must be logged
+       in log 0 as ``ERR_DATA_CE`` with the line's address, set and way
+       within the walk bound (section 3.1). The backdoor row must return to
+       its value before the flip, no error may be logged over one more walk,
+       and the line must still hit. Then 24 rounds each flip a bit and send a
+       full or partial WriteUnique 0 to 40 cycles later, and another cluster
+       reads the line after the write's Comp. A last flip with no write must
+       be repaired in place.
+   * - ``scrub_ue``
+     - Two bits of one granule flipped in the only line of slice 1. Log 1
+       must hold ``ERR_DATA_UE`` with the line's address, set and way within
+       the walk bound, and log 0 must stay empty. After two more walks a read
+       must hit and return that granule, and only it, poisoned, with
+       ``RESP_DERR``.
+   * - ``scrub_tag_sf``
+     - A single-bit error in way 0 of the tag row (slice 2), then of the SF
+       row (slice 3), of a set whose only line one cluster holds in E. Each
+       must be logged as ``ERR_TAG_CE`` or ``ERR_SF_CE`` with the line's
+       address, set and way within the walk bound, and the backdoor row must
+       return to its value before the flip. The holder must not be snooped,
+       the line must hit, a ReadShared must snoop the holder as the unique
+       holder, and a clean and invalidate by address must write the line,
+       which shows it stayed dirty.
+   * - ``scrub_walk``
+     - Six lines in sets 8, 9 and 200 of slice 0, ``SCRUB_INTVL`` at 1,024,
+       nothing else running, three walks. Every data-array read seen at the
+       wrapper ports must be of a valid line and the next one in set and way
+       order, and consecutive reads must be spaced within the gap bounds of
+       section 3.1.
+   * - ``scrub_random``
+     - ``top_random`` traffic with the scrub on in every slice at an interval
+       of 32. Every 50 to 150 cycles one data bit of a hot line that is in the
+       LLC is flipped, never twice in one granule of a way and never in a
+       line that may hold poison from memory. The scoreboard, holder, protocol-log and count
+       checks run as in ``top_random``. Once traffic stops and one walk bound
+       has passed, every flipped row that still holds a valid line must equal
+       its last port write, and the corrected errors logged must be nonzero.
+   * - ``scrub_gated``
+     - As ``pwr_gated``, with the scrub on at an interval of 16 in every
+       slice. The gated way groups must see no enable over the mix and over a
+       quiet window of one walk bound, and the ungated groups must see
+       enables in that window, where only the scrub reads.
 
 The review cases are covered as listed below.
 
@@ -401,10 +445,39 @@ The review cases are covered as listed below.
      - The older WBB data is released at fixed delays after the SF victim's
        request, so the overlap with the BI is likely but not forced.
    * - SR-5
-     - None
-     - The scrub is not built.
+     - ``maint_scrub``, ``scrub_random``
+     - The write is sent 0 to 40 cycles after the flip with the scrub reading
+       the line every 8 cycles, so a write queued behind a repair is likely
+       but not forced. The ports cannot show which rounds had one.
 
-3.1 Maintenance engine unit tests
+3.1 Scrub bounds
+----------------
+
+The patrol scrub reads one valid line every ``SCRUB_INTVL`` cycles
+(Bolster-LLC Slice Interface Specification, section 9.2). The specification
+gives no cost for stepping over sets that hold no valid line or for a scrub
+pass that is replayed, so the scrub tests allow 8 cycles per set stepped and
+512 cycles for replays and for polling the log over APB. A read may also come
+64 cycles early, for a bank queue that delayed the read before it. The bounds
+are listed below, for n valid lines in a slice of ``SETS`` sets.
+
+=========================================  =============================================
+Bound                                      Cycles
+=========================================  =============================================
+Walk: every valid line read once           (n + 1) x ``SCRUB_INTVL`` + 8 x ``SETS`` + 512
+Gap between consecutive scrub reads        At most ``SCRUB_INTVL`` + 8 per set stepped
+                                           + 512, at least ``SCRUB_INTVL`` - 64
+=========================================  =============================================
+
+The scrub tests see the arrays through two hooks. The power probe serves
+backdoor reads of a tag, SF or data row (``backdoor_read``) at its next clock
+edge, and the shadow module logs every data-array read at the wrapper ports
+with its slice, set, way and cycle. The row of a line comes from the layout in
+Bolster-LLC Common Block Library, section 2.6, and the way from the replacement
+rule, which fills an empty set from way 0. The tests check that the tag
+shadow agrees before they use a row.
+
+3.2 Maintenance engine unit tests
 ---------------------------------
 
 The initialization sweep, operations 1 to 4, the way drain and the flush for
@@ -862,7 +935,7 @@ are left out because the patrol scrub is to change them.
 Each row was run with ``bash mutants/run.sh`` (the runner of ``make
 mutants``) against its catching test, with the results listed below. On the
 unchanged tree ``power_ctrl_s1`` to ``power_ctrl_s3`` and the tests of
-section 3.1 pass.
+section 3.2 pass.
 
 .. list-table:: Power and maintenance rows
    :header-rows: 1
@@ -930,8 +1003,48 @@ section 3.1 pass.
 Rows M37 to M40 were first caught by the four-slice tests ``maint_ops`` and
 ``pwr_off_dirty``, so each rebuilt the 256-set four-slice model, and M39 and
 M40 ran until a cycle limit of about 100,000 cycles. They now name the unit
-tests of section 3.1, which catch each of them by a testbench check within
+tests of section 3.2, which catch each of them by a testbench check within
 2,400 cycles, before any watchdog.
 ``MUTANT_JOBS=2 bash mutants/run.sh M32 M33 M34 M35 M36 M37 M38 M39 M40`` took
 27 s on a warm compiler cache and killed all nine rows. The first build of the
 maintenance unit testbench took 38 s with ``BUILD_JOBS=2``.
+The scrub tests of section 3 were run on two versions of the RTL. On the RTL
+without the patrol scrub, each fails on its first scrub check, as listed in
+Bolster-LLC Known Issues, and its other checks pass. On the RTL with the
+patrol scrub and the repair transaction, the results are as listed below.
+Each test was run alone with the seed and arguments of its ``dv/tests.txt``
+entry, which ``make test`` uses, on the 256-set build.
+
+.. list-table:: Scrub test results on the RTL with the scrub
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Test
+     - Result
+     - Note
+   * - ``maint_scrub``
+     - Pass
+     - The corrected error was logged 364 cycles after the flip, against a
+       walk bound of 2,576. The 24 racing rounds logged 10 corrected errors.
+   * - ``scrub_ue``, ``scrub_tag_sf``
+     - Pass
+     - Logged 436 (data), 496 (tag) and 568 (SF) cycles after the flip.
+   * - ``scrub_walk``
+     - Pass
+     - 19 reads in 23,940 cycles at an interval of 1,024. The gaps ranged
+       from 1,026 to 2,363 cycles. The longest is 1,339 cycles over the
+       interval, which matches a step over the 190 empty sets between sets 9
+       and 200 at about seven cycles a set (the test does not print which
+       pair it was). The allowance of section 3.1 covers it, the rate of one
+       line per interval alone does not.
+   * - ``scrub_random``
+     - Pass
+     - 34 flips, 51 corrected errors logged, and every one of the 29 flipped
+       rows that still held a valid line equal to its last write. The count
+       check first stopped the test because it counted the repair's internal
+       opcode as a request type that no agent sends. It now counts the
+       requester opcodes only.
+   * - ``scrub_gated``
+     - Pass
+     - No enable of a gated way, and 227 to 257 scrub enables per slice in
+       the quiet window of 6,128 cycles.

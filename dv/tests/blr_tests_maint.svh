@@ -1,5 +1,5 @@
 // =============================================================================
-// blr_tests_maint.svh : maintenance operations, patrol scrub and ECC
+// blr_tests_maint.svh : maintenance operations and ECC
 // =============================================================================
 
 // =============================================================================
@@ -315,54 +315,6 @@ class blr_test_ecc extends blr_test_ecc_base;
     expect_log(3, 1, ERR_SF_UE, "SF double error");
 
     for (int s = 0; s < cfg.slices; s++) clear_logs(s);
-    env.final_check();
-  endtask
-endclass
-
-// =============================================================================
-// Patrol scrub with writes queued behind the repair of the same line
-// =============================================================================
-class blr_test_maint_scrub extends blr_test_ecc_base;
-  virtual task body();
-    line_addr_t  q[$];
-    line_addr_t  a;
-    logic [31:0] d;
-    start();
-    if (!backdoor_ready()) begin
-      env.final_check();
-      return;
-    end
-    lines_in_set(0, set_t'(50), 1, q);
-    a = q[0];
-    io_write(a, '1);
-    clear_logs(0);
-    wr(0, R_SCRUB_INTVL, 32'd8);
-    wr(0, R_CTRL, 32'h7);
-
-    // The scrub alone finds the error and repairs the line, as nothing else reads it
-    flip_data(0, 5, 1);
-    env.cycles(2000);
-    rd(0, R_ERR_STATUS, d);
-    check(d[0] && d[7:4] == 4'(ERR_DATA_CE), "the scrub logged no corrected data error");
-    clear_logs(0);
-    env.cycles(2000);
-    rd(0, R_ERR_STATUS, d);
-    check(!d[0], "the line still has its error after the scrub repair");
-
-    // Each round breaks the row again, then writes while the scrub finds it
-    for (int round = 0; round < 24; round++) begin
-      flip_data(0, 5 + round % 60, 1);
-      env.cycles(urand(0, 40));
-      io_write(a, round % 3 == 0 ? env.io.rand_be() : '1, -1, 0);
-      if (round % 2) load(round % CLUSTERS, a, 0);
-      io_wait(a);
-      wait_line(round % CLUSTERS, a);
-      env.cycles(urand(0, 20));
-      evict(round % CLUSTERS, a);
-    end
-    env.wait_quiet();
-    wr(0, R_CTRL, 32'h3);
-    load(0, a);
     env.final_check();
   endtask
 endclass
