@@ -12,7 +12,7 @@ JOBS       ?= $(shell nproc)
 SYNTH_TOP  ?= blr_slice
 SYNTH_SETS ?= 2048
 
-.PHONY: all lint test elab mutants synth model regs-check clean
+.PHONY: all lint test elab mutants drain-full synth model regs-check clean
 
 all: lint test elab
 
@@ -37,6 +37,15 @@ regs-check:
 # -----------------------------------------------------------------------------
 test:
 	@bash dv/scripts/run_suite.sh dv/tests.txt $(JOBS) dv/unit/common/negative.txt
+
+# Drain target at full size on the four-slice build of make test (outside CI,
+# about ten minutes of run time)
+drain-full:
+	@rm -f build/sim/top/run.log; \
+	  TEST_TIMEOUT=$${TEST_TIMEOUT:-7200} bash dv/scripts/run_test.sh top dv/top.f blr_tb_top 1 \
+	  +test=pwr_drain; status=$$?; \
+	  grep -h '^RESULT' build/sim/top/run.log || { echo "FAIL drain-full printed no RESULT line"; status=1; }; \
+	  exit $$status
 
 # Deliberate test bugs, each applied to a copy, for the units whose own tests pass
 mutants:

@@ -60,10 +60,15 @@ caches scaled in proportion.
        pass holds, so passes run at 0.45 per cycle. The 16 streams advance
        in step over the same sets, which the test does not yet stagger. The
        Retry admission change raised the figure from 0.38.
-   * - Drain of 16,384 dirty lines within 48,000 cycles at full size
-     - Not run at full size. The 256-set form passes: 2,048 lines in 4,538
-       cycles against 6,000, at most 48 writes in flight, hits to the other
-       ways at 0.508 of their unloaded rate (``pwr_drain``, ``make test``).
+   * - Drain of 16,384 dirty lines within 48,000 cycles at full size, at
+       most 48 writes in flight, hits to the other ways at half their
+       unloaded rate
+     - Met at full size with one line per drain pass, the hit rate with
+       almost no margin: 36,179 cycles, 48 writes in flight at most, hits at
+       0.502 of their unloaded rate (``pwr_drain`` on the 2,048-set build,
+       ``make drain-full``, seed 1). This is the target measurement. The
+       256-set form in ``make test`` scales the drain to 2,048 lines and
+       6,000 cycles and gave 4,538 cycles and 0.508 (``pwr_drain``).
    * - Tracker table under 40,000 cells
      - Missed: 136,709 cells (13,658 flops) in the hierarchical synthesis of
        the slice (``make synth``) and 135,558 alone (``make synth

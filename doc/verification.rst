@@ -482,6 +482,20 @@ drop clean lines silently.
      - ``dir_energy``
      - 1 and 0, also for a hit that snoops a clean unique holder. Seed 1, run
        by hand on the 256-set build
+   * - Drain of 8 fully dirty ways with at most 48 writes in flight, hits
+       to the other ways at half their unloaded rate
+     - 48,000 cycles for 16,384 lines
+     - ``pwr_drain``
+     - 36,179 cycles and 0.502 at full size (``make drain-full``); 4,538
+       cycles and 0.508 for 2,048 lines against 6,000 cycles at 256 sets
+       (``make test``)
+
+The drain target is measured at full size by ``make drain-full``, which runs
+``pwr_drain`` alone on the 2,048-set four-slice build in about ten minutes and
+is not part of ``make test``. The test takes its line count (half the ways of
+every set) and its cycle budget (48,000 scaled by the set count) from the
+build, so the 256-set run in ``make test`` is the same test at an eighth of
+the size.
 
 5.1 Stage counters
 ------------------
@@ -548,8 +562,9 @@ cycle is a test error.
 
 The items below are not done or are weak.
 
-* The drain target runs only in its 256-set form (``pwr_drain``). The
-  full-size drain of 16,384 lines is not run.
+* The full-size drain (``make drain-full``) runs outside CI, so only its
+  256-set form guards against a regression in ``make test``. Its hit-rate
+  ratio (0.502) leaves almost no margin over the target.
 * The data-array enables are read from the counters of every ``blr_ram_sp``
   instance that is 576 bits wide (a data way group), through a module bound to
   the wrapper. It copies the counts whenever they change, because the

@@ -71,6 +71,7 @@ make lint elab test mutants
 | `make elab` | Yosys (`read_slang`) elaboration at both sizes: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | The mutant rows of the units whose tests pass (common library, tracker table, tag pipeline, and the ingress, snoop engine, partition unit and slice top through the top-level tests), each applied to a copy and run against its test; a surviving row must be waived with a reason or proved equivalent |
 | `make test` | Unit tests of the common library, the tag pipeline and the tracker table, and the four-slice top-level tests in `dv/tests.txt`; tests named in `dv/known_failures.txt` may fail without failing the suite |
+| `make drain-full` | The drain test `pwr_drain` on the full-size four-slice build, which prints the drain figures (about ten minutes, outside CI) |
 | `make model` | The Murphi protocol and pipeline models with rumur (outside CI) |
 | `make synth` | ASAP7 synthesis of the slice through the OpenROAD flow's synthesis step, cells per unit and OpenSTA setup timing at 384 MHz at the slow corner (outside CI); `SYNTH_TOP` selects one unit |
 
@@ -114,7 +115,8 @@ otherwise.
 | A read hit enables one data macro, a miss none before its fill (full size) | 1 and 0, met | `make test` (`dir_energy`) |
 | Data-bank clock enables off at 20 % load, target 0.70 | 0.80 or more, met | `make test` (`pwr_bank_idle`) |
 | Gated ways see zero enables with 8 ways gated | 0, met | `make test` (`pwr_gated`) |
-| Drain of 8 dirty ways, 256-set form: 2,048 lines within 6,000 cycles, hits at half their unloaded rate | 4,538 cycles, ratio 0.508, met; full size not run | `make test` (`pwr_drain`) |
+| Drain of 8 dirty ways at full size (the target measurement): 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | 36,179 cycles, 48 writes in flight, ratio 0.502, met | `make drain-full` (`pwr_drain`, 2,048 sets) |
+| Same drain in its 256-set form: 2,048 lines within 6,000 cycles | 4,538 cycles, ratio 0.508, met | `make test` (`pwr_drain`) |
 | Protocol and pipeline models, every old rule failing on its own property | pass (not rerun on this release) | `make model` |
 | 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | missed after two attempts: WNS -240 ps, TNS -4,169 ps, 40 endpoints, all from the DAT-in skid buffer into the data buffer (first run: -706 ps, 1,516 endpoints) | `make synth` |
 | Tracker table under 40,000 cells | missed: 136,709 cells in the slice, 135,558 alone | `make synth`, `make synth SYNTH_TOP=blr_tracker_table` |
