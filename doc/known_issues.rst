@@ -28,14 +28,6 @@ suite. Each keeps its checks unchanged.
        backdoor is not logged within 2,000 cycles. The slice is at fault: the
        patrol scrub is not built (section 3). The rounds in which writes race
        the scrub, and the read-back, pass.
-   * - ``top_random_bp400``
-     - The test stops on its own count check: with the mesh stalled 40 % of
-       the time, seed 2 draws no RetryAck, because the tracker storm no longer
-       exhausts the trackers of its slice. No data or protocol check fails.
-       The test was kept for the seed on which a read whose snoop returned
-       dirty data and whose memory read failed got CompData with
-       ``RESP_DERR`` and no poison bit. That slice fault is fixed (CompData
-       carries ``RESP_DERR`` exactly when a granule is poisoned).
 
 2 Targets not met or not measured
 =================================
@@ -232,6 +224,15 @@ caches scaled in proportion.
      - Forwarding is inferred from a read served while the line's write had
        not completed at memory, and BIs held in a reserved tracker are not
        counted.
+   * - The triage of ``top_random_bp400`` rests on the slice's own tracker
+       count.
+     - The storm slice was found never to close the normal class from the
+       stage counters, which read the tracker table's free and held counts.
+       From the ports, only the REQ flit rate at the mesh's delivery limit
+       and the absence of cycles without a REQ credit support it. The
+       backpressure tests now slow the
+       storm's memory reads so that RetryAck is provoked
+       (Bolster-LLC Slice Verification, section 4).
    * - Mutant row M05's line is gone.
      - The core clock input of the ingress is no longer tied to 1, so the row
        reports GONE. Row M31 was drawn by ``mutants/draw.py`` to keep 30

@@ -440,7 +440,23 @@ adds 24 lines of one set of one slice to its 96 hot lines, so that set
 overflows both its 16 LLC ways and its 16 SF ways (dirty LLC victims, BIs, and
 reads of lines still in the WBB). A quarter of the operations run as a storm in
 which every cluster issues every cycle, with up to 8 requests outstanding, to
-160 lines of that slice, which exhausts its trackers. Clusters send Evict for
+160 lines of that slice, which exhausts its trackers. Each storm prints
+``RESULT storm_slice`` with the storm slice's average trackers in use, the
+share of cycles in which the normal class was closed, REQ flits per cycle,
+the share of cycles with no REQ credit, and its RetryAcks, from the stage
+counters of section 5.1.
+
+A stalling mesh delivers too few requests for the storm to exhaust the
+trackers with hits alone. In ``top_random_bp400`` (seed 2, 40 % stalls) with
+the normal 40-cycle memory, the storm slice had 65.4 trackers in use on
+average, the normal class was never closed, REQ credits were never at zero,
+and REQ flits arrived at 0.594 per cycle, which is the mesh's delivery limit
+of 0.6 at that stall rate. By Bolster-LLC Slice Interface Specification,
+section 5.7, no RetryAck was owed, so the test, not the slice, was at fault.
+The two backpressure tests therefore run their storm with memory reads of
+1,500 cycles (``+storm_rd_lat``), so that misses hold their trackers. Seed 2
+then gave 78.3 trackers on average, the normal class closed in 62 % of the
+storm's cycles and 490 RetryAcks, and the count check is unchanged. Clusters send Evict for
 20 % of their clean drops (all of them in ``top_random_evict``), and the memory
 answers 2 % of reads and 0.3 % of writes with an error (4 % and 0.8 %
 in ``top_random_err``). ``STORE_BEFORE_WRITE`` (section 2) is printed but not
@@ -641,7 +657,8 @@ listed below.
        dirty snoop data replaced a fill that memory answered with an RRESP
        error. That was a slice fault, and the slice now derives ``RESP_DERR``
        from the poison bits of the assembled line.
-   * - ``top_random_bp400``
-     - Fail
-     - With the mesh stalled 40 % of the time, seed 2 draws no RetryAck, so
-       the count check fails. No data or protocol check fails.
+   * - ``top_random_bp``, ``top_random_bp400``
+     - Pass
+     - With the mesh stalled 40 % of the time and the storm's memory reads at
+       their normal latency, seed 2 drew no RetryAck, so the count check
+       failed. The test was at fault (section 4).

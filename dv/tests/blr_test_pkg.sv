@@ -9,8 +9,8 @@ package blr_test_pkg;
 
   `include "blr_test_base.svh"
   `include "blr_tests_directed.svh"
-  `include "blr_tests_random.svh"
   `include "blr_tests_perf.svh"
+  `include "blr_tests_random.svh"
   `include "blr_tests_maint_bringup.svh"
   `include "blr_tests_mainpath.svh"
   `include "blr_tests_part.svh"

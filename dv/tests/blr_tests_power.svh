@@ -966,9 +966,7 @@ class blr_test_pwr_reset_drain extends blr_test_power;
         cfg.wr_lat = 30;
 
         // APB transfer started in the first cycle after reset
-        env.apb[0].max_wait = 2;
         env.apb[0].expect_read(R_STATUS, 32'h0, 32'h0000_001C);
-        env.apb[0].max_wait = 1;
         while (env.mesh.crd_req[0] == 0) env.cycles(1);
         t_credit = tb_cycle;
       end

@@ -5,6 +5,7 @@
 class blr_test_random extends blr_test;
 
   int unsigned resets = 0;
+  int unsigned storm_rd_lat = 0;
   line_addr_t  hot[$];
   line_addr_t  storm[$];
   int unsigned storm_slice;
@@ -60,18 +61,41 @@ class blr_test_random extends blr_test;
     while (total_completed() < target) env.cycles(100);
   endtask
 
-  // Every cluster issues at full rate to one slice for a while
+  // Every cluster issues at full rate to one slice for a while. A nonzero
+  // storm_rd_lat also slows memory reads for the storm, so that misses hold
+  // their trackers when the mesh cannot deliver requests fast enough for hits
+  // alone to use them up.
   task storm_traffic(longint ops);
     int unsigned issue_pm = cfg.c_issue_pm;
     int unsigned max_out  = cfg.c_max_out;
+    int unsigned rd_lat   = cfg.rd_lat;
     use_pool(storm);
     cfg.c_issue_pm = 1000;
     cfg.c_max_out  = 8;
+    if (storm_rd_lat != 0) cfg.rd_lat = storm_rd_lat;
+    perf_clear();
+    perf_on = 1'b1;
     traffic(ops);
+    perf_on = 1'b0;
     cfg.c_issue_pm = issue_pm;
     cfg.c_max_out  = max_out;
+    cfg.rd_lat     = rd_lat;
     use_pool(hot);
+    storm_report();
   endtask
+
+  // Tracker use in the storm slice, from the stage counters
+  function void storm_report();
+    longint n = perf_cnt[storm_slice][PC_CYCLE];
+    if (n == 0) begin
+      $display("RESULT storm_slice%0d not measured (no stage counter bound)", storm_slice);
+      return;
+    end
+    $display("RESULT storm_slice%0d cycles %0d trackers %0.1f normal_closed %0.3f req_flit %0.3f credit_zero_req %0.3f retry_ack %0d",
+             storm_slice, n, real'(perf_cnt[storm_slice][PC_TRK_OCC]) / n,
+             real'(perf_cnt[storm_slice][PC_NO_ADMIT]) / n, real'(perf_cnt[storm_slice][PC_REQ]) / n,
+             real'(perf_cnt[storm_slice][PC_ZERO_REQ]) / n, perf_cnt[storm_slice][PC_RETRY]);
+  endfunction
 
   virtual task body();
     longint share;
@@ -107,6 +131,7 @@ class blr_test_random_bp extends blr_test_random;
     cfg.jitter     = 12;
     cfg.ready_pm   = 400;
     cfg.mem_jitter = 80;
+    void'($value$plusargs("storm_rd_lat=%d", storm_rd_lat));
   endfunction
 endclass
 
