@@ -55,12 +55,18 @@ caches scaled in proportion.
    * - Drain of 16,384 dirty lines within 48,000 cycles at full size, at
        most 48 writes in flight, hits to the other ways at half their
        unloaded rate
-     - Met at full size with one line per drain pass, the hit rate with
-       almost no margin: 36,179 cycles, 48 writes in flight at most, hits at
-       0.502 of their unloaded rate (``pwr_drain`` on the 2,048-set build,
-       ``make drain-full``, seed 1). This is the target measurement. The
+     - Met at full size, the hit rate with little margin. With one line per
+       drain pass the run gave 36,179 cycles, 48 writes in flight at most and
+       hits at 0.502 of their unloaded rate. With the multi-line drain pass
+       (section 3) it gave 36,272 cycles, 48 writes and 0.516. Both come from
+       ``pwr_drain`` on the 2,048-set build (``make drain-full``, seed 1),
+       which is the target measurement. The drain time did not change
+       because the memory port sets it: 48 writes in flight against the
+       test's 100-cycle write latency allow at most 0.48 lines per cycle, or
+       34,133 cycles for 16,384 lines, and both runs reach 94 % of that. The
        256-set form in ``make test`` scales the drain to 2,048 lines and
-       6,000 cycles and gave 4,538 cycles and 0.508 (``pwr_drain``).
+       6,000 cycles and gave 4,538 cycles and 0.508 with one line per pass
+       (``pwr_drain``).
    * - Tracker table under 40,000 cells
      - Missed: 136,709 cells (13,658 flops) in the hierarchical synthesis of
        the slice (``make synth``) and 135,558 alone (``make synth

@@ -454,9 +454,11 @@ and REQ flits arrived at 0.594 per cycle, which is the mesh's delivery limit
 of 0.6 at that stall rate. By Bolster-LLC Slice Interface Specification,
 section 5.7, no RetryAck was owed, so the test, not the slice, was at fault.
 The two backpressure tests therefore run their storm with memory reads of
-1,500 cycles (``+storm_rd_lat``), so that misses hold their trackers. Seed 2
-then gave 78.3 trackers on average, the normal class closed in 62 % of the
-storm's cycles and 490 RetryAcks, and the count check is unchanged. Clusters send Evict for
+1,500 cycles (``+storm_rd_lat``), so that misses hold their trackers, and
+the count check is unchanged. With it, seed 2 gave 78.3 trackers on average,
+the normal class closed in 62 % of the storm's cycles and 472 RetryAcks in
+the storm at 40 % stalls (``top_random_bp400``), and 83.0, 68 % and 517 at
+25 % (``top_random_bp``). Clusters send Evict for
 20 % of their clean drops (all of them in ``top_random_evict``), and the memory
 answers 2 % of reads and 0.3 % of writes with an error (4 % and 0.8 %
 in ``top_random_err``). ``STORE_BEFORE_WRITE`` (section 2) is printed but not
@@ -502,9 +504,9 @@ drop clean lines silently.
        to the other ways at half their unloaded rate
      - 48,000 cycles for 16,384 lines
      - ``pwr_drain``
-     - 36,179 cycles and 0.502 at full size (``make drain-full``); 4,538
-       cycles and 0.508 for 2,048 lines against 6,000 cycles at 256 sets
-       (``make test``)
+     - 36,179 cycles and 0.502 at full size (``make drain-full``), 36,272
+       and 0.516 with the multi-line drain pass; 4,538 cycles and 0.508 for
+       2,048 lines against 6,000 cycles at 256 sets (``make test``)
 
 The drain target is measured at full size by ``make drain-full``, which runs
 ``pwr_drain`` alone on the 2,048-set four-slice build in about ten minutes and

@@ -105,7 +105,7 @@ otherwise.
 | Lint and elaboration at 2,048 and 256 sets | clean | `make lint`, `make elab` |
 | Common library, tracker table, tag pipeline and power controller unit tests | pass | `make test` |
 | Top-level directed flows (every request type, Retry, errors, APB map, reset, DR-1, DR-3, DR-6, DR-15, DR-16, DR-17, SR-3), full size | pass | `make test` |
-| `top_smoke` (full size) and eight random tests with backpressure, Evict notices, errors, reset and a second hash, every request type, Retry, BI, WBB forwarding and AXI error counted nonzero | pass | `make test` |
+| `top_smoke` (full size) and nine random tests with backpressure (40 % mesh stalls in one), Evict notices, errors, reset and a second hash, every request type, Retry, BI, WBB forwarding and AXI error counted nonzero | pass | `make test` |
 | Partition and stash tests with the quota and stash scoreboards, mask and quota changes under traffic | pass | `make test` |
 | Power transitions, RETENTION, OFF abort, way gating with drain, PMU random sequences, maintenance operations (`top_maint_bringup`), ECC injection | pass | `make test` |
 | Read hits per cycle per slice, target 0.85 | 0.984, met | `make test` (`top_hit_rate`) |
@@ -115,7 +115,7 @@ otherwise.
 | A read hit enables one data macro, a miss none before its fill (full size) | 1 and 0, met | `make test` (`dir_energy`) |
 | Data-bank clock enables off at 20 % load, target 0.70 | 0.80 or more, met | `make test` (`pwr_bank_idle`) |
 | Gated ways see zero enables with 8 ways gated | 0, met | `make test` (`pwr_gated`) |
-| Drain of 8 dirty ways at full size (the target measurement): 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | 36,179 cycles, 48 writes in flight, ratio 0.502, met | `make drain-full` (`pwr_drain`, 2,048 sets) |
+| Drain of 8 dirty ways at full size (the target measurement): 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | 36,179 cycles, 48 writes in flight, ratio 0.502, met; 36,272 cycles and 0.516 with the multi-line drain pass | `make drain-full` (`pwr_drain`, 2,048 sets) |
 | Same drain in its 256-set form: 2,048 lines within 6,000 cycles | 4,538 cycles, ratio 0.508, met | `make test` (`pwr_drain`) |
 | Protocol and pipeline models, every old rule failing on its own property | pass (not rerun on this release) | `make model` |
 | 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | missed after two attempts: WNS -240 ps, TNS -4,169 ps, 40 endpoints, all from the DAT-in skid buffer into the data buffer (first run: -706 ps, 1,516 endpoints) | `make synth` |
