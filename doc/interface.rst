@@ -1123,6 +1123,12 @@ A line whose way is reserved by a live transaction is handled after that
 transaction retires. Requests continue during an operation, and lines that they
 allocate meanwhile in an affected set may or may not be cleaned.
 
+A ``MAINT_CMD`` write made in RETENTION or OFF, or while the slice is entering
+either state, is held with ``MAINT_CMD.busy`` and ``STATUS.maint_busy`` reading
+1, and the operation starts when the slice is back in ON or WAYS_REDUCED. After
+OFF it starts at the end of the initialization sweep, so it finds every line
+invalid.
+
 9.2 Patrol scrub
 ----------------
 

@@ -28,6 +28,14 @@ suite. Each keeps its checks unchanged.
        backdoor is not logged within 2,000 cycles. The slice is at fault: the
        patrol scrub is not built (section 3). The rounds in which writes race
        the scrub, and the read-back, pass.
+   * - ``pwr_maint_held``
+     - A ``MAINT_CMD`` write in RETENTION or OFF must be held with
+       ``MAINT_CMD.busy`` reading 1 and start on the return to ON or
+       WAYS_REDUCED (Bolster-LLC Slice Interface Specification, section
+       9.1). The slice is at fault: the write is lost (section 4). On seed 1
+       both busy bits read clear in RETENTION, ``IRQ_STATUS[3]`` is never
+       set and the dirty line is never written. The test passed on seeds 1
+       and 2 on an RTL that holds the start.
 
 2 Targets not met or not measured
 =================================

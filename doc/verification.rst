@@ -395,6 +395,78 @@ The review cases are covered as listed below.
      - None
      - The scrub is not built.
 
+3.1 Power and maintenance tests
+-------------------------------
+
+The power and maintenance tests run on the 256-set build and drive the PMU
+through ``blr_pmu_agent``, which checks every answer against the transition
+table of Bolster-LLC Slice Interface Specification, section 10.2. They are
+listed below.
+
+.. list-table:: Power and maintenance tests
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Covers
+   * - ``pwr_transitions``
+     - Every transition of the table on an idle slice, each one that is
+       denied (RETENTION to a state it did not come from or to OFF, OFF to
+       anything but ON or OFF), a request for the current state, RETENTION
+       and OFF denied with a memory read outstanding from ON and from
+       WAYS_REDUCED, and ``irq_o`` with ``IRQ_ENABLE[4]``.
+   * - ``pwr_maint_deny``
+     - WAYS_REDUCED, RETENTION and OFF denied while a partition flush runs,
+       every dirty line of the partition in memory afterwards, another
+       partition's line untouched, and WAYS_REDUCED accepted after it.
+   * - ``pwr_way_fill``
+     - The only way of a partition's mask is removed while a fill to it waits
+       on memory. The fill lands, hits and counts, then WAYS_REDUCED gating
+       that way drains the dirty line to memory and the next read misses.
+   * - ``pwr_off_dirty``
+     - OFF on every slice with dirty lines in every cluster and in the LLC.
+       No cluster holds a line, memory holds every line, ``PART_OCC`` reads
+       zero after ON, and the end check reads every line back.
+   * - ``pwr_off_abort``
+     - A read arriving during the flush for OFF stops it, the PMU is denied
+       and the read completes.
+   * - ``pwr_retention``
+     - RETENTION from ON and from WAYS_REDUCED with reads arriving:
+       ``pmu_active_o`` rises, nothing is answered, APB still works, the
+       other state is denied, and the wake serves the reads.
+   * - ``pwr_maint_held``
+     - ``MAINT_CMD`` written in RETENTION (by address, from ON, and by
+       partition, from WAYS_REDUCED) and in OFF (full flush). While the
+       slice rests, ``MAINT_CMD.busy`` and ``STATUS.maint_busy`` read 1,
+       ``IRQ_STATUS[3]`` stays clear and memory sees no write. After the
+       wake the operation runs with the usual checks, and after OFF it
+       writes nothing and every line misses.
+   * - ``pwr_reset_drain``
+     - A reset of the domain while the drain for WAYS_REDUCED is writing,
+       with the PMU request held through it. An APB read of ``STATUS`` in the
+       first cycle after reset completes with at most one wait state, and the
+       request is answered after the sweep.
+   * - ``pwr_drain``
+     - The drain target (section 5).
+   * - ``pwr_random``
+     - Random legal PMU sequences on every slice under cluster traffic.
+   * - ``pwr_gated``, ``pwr_bank_idle``
+     - The gated-way and bank clock-enable targets.
+   * - ``maint_ops``
+     - Each of operations 1 to 4 under cluster and I/O traffic on other
+       lines, with memory compared with the reference model, the lines
+       affected read again from memory, a command written while busy
+       ignored, and operation 5 starting nothing.
+
+On this release, ``pwr_transitions``, ``pwr_maint_deny``, ``pwr_way_fill``,
+``pwr_off_dirty``, ``pwr_off_abort``, ``pwr_retention``, ``pwr_reset_drain``,
+``pwr_drain`` and ``maint_ops`` were run on their seeds from ``dv/tests.txt``
+and passed. ``pwr_maint_held`` is listed in Bolster-LLC Known Issues, section
+1. It passed on seeds 1 and 2 on an RTL that holds the start, together with
+``maint_ops`` and ``pwr_maint_deny``. A ``MAINT_CMD`` write made while the
+slice is entering RETENTION or OFF is not tested, because the testbench cannot
+place it inside the entry.
+
 4 Cover points
 ==============
 

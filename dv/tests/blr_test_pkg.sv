@@ -67,6 +67,7 @@ package blr_test_pkg;
       "pwr_off_abort":   begin blr_test_pwr_off_abort   t = new(); return t; end
       "pwr_way_fill":    begin blr_test_pwr_way_fill    t = new(); return t; end
       "pwr_maint_deny":  begin blr_test_pwr_maint_deny  t = new(); return t; end
+      "pwr_maint_held":  begin blr_test_pwr_maint_held  t = new(); return t; end
       "pwr_gated":       begin blr_test_pwr_gated       t = new(); return t; end
       "pwr_bank_idle":   begin blr_test_pwr_bank_idle   t = new(); return t; end
       "pwr_drain":       begin blr_test_pwr_drain       t = new(); return t; end

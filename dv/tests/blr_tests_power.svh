@@ -146,9 +146,11 @@ class blr_test_power extends blr_test;
     logic [31:0] cmd;
     logic [31:0] st;
     longint      t0 = tb_cycle;
+    // Read STATUS first. An operation can end between the two reads, but busy
+    // cannot rise again without a new command.
     forever begin
-      rd(s, R_MAINT_CMD, cmd);
       rd(s, R_STATUS, st);
+      rd(s, R_MAINT_CMD, cmd);
       if (!cmd[31]) break;
       if (!st[4]) tb_error($sformatf("slice %0d %s: MAINT_CMD.busy set but STATUS.maint_busy clear", s, what));
       if (tb_cycle - t0 > limit) begin
@@ -640,6 +642,142 @@ class blr_test_pwr_maint_deny extends blr_test_power;
     env.cycles(300);
     pmu(0, PWR_WAYS_REDUCED, PMU_ACCEPT, "WAYS_REDUCED after the flush", ok);
     pmu(0, PWR_ON, PMU_ACCEPT, "ON", ok);
+    report_pmu();
+    env.final_check();
+  endtask
+endclass
+
+// =============================================================================
+// MAINT_CMD written in RETENTION or OFF is held until the slice is back
+// =============================================================================
+class blr_test_pwr_maint_held extends blr_test_power;
+
+  task automatic dirty(int unsigned c, line_addr_t la);
+    store(c, la);
+    env.cl[c].evict_line(la);
+    wait_line(c, la);
+  endtask
+
+  // Held: busy in both registers, no interrupt, no memory write, for a while
+  task automatic expect_held(int unsigned s, string what, int unsigned cycles = 600);
+    logic [31:0] cmd;
+    logic [31:0] st;
+    longint      w0 = env.mem[s].writes;
+    for (int i = 0; i < 3; i++) begin
+      rd(s, R_MAINT_CMD, cmd);
+      rd(s, R_STATUS, st);
+      check(cmd[31], $sformatf("slice %0d %s: MAINT_CMD.busy clear while the command is held", s, what));
+      check(st[4], $sformatf("slice %0d %s: STATUS.maint_busy clear while the command is held", s, what));
+      rd(s, R_IRQ_STATUS, st);
+      check(!st[3], $sformatf("slice %0d %s: IRQ_STATUS[3] set while the command is held", s, what));
+      env.cycles(cycles / 3);
+    end
+    check(env.mem[s].writes == w0, $sformatf("slice %0d %s: %0d memory writes while the command is held", s,
+                                             what, env.mem[s].writes - w0));
+  endtask
+
+  virtual task body();
+    bit          ok;
+    longint      cyc;
+    longint      w0;
+    line_addr_t  a;
+    line_addr_t  b;
+    line_addr_t  p6[$];
+    line_addr_t  p7[$];
+    line_addr_t  q[$];
+    int unsigned r0;
+    int unsigned occ;
+    int unsigned wr_before[line_addr_t];
+    int unsigned rd_before[line_addr_t];
+    start();
+    a = line_of(0, 5000);
+    b = line_of(0, 5001);
+
+    // By address, written in RETENTION entered from ON
+    dirty(1, a);
+    dirty(1, b);
+    env.wait_quiet();
+    env.cycles(300);
+    wr_before[a] = writes(a);
+    wr_before[b] = writes(b);
+    pmu(0, PWR_RETENTION, PMU_ACCEPT, "RETENTION from ON", ok);
+    if (!ok) begin
+      tb_error("RETENTION denied while idle, so the held command by address was not checked");
+      env.final_check();
+      return;
+    end
+    maint_start(0, 1, 0, a);
+    expect_power(0, PWR_RETENTION, "after MAINT_CMD in RETENTION");
+    expect_held(0, "op 1 in RETENTION");
+    pmu(0, PWR_ON, PMU_ACCEPT, "wake to ON with a held command", ok);
+    maint_wait(0, "op 1 held through RETENTION", cyc);
+    wait_written(a, wr_before[a] + 1);
+    check(writes(a) == wr_before[a] + 1, "the held operation by address did not write its dirty line");
+    check(writes(b) == wr_before[b], "the held operation by address wrote another line");
+    memory_matches(a, "after the held operation by address");
+    r0 = reads(a);
+    load(2, a);
+    check(reads(a) == r0 + 1, "the line of the held operation by address still hits");
+
+    // By partition, written in RETENTION entered from WAYS_REDUCED. The lines
+    // are written after the drain, so they sit in the ways that stay.
+    env.wait_quiet();
+    pmu(0, PWR_WAYS_REDUCED, PMU_ACCEPT, "WAYS_REDUCED", ok);
+    for (int i = 0; i < 16; i++) begin
+      p6.push_back(line_of(0, 5100 + i));
+      p7.push_back(line_of(0, 5200 + i));
+    end
+    foreach (p6[i]) dirty(6, p6[i]);
+    foreach (p7[i]) dirty(7, p7[i]);
+    foreach (p6[i]) wr_before[p6[i]] = writes(p6[i]);
+    foreach (p7[i]) wr_before[p7[i]] = writes(p7[i]);
+    env.wait_quiet();
+    env.cycles(300);
+    pmu(0, PWR_RETENTION, PMU_ACCEPT, "RETENTION from WAYS_REDUCED", ok);
+    maint_start(0, 3, 6);
+    expect_held(0, "op 3 in RETENTION");
+    pmu(0, PWR_WAYS_REDUCED, PMU_ACCEPT, "wake to WAYS_REDUCED with a held command", ok);
+    maint_wait(0, "op 3 held through RETENTION", cyc);
+    foreach (p6[i]) wait_written(p6[i], wr_before[p6[i]] + 1);
+    foreach (p6[i]) begin
+      check(writes(p6[i]) == wr_before[p6[i]] + 1,
+            $sformatf("partition 6 line 0x%011h not written once by the held operation", p6[i]));
+      memory_matches(p6[i], "after the held operation by partition");
+    end
+    foreach (p7[i]) check(writes(p7[i]) == wr_before[p7[i]], "the held operation wrote a line of partition 7");
+    part_occ(0, 6, occ);
+    check(occ == 0, $sformatf("PART_OCC[6] = %0d after the held operation by partition", occ));
+    part_occ(0, 7, occ);
+    check(occ == p7.size(), $sformatf("PART_OCC[7] = %0d, expected %0d", occ, p7.size()));
+    pmu(0, PWR_ON, PMU_ACCEPT, "ON", ok);
+
+    // Full flush, written in OFF: it runs after the sweep and finds nothing
+    for (int i = 0; i < 32; i++) q.push_back(line_of(0, 5300 + i));
+    io_fill(q);
+    env.cycles(300);
+    pmu(0, PWR_OFF, PMU_ACCEPT, "OFF", ok);
+    if (!ok) begin
+      tb_error("OFF denied while idle, so the held full flush was not checked");
+      env.final_check();
+      return;
+    end
+    foreach (q[i]) memory_matches(q[i], "after OFF");
+    w0 = env.mem[0].writes;
+    maint_start(0, 4);
+    expect_power(0, PWR_OFF, "after MAINT_CMD in OFF");
+    expect_held(0, "op 4 in OFF");
+    pmu(0, PWR_ON, PMU_ACCEPT, "ON after OFF with a held command", ok);
+    maint_wait(0, "op 4 held through OFF", cyc);
+    wait_init_done(0);
+    check(env.mem[0].writes == w0, $sformatf("the full flush held through OFF wrote %0d lines after the sweep",
+                                             env.mem[0].writes - w0));
+    for (int p = 0; p < 16; p++) begin
+      part_occ(0, p, occ);
+      if (occ != 0) tb_error($sformatf("PART_OCC[%0d] = %0d after OFF, ON and the held flush", p, occ));
+    end
+    foreach (q[i]) rd_before[q[i]] = reads(q[i]);
+    foreach (q[i]) load(3, q[i]);
+    foreach (q[i]) check(reads(q[i]) == rd_before[q[i]] + 1, "a line hit after OFF and ON");
     report_pmu();
     env.final_check();
   endtask
