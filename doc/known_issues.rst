@@ -22,14 +22,6 @@ suite. Each keeps its checks unchanged.
    * - ``top_miss_rate``, ``top_miss_rate_slots24``
      - The streaming miss target is missed (section 2). The slice is at
        fault: the tag pipeline's pick is the stage that limits.
-   * - ``top_random_bp400``
-     - The test stops on its own count check: with the mesh stalled 40 % of
-       the time, seed 2 draws no RetryAck, because the tracker storm no longer
-       exhausts the trackers of its slice. No data or protocol check fails.
-       The test was kept for the seed on which a read whose snoop returned
-       dirty data and whose memory read failed got CompData with
-       ``RESP_DERR`` and no poison bit. That slice fault is fixed (CompData
-       carries ``RESP_DERR`` exactly when a granule is poisoned).
 
 2 Targets not met or not measured
 =================================
@@ -54,13 +46,21 @@ caches scaled in proportion.
        pass holds, so passes run at 0.45 per cycle. The 16 streams advance
        in step over the same sets, which the test does not yet stagger. The
        Retry admission change raised the figure from 0.38.
-   * - Drain of 16,384 dirty lines within 48,000 cycles at full size
-     - Not run at full size. The 256-set form passes: 2,048 lines in 4,559
-       cycles against 6,000, hits to the other ways at 0.518 of their
-       unloaded rate (``pwr_drain``, ``make test``). The writes in flight reach
-       the limit of 48. At the test's 100-cycle write latency the write slots
-       alone need at least 4,267 cycles for 2,048 lines, so the drain passes
-       are not what sets the pace.
+   * - Drain of 16,384 dirty lines within 48,000 cycles at full size, at
+       most 48 writes in flight, hits to the other ways at half their
+       unloaded rate
+     - Met at full size, the hit rate with little margin. With one line per
+       drain pass the run gave 36,179 cycles, 48 writes in flight at most and
+       hits at 0.502 of their unloaded rate. With the multi-line drain pass
+       (section 3) it gave 36,272 cycles, 48 writes and 0.516. Both come from
+       ``pwr_drain`` on the 2,048-set build (``make drain-full``, seed 1),
+       which is the target measurement. The drain time did not change
+       because the memory port sets it: 48 writes in flight against the
+       test's 100-cycle write latency allow at most 0.48 lines per cycle, or
+       34,133 cycles for 16,384 lines, and both runs reach 94 % of that. The
+       256-set form in ``make test`` scales the drain to 2,048 lines and
+       6,000 cycles and gave 4,538 cycles and 0.508 with one line per pass, and
+       4,559 cycles and 0.518 with the multi-line drain pass (``pwr_drain``).
    * - Tracker table under 40,000 cells
      - Missed: 136,709 cells (13,658 flops) in the hierarchical synthesis of
        the slice (``make synth``) and 135,558 alone (``make synth
@@ -278,6 +278,15 @@ caches scaled in proportion.
      - The ingress and the tracker table see the grant a cycle apart. The
        resend then waits for the next retirement, as it does after an
        overflow BI.
+   * - The triage of ``top_random_bp400`` rests on the slice's own tracker
+       count.
+     - The storm slice was found never to close the normal class from the
+       stage counters, which read the tracker table's free and held counts.
+       From the ports, only the REQ flit rate at the mesh's delivery limit
+       and the absence of cycles without a REQ credit support it. The
+       backpressure tests now slow the
+       storm's memory reads so that RetryAck is provoked
+       (Bolster-LLC Slice Verification, section 4).
    * - Mutant row M05's line is gone.
      - The core clock input of the ingress is no longer tied to 1, so the row
        reports GONE. Row M31 was drawn by ``mutants/draw.py`` to keep 30

@@ -573,6 +573,78 @@ cleaned or not, and a request stops the flush for OFF. It does not pulse
 requested and done. Each test has a cycle watchdog set in ``dv/tests.txt``
 (20,000 to 120,000 cycles).
 
+3.3 Power and maintenance tests
+-------------------------------
+
+The power and maintenance tests run on the 256-set build and drive the PMU
+through ``blr_pmu_agent``, which checks every answer against the transition
+table of Bolster-LLC Slice Interface Specification, section 10.2. They are
+listed below.
+
+.. list-table:: Power and maintenance tests
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Covers
+   * - ``pwr_transitions``
+     - Every transition of the table on an idle slice, each one that is
+       denied (RETENTION to a state it did not come from or to OFF, OFF to
+       anything but ON or OFF), a request for the current state, RETENTION
+       and OFF denied with a memory read outstanding from ON and from
+       WAYS_REDUCED, and ``irq_o`` with ``IRQ_ENABLE[4]``.
+   * - ``pwr_maint_deny``
+     - WAYS_REDUCED, RETENTION and OFF denied while a partition flush runs,
+       every dirty line of the partition in memory afterwards, another
+       partition's line untouched, and WAYS_REDUCED accepted after it.
+   * - ``pwr_way_fill``
+     - The only way of a partition's mask is removed while a fill to it waits
+       on memory. The fill lands, hits and counts, then WAYS_REDUCED gating
+       that way drains the dirty line to memory and the next read misses.
+   * - ``pwr_off_dirty``
+     - OFF on every slice with dirty lines in every cluster and in the LLC.
+       No cluster holds a line, memory holds every line, ``PART_OCC`` reads
+       zero after ON, and the end check reads every line back.
+   * - ``pwr_off_abort``
+     - A read arriving during the flush for OFF stops it, the PMU is denied
+       and the read completes.
+   * - ``pwr_retention``
+     - RETENTION from ON and from WAYS_REDUCED with reads arriving:
+       ``pmu_active_o`` rises, nothing is answered, APB still works, the
+       other state is denied, and the wake serves the reads.
+   * - ``pwr_maint_held``
+     - ``MAINT_CMD`` written in RETENTION (by address, from ON, and by
+       partition, from WAYS_REDUCED) and in OFF (full flush). While the
+       slice rests, ``MAINT_CMD.busy`` and ``STATUS.maint_busy`` read 1,
+       ``IRQ_STATUS[3]`` stays clear and memory sees no write. After the
+       wake the operation runs with the usual checks, and after OFF it
+       writes nothing and every line misses.
+   * - ``pwr_reset_drain``
+     - A reset of the domain while the drain for WAYS_REDUCED is writing,
+       with the PMU request held through it. An APB read of ``STATUS`` in the
+       first cycle after reset completes with at most one wait state, and the
+       request is answered after the sweep.
+   * - ``pwr_drain``
+     - The drain target (section 5).
+   * - ``pwr_random``
+     - Random legal PMU sequences on every slice under cluster traffic.
+   * - ``pwr_gated``, ``pwr_bank_idle``
+     - The gated-way and bank clock-enable targets.
+   * - ``maint_ops``
+     - Each of operations 1 to 4 under cluster and I/O traffic on other
+       lines, with memory compared with the reference model, the lines
+       affected read again from memory, a command written while busy
+       ignored, and operation 5 starting nothing.
+
+On this release, ``pwr_transitions``, ``pwr_maint_deny``, ``pwr_way_fill``,
+``pwr_off_dirty``, ``pwr_off_abort``, ``pwr_retention``, ``pwr_reset_drain``,
+``pwr_drain`` and ``maint_ops`` were run on their seeds from ``dv/tests.txt``
+and passed. ``pwr_maint_held`` is listed in Bolster-LLC Known Issues, section
+1. It passed on seeds 1 and 2 on an RTL that holds the start, together with
+``maint_ops`` and ``pwr_maint_deny``. A ``MAINT_CMD`` write made while the
+slice is entering RETENTION or OFF is not tested, because the testbench cannot
+place it inside the entry.
+
 4 Cover points
 ==============
 
@@ -618,7 +690,25 @@ adds 24 lines of one set of one slice to its 96 hot lines, so that set
 overflows both its 16 LLC ways and its 16 SF ways (dirty LLC victims, BIs, and
 reads of lines still in the WBB). A quarter of the operations run as a storm in
 which every cluster issues every cycle, with up to 8 requests outstanding, to
-160 lines of that slice, which exhausts its trackers. Clusters send Evict for
+160 lines of that slice, which exhausts its trackers. Each storm prints
+``RESULT storm_slice`` with the storm slice's average trackers in use, the
+share of cycles in which the normal class was closed, REQ flits per cycle,
+the share of cycles with no REQ credit, and its RetryAcks, from the stage
+counters of section 5.1.
+
+A stalling mesh delivers too few requests for the storm to exhaust the
+trackers with hits alone. In ``top_random_bp400`` (seed 2, 40 % stalls) with
+the normal 40-cycle memory, the storm slice had 65.4 trackers in use on
+average, the normal class was never closed, REQ credits were never at zero,
+and REQ flits arrived at 0.594 per cycle, which is the mesh's delivery limit
+of 0.6 at that stall rate. By Bolster-LLC Slice Interface Specification,
+section 5.7, no RetryAck was owed, so the test, not the slice, was at fault.
+The two backpressure tests therefore run their storm with memory reads of
+1,500 cycles (``+storm_rd_lat``), so that misses hold their trackers, and
+the count check is unchanged. With it, seed 2 gave 78.3 trackers on average,
+the normal class closed in 62 % of the storm's cycles and 472 RetryAcks in
+the storm at 40 % stalls (``top_random_bp400``), and 83.0, 68 % and 517 at
+25 % (``top_random_bp``). Clusters send Evict for
 20 % of their clean drops (all of them in ``top_random_evict``), and the memory
 answers 2 % of reads and 0.3 % of writes with an error (4 % and 0.8 %
 in ``top_random_err``). ``STORE_BEFORE_WRITE`` (section 2) is printed but not
@@ -660,6 +750,20 @@ drop clean lines silently.
      - ``dir_energy``
      - 1 and 0, also for a hit that snoops a clean unique holder. Seed 1, run
        by hand on the 256-set build
+   * - Drain of 8 fully dirty ways with at most 48 writes in flight, hits
+       to the other ways at half their unloaded rate
+     - 48,000 cycles for 16,384 lines
+     - ``pwr_drain``
+     - 36,179 cycles and 0.502 at full size (``make drain-full``), 36,272
+       and 0.516 with the multi-line drain pass; 4,538 cycles and 0.508 for
+       2,048 lines against 6,000 cycles at 256 sets (``make test``)
+
+The drain target is measured at full size by ``make drain-full``, which runs
+``pwr_drain`` alone on the 2,048-set four-slice build in about ten minutes and
+is not part of ``make test``. The test takes its line count (half the ways of
+every set) and its cycle budget (48,000 scaled by the set count) from the
+build, so the 256-set run in ``make test`` is the same test at an eighth of
+the size.
 
 5.1 Stage counters
 ------------------
@@ -726,8 +830,9 @@ cycle is a test error.
 
 The items below are not done or are weak.
 
-* The drain target runs only in its 256-set form (``pwr_drain``). The
-  full-size drain of 16,384 lines is not run.
+* The full-size drain (``make drain-full``) runs outside CI, so only its
+  256-set form guards against a regression in ``make test``. Its hit-rate
+  ratio (0.502) leaves almost no margin over the target.
 * The data-array enables are read from the counters of every ``blr_ram_sp``
   instance that is 576 bits wide (a data way group), through a module bound to
   the wrapper. It copies the counts whenever they change, because the
@@ -1048,3 +1153,8 @@ entry, which ``make test`` uses, on the 256-set build.
      - Pass
      - No enable of a gated way, and 227 to 257 scrub enables per slice in
        the quiet window of 6,128 cycles.
+   * - ``top_random_bp``, ``top_random_bp400``
+     - Pass
+     - With the mesh stalled 40 % of the time and the storm's memory reads at
+       their normal latency, seed 2 drew no RetryAck, so the count check
+       failed. The test was at fault (section 4).
