@@ -323,6 +323,11 @@ on ``check_o`` in the cycle after the decode instead: ``corrected`` or
 ``uncorrectable`` as the report would have said, the same syndrome, and the set
 and way. The maintenance engine logs it with the line address.
 
+A read whose command has ``quiet`` set makes no ``ERR_DATA_CE`` report, though
+an uncorrectable granule is still reported. The tag pipeline sets it on the
+read of a scrub repair, whose corrected error the scrub has already logged, so
+one error found by the scrub is logged once.
+
 3.4 Ports
 ---------
 

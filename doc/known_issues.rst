@@ -267,12 +267,6 @@ caches scaled in proportion.
        not used by any unit. With the row applied ``dir_dr17`` passes (no
        other existing test was run against it), and ``dir_wbb_full``, which
        fills the WBB while memory writes are held, kills it.
-   * - A scrub repair's own read of the line logs the corrected data error a
-       second time.
-     - The data array logs every corrected read that is not a scrub check,
-       so one error found by the scrub counts twice in ``ERR_STATUS[0].count``
-       and sets ``overflow``. This was found by reading the RTL. No test
-       checks the count.
    * - A scrub repair allocated while ``free_cnt - held_cnt`` is one can take
        the tracker of a PCrdGrant issued in the same cycle.
      - The ingress and the tracker table see the grant a cycle apart. The

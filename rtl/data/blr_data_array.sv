@@ -388,6 +388,8 @@ module blr_data_array
         err_d.etype    = ERR_DATA_UE;
         err_d.syndrome = '0;
       end
+      // A scrub repair's re-read finds the error that the scrub has logged
+      if (return_cmd.quiet && (err_d.etype == ERR_DATA_CE)) err_d.etype = ERR_NONE;
       err_d.valid = err_d.etype != ERR_NONE;
       err_d.set   = {return_cmd.row, bank_t'(return_index)};
       err_d.way   = return_cmd.way;

@@ -427,6 +427,7 @@ package blr_pkg;
     way_t                 way;
     logic [HOME_ID_W-1:0] id;
     logic [WBB_W-1:0]     wbb_idx;
+    logic                 quiet;
   } bank_cmd_t;
 
   // Ways of a BANK_READ_DRAIN command and the WBB entry of each. The bank

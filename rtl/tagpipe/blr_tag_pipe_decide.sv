@@ -709,6 +709,7 @@ module blr_tag_pipe_decide
     effect_o.bank_cmd.row = row_of(pass_i.set);
     effect_o.bank_cmd.way = (data_src == SRC_LLC) ? hit_way : victim_way;
     effect_o.bank_cmd.id = pass_i.id;
+    effect_o.bank_cmd.quiet = is_fix;
 
     // Snoop request and memory read
     effect_o.snp.valid = complete && need_snp;

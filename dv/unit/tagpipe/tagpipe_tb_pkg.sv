@@ -588,6 +588,7 @@ package tagpipe_tb_pkg;
         e.bank_cmd.way     = (src == SRC_LLC) ? way_t'(hit_way) : way_t'(victim);
         e.bank_cmd.id      = p.pick.id;
         e.bank_cmd.wbb_idx = (src == SRC_LLC) ? '0 : p.given_idx[0];
+        e.bank_cmd.quiet   = fx;
       end
 
       if (s_read) begin
@@ -596,6 +597,7 @@ package tagpipe_tb_pkg;
         e.bank_cmd.row     = row_of(set_t'(s));
         e.bank_cmd.way     = way_t'(s_way);
         e.bank_cmd.id      = p.pick.id;
+        e.bank_cmd.quiet   = 1'b0;
         e.bank_cmd.wbb_idx = '0;
         e.scrub.valid      = 1;
         e.scrub.addr       = addr_of(tag[s_way].tag, set_t'(s));
@@ -608,6 +610,7 @@ package tagpipe_tb_pkg;
         e.bank_cmd.row     = row_of(set_t'(s));
         e.bank_cmd.way     = way_t'(m_way);
         e.bank_cmd.id      = p.pick.id;
+        e.bank_cmd.quiet   = 1'b0;
         e.bank_cmd.wbb_idx = p.given_idx[0];
         e.wbb[0].valid     = 1;
         e.wbb[0].from_bank = 1;
@@ -622,6 +625,7 @@ package tagpipe_tb_pkg;
         e.bank_cmd.row     = row_of(set_t'(s));
         e.bank_cmd.way     = '0;
         e.bank_cmd.id      = p.pick.id;
+        e.bank_cmd.quiet   = 1'b0;
         e.bank_cmd.wbb_idx = '0;
         e.drain_ways       = d_read;
         for (int w = 0; w < WAYS; w++) begin
