@@ -362,7 +362,7 @@ module tb_data_array;
           write_loc[id]    = loc;
           wr_cmd_valid[b]  = 1'b1;
           wr_cmd[b]        = '{op: BANK_WRITE, row: loc_row(loc), way: loc_way(loc),
-                               id: HOME_ID_W'(id), wbb_idx: '0};
+                               id: HOME_ID_W'(id), wbb_idx: '0, quiet: 1'b0};
         end
       end
     end
@@ -387,14 +387,14 @@ module tb_data_array;
         loc               = written_in_bank(bank);
         pass_cmd_valid[0] = loc != '1;
         pass_cmd[0]       = '{op: BANK_READ_DBUF, row: loc_row(loc), way: loc_way(loc),
-                              id: HOME_ID_W'(pick(free_ids)), wbb_idx: '0};
+                              id: HOME_ID_W'(pick(free_ids)), wbb_idx: '0, quiet: 1'b0};
         if (!pass_cmd_valid[0]) free_ids.push_back(int'(pass_cmd[0].id));
       end
       if (free_wbb.size() > 0 && $urandom_range(9) < 6) begin
         loc               = written_in_bank(bank);
         pass_cmd_valid[1] = loc != '1;
         pass_cmd[1]       = '{op: BANK_READ_WBB, row: loc_row(loc), way: loc_way(loc),
-                              id: '0, wbb_idx: WBB_W'(pick(free_wbb))};
+                              id: '0, wbb_idx: WBB_W'(pick(free_wbb)), quiet: 1'b0};
         if (!pass_cmd_valid[1]) free_wbb.push_back(int'(pass_cmd[1].wbb_idx));
       end
     end
