@@ -41,7 +41,7 @@ Microarchitecture. The findings are listed below.
      - The pass reserves a memory read (checking the WBB) and the fill is
        merged under the inverse byte enables.
      - ``dir_write_unique`` (pass); partial writes in the ``top_random*``
-       tests (listed as failing)
+       tests (pass)
    * - DR-3
      - An AXI read error on a fill leaves the new tag valid over the victim's
        old data, so a later hit returns another line's data without poison.
@@ -55,7 +55,7 @@ Microarchitecture. The findings are listed below.
      - High
      - The link front (inbound queues, credit returns, outbound credit
        counters) is always on.
-     - None yet: retention is not built
+     - ``pwr_retention``, ``dir_pmu`` (pass)
    * - DR-5
      - A reset of the slice alone in mid-traffic leaves the mesh with extra
        credits, reuses a live AXI ID for a new read, and empties the SF while
@@ -64,7 +64,7 @@ Microarchitecture. The findings are listed below.
      - The mesh stop and the memory subordinate must be reset with the slice.
        AXI responses with no outstanding ID are dropped and logged. See also
        SR-4.
-     - ``dir_reset`` (listed as failing)
+     - ``dir_reset`` (pass)
    * - DR-6
      - One pass picks line Y's LLC way as its victim and Y as its SF victim.
        The BI's dirty data and the fill both write that way, and one is lost.
@@ -86,14 +86,14 @@ Microarchitecture. The findings are listed below.
      - Medium
      - None in the design, because the data is no longer held. The error is
        logged as fatal data loss with its address and raises the interrupt.
-     - ``dir_errors`` (listed as failing)
+     - ``dir_errors`` (pass)
    * - DR-9
      - A drain pass that needs eight WBB entries at once starves under
        write-heavy traffic, and the PMU request is never answered.
      - Medium
      - A drain pass evicts as many lines as WBB entries are free (at least one)
        and revisits the set. The WBB serves drain and other passes in turn.
-     - None yet: way drain is not built
+     - ``tagpipe_drain``, ``pwr_drain``, ``make drain-full`` (pass)
    * - DR-10
      - Clusters that send an Evict for every clean eviction double the REQ
        flits and passes per line, capping hits near 0.5 per cycle.
@@ -109,7 +109,7 @@ Microarchitecture. The findings are listed below.
      - The set index is a[16:6] XOR a[27:17].
      - ``top_hit_rate`` and ``top_hit_rate_hash1`` report bank balance of
        0.86 to 0.97 with two hashes (``make test``); ``top_random_hash1``
-       (listed as failing)
+       (pass)
    * - DR-12
      - Under backlog, normal requests hold all 92 general trackers and BIs are
        left with 4, so misses fall to about 0.13 per cycle. With Retry
@@ -225,7 +225,7 @@ below.
        specification requires every requester to be reset with its L2
        invalidated, and the mesh stop and the memory subordinate to be reset
        with the slice.
-     - ``dir_reset`` (listed as failing)
+     - ``dir_reset`` (pass)
    * - SR-5
      - Scrub overwriting a newer write. The scrub reads a line with a
        correctable error, a write to the line completes, and the scrub then
@@ -233,4 +233,5 @@ below.
      - High
      - A correctable error found by the scrub is repaired by a transaction in
        the line's hazard chain that re-reads, corrects and writes.
-     - None yet: patrol scrub is not built
+     - ``maint_scrub``, ``scrub_random``, ``tracker_repair``,
+       ``tagpipe_scrub_fix`` (pass)

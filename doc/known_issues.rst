@@ -294,17 +294,15 @@ caches scaled in proportion.
    * - The maintenance engine's unit tests leave some inputs out.
      - No line is allocated during operations 1 to 4 or the flush,
        ``init_req_i`` is not pulsed during a sweep, the patrol scrub is off,
-       and no command is sent while a flush is requested and done. Bolster-LLC
-       Tag Pipeline and Partitions, section 9.3, drops a command only while a
-       drain or flush is requested and not done, but ``blr_maint`` drops
-       every command while ``flush_req_i`` is high. Found by reading, not
+       and no command is sent while a flush is requested and done.
+   * - A ``MAINT_CMD`` written during the flush for OFF is dropped.
+     - ``blr_maint`` drops every command while ``flush_req_i`` is high
+       (Bolster-LLC Tag Pipeline and Partitions, section 9.3), and the
+       register block holds a command only while the core clock is stopped.
+       Bolster-LLC Slice Interface Specification, section 9.1, holds a
+       command written while the slice is entering OFF, so such a command
+       should run after the initialization sweep. Found by reading, not
        tested.
-   * - The sweep's ``init_done_o`` rises seven cycles after its last pick is
-       taken.
-     - Bolster-LLC Memory Port and Maintenance Engine, section 7, gives six
-       cycles. The figure was measured by ``maint_unit_ops_sweep`` (``make
-       test``), which checks no exact latency. The same document still
-       describes the operations as not built.
    * - The maintenance engine's mutant rows come from the job start and end
        only.
      - The set walk and the pick output were left out of the draw because

@@ -43,7 +43,8 @@ write trackers, not the WBB entries, therefore limit the writes in flight, and a
 can be used.
 
 The maintenance engine (``blr_maint``) runs the array initialization sweep after
-reset. Its other operations are not built yet (section 8).
+reset (section 7). Its operations, the patrol scrub, the way drain and the flush for
+OFF are described with its ports in Bolster-LLC Tag Pipeline and Partitions, section 9.
 
 1.1 Clock gate
 --------------
@@ -205,43 +206,6 @@ Interface Specification, section 2.3, and are not repeated here.
      - 1
      - Enable of the port's clock gate (section 1.1).
 
-2.2 Maintenance engine
-----------------------
-
-The ports of ``blr_maint`` are listed below.
-
-.. list-table:: blr_maint ports
-   :header-rows: 1
-   :widths: 24 6 24 46
-
-   * - Port
-     - Dir
-     - Type
-     - Meaning
-   * - ``maint_pick_valid_o`` / ``maint_pick_ready_i``
-     - out / in
-     - valid/ready
-     - Maintenance pass request to the pick arbiter in the tracker table.
-   * - ``maint_pick_o``
-     - out
-     - ``pick_t``
-     - The pass: kind ``PASS_INIT``, home ID 112 (owned by no tracker or BI entry),
-       opcode ``REQ_READ_SHARED``, and a line address whose ``set_of()`` is the set
-       being initialized.
-   * - ``init_done_o``
-     - out
-     - 1
-     - Sweep finished (flop). Held until the next reset.
-   * - ``maint_start_i``, ``maint_op_i``, ``maint_part_i``, ``maint_addr_i``,
-       ``maint_set_i``, ``maint_way_i``
-     - in
-     - from ``MAINT_CMD``, ``MAINT_ADDR_LO`` and ``MAINT_ADDR_HI``
-     - Software operation. Ignored (section 8).
-   * - ``maint_busy_o``, ``maint_done_o``
-     - out
-     - 1
-     - Always 0 (section 8).
-
 3 Write-back buffer
 ===================
 
@@ -398,22 +362,17 @@ below.
 
 After reset the maintenance engine requests one ``PASS_INIT`` pass per set, from set 0
 to set ``SETS`` - 1, one per cycle while the pick arbiter accepts. The line address of
-each pass has a zero tag, so ``set_of()`` returns the set. Six cycles after the last
-pick is accepted, which is the first cycle after that pass leaves P5, ``init_done_o``
+each pass has a zero tag, so ``set_of()`` returns the set. Seven cycles after the last
+pick is accepted (``maint_unit_ops_sweep``), after that pass has left P5, ``init_done_o``
 rises and stays high until the next reset. The memory port keeps every AXI valid low
 until then.
 
-8 Operations not built
-======================
-
-Clean and invalidate by address, by set and way and by partition, the patrol scrub,
-the way drain and the full flush are not built. The ``MAINT_*`` register inputs are in
-the port list, a command has no effect, and ``maint_busy_o`` and ``maint_done_o`` stay
-low.
-
-9 Verification status
+8 Verification status
 =====================
 
 Both units pass Verilator ``-Wall`` lint and slang at 2,048 and 256 sets, and the
-Yosys elaboration check at both sizes. No testbench of their own is committed, and no
-committed test runs them yet.
+Yosys elaboration check at both sizes. The memory port has no testbench of its own and
+is tested through the slice by the four-slice tests (``make test``), ``dir_dr17`` and
+``dir_wbb_full`` among them. The maintenance engine has two unit testbenches in
+``dv/unit/maint`` (Bolster-LLC Slice Verification, section 3.2, and Bolster-LLC Tag
+Pipeline and Partitions, section 9.5).

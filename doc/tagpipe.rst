@@ -742,8 +742,8 @@ active-low asynchronous reset ``rst_ni``.
 --------
 
 The jobs are listed below in priority order. A job starts only when none runs. A
-software command that arrives while a job runs, or while a drain or flush is requested
-and not done, is dropped.
+software command that arrives while a job runs, while the flush for OFF is requested,
+or while a drain is requested and not done, is dropped.
 
 .. list-table:: Jobs
    :header-rows: 1

@@ -181,7 +181,8 @@ for 20 cycles) and at the end of each test. They are listed below.
        that some mask it had since reset allowed.
    * - Gated ways
      - In WAYS_REDUCED, no valid line sits in a group of ``PWR_CFG[3:0]``.
-       This cannot fire yet, because the state is not built.
+       The partition tests do not enter WAYS_REDUCED, so in them it does
+       not apply.
    * - SnpStash
      - One SnpStash per StashWrite, to its target, after its WriteData, when
        ``CTRL.stash_en`` is set and the target is a cluster, and none
