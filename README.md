@@ -33,7 +33,8 @@ clock.
          |  Data array, 4 banks    |<-------->|  Data buffer, 112 lines       |
          |  SECDED (72,64), poison |          |  fill by source priority      |
          +-------------------------+          +-------------------------------+
-   Registers (APB4), power controller (PMU), maintenance engine (sweep, flush)
+   Registers (APB4), power controller (PMU), maintenance engine (sweep, operations,
+   patrol scrub, way drain, flush)
 ```
 
 ## Features
@@ -103,12 +104,13 @@ otherwise.
 | Check | Result | Target that ran it |
 | --- | --- | --- |
 | Lint and elaboration at 2,048 and 256 sets | clean | `make lint`, `make elab` |
-| Common library, tracker table, tag pipeline, power controller and maintenance engine unit tests | pass | `make test` |
+| Common library, tracker table, tag pipeline, data array, power controller and maintenance engine unit tests | pass | `make test` |
 | Top-level directed flows (every request type, Retry, errors, APB map, reset, DR-1, DR-3, DR-6, DR-15, DR-16, DR-17, SR-3), full size | pass | `make test` |
 | `top_smoke` (full size) and nine random tests with backpressure (40 % mesh stalls in one), Evict notices, errors, reset and a second hash, every request type, Retry, BI, WBB forwarding and AXI error counted nonzero | pass | `make test` |
 | Partition and stash tests with the quota and stash scoreboards, mask and quota changes under traffic | pass | `make test` |
-| Power transitions, RETENTION, OFF abort, way gating with drain, PMU random sequences, maintenance operations (`top_maint_bringup`), ECC injection | pass | `make test` |
+| Power transitions, RETENTION, OFF abort, way gating with drain, PMU random sequences, maintenance operations (`top_maint_bringup`, `maint_ops`), a maintenance command held through RETENTION and OFF (`pwr_maint_held`), ECC injection, WBB full with memory writes held (`dir_wbb_full`) | pass | `make test` |
 | Patrol scrub: a flipped data bit found, logged and repaired, then writes racing the scrub (256 sets) | pass; seeds 2 to 4 also pass when run by hand | `make test` (`maint_scrub`) |
+| Scrub at the top level: a double-bit error logged and kept poisoned, tag and SF single-bit errors corrected, the walk order, random traffic with injected flips, gated ways with the scrub on | pass | `make test` (`scrub_ue`, `scrub_tag_sf`, `scrub_walk`, `scrub_random`, `scrub_gated`) |
 | Scrub walk unit tests: every line read once per lap, job passes and scrub sharing the pick, pick blocked, scrub off | pass | `make test` (`maint_unit_scrub_*`) |
 | One line every `SCRUB_INTVL` cycles with nothing else in the way, interval 40 | 40 cycles pick to pick, met in the unit testbench | `make test` (`maint_unit_scrub_rate`) |
 | Read hits per cycle per slice, target 0.85 | 0.984, met | `make test` (`top_hit_rate`) |
@@ -119,7 +121,7 @@ otherwise.
 | Data-bank clock enables off at 20 % load, target 0.70 | 0.80 or more, met | `make test` (`pwr_bank_idle`) |
 | Gated ways see zero enables with 8 ways gated | 0, met | `make test` (`pwr_gated`) |
 | Snoop-engine and memory-port clock gates off at 20 % load (figures) | 0.30 to 0.33 and 0.42 to 0.49 of core cycles | `make test` (`pwr_bank_idle`) |
-| Drain of 8 dirty ways, 256-set form: 2,048 lines within 6,000 cycles, hits at half their unloaded rate | 4,538 cycles, ratio 0.508, met; full size not run | `make test` (`pwr_drain`) |
+| Drain of 8 dirty ways, 256-set form: 2,048 lines within 6,000 cycles, hits at half their unloaded rate | 4,559 cycles, ratio 0.518, met | `make test` (`pwr_drain`) |
 | Drain of 8 dirty ways at full size (the target measurement): 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | 36,179 cycles, 48 writes in flight, ratio 0.502, met; 36,272 cycles and 0.516 with the multi-line drain pass | `make drain-full` (`pwr_drain`, 2,048 sets) |
 | Protocol and pipeline models, every old rule failing on its own property | pass (not rerun on this release) | `make model` |
 | 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | missed after two attempts: WNS -240 ps, TNS -4,169 ps, 40 endpoints, all from the DAT-in skid buffer into the data buffer (first run: -706 ps, 1,516 endpoints) | `make synth` |
