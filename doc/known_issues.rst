@@ -80,11 +80,13 @@ caches scaled in proportion.
        ``make pnr`` does not exist.
    * - CI within ten minutes
      - Missed: a full ``.ci/run`` on a clean clone with a cold compiler cache
-       took 1,428 s on 8 cores (lint 59 s, elab 48 s, test 705 s, mutants
-       616 s). Each four-slice model takes about 2.4 CPU minutes to verilate
-       and 14.7 to compile at -O1, and the mutant rows of the top-level units
-       each rebuild one. Verilator emits the slice's logic once per slice
-       instance, and those four copies are 121 MB of the 175 MB of C++.
+       took 1,787 s on 8 cores (lint 67 s, elab 57 s, test 749 s, mutants
+       914 s). Each four-slice model takes about 2.4 CPU minutes to verilate
+       and 14.7 to compile at -O1, and each mutant row whose catching test
+       runs on the four-slice testbench rebuilds one (eight rows: M04, M08,
+       M20, M21, M24, M25, M30 and M31). Verilator emits
+       the slice's logic once per slice instance, and those four copies are
+       121 MB of the 175 MB of C++.
 
 3 Features not built
 ====================
