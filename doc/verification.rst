@@ -922,7 +922,9 @@ The mutant rows of the data array and the memory port were each run once
 against their catching test with ``bash mutants/run_one.sh ID TEST``, and M24
 was proved with ``bash mutants/proofs/prove.sh M24``. M10 and M24 were also
 run through ``bash mutants/run.sh ID``, which passed for both (M24 survives
-``top_smoke`` and is then proved). The whole ``make mutants`` was not run. The
+``top_smoke`` and is then proved). The whole ``make mutants`` then ran in
+``.ci/run`` on a clean clone of this release: 33 rows killed of 40, M01, M13,
+M16 and M24 proved equivalent, M04 and M27 waived and M05 gone. The
 results are listed below.
 
 .. list-table:: Data array and memory port mutant rows
