@@ -49,10 +49,11 @@ caches scaled in proportion.
    * - Drain of 16,384 dirty lines within 48,000 cycles at full size, at
        most 48 writes in flight, hits to the other ways at half their
        unloaded rate
-     - Met at full size, the hit rate with little margin. With one line per
-       drain pass the run gave 36,179 cycles, 48 writes in flight at most and
-       hits at 0.502 of their unloaded rate. With the multi-line drain pass
-       (Bolster-LLC Tag Pipeline and Partitions, section 3.4) it gave 36,272 cycles, 48 writes and 0.516. Both come from
+     - Met at full size, the hit rate with little margin. This release
+       gives 36,272 cycles, 48 writes in flight at most and hits at 0.516 of
+       their unloaded rate, with the multi-line drain pass (Bolster-LLC Tag
+       Pipeline and Partitions, section 3.4). The earlier RTL with one line
+       per drain pass gave 36,179 cycles, 48 writes and 0.502. Both come from
        ``pwr_drain`` on the 2,048-set build (``make drain-full``, seed 1),
        which is the target measurement. The drain time did not change
        because the memory port sets it: 48 writes in flight against the
