@@ -239,8 +239,12 @@ caches scaled in proportion.
        counted.
    * - The enables of the snoop-engine and memory-port clock gates were
        checked against the units' flops by reading the RTL, not by a proof.
-     - The gate assertions check the conditions that the enables list. A flop
-       left out of an enable would show only as a test failure.
+     - Each enable is the OR of the conditions it lists, so no assertion
+       checks those conditions against the enable; only ``GateOnForChannel``
+       (a valid AR, AW or W keeps the memory port's gate on) and
+       ``core_clock_off_units_quiet`` check the gates from outside. A flop
+       left out of an enable would show only as a test failure. The snoop
+       engine's gate has no assertion of its own.
    * - The snoop engine's clock gate stays on while a snoop is outstanding.
      - None of its flops changes until an answer arrives, and the answer's
        valid opens the gate by itself, so these cycles are spent for nothing.

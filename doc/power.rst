@@ -356,15 +356,8 @@ window and while gated (Bolster-LLC Common Block Library, section 2.3).
    * - ``a_stage_clock_p2`` to ``a_stage_clock_p5``
      - Tag pipeline: a stage that holds a pass had its gate open when the
        pass entered it
-   * - ``GateOnForRequest``, ``GateOnForResponse``, ``GateOnWhileHeld``,
-       ``GateOnForOutput``
-     - Snoop engine: the gate is on for a request or answer arriving, a
-       queued request, an outstanding snoop, a registered answer and an output
-       pulse
-   * - ``GateOnForRequest``, ``GateOnForResponse``, ``GateOnWhileHeld``,
-       ``GateOnForChannel``
-     - Memory port: the gate is on for a request or AXI response arriving,
-       any module's held work or pulse, and a valid AR, AW or W
+   * - ``GateOnForChannel``
+     - Memory port: the gate is on while AR, AW or W is valid
    * - ``ReadDataOutstanding``, ``WriteResponseOutstanding``
      - Memory port: an R or B beat arrives only while a read slot or write
        tracker is in use
@@ -409,12 +402,7 @@ assertions listed below, in every simulation with assertions on.
      - ``ClockOnForAccess``
      - ``blr_data_bank`` (bank gate)
    * -
-     - ``GateOnWhileHeld``, ``GateOnForRequest``, ``GateOnForResponse``,
-       ``GateOnForOutput``
-     - ``blr_snoop_engine``
-   * -
-     - ``GateOnWhileHeld``, ``GateOnForRequest``, ``GateOnForResponse``,
-       ``GateOnForChannel``
+     - ``GateOnForChannel``
      - ``blr_mem_port``
 
 5 Verification

@@ -139,10 +139,6 @@ module blr_snoop_engine
   /* verilator lint_off SYNCASYNCNET */
   `BLR_ASSERT(DoneKnown, !$isunknown(snp_done_o.valid))
   `BLR_ASSERT(FlitFromThisNode, snp_valid_o |-> snp_flit_o.src_id == node_id_i)
-  `BLR_ASSERT(GateOnForRequest, request_in |-> busy_o)
-  `BLR_ASSERT(GateOnForResponse, response_in |-> busy_o)
-  `BLR_ASSERT(GateOnWhileHeld, issue_held || collect_held |-> busy_o)
-  `BLR_ASSERT(GateOnForOutput, output_held |-> busy_o)
   `BLR_COVER(GateOff, !busy_o)
   /* verilator lint_on SYNCASYNCNET */
 
