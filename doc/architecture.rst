@@ -101,12 +101,13 @@ Stage   Work
 P0      Pick one ready tracker, BI or engine operation, round robin by class,
         skipping the bank that the pass in P4 writes next cycle. Early wake of
         the data bank.
-P1      Tag and SF read address to the bank. Same-set check against P2 to P5.
+P1      Tag and SF read address to the bank. Same-set check against P2.
         Busy-way CAM search starts. WBB and write-tracker match starts.
 P2      Read data captured. Busy-way mask, WBB and write-tracker match captured.
         Tracker payload available.
-P3      SECDED check and correction of 16 tag and 16 SF ways, tag compare, LLC
-        hit way, SF hit.
+P3      SECDED check and correction of 16 tag and 16 SF ways, or the rows
+        forwarded from a pass ahead on the same set, tag compare, LLC hit way,
+        SF hit.
 P4      Decision: hit or miss, grant, snoops, LLC victim, SF victim, quota check,
         reservation of every resource, or replay.
 P5      Full-row write of tag and SF, data-bank commands, snoop and memory
@@ -114,8 +115,14 @@ P5      Full-row write of tag and SF, data-bank commands, snoop and memory
 ======  ==========================================================================
 
 A pass that finds a resource short is replayed with no side effect, and its
-tracker sleeps until that resource frees. A younger pass whose set matches an
-older pass in P2 to P5 is killed in P1 and replayed at once.
+tracker sleeps until that resource frees. A pass may follow a pass on the same
+set two or three cycles later. It then takes, on entering P3, the tag and SF rows
+that the pass ahead wrote and the ways that it reserved, and it is replayed when its
+own line is one that the pass ahead removed from the LLC or from the SF. A pass one
+cycle behind on the same set is killed in P1 and replayed at once, and the pick
+skips a tracker whose set equals that of the pick one cycle before. Four cycles
+apart cannot occur, because the pick skips the bank that P4 writes next cycle
+(Bolster-LLC Tag Pipeline and Partitions, section 1.1).
 
 4 Storage
 =========
@@ -198,7 +205,11 @@ stated in Bolster-LLC Slice Interface Specification.
    resident in the LLC, the BI reserves Y's way for dirty data and that way is
    removed from the same pass's LLC victim candidates. Otherwise its dirty data
    goes to a reserved WBB entry.
-5. Two passes on one set never overlap between P1 and P5.
+5. A pass on a set never decides on a row older than the last completed pass
+   on that set. Passes on one set are at least two cycles apart in the pipeline.
+   A pass two or three cycles behind another on its set takes the other's
+   written rows and reserved ways in P3, and replays when its line is one that
+   the other removed from the LLC or the SF.
 6. Data-bank queues are in order. A tracker retires only after its data
    writes have been performed and its CompAck (if any) has arrived, so a read
    queued by a later pass sees them.
@@ -334,6 +345,13 @@ The slice follows Bolster-LLC Slice Architecture with the changes below.
    * - A reset of the slice requires every requester to be reset with its L2
        invalidated, besides the mesh stop and the memory subordinate (SR-4).
      - The SF is lost in the reset, so L2 lines would no longer be snooped.
+   * - Passes on one set may be two or three cycles apart, with the rows and
+       reserved ways of the pass ahead forwarded into P3, instead of never
+       overlapping between P1 and P5. The pick skips a tracker of the set
+       picked in the cycle before.
+     - With one pass per set every five cycles, sixteen streams that advance
+       over the same sets spent half the picks on replays and streaming misses
+       stayed at 0.45 lines per cycle against 0.5.
    * - A scrub repair of a correctable data error is a transaction in the
        line's chain that re-reads, corrects and writes (SR-5).
      - A repair outside the chain could overwrite a newer write with the older

@@ -24,14 +24,14 @@ The stages are listed below.
      - Pick in the tracker table, which skips the bank named by ``block_bank_o``.
    * - P1
      - Row read address to the bank of the pick. Same-set check against the live
-       passes in P2 to P5. Busy-way CAM set and memory-port match address presented.
+       pass in P2. Busy-way CAM set and memory-port match address presented.
    * - P2
      - Payload, busy-way mask and memory-port match registered. The RAM wrapper captures
        the rows at the end of P2.
    * - P3
-     - SECDED check and correction of 16 tag and 16 SF ways, tag compare, hit way, SF
-       hit, the partition's own-line vector, and the SF slot (first invalid way, else the
-       SRRIP victim).
+     - SECDED check and correction of 16 tag and 16 SF ways, or the rows forwarded from
+       a pass ahead on the same set, tag compare, hit way, SF hit, the partition's
+       own-line vector, and the SF slot (first invalid way, else the SRRIP victim).
    * - P4
      - Decision: snoops, grant, new SF entry, SF victim and BI, LLC victim, data source
        and destination, resource reservation or replay, new rows.
@@ -39,6 +39,59 @@ The stages are listed below.
      - Row writes, bank read command, snoop request, memory read or WBB forward, WBB
        reservations, BI creation, pass result, occupancy deltas, events and error
        reports. Every output of P5 comes from the P5 flops.
+
+1.1 Same-set passes
+-------------------
+
+Passes on one set may follow each other two or three cycles apart. A pass B whose
+set equals that of the pass in P2 when B is in P1 (one cycle behind) is killed in P1
+and replayed. A pass four cycles behind cannot occur, because the pick skips the
+bank written next cycle by the pass in P4. A pass five or more cycles behind reads
+the row that the pass ahead has written. The tracker table's pick skips a candidate
+whose set equals the set of the pick now in P1, so a kill in P1 is rare.
+
+For a pass B two or three cycles behind a pass A on the same set, the row that B reads
+in P1 is the row that A read, without A's changes. B therefore takes A's results
+when it enters P3, as listed below. A is then in P5 (two cycles ahead) or has just
+left it (three cycles ahead), and the pipeline keeps the P5 rows and reservations of
+the last completed pass for one more cycle for this purpose. Only a pass that
+completes (not replayed, not killed) forwards anything, and at most one pass can be
+two or three cycles ahead of B on its set.
+
+.. list-table:: Forwarding from the pass ahead on the same set
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Rule
+   * - Tag row
+     - When A wrote the tag row, B uses A's written entries (valid, dirty, PartID,
+       RRPV, tag) in place of its decoded row, with no error. Otherwise B decodes
+       the row it read.
+   * - SF row
+     - Likewise for the SF row, separately from the tag row.
+   * - Reserved ways
+     - The ways that A reserved (the hit or allocated way reported with
+       ``way_rsv``, and the LLC way that A's BI reserved with ``to_llc``) are added
+       to B's busy-way mask, which was captured before the reservation reached the
+       busy-way CAM.
+   * - Lines removed by A
+     - When B is a request pass (``PASS_REQ``) and its line is a line that A
+       removed from the LLC row (a victim, or a line that a maintenance or drain
+       pass invalidated) or whose SF entry A freed with a BI, B is replayed with
+       ``RES_SET_BUSY``. The memory-port match and the hazard chain that B saw do
+       not yet show that line's WBB entry or BI.
+   * - Partition counters, resource offers
+     - Nothing is forwarded. The quota slack and the offers already count every
+       pass up to the one in P5.
+
+An ECC error that A corrected is therefore neither reported again nor corrected again
+by B. An error in an array that A did not write is found and reported by B as it
+would be without A. A maintenance, drain or scrub pass that follows a request on the
+same set sees the request's new line and its reserved way, so it leaves that way for a
+later revisit. A BI that A creates for B's line is placed at the head of the line's
+chain while B's pass is in flight (its pass is not done), and B replays by the last
+rule above, so B runs after the BI as the ordering rules require.
 
 The partition unit (``blr_partition``) keeps 32 occupancy counters updated from the P5
 deltas, compares them with the quota registers, and counts memory reads and writes per
@@ -486,8 +539,10 @@ The first failing cause in the order below sets ``wake_res``.
 
    * - Cause
      - ``wake_res``
-   * - Same set in P2 to P5 at P1, or the hit way must be reserved and is busy (a
-       hit that writes, or a scrub repair that hits)
+   * - Same set in P2 at P1, the pass's line was removed by the completed pass
+       two or three cycles ahead on the same set (section 1.1), or the hit way
+       must be reserved and is busy (a hit that writes, or a scrub repair that
+       hits)
      - ``RES_SET_BUSY``
    * - Pass kind not defined (5 to 7)
      - ``RES_NONE``

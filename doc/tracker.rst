@@ -314,8 +314,9 @@ changes in four ways, and all four may happen in one cycle.
 
 A BI placed ahead of a head that the arbiter picks in the same cycle would leave two
 active transactions, so that pick is dropped (``pick_o`` stays invalid in the next
-cycle) and the tracker is picked again when it is the head. Passes already between P1
-and P4 on the BI's set are killed by the pipeline's same-set check and replay.
+cycle) and the tracker is picked again when it is the head. A pass of line Y already
+between P1 and P4 is replayed by the pipeline, which compares its line with the SF
+victim of the pass ahead (Bolster-LLC Tag Pipeline and Partitions, section 1.1).
 
 5 Back-Invalidation and Retry
 =============================
@@ -363,7 +364,9 @@ pulse may fall between the P4 decision and P5.
 The pick takes one pass per cycle, round robin over three classes: eviction (WriteBack
 and Evict trackers), normal (every other tracker, including stash-clear passes) and
 maintenance. Within a class a round-robin arbiter chooses among ready trackers whose
-bank is not in ``block_bank_i``. The maintenance request is skipped likewise and is
+bank is not in ``block_bank_i`` and whose set differs from the set of the pick made in
+the cycle before (the pass now in P1), which the pipeline would kill. The maintenance
+request is skipped likewise and is
 never accepted in reset or in the first cycle after it. Maintenance picks must carry
 an ID of 112 or more, because results for tracker IDs are taken as tracker results.
 
