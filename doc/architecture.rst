@@ -117,8 +117,9 @@ P5      Full-row write of tag and SF, data-bank commands, snoop and memory
 A pass that finds a resource short is replayed with no side effect, and its
 tracker sleeps until that resource frees. A pass may follow a pass on the same
 set two or three cycles later. It then takes, on entering P3, the tag and SF rows
-that the pass ahead wrote and the ways that it reserved, and it is replayed when its
-own line is one that the pass ahead removed from the LLC or from the SF. A pass one
+that the pass ahead wrote and the ways that it reserved. A request or stash-clear
+pass is replayed when its own line is one that the pass ahead removed from the LLC
+or from the SF. A pass one
 cycle behind on the same set is killed in P1 and replayed at once, and the pick
 skips a tracker whose set equals that of the pick one cycle before. Four cycles
 apart cannot occur, because the pick skips the bank that P4 writes next cycle
@@ -208,8 +209,8 @@ stated in Bolster-LLC Slice Interface Specification.
 5. A pass on a set never decides on a row older than the last completed pass
    on that set. Passes on one set are at least two cycles apart in the pipeline.
    A pass two or three cycles behind another on its set takes the other's
-   written rows and reserved ways in P3, and replays when its line is one that
-   the other removed from the LLC or the SF.
+   written rows and reserved ways in P3. A request or stash-clear pass replays
+   when its line is one that the other removed from the LLC or the SF.
 6. Data-bank queues are in order. A tracker retires only after its data
    writes have been performed and its CompAck (if any) has arrived, so a read
    queued by a later pass sees them.
@@ -351,7 +352,8 @@ The slice follows Bolster-LLC Slice Architecture with the changes below.
        picked in the cycle before.
      - With one pass per set every five cycles, sixteen streams that advance
        over the same sets spent half the picks on replays and streaming misses
-       stayed at 0.45 lines per cycle against 0.5.
+       stayed at 0.45 lines per cycle against 0.5 (``top_miss_rate``, ``make
+       test``).
    * - A scrub repair of a correctable data error is a transaction in the
        line's chain that re-reads, corrects and writes (SR-5).
      - A repair outside the chain could overwrite a newer write with the older

@@ -235,3 +235,165 @@ below.
        the line's hazard chain that re-reads, corrects and writes.
      - ``maint_scrub``, ``scrub_random``, ``tracker_repair``,
        ``tagpipe_scrub_fix`` (pass)
+
+3 Same-set pass review
+======================
+
+Before its RTL, the change that lets passes on one set follow two or three
+cycles apart was reviewed by working the cases below through Bolster-LLC
+requirements, the specification and the written change, cycle by cycle. Only
+the documents were read. No RTL, testbench or model was read or run, and none
+of the tests named below has been written yet. In every case pass A is picked
+in cycle 0, so it writes its rows and makes its reservations in cycle 5, and
+pass B on the same set is picked in cycle 2 (P3 in cycle 5, taking A's P5) or
+cycle 3 (P3 in cycle 6, taking the copy held for one more cycle). The
+findings, and the cases found sound, are listed below.
+
+.. list-table:: Same-set pass review findings
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - SS-1
+     - A StashWrite of Y whose target declined has its stash-clear pass B
+       picked in cycle 2 or 3 behind a miss A whose SF victim is Y (or a full
+       flush pass that frees Y's entry). In cycle 5 A creates the BI, which
+       goes ahead of the StashWrite because its pass is in flight. B takes A's
+       SF row, is not replayed because only ``PASS_REQ`` was, and completes
+       in cycle 7 or 8. The StashWrite then retires behind the BI, which still
+       points at it, and the node chained behind it becomes active beside the
+       BI, so Y has two active transactions.
+     - High
+     - A stash-clear pass is replayed like a request when the pass two or
+       three cycles ahead removed its line, and the held copy of that pass
+       keeps the lines it removed (Bolster-LLC Tag Pipeline and Partitions,
+       section 1.1, with Bolster-LLC Tracker Table, section 4, and Bolster-LLC
+       Slice Microarchitecture, sections 3 and 5).
+     - ``tagpipe_fwd_stash_clear_bi`` (clear pass 2 and 3 behind an SF
+       eviction and a full flush pass, replay expected);
+       ``dir_stash_clear_behind_bi`` (not yet written)
+   * - SS-2
+     - The pipeline model still kills in P1 any pass whose set is held in P2
+       to P5 and reads the row in P4 (Bolster-LLC Protocol Models, section
+       3). Set 0 picked in cycles 0 and 2 kills the second pass there, so
+       ``make model`` passes without reaching one state of the new rule, and
+       with the rule put in, ``no two passes on one set between P2 and P5``
+       fails on that trace. The forwarding and the removed-line replay are not
+       model-checked, although a pipeline that reads protocol state and
+       writes it later is to be model-checked before its RTL.
+     - High
+     - The pipeline model takes the new rule (P1 kill against P2 only, pick
+       skip of the P1 set, P3 taking the rows and reserved ways of a completed
+       pass two or three cycles ahead, removed-line replay). The overlap
+       property becomes no two passes on one set in adjacent stages, the
+       stale-row assertion stays, and a new property forbids a memory read of
+       a line that is dirty in the LLC or has WBB data still to come. Old
+       variants without the way forwarding and without the replay must fail.
+       Section 1.1 of the tag pipeline document now says that the rule is not
+       model-checked.
+     - ``make model``: ``pipeline``, ``pipeline_old_no_way_forward``,
+       ``pipeline_old_no_removed_replay`` (not yet written)
+   * - SS-3
+     - Bolster-LLC Slice Interface Specification, section 13, still said that
+       two passes on one set never overlap and the younger is replayed, and
+       the scrub repair of the tag pipeline document, section 3.1, replayed
+       for the same set in flight. A testbench written from them expects a
+       replay of B picked in cycle 2, which the rule now serves.
+     - Low
+     - Both texts now state the rule: a pass one cycle behind replays, and one
+       two or three cycles behind decides on the result of the pass ahead.
+     - ``tagpipe_fwd_random`` (random traffic on eight sets with picks one,
+       two and three cycles apart on a set, not yet written)
+   * - SS-4
+     - The reason given for the change in Bolster-LLC Slice
+       Microarchitecture, section 7, quotes 0.45 lines per cycle and half the
+       picks spent on replays without naming what measured them.
+     - Low
+     - The row names ``top_miss_rate`` (``make test``), as Bolster-LLC Known
+       Issues does.
+     - ``top_miss_rate`` (listed as failing)
+   * - SS-5
+     - Case 1, two misses 2 and 3 apart. A takes way w (first invalid, else
+       its SRRIP victim V1 after aging), reserves w and, for a dirty V1, a WBB
+       entry on lane 0 with a ``BANK_READ_WBB``. B's busy mask, captured in
+       cycle 4 or 5, lacks w, so B adds A's reserved ways in P3, starts from
+       A's aged RRPVs, chooses among the other ways and ages again. B's P4
+       sees ``wbb_free_i`` net of A's entry. A request for V1 picked in cycle
+       2 or 3 replays, and one picked in cycle 5 matches V1's entry in P1 in
+       cycle 6, the first cycle the memory port holds its address.
+     - None
+     - No fault found.
+     - ``tagpipe_fwd_alloc`` (not yet written)
+   * - SS-6
+     - Case 2, hit behind the fill. A request for X is chained behind the miss
+       A that installs X and is picked only after A retires, so it reads A's
+       row from the array. A hit on Z of the same set in cycle 2 or 3 takes
+       A's row and busy way w and hits its own way. A scrub or maintenance
+       pass there sees w busy and revisits it.
+     - None
+     - No fault found.
+     - ``tagpipe_fwd_hit_fill`` (not yet written)
+   * - SS-7
+     - Case 3, ReadShared A of X1 (miss, full SF set, SF victim Y) and
+       WriteBack B of X2 in cycle 2 or 3. B takes A's SF row (X1 added, Y
+       freed) and tag row (w reserved), removes its requester from X2's entry
+       and hits or allocates outside w. With Y equal to X2 (owner
+       mid-write-back) the BI goes ahead of B in cycle 5, B replays, the BI
+       finds no data and B then writes its data.
+     - None
+     - No fault found.
+     - ``tagpipe_fwd_writeback`` (not yet written)
+   * - SS-8
+     - Case 4, request B for the SF victim Y picked in cycle 2 or 3. The BI
+       goes ahead of B in cycle 5 and B replays in cycle 7 or 8. A pick of Y's
+       head in cycle 4 is blocked by A's bank, one in cycle 5 is dropped, and
+       from cycle 6 B is no longer the head. A request for Y 2 or 3 cycles
+       ahead of A is done when the BI is made, so the BI goes behind it and
+       carries the presence that A took from it. Another line behind A sees
+       Y's way busy (``to_llc``) and Y's entry gone.
+     - None
+     - No fault found for requests. The stash-clear pass is SS-1.
+     - ``tagpipe_fwd_bi`` (not yet written); ``tracker_bi_place`` for the
+       placement (not run in this review)
+   * - SS-9
+     - Case 5, maintenance, drain and scrub passes 2 or 3 behind a request see
+       its new line and reserved way and revisit. A request 2 or 3 behind a
+       pass that invalidated its line (dirty, to the WBB on lane 0 or a drain
+       lane) replays. Picked in cycle 5, it presents its line in cycle 6, the
+       first cycle the memory port holds the entry's address (Bolster-LLC
+       Memory Port and Maintenance Engine, section 3.2), so the match finds it
+       with no cycle to spare. A request behind a scrub pass takes its row
+       only after an error correction, and its bank commands queue after the
+       check read.
+     - None
+     - No fault found.
+     - ``tagpipe_fwd_maint``, ``tagpipe_fwd_drain``, ``tagpipe_fwd_scrub``
+       (not yet written)
+   * - SS-10
+     - Case 6, A corrects a single-bit tag or SF error and rewrites the row.
+       B takes the corrected entries, reports nothing and writes no
+       correction. For a double-bit tag error A writes the way invalid and
+       clean and reports once, so the counter is one too high once. A
+       replayed A forwards nothing and B reports the error itself, and an
+       error in the array that A did not write is found by B.
+     - None
+     - No fault found.
+     - ``tagpipe_fwd_ecc`` (not yet written)
+   * - SS-11
+     - Other cases. A pass ahead replayed for a full queue or killed in P1
+       forwards nothing, and B reads the unchanged row. Two allocations of a
+       partition one line below quota 2 apart: the slack in B's P4 (cycle 6)
+       already counts A's insert, so B replaces its own line and never A's
+       reserved way. Four apart is blocked by the bank rule, and B's P1 read
+       (cycle 3 or 4) and A's P5 write use different cycles of the bank. An
+       initialization pass writes both rows whole. A reset clears the held
+       copy with the stage valids.
+     - None
+     - No fault found.
+     - ``tagpipe_fwd_replay_ahead``, ``tagpipe_fwd_quota``,
+       ``tagpipe_fwd_bank``, ``tagpipe_fwd_init``, ``tagpipe_fwd_reset``
+       (not yet written)

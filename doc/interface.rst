@@ -1441,8 +1441,9 @@ must accept both.
        stored data, and a partial write keeps the stored bytes where its byte
        enables are clear.
    * - Two passes for different lines of one set
-     - Never overlap. The younger is replayed with no side effect, so the
-       order between them is free.
+     - Decided in pick order. A pass two or three cycles behind the other
+       decides on the other's result, and one a cycle behind is replayed with
+       no side effect, so the order between them is free.
    * - Allocations competing for ways of one set
      - Ways reserved by live transactions are not candidates. With no
        candidate the request is served without allocation.

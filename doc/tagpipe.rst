@@ -53,10 +53,10 @@ whose set equals the set of the pick now in P1, so a kill in P1 is rare.
 For a pass B two or three cycles behind a pass A on the same set, the row that B reads
 in P1 is the row that A read, without A's changes. B therefore takes A's results
 when it enters P3, as listed below. A is then in P5 (two cycles ahead) or has just
-left it (three cycles ahead), and the pipeline keeps the P5 rows and reservations of
-the last completed pass for one more cycle for this purpose. Only a pass that
-completes (not replayed, not killed) forwards anything, and at most one pass can be
-two or three cycles ahead of B on its set.
+left it (three cycles ahead), and the pipeline keeps the P5 rows, reservations and
+removed lines of the last completed pass for one more cycle for this purpose. Only a
+pass that completes (not replayed, not killed) forwards anything, and at most one pass
+can be two or three cycles ahead of B on its set.
 
 .. list-table:: Forwarding from the pass ahead on the same set
    :header-rows: 1
@@ -76,11 +76,13 @@ two or three cycles ahead of B on its set.
        to B's busy-way mask, which was captured before the reservation reached the
        busy-way CAM.
    * - Lines removed by A
-     - When B is a request pass (``PASS_REQ``) and its line is a line that A
-       removed from the LLC row (a victim, or a line that a maintenance or drain
-       pass invalidated) or whose SF entry A freed with a BI, B is replayed with
-       ``RES_SET_BUSY``. The memory-port match and the hazard chain that B saw do
-       not yet show that line's WBB entry or BI.
+     - When B is a tracker pass (``PASS_REQ`` or ``PASS_STASH_CLEAR``) and its line
+       is a line that A removed from the LLC row (a victim, or a line that a
+       maintenance or drain pass invalidated) or whose SF entry A freed with a BI, B
+       is replayed with ``RES_SET_BUSY``. The memory-port match and the hazard chain
+       that B saw do not yet show that line's WBB entry or BI. A stash-clear pass is
+       replayed too, because the BI goes ahead of its StashWrite, which must not
+       retire behind it.
    * - Partition counters, resource offers
      - Nothing is forwarded. The quota slack and the offers already count every
        pass up to the one in P5.
@@ -90,8 +92,12 @@ by B. An error in an array that A did not write is found and reported by B as it
 would be without A. A maintenance, drain or scrub pass that follows a request on the
 same set sees the request's new line and its reserved way, so it leaves that way for a
 later revisit. A BI that A creates for B's line is placed at the head of the line's
-chain while B's pass is in flight (its pass is not done), and B replays by the last
-rule above, so B runs after the BI as the ordering rules require.
+chain while B's pass is in flight (its pass is not done), and B replays by the rule
+for lines removed by A, so B runs after the BI as the ordering rules require.
+
+This rule has not been model-checked. The pipeline model (Bolster-LLC Protocol
+Models, section 3) still kills a pass whose set is held in P2 to P5 and reads the row
+in P4, so it reaches none of the cases above.
 
 The partition unit (``blr_partition``) keeps 32 occupancy counters updated from the P5
 deltas, compares them with the quota registers, and counts memory reads and writes per
@@ -391,8 +397,9 @@ to ``SRC_LLC``, and the pass issues a ``BANK_READ_DBUF`` of that way. The tracke
 writes the corrected line back to the same way once the read has landed. The tag row,
 dirty bit, RRPV, PartID, SF entry, occupancy and bandwidth counters and events are left
 as they are, and no snoop, memory read or WBB entry is made. A repair whose line has
-left the LLC completes with no effect. It replays for the same set in flight, a busy
-hit way or a full bank queue like any other pass.
+left the LLC completes with no effect. Like any other pass, it replays one cycle
+behind a pass on its set, when the pass two or three cycles ahead removed its line,
+for a busy hit way and for a full bank queue.
 
 3.2 Replacement and partitions
 ------------------------------

@@ -315,8 +315,9 @@ changes in four ways, and all four may happen in one cycle.
 A BI placed ahead of a head that the arbiter picks in the same cycle would leave two
 active transactions, so that pick is dropped (``pick_o`` stays invalid in the next
 cycle) and the tracker is picked again when it is the head. A pass of line Y already
-between P1 and P4 is replayed by the pipeline, which compares its line with the SF
-victim of the pass ahead (Bolster-LLC Tag Pipeline and Partitions, section 1.1).
+in P2 or P3, a request or a stash-clear pass, is replayed by the pipeline, which
+compares its line with the SF entry that the pass ahead freed with a BI (Bolster-LLC
+Tag Pipeline and Partitions, section 1.1).
 
 5 Back-Invalidation and Retry
 =============================
