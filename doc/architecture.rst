@@ -233,7 +233,9 @@ stated in Bolster-LLC Slice Interface Specification.
     then to an owed PCrdGrant, round robin over nodes. While such a pass
     waits, no PCrdGrant is issued and no new request is admitted. A new
     request is admitted while credits are owed only when a tracker remains
-    after every owed credit has one.
+    after every owed credit has one. A new request that cannot be admitted
+    waits at the head of the REQ queue for up to ``RETRY_WAIT`` cycles before
+    it gets RetryAck.
 12. A stash target declines while it has any request outstanding for the line.
 13. A scrub repair is a transaction in the line's chain that re-reads,
     corrects and writes the line.
@@ -354,6 +356,13 @@ The slice follows Bolster-LLC Slice Architecture with the changes below.
        over the same sets spent half the picks on replays and streaming misses
        stayed at 0.45 lines per cycle against 0.5 (``top_miss_rate``, ``make
        test``).
+   * - A new request that finds no tracker of its class waits at the head of
+       the REQ queue for up to ``RETRY_WAIT`` (32) cycles before it gets
+       RetryAck, instead of getting it at once.
+     - With the same-set forwarding in place, ``top_miss_rate`` (``make test``)
+       measured 0.481 lines per cycle. Every request was retried once, credits
+       were owed in every cycle and about 15 trackers were held idle for
+       resends, so the tracker table's admission limited the rate.
    * - A scrub repair of a correctable data error is a transaction in the
        line's chain that re-reads, corrects and writes (SR-5).
      - A repair outside the chain could overwrite a newer write with the older

@@ -184,6 +184,16 @@ for, so a retried node is not overtaken by new requests. A new request that find
 tracker beyond every claim is still admitted while credits are owed, which keeps a
 short burst of Retry from turning into a steady stream of RetryAck and resends.
 
+A new request that fails its test is not answered at once. It stays at the head and
+is tested again in every cycle, and it gets RetryAck only after it has failed in
+``RETRY_WAIT`` (32) consecutive cycles. While ``trk_wait_i`` is high it gets RetryAck
+at once. Trackers freed meanwhile still go to owed credits first, so the head is
+admitted only once every owed credit has been granted. Under a sustained overload
+the queue then fills, inbound REQ credits stop, and requests wait in the mesh
+instead of holding a tracker idle for each resend. A request behind the head waits
+at most ``RETRY_WAIT`` cycles longer than it would otherwise, so the eviction class
+still progresses.
+
 A PCrdGrant is issued for an owed (node, class) pair whose class test passes. The pairs
 are served round robin over all 64 nodes and both classes. The grant moves the owed
 credit to a granted credit for that pair and increments ``held_cnt_o``.

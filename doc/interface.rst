@@ -650,8 +650,13 @@ Requests fall in two classes: eviction (WriteBack, Evict) and normal (all
 others). A request with ``allow_retry`` set is accepted when a tracker of its
 class is free. Four of the 96 trackers serve only the eviction class and BI
 overflow, so a normal request needs more than four free trackers that are not
-held for a resend, and an eviction request needs one. Otherwise the home
-answers RetryAck and counts one owed credit for that node and class.
+held for a resend, and an eviction request needs one. A request that finds
+none is held in the REQ queue and tried again in every cycle for up to
+``RETRY_WAIT`` (32) cycles, during which no credit is returned for it. If no
+tracker of its class has become free by then, or at once while a pass waits for
+a BI tracker, the home answers RetryAck and counts one owed credit for that node
+and class. The order of requests from one node is kept, because they leave the
+REQ queue in order.
 
 When a tracker frees, it goes first to a pass that waits for a tracker to hold
 a BI, then to an owed credit (round robin over nodes), and is held for the
