@@ -55,6 +55,82 @@ package blr_tag_pipe_pkg;
     logic [WAYS-1:0][PART_W-1:0] occ_dec_part;
   } held_t;
 
+  // Request side of the P4 decision
+  typedef struct packed {
+    logic                is_req;
+    logic                is_init;
+    logic                is_maint;
+    logic                is_scrub;
+    logic                is_later;
+    logic                is_fix;
+    logic                read;
+    logic                comp_only;
+    logic                write_line;
+    logic                wb_data;
+    logic                stash;
+    logic                uses_data;
+    logic                need_fill;
+    logic                line_dirty;
+    logic                unique_holder;
+    snp_op_e             snp_op;
+    logic [CLUSTERS-1:0] snp_targets;
+    line_state_e         grant;
+    logic                sf_hit;
+    logic                sf_line_write;
+    sf_entry_t           sf_new;
+    logic                need_bi;
+    sf_entry_t           y_entry;
+    way_vec_t            y_onehot;
+    way_t                y_way;
+    logic                y_to_llc;
+    logic                y_wbb;
+    logic                llc_hit;
+    way_vec_t            hit_onehot;
+    way_t                hit_way;
+    logic                hit_use;
+    logic                miss;
+    logic                hit_busy;
+    logic                fix_hit;
+    data_src_e           data_src;
+    way_vec_t            cand;
+    way_vec_t            victim;
+    way_t                victim_way;
+    tag_entry_t          victim_entry;
+    logic                aged;
+    logic [1:0]          age;
+    logic                alloc;
+    logic                victim_valid;
+    logic                victim_dirty;
+    logic                wr_llc;
+    logic                wr_wbb;
+  } request_t;
+
+  // Maintenance, drain, flush and scrub side of the P4 decision
+  typedef struct packed {
+    logic                       drain_pass;
+    way_vec_t                   taken;
+    way_vec_t                   left;
+    logic                       line_take;
+    logic                       line_dirty;
+    logic                       line_read;
+    way_t                       line_way;
+    tag_entry_t                 line_entry;
+    way_vec_t                   drain_read;
+    logic [WAYS-1:0][WBB_W-1:0] drain_idx;
+    logic                       flush_take;
+    logic                       flush_to_llc;
+    logic                       flush_wbb;
+    sf_entry_t                  flush_entry;
+    way_vec_t                   flush_onehot;
+    way_vec_t                   flush_llc_onehot;
+    way_t                       flush_llc_way;
+    logic                       scrub_found;
+    logic                       scrub_busy;
+    logic                       scrub_read;
+    way_t                       scrub_way;
+    tag_entry_t                 scrub_entry;
+  } maint_t;
+
   // Decision of P4, applied in P5. WBB indices in the bank command, BI and
   // result are replaced in P5 by the entries that the memory port gives.
   typedef struct packed {
@@ -87,6 +163,29 @@ package blr_tag_pipe_pkg;
     err_report_t               sf_report;
     scrub_line_t               scrub;
   } effect_t;
+
+  // ===========================================================================
+  // Row selects
+  // ===========================================================================
+  function automatic tag_entry_t tag_entry_at(input way_vec_t onehot,
+                                              input tag_entry_t [WAYS-1:0] row);
+    tag_entry_t entry;
+    entry = '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      if (onehot[w]) entry = entry | row[w];
+    end
+    return entry;
+  endfunction
+
+  function automatic sf_entry_t sf_entry_at(input way_vec_t onehot,
+                                            input sf_entry_t [WAYS-1:0] row);
+    sf_entry_t entry;
+    entry = '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      if (onehot[w]) entry = entry | row[w];
+    end
+    return entry;
+  endfunction
 
   localparam int unsigned WBB_LANE_LINE = 0;
   localparam int unsigned WBB_LANE_BI = 1;
