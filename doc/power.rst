@@ -29,7 +29,11 @@ Data Buffer, section 3.5), and the tag pipeline has one gate per stage for
 the payload flops of P2 to P5. A stage's gate is enabled in the cycle in
 which the stage before it holds a pass (``pick_i.valid`` for P2), so the
 payload of an empty stage holds its last value. The stage valids stay on the
-core clock, and every use of a payload is qualified by its valid. The snoop
+core clock, and every use of a payload is qualified by its valid. One more
+gate loads the pipeline's hold of the last completed pass (Bolster-LLC Tag
+Pipeline and Partitions, section 1.1) only in a cycle in which the pass in P2
+is on that pass's set, and the hold is used only while the reset flop that
+records this match is set. The snoop
 engine and the memory port each have one gate for all of their flops, enabled
 by their ``busy_o`` in any cycle with a valid input, a queued or outstanding
 operation or a pulse still to fall (Bolster-LLC Snoop Engine, Data Array and

@@ -54,9 +54,9 @@ For a pass B two or three cycles behind a pass A on the same set, the row that B
 in P1 is the row that A read, without A's changes. B therefore takes A's results
 when it enters P3, as listed below. A is then in P5 (two cycles ahead) or has just
 left it (three cycles ahead), and the pipeline keeps the P5 rows, reservations and
-removed lines of the last completed pass for one more cycle for this purpose. Only a
-pass that completes (not replayed, not killed) forwards anything, and at most one pass
-can be two or three cycles ahead of B on its set.
+removed lines of the last completed pass for one more cycle (the hold, P6) for this
+purpose. Only a pass that completes (not replayed, not killed) forwards anything, and
+at most one pass can be two or three cycles ahead of B on its set.
 
 .. list-table:: Forwarding from the pass ahead on the same set
    :header-rows: 1
@@ -94,6 +94,35 @@ same set sees the request's new line and its reserved way, so it leaves that way
 later revisit. A BI that A creates for B's line is placed at the head of the line's
 chain while B's pass is in flight (its pass is not done), and B replays by the rule
 for lines removed by A, so B runs after the BI as the ordering rules require.
+
+The hold is loaded from the P5 flops only when the pass in P2 is on the set of a
+completed pass in P5, and a reset flop that records this match qualifies every use of
+it. Its contents are listed below. The lines removed by A are compared with the line of
+the pass in P2 while A is in P5, so the hold keeps the one-bit outcome instead of A's
+removed tags.
+
+.. list-table:: Hold contents
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Contents
+   * - Match
+     - The pass now in P3 is on A's set (reset flop, loaded every cycle).
+   * - Tag row, SF row
+     - A's written entries of all 16 ways, each array with its write flag.
+   * - Reserved ways
+     - One bit per way, from ``way_rsv`` with ``way`` and from the BI's ``to_llc``
+       with its way.
+   * - Removed
+     - The pass now in P3 is a tracker pass whose line A evicted, invalidated or
+       back-invalidated.
+
+The pipeline asserts that live passes in adjacent stages are on different sets, that
+the pass in P3 has at most one source to forward from, and that the live pass in P4
+decides on the newest tag and SF rows of its set. For the last check every completed
+pass that writes an array stamps its set with its pick number in a simulation-only
+table, and each pass carries the stamp of the row it read or forwarded.
 
 This rule has not been model-checked. The pipeline model (Bolster-LLC Protocol
 Models, section 3) still kills a pass whose set is held in P2 to P5 and reads the row
@@ -546,10 +575,10 @@ The first failing cause in the order below sets ``wake_res``.
 
    * - Cause
      - ``wake_res``
-   * - Same set in P2 at P1, the pass's line was removed by the completed pass
-       two or three cycles ahead on the same set (section 1.1), or the hit way
-       must be reserved and is busy (a hit that writes, or a scrub repair that
-       hits)
+   * - Same set in P2 at P1, the line of a request or stash-clear pass was removed
+       by the completed pass two or three cycles ahead on the same set (section
+       1.1), or the hit way must be reserved and is busy (a hit that writes, or a
+       scrub repair that hits)
      - ``RES_SET_BUSY``
    * - Pass kind not defined (5 to 7)
      - ``RES_NONE``
@@ -610,7 +639,18 @@ tag with 16 LLC tags, the candidate mask, the victim choice, and the reservation
 checks. The drain choice adds to P4, beside the request decision, two 16-entry prefix
 counts (dirty ways and free WBB entries) and a 16 by 16 compare of their ranks. The
 quota test adds a count of the P5 evictions in the pass's partition ahead of the
-candidate mask. No timing run has been made on this unit yet.
+candidate mask.
+
+The same-set forward adds one 2:1 mux level per way in P3, after the SECDED decoders
+and before the tag compare. Its select comes from a compare of the P3 set with
+the P5 set, both flops, which settles while the rows decode. The forwarded rows
+themselves come from the P5 or hold flops through one 2:1 mux. The removed-line test
+for the pass in P3 (16 tag compares and one BI tag compare against the P5 flops) and
+the OR of the reserved ways into the busy-way mask run beside the decode and end in
+the P4 flops. The same removed-line test against the pass in P2 runs in P5 and ends in
+the hold. P4 gains one OR term in the replay cause. The slack of the tag pipeline given
+in the README was measured before the forward was added. No timing run has been made
+on this unit since.
 
 8 Verification
 ==============

@@ -125,12 +125,10 @@ module blr_tag_pipe
   assign pick_set = set_of(pick_i.addr);
   assign pick_bank = bank_of(pick_set);
 
-  // A killed pass travels on and returns a replay result.
-  assign same_set =
-      (p2_valid_q && !p2_q.kill && (p2_q.set == pick_set)) ||
-      (p3_valid_q && !p3_q.kill && (p3_q.set == pick_set)) ||
-      (p4_valid_q && !p4_q.kill && (p4_q.set == pick_set)) ||
-      (p5_valid_q && !p5_q.kill && (p5_q.set == pick_set));
+  // A pass one cycle behind a live pass on its set is killed. It travels on
+  // and returns a replay result. Passes further behind take the rows of the
+  // pass ahead in P3.
+  assign same_set = p2_valid_q && !p2_q.kill && (p2_q.set == pick_set);
 
   always_comb begin
     p1.kill   = same_set;
@@ -159,34 +157,66 @@ module blr_tag_pipe
   end
 
   // ===========================================================================
+  // P3: forward from the pass ahead on the same set
+  // ===========================================================================
+  // The completed pass two cycles ahead is in P5, and the one three cycles
+  // ahead is in the hold. Both match at once only if those two passes were
+  // one cycle apart on the set, which the P1 kill prevents.
+  effect_t out;
+  logic fwd_near, fwd_far, fwd_any;
+  fwd_t fwd_near_data, fwd;
+  logic hold_match_q;
+  fwd_t hold_q;
+
+  assign out           = p5_valid_q ? p5_effect_q : '0;
+  assign fwd_near      = p3_valid_q && out.complete && (p5_q.set == p3_q.set);
+  assign fwd_far       = p3_valid_q && hold_match_q;
+  assign fwd_any       = fwd_near || fwd_far;
+  assign fwd_near_data = forward_of(out, p3_q.kind, p3_q.addr);
+  assign fwd           = fwd_near ? fwd_near_data : hold_q;
+
+  // ===========================================================================
   // P3: ECC, compare and SF slot
   // ===========================================================================
   tag_row_t [BANKS-1:0] tag_rdata;
   sf_row_t  [BANKS-1:0] sf_rdata;
   logic [BANKS-1:0] tag_rvalid, sf_rvalid;
-  lookup_t p3_lookup;
+  lookup_t p3_lookup, p3_result;
+  pass_ctx_t p3_ctx;
 
   blr_tag_pipe_lookup u_lookup (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .valid_i  (p3_valid_q),
-      .kind_i   (p3_q.kind),
-      .addr_i   (p3_q.addr),
-      .set_i    (p3_q.set),
-      .part_i   (p3_ctx_q.part),
-      .tag_row_i(tag_rdata[bank_of(p3_q.set)]),
-      .sf_row_i (sf_rdata[bank_of(p3_q.set)]),
-      .lookup_o (p3_lookup)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (p3_valid_q),
+      .kind_i       (p3_q.kind),
+      .addr_i       (p3_q.addr),
+      .set_i        (p3_q.set),
+      .part_i       (p3_ctx_q.part),
+      .tag_row_i    (tag_rdata[bank_of(p3_q.set)]),
+      .sf_row_i     (sf_rdata[bank_of(p3_q.set)]),
+      .fwd_tag_i    (fwd_any && fwd.tag_we),
+      .fwd_tag_row_i(fwd.tag_row),
+      .fwd_sf_i     (fwd_any && fwd.sf_we),
+      .fwd_sf_row_i (fwd.sf_row),
+      .lookup_o     (p3_lookup)
   );
+
+  // The busy-way mask was captured before the reservations of the pass
+  // ahead reached the busy-way CAM.
+  always_comb begin
+    p3_result         = p3_lookup;
+    p3_result.removed = fwd_any && fwd.removed;
+    p3_ctx            = p3_ctx_q;
+    p3_ctx.busy       = p3_ctx_q.busy | (fwd_any ? fwd.rsv : '0);
+  end
 
   // ===========================================================================
   // P4: decision
   // ===========================================================================
-  effect_t p4_effect, out;
+  effect_t p4_effect;
   held_t held;
 
   // Outputs and the P4 quota correction see nothing while P5 is empty.
-  assign out           = p5_valid_q ? p5_effect_q : '0;
   assign held          = out.held;
   assign part_lookup_o = p4_ctx_q.part;
 
@@ -260,13 +290,39 @@ module blr_tag_pipe
 
   always_ff @(posedge stage_clk[2]) begin
     p4_q        <= p3_q;
-    p4_ctx_q    <= p3_ctx_q;
-    p4_lookup_q <= p3_lookup;
+    p4_ctx_q    <= p3_ctx;
+    p4_lookup_q <= p3_result;
   end
 
   always_ff @(posedge stage_clk[3]) begin
     p5_q        <= p4_q;
     p5_effect_q <= p4_effect;
+  end
+
+  // ===========================================================================
+  // P6: hold of the completed pass for the pass three cycles behind
+  // ===========================================================================
+  // The hold loads only when the pass in P2 is on the set of the completed
+  // pass in P5, and it keeps whether that pass's line was removed instead of
+  // the removed tags. The match flop has a reset and qualifies every use.
+  logic hold_match_d, hold_clk;
+
+  assign hold_match_d = p2_valid_q && out.complete && (p5_q.set == p2_q.set);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) hold_match_q <= 1'b0;
+    else hold_match_q <= hold_match_d;
+  end
+
+  blr_clock_gate u_hold_gate (
+      .clk_i    (clk_i),
+      .enable_i (hold_match_d),
+      .test_en_i(1'b0),
+      .clk_o    (hold_clk)
+  );
+
+  always_ff @(posedge hold_clk) begin
+    hold_q <= forward_of(out, p2_q.kind, p2_q.addr);
   end
 
   // The pick skips the bank that the pass now in P4 writes next cycle.
@@ -424,7 +480,7 @@ module blr_tag_pipe
   // The macros read rst_ni in disable iff, which Verilator counts as a
   // synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
-  // Live passes in P2 to P5 are on different sets.
+  // Live passes in adjacent stages are on different sets.
   logic [3:0] live;
   set_t [3:0] live_set;
 
@@ -436,13 +492,22 @@ module blr_tag_pipe
   };
   assign live_set = {p5_q.set, p4_q.set, p3_q.set, p2_q.set};
 
-  for (genvar i = 0; i < 4; i++) begin : g_set_check
-    for (genvar j = i + 1; j < 4; j++) begin : g_pair
-      `BLR_ASSERT(a_one_pass_per_set, !(live[i] && live[j] && (live_set[i] == live_set[j])))
-    end
+  for (genvar i = 0; i < 3; i++) begin : g_set_check
+    `BLR_ASSERT(a_adjacent_sets_differ,
+                !(live[i] && live[i+1] && (live_set[i] == live_set[i+1])))
   end
 
+  // The pass in P3 has at most one source to forward from.
+  `BLR_ASSERT(a_one_forward_source, !(fwd_near && fwd_far))
+
   `BLR_COVER(c_same_set_kill, pick_i.valid && same_set)
+  `BLR_COVER(c_forward_near, fwd_near && !p3_q.kill)
+  `BLR_COVER(c_forward_far, fwd_far && !p3_q.kill)
+  `BLR_COVER(c_forward_tag_row, fwd_any && fwd.tag_we && !p3_q.kill)
+  `BLR_COVER(c_forward_sf_row, fwd_any && fwd.sf_we && !p3_q.kill)
+  `BLR_COVER(c_forward_busy_way, fwd_any && (fwd.rsv != '0) && !p3_q.kill)
+  `BLR_COVER(c_forward_removed_near, fwd_near && fwd.removed && !p3_q.kill)
+  `BLR_COVER(c_forward_removed_far, fwd_far && fwd.removed && !p3_q.kill)
   `BLR_COVER(c_block_bank, block_bank_q != '0)
 
   // Array port use
@@ -562,6 +627,54 @@ module blr_tag_pipe
   `BLR_ASSERT(a_stage_clock_p4, !p4_valid_q || $past(stage_load[2]))
   `BLR_ASSERT(a_stage_clock_p5, !p5_valid_q || $past(stage_load[3]))
   `BLR_ASSERT(a_complete_flag, out.complete == (p5_valid_q && !out.result.replay))
+
+  // Row stamps. Every completed pass that writes an array stamps the set
+  // with its pick number. A pass takes the stamp of the row it reads in P1,
+  // or that of the pass it forwards from in P3, and a live pass in P4 must
+  // hold the newest stamp of its set, so it never decides on a row older
+  // than the last completed pass on the set.
+  int unsigned pick_number_q;
+  int unsigned tag_stamp_q[SETS];
+  int unsigned sf_stamp_q[SETS];
+  int unsigned p2_number_q, p3_number_q, p4_number_q, p5_number_q, hold_number_q;
+  int unsigned p2_tag_stamp_q, p3_tag_stamp_q, p4_tag_stamp_q;
+  int unsigned p2_sf_stamp_q, p3_sf_stamp_q, p4_sf_stamp_q;
+  int unsigned fwd_number;
+
+  assign fwd_number = fwd_near ? p5_number_q : hold_number_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_number_q <= 1;
+      for (int unsigned set = 0; set < SETS; set++) begin
+        tag_stamp_q[set] <= 0;
+        sf_stamp_q[set]  <= 0;
+      end
+    end else begin
+      if (pick_i.valid) pick_number_q <= pick_number_q + 1;
+      if (out.tag_we) tag_stamp_q[p5_q.set] <= p5_number_q;
+      if (out.sf_we) sf_stamp_q[p5_q.set] <= p5_number_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    p2_number_q    <= pick_number_q;
+    p2_tag_stamp_q <= tag_stamp_q[pick_set];
+    p2_sf_stamp_q  <= sf_stamp_q[pick_set];
+    p3_number_q    <= p2_number_q;
+    p3_tag_stamp_q <= p2_tag_stamp_q;
+    p3_sf_stamp_q  <= p2_sf_stamp_q;
+    p4_number_q    <= p3_number_q;
+    p4_tag_stamp_q <= (fwd_any && fwd.tag_we) ? fwd_number : p3_tag_stamp_q;
+    p4_sf_stamp_q  <= (fwd_any && fwd.sf_we) ? fwd_number : p3_sf_stamp_q;
+    p5_number_q    <= p4_number_q;
+    hold_number_q  <= p5_number_q;
+  end
+
+  `BLR_ASSERT(a_tag_row_newest,
+              !(p4_valid_q && !p4_q.kill) || (p4_tag_stamp_q == tag_stamp_q[p4_q.set]))
+  `BLR_ASSERT(a_sf_row_newest,
+              !(p4_valid_q && !p4_q.kill) || (p4_sf_stamp_q == sf_stamp_q[p4_q.set]))
 `endif
 
   `BLR_ASSERT_KNOWN(a_pick_known, pick_i.valid)

@@ -158,7 +158,7 @@ module blr_tag_pipe_decide
   always_comb begin
     replay = 1'b1;
     wake   = RES_NONE;
-    if (pass_i.kill || req.hit_busy) wake = RES_SET_BUSY;
+    if (pass_i.kill || lookup_i.removed || req.hit_busy) wake = RES_SET_BUSY;
     else if (req.is_later) wake = RES_NONE;
     else if ((need_bank || (req.is_scrub && maint.scrub_read)) && !bankq_free_i[bank])
       wake = RES_BANK_Q;

@@ -19,6 +19,12 @@ module blr_tag_pipe_lookup
     input tag_row_t                tag_row_i,
     input sf_row_t                 sf_row_i,
 
+    // Rows written by the completed pass ahead on the same set
+    input logic                  fwd_tag_i,
+    input tag_entry_t [WAYS-1:0] fwd_tag_row_i,
+    input logic                  fwd_sf_i,
+    input sf_entry_t  [WAYS-1:0] fwd_sf_row_i,
+
     output lookup_t lookup_o
 );
 
@@ -50,15 +56,24 @@ module blr_tag_pipe_lookup
   end
 
   // An uncorrectable way reads as invalid, and the pass writes it back clean.
+  // A forwarded row replaces the decoded one after the decoders, and the
+  // error flags of the row read are dropped with it, because the pass ahead
+  // has already corrected and reported them.
   tag_entry_t [WAYS-1:0] tag;
   sf_entry_t  [WAYS-1:0] sf;
+  way_vec_t tag_ce_seen, tag_ue_seen, sf_ce_seen, sf_ue_seen;
 
   always_comb begin
     for (int unsigned w = 0; w < WAYS; w++) begin
-      tag[w] = tag_ue[w] ? '0 : tag_data[w];
-      sf[w]  = sf_ue[w] ? '0 : sf_data[w];
+      tag[w] = fwd_tag_i ? fwd_tag_row_i[w] : (tag_ue[w] ? '0 : tag_data[w]);
+      sf[w]  = fwd_sf_i ? fwd_sf_row_i[w] : (sf_ue[w] ? '0 : sf_data[w]);
     end
   end
+
+  assign tag_ce_seen = fwd_tag_i ? '0 : tag_ce;
+  assign tag_ue_seen = fwd_tag_i ? '0 : tag_ue;
+  assign sf_ce_seen  = fwd_sf_i ? '0 : sf_ce;
+  assign sf_ue_seen  = fwd_sf_i ? '0 : sf_ue;
 
   // ===========================================================================
   // Compare
@@ -122,8 +137,8 @@ module blr_tag_pipe_lookup
   way_t tag_way, sf_way;
   logic tag_any, sf_any;
 
-  assign tag_bad = (tag_ue != '0) ? tag_ue : tag_ce;
-  assign sf_bad  = (sf_ue != '0) ? sf_ue : sf_ce;
+  assign tag_bad = (tag_ue_seen != '0) ? tag_ue_seen : tag_ce_seen;
+  assign sf_bad  = (sf_ue_seen != '0) ? sf_ue_seen : sf_ce_seen;
 
   blr_prio_enc #(
       .N(WAYS)
@@ -146,7 +161,7 @@ module blr_tag_pipe_lookup
   always_comb begin
     tag_report          = '0;
     tag_report.valid    = tag_any;
-    tag_report.etype    = (tag_ue != '0) ? ERR_TAG_UE : ERR_TAG_CE;
+    tag_report.etype    = (tag_ue_seen != '0) ? ERR_TAG_UE : ERR_TAG_CE;
     tag_report.addr     = addr_of(tag_data[tag_way].tag, set_i);
     tag_report.set      = set_i;
     tag_report.way      = tag_way;
@@ -154,7 +169,7 @@ module blr_tag_pipe_lookup
 
     sf_report           = '0;
     sf_report.valid     = sf_any;
-    sf_report.etype     = (sf_ue != '0) ? ERR_SF_UE : ERR_SF_CE;
+    sf_report.etype     = (sf_ue_seen != '0) ? ERR_SF_UE : ERR_SF_CE;
     sf_report.addr      = addr_of(sf_data[sf_way].tag, set_i);
     sf_report.set       = set_i;
     sf_report.way       = sf_way;
@@ -174,9 +189,9 @@ module blr_tag_pipe_lookup
     lookup_o.sf_slot    = sf_slot;
     lookup_o.sf_full    = sf_invalid == '0;
     lookup_o.sf_age     = sf_age;
-    lookup_o.tag_err    = (tag_ue | tag_ce) != '0;
-    lookup_o.sf_err     = (sf_ue | sf_ce) != '0;
-    lookup_o.fatal      = (tag_ue | sf_ue) != '0;
+    lookup_o.tag_err    = (tag_ue_seen | tag_ce_seen) != '0;
+    lookup_o.sf_err     = (sf_ue_seen | sf_ce_seen) != '0;
+    lookup_o.fatal      = (tag_ue_seen | sf_ue_seen) != '0;
     lookup_o.tag_report = tag_report;
     lookup_o.sf_report  = sf_report;
   end
@@ -194,5 +209,7 @@ module blr_tag_pipe_lookup
   `BLR_ASSERT(a_sf_slot_found, !valid_i || (sf_found && $onehot(sf_slot)))
   `BLR_ASSERT(a_sf_age_only_full, !valid_i || !sf_aged || (sf_invalid == '0))
   `BLR_ASSERT(a_ce_ue_exclusive, !valid_i || (((tag_ce & tag_ue) | (sf_ce & sf_ue)) == '0))
+  `BLR_COVER(c_forward_over_tag_error, valid_i && fwd_tag_i && ((tag_ce | tag_ue) != '0))
+  `BLR_COVER(c_forward_over_sf_error, valid_i && fwd_sf_i && ((sf_ce | sf_ue) != '0))
 
 endmodule

@@ -44,7 +44,20 @@ package blr_tag_pipe_pkg;
     logic                  fatal;
     err_report_t           tag_report;
     err_report_t           sf_report;
+    logic                  removed;
   } lookup_t;
+
+  // Rows and reserved ways of a completed pass for the pass two or three
+  // cycles behind it on the same set, and whether that pass's line was
+  // removed by it
+  typedef struct packed {
+    logic                  tag_we;
+    tag_entry_t [WAYS-1:0] tag_row;
+    logic                  sf_we;
+    sf_entry_t [WAYS-1:0]  sf_row;
+    way_vec_t              rsv;
+    logic                  removed;
+  } fwd_t;
 
   // Occupancy delta of the pass in P5, which the quota slack does not show
   // yet. occ_dec_part holds the PartID of every way, evicted or not.
@@ -185,6 +198,36 @@ package blr_tag_pipe_pkg;
       if (onehot[w]) entry = entry | row[w];
     end
     return entry;
+  endfunction
+
+  // ===========================================================================
+  // Same-set forward
+  // ===========================================================================
+  // The line of a tracker pass behind the completed pass counts as removed
+  // when the pass ahead evicted or invalidated it in the LLC row or freed its
+  // SF entry with a BI. Both passes are on one set, so the tags decide.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The effect's commands, reports and the line's set are not forwarded
+  function automatic fwd_t forward_of(input effect_t effect, input pass_kind_e kind,
+                                      input line_addr_t addr);
+  /* verilator lint_on UNUSEDSIGNAL */
+    fwd_t fwd;
+    logic removed;
+    fwd.tag_we  = effect.tag_we;
+    fwd.tag_row = effect.tag_row;
+    fwd.sf_we   = effect.sf_we;
+    fwd.sf_row  = effect.sf_row;
+
+    fwd.rsv = '0;
+    if (effect.result.way_rsv) fwd.rsv[effect.result.way] = 1'b1;
+    if (effect.bi.valid && effect.bi.to_llc) fwd.rsv[effect.bi.way] = 1'b1;
+
+    removed = effect.bi.valid && (tag_of(effect.bi.addr) == tag_of(addr));
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      if (effect.held.occ_dec[w] && (effect.drain_tag[w] == tag_of(addr))) removed = 1'b1;
+    end
+    fwd.removed = removed && ((kind == PASS_REQ) || (kind == PASS_STASH_CLEAR));
+    return fwd;
   endfunction
 
   localparam int unsigned WBB_LANE_LINE = 0;

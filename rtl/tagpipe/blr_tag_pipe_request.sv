@@ -11,8 +11,8 @@ module blr_tag_pipe_request
     input logic clk_i,
     input logic rst_ni,
 
-    // Pass in P4. The ID, set, WBB index, SF age, error flags and reports
-    // serve the effect only.
+    // Pass in P4. The ID, set, WBB index, SF age, error flags, reports and
+    // the removed flag serve the effect and the replay only.
     input logic      valid_i,
     input logic      complete_i,
     /* verilator lint_off UNUSEDSIGNAL */
