@@ -626,6 +626,16 @@ their producers make them, the memory port's entry choice, flips stored bits for
 injection, and checks that every occupancy counter equals the model's count, and the
 count of valid lines until an uncorrectable tag error has dropped a line.
 
+The model applies the same-set rule of section 1.1. It keeps the reserved ways and
+removed lines of the last completed pass of each set, adds those ways to the busy-way
+mask of a pass picked two or three cycles later, and expects a request or stash-clear
+pass for a removed line to replay with ``RES_SET_BUSY``. The rows need no forwarding
+in the model, because the pass ahead has been applied by then. Only a pass one cycle
+behind a pass that was not itself killed is expected to be killed. The modelled
+busy-way CAM and WBB match show a reservation or entry made in P5 in cycle t to a pass
+whose P1 is after t, as the tracker table and memory port do. The stimulus never picks
+the bank named by ``block_bank_o`` in the cycle before, as the pick does.
+
 .. list-table:: Tests
    :header-rows: 1
 
@@ -677,6 +687,86 @@ count of valid lines until an uncorrectable tag error has dropped a line.
        passes maintenance passes of random selection and argument and 15% scrub
        passes from a random first way, with error injection. The other three make
        1% of the passes scrub passes.
+
+The same-set tests below were written from this specification and Bolster-LLC Slice
+Microarchitecture before the forwarding RTL existed, and were first run on the RTL
+that killed a pass up to three cycles behind on its set. Each directed test runs its
+cases with the second pass one, two and three cycles behind the first on one set, and
+checks the kill at one cycle.
+
+.. list-table:: Same-set tests
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``tagpipe_fwd_alloc``
+     - A set of sixteen dirty lines, then two misses that both evict a dirty line,
+       and a request for the line that a third miss evicts, which must replay.
+   * - ``tagpipe_fwd_hit_fill``
+     - A miss that fills the first invalid way, then a hit of another line that adds
+       an SF entry in the next free slot.
+   * - ``tagpipe_fwd_writeback``
+     - A read that allocates, then a WriteBack that misses, allocates another way and
+       frees its own SF entry.
+   * - ``tagpipe_fwd_bi``
+     - A full SF set, a hit that makes its entry the youngest, then a miss whose SF
+       victim must be another entry, and a request for the SF victim of a miss, which
+       must replay.
+   * - ``tagpipe_fwd_stash_clear_bi``
+     - Stash-clear passes for the SF victim of a miss and for the entry that a full
+       flush pass frees, which must replay.
+   * - ``tagpipe_fwd_maint``
+     - A maintenance pass by way behind the request that allocated that way, requests
+       behind passes by line for the line taken (replay) and for another line, and a
+       request for the SF entry that a full flush pass frees (replay).
+   * - ``tagpipe_fwd_drain``
+     - A drain of every group behind a request that allocated in it, and requests
+       behind drain passes for a drained line (replay) and for a kept line.
+   * - ``tagpipe_fwd_scrub``
+     - A scrub pass from the way that a request just allocated, and a WriteBack hit
+       behind a scrub pass that reads the line.
+   * - ``tagpipe_fwd_ecc``
+     - Single-bit tag and SF errors corrected by a request and by a scrub pass, then a
+       request that must not report them.
+   * - ``tagpipe_fwd_replay_ahead``
+     - A pass replayed for the snoop queue with a tag error in the row, then a miss
+       that takes the way the first would have taken and reports the error.
+   * - ``tagpipe_fwd_quota``
+     - Two misses of one partition, the first of which reaches the quota. The second
+       must replace an older line of the partition, not the first miss's way.
+   * - ``tagpipe_fwd_bank``
+     - A pass on the same set offered four cycles behind, which must wait a cycle, and
+       passes on another set of the bank one to four cycles behind, which take
+       nothing from the first.
+   * - ``tagpipe_fwd_init``
+     - Initialization passes over SF entries and tag and SF errors, then a request
+       that must find the set empty.
+   * - ``tagpipe_fwd_reset``
+     - A reset with two passes in flight behind a completed pass on their set, then
+       initialization passes with requests two and three cycles behind them, and two
+       misses two cycles apart.
+   * - ``tagpipe_random_sameset``, ``tagpipe_random_sameset_errors``
+     - One pick in every cycle that the pick rules allow, on one set, two sets of one
+       bank or two sets of two banks, changed every 2,000 cycles, with 20% maintenance
+       and scrub passes and 4% stash-clear passes. One pick in ten is let onto the
+       set of the pick before, to be killed. The second adds error injection and mask
+       and quota changes. A set chosen for an injection gets no pick until no pass of
+       it is in flight.
+   * - ``tagpipe_fwd_random``
+     - The same on all eight sets at once, with error injection.
+
+The random same-set tests require passes two and three cycles behind, a reserved way
+taken from the pass ahead and a replay for a removed line. The stimulus leaves out
+some cases, as listed below.
+
+* No random stream contains initialization passes or pass kinds 5 to 7, because the
+  slice sends initialization passes only in the sweep, before any line is in the set.
+* The random streams contain requests for one line two or three cycles apart, which
+  the hazard chain of the tracker table does not let happen.
+* No bit is flipped in a set that has a pass in flight, so an error never appears
+  between the reads of two passes on a set.
+* ``tagpipe_fwd_reset`` would miss a held pass that a reset leaves valid if the RTL
+  only used it behind the initialization pass that replaces it.
 
 The sequences of the directed tests also check that the intended case happened.
 

@@ -108,17 +108,33 @@ package tagpipe_tb_pkg;
     scrub_line_t       scrub;
     bit                y_way_excluded;
     bit                lost_valid_line;
+    int                fwd_distance;
+    ways_t             fwd_busy;
+    bit                fwd_removed;
+    ways_t             removed_ways;
+    tag_t              removed_tag[WAYS];
+    bit                removed_sf;
+    tag_t              removed_sf_tag;
   } expect_t;
 
   // ===========================================================================
   // Reference model
   // ===========================================================================
+  // The last completed pass of a set is kept for the passes two or three
+  // cycles behind it, which take its reserved ways and replay on its lines.
   typedef struct {
     bit                init;
     tag_entry_t        tag[WAYS];
     sf_entry_t         sf[WAYS];
     logic [TAG_CW-1:0] tag_flip[WAYS];
     logic [SF_CW-1:0]  sf_flip[WAYS];
+    bit                last_valid;
+    int                last_p1;
+    ways_t             last_rsv;
+    ways_t             last_removed;
+    tag_t              last_removed_tag[WAYS];
+    bit                last_removed_sf;
+    tag_t              last_removed_sf_tag;
   } set_state_t;
 
   class tagpipe_model;
@@ -135,14 +151,28 @@ package tagpipe_tb_pkg;
 
     function void add_set(int s);
       set_state_t st;
-      st.init = 0;
+      st.init                = 0;
+      st.last_valid          = 0;
+      st.last_p1             = 0;
+      st.last_rsv            = '0;
+      st.last_removed        = '0;
+      st.last_removed_sf     = 0;
+      st.last_removed_sf_tag = '0;
       foreach (st.tag[w]) begin
+        st.last_removed_tag[w] = '0;
         st.tag[w]      = '0;
         st.sf[w]       = '0;
         st.tag_flip[w] = '0;
         st.sf_flip[w]  = '0;
       end
       sets[s] = st;
+    endfunction
+
+    // A reset clears the counters and the pass held after P5. The rows stay
+    // until the initialization passes rewrite them.
+    function void reset();
+      foreach (occ[p]) occ[p] = 0;
+      foreach (sets[s]) sets[s].last_valid = 0;
     endfunction
 
     // Valid LLC lines of a partition over the modelled sets
@@ -219,6 +249,9 @@ package tagpipe_tb_pkg;
       logic [WBB_ENTRIES-1:0] d_avail;
       bit is_scrub, s_busy, s_read;
       int s_way;
+      int distance;
+      bit removed;
+      ways_t busy;
 
       e = '{default: '0};
       foreach (e.tag_row[w]) begin
@@ -227,6 +260,7 @@ package tagpipe_tb_pkg;
         e.occ_dec_parts[w] = '0;
         e.drain_idx[w]     = '0;
         e.wbb_drain[w]     = '0;
+        e.removed_tag[w]   = '0;
       end
       s           = int'(set_of(p.pick.addr));
       st          = sets[s];
@@ -267,6 +301,25 @@ package tagpipe_tb_pkg;
       fx = is_req && p.pick.opcode == REQ_SCRUB_FIX;
       rvec = p.payload.src_is_cluster ? (CLUSTERS'(1) << p.payload.src_cluster) : '0;
       tvec = p.payload.tgt_is_cluster ? (CLUSTERS'(1) << p.payload.tgt_cluster) : '0;
+
+      // Pass ahead on the set, two or three cycles: its rows are already in
+      // the model, and its reserved ways are added to the mask captured in P2.
+      // A request or stash-clear pass for a line that it removed from either
+      // array replays.
+      distance = p.p1_cycle - st.last_p1;
+      busy     = p.busy;
+      removed  = 0;
+      if (st.last_valid && (distance == 2 || distance == 3)) begin
+        e.fwd_distance = distance;
+        e.fwd_busy     = st.last_rsv & ~p.busy;
+        busy           = p.busy | st.last_rsv;
+        if (is_req || is_clear) begin
+          for (int w = 0; w < WAYS; w++)
+          if (st.last_removed[w] && st.last_removed_tag[w] == tag_of(p.pick.addr)) removed = 1;
+          if (st.last_removed_sf && st.last_removed_sf_tag == tag_of(p.pick.addr)) removed = 1;
+        end
+        e.fwd_removed = removed;
+      end
 
       // SF lookup
       sf_way = -1;
@@ -390,7 +443,7 @@ package tagpipe_tb_pkg;
         rrpv[w] = tag[w].rrpv;
         base[w] = at_quota ? (tag[w].valid && tag[w].part == p.part) : p.mask[w];
       end
-      cand = base & ~p.gated & ~p.drain & ~p.busy & ~y_llc_vec;
+      cand = base & ~p.gated & ~p.drain & ~busy & ~y_llc_vec;
       victim = -1;
       age = 0;
       alloc = 0;
@@ -410,7 +463,7 @@ package tagpipe_tb_pkg;
         for (int w = WAYS - 1; w >= int'(tag_of(p.pick.addr) % WAYS); w--)
         if (tag[w].valid && !p.gated[w]) s_way = w;
       end
-      s_busy = s_way >= 0 && p.busy[s_way];
+      s_busy = s_way >= 0 && busy[s_way];
       s_read = s_way >= 0 && !s_busy;
 
       // Resources, as offered net of the pass in P5
@@ -424,7 +477,7 @@ package tagpipe_tb_pkg;
 
       replay = 1;
       wake = RES_NONE;
-      if (p.killed || ((hit_write || fix_hit) && p.busy[hit_way])) wake = RES_SET_BUSY;
+      if (p.killed || removed || ((hit_write || fix_hit) && busy[hit_way])) wake = RES_SET_BUSY;
       else if (later) wake = RES_NONE;
       else if (((src == SRC_LLC) || vict_dirty || s_read) && !p.bankq_free[bank]) wake = RES_BANK_Q;
       else if (snp_targets != 0 && !p.snp_q_free) wake = RES_SNP_Q;
@@ -458,7 +511,7 @@ package tagpipe_tb_pkg;
         endcase
         m_vec[w] = is_maint && tag[w].valid && chosen;
       end
-      for (int w = WAYS - 1; w >= 0; w--) if (m_vec[w] && !p.busy[w]) m_way = w;
+      for (int w = WAYS - 1; w >= 0; w--) if (m_vec[w] && !busy[w]) m_way = w;
       m_dirty = m_way >= 0 && tag[m_way].dirty;
       is_drain = is_maint && msel == MSEL_GROUPS;
       m_take = !is_drain && m_way >= 0 && (!m_dirty || (p.bankq_free[bank] && first >= 0));
@@ -475,7 +528,7 @@ package tagpipe_tb_pkg;
       foreach (d_entry[w]) d_entry[w] = -1;
       if (is_drain) begin
         for (int w = 0; w < WAYS; w++) begin
-          if (m_vec[w] && !p.busy[w]) begin
+          if (m_vec[w] && !busy[w]) begin
             if (!tag[w].dirty) d_clean[w] = 1;
             else if (drain_bank_ok) begin
               d_entry[w] = lowest(64'(d_avail), WBB_ENTRIES);
@@ -727,6 +780,18 @@ package tagpipe_tb_pkg;
         end
       end
 
+      // Lines that leave the LLC row or the SF row
+      e.removed_ways = e.occ_dec_ways;
+      for (int w = 0; w < WAYS; w++) if (e.removed_ways[w]) e.removed_tag[w] = tag[w].tag;
+      if (need_bi) begin
+        e.removed_sf     = 1;
+        e.removed_sf_tag = sf[y_slot].tag;
+      end
+      if (f_take) begin
+        e.removed_sf     = 1;
+        e.removed_sf_tag = sf[f_slot].tag;
+      end
+
       // Error reports: first uncorrectable way, else first corrected way
       if (!is_init) begin
         e.tag_err = report(s, 1'b1, st, tag_ce, tag_ue);
@@ -786,6 +851,15 @@ package tagpipe_tb_pkg;
         end
       end
       if (p.pick.kind == PASS_INIT) sets[s].init = 1;
+      sets[s].last_valid          = 1;
+      sets[s].last_p1             = p.p1_cycle;
+      sets[s].last_rsv            = '0;
+      sets[s].last_removed        = e.removed_ways;
+      foreach (e.removed_tag[w]) sets[s].last_removed_tag[w] = e.removed_tag[w];
+      sets[s].last_removed_sf     = e.removed_sf;
+      sets[s].last_removed_sf_tag = e.removed_sf_tag;
+      if (e.result.way_rsv) sets[s].last_rsv[e.result.way] = 1;
+      if (e.bi.valid && e.bi.to_llc) sets[s].last_rsv[e.bi.way] = 1;
       if (e.occ_inc) occ[e.occ_inc_part]++;
       for (int w = 0; w < WAYS; w++) if (e.occ_dec_ways[w]) occ[e.occ_dec_parts[w]]--;
     endfunction

@@ -189,6 +189,7 @@ module tb_tagpipe;
     payload_t             payload;
     logic [HOME_ID_W-1:0] id;
     int                   label;
+    bit                   gap;
   } plan_t;
 
   // Inputs driven in one cycle, as the pass in P4 or P2 saw them
@@ -209,10 +210,14 @@ module tb_tagpipe;
     logic [HOME_ID_W-1:0]   bi_free_idx;
   } cycle_in_t;
 
+  // A reservation reaches the busy-way CAM in the cycle after its P5. One
+  // that a test makes between steps is dated a cycle back, so the next pick
+  // sees it.
   typedef struct {
     bit valid;
     int set;
     int way;
+    int made_at;
     int release_at;
   } busy_t;
 
@@ -222,6 +227,7 @@ module tb_tagpipe;
     int         state;      // 0 awaiting data, 1 holds data, 2 data left
     int         next_at;
     int         pin_until;
+    int         made_at;
   } wbb_entry_t;
 
   tagpipe_model model;
@@ -261,6 +267,13 @@ module tb_tagpipe;
   bit hold_resources;
   int random_parts;
   int p_later, p_clear, p_mask_change;
+  bit sameset_mode;
+  int sameset_phase;  // cycles between changes of the active sets
+  int p_kill_through;  // percent of picks let onto the set of the pick in P1
+  int active_sets[$];
+  bit inject_hold;
+  int inject_set;
+  bit sweep_after_reset;
 
   // Resource state
   int bank_occ[BANKS];
@@ -287,6 +300,7 @@ module tb_tagpipe;
   int n_drain_multi, n_drain_short, n_drain_bank_short, n_quota_multi;
   int n_scrub, n_scrub_read, n_scrub_revisit, n_scrub_none;
   int n_fix_hit, n_fix_miss;
+  int n_fwd2, n_fwd3, n_fwd_busy, n_fwd_removed;
   int wake_count[8];
   int bw_rd_model[PARTS], bw_wr_model[PARTS];
   int lost_lines;
@@ -479,6 +493,10 @@ module tb_tagpipe;
       if (!e.replay && e.result.revisit) n_scrub_revisit++;
       if (!e.replay && !e.result.llc_hit && !e.result.revisit) n_scrub_none++;
     end
+    if (e.fwd_removed) n_fwd_removed++;
+    if (!e.replay && e.fwd_distance == 2) n_fwd2++;
+    if (!e.replay && e.fwd_distance == 3) n_fwd3++;
+    if (!e.replay && e.fwd_busy != 0) n_fwd_busy++;
     if (e.replay) begin
       n_replay++;
       wake_count[int'(e.result.wake_res)]++;
@@ -534,8 +552,9 @@ module tb_tagpipe;
           if (wbb[idx].addr != l.addr) fail("WBB entry given to a second line");
         end else begin
           if (idx != int'(l.idx)) fail("memory port model gave an unmatched entry");
-          wbb[idx].valid = 1;
-          wbb[idx].addr  = l.addr;
+          wbb[idx].valid   = 1;
+          wbb[idx].addr    = l.addr;
+          wbb[idx].made_at = cycle;
         end
         wbb[idx].state   = 0;
         wbb[idx].next_at = cycle + $urandom_range(4, 30);
@@ -571,6 +590,7 @@ module tb_tagpipe;
     item.valid      = 1;
     item.set        = s;
     item.way        = w;
+    item.made_at    = cycle;
     item.release_at = cycle + $urandom_range(busy_life_min, busy_life_max);
     busy.push_back(item);
   endfunction
@@ -708,7 +728,7 @@ module tb_tagpipe;
     for (int p = 0; p < PARTS; p++) begin
       if (int'(occ[p]) != model.occ[p])
         fail($sformatf("partition %0d occupancy %0d, model %0d", p, occ[p], model.occ[p]));
-      if (lost_lines == 0 && model.occ[p] != model.valid_lines(p))
+      if (lost_lines == 0 && !sweep_after_reset && model.occ[p] != model.valid_lines(p))
         fail($sformatf(
              "partition %0d counter %0d, valid lines %0d", p, model.occ[p], model.valid_lines(p)));
     end
@@ -757,11 +777,12 @@ module tb_tagpipe;
       rec = recs[slot(c)];
       s = int'(set_of(rec.pick.addr));
       rec.busy = '0;
-      foreach (busy[i]) if (busy[i].set == s) rec.busy[busy[i].way] = 1;
+      foreach (busy[i])
+      if (busy[i].set == s && busy[i].made_at < rec.p1_cycle) rec.busy[busy[i].way] = 1;
       if (pct(p_busy_noise)) rec.busy[$urandom_range(WAYS-1)] = 1;
       hit = -1;
       for (int i = WBB_ENTRIES - 1; i >= 0; i--)
-      if (wbb[i].valid && wbb[i].addr == rec.pick.addr) hit = i;
+      if (wbb[i].valid && wbb[i].addr == rec.pick.addr && wbb[i].made_at < rec.p1_cycle) hit = i;
       if (hit >= 0) wbb[hit].pin_until = cycle + 3;
       rec.mem.hit = hit >= 0;
       rec.mem.idx = (hit >= 0) ? WBB_W'(hit) : WBB_W'($urandom());
@@ -780,8 +801,18 @@ module tb_tagpipe;
       mem_match = wbb_match_t'($urandom());
     end
 
-    // Error injection into a set with no pass in flight
-    if (random_mode && pool_sets.size() > 0 && $urandom_range(999) < p_inject) begin
+    // Error injection into a set with no pass in flight. A same-set stream
+    // holds its picks off the chosen set until the set is quiet.
+    if (random_mode && sameset_mode) begin
+      if (inject_hold && !set_in_flight(inject_set)) begin
+        inject(inject_set, $urandom_range(1), $urandom_range(1) + 1, $urandom_range(WAYS - 1));
+        inject_hold = 0;
+      end else if (!inject_hold && $urandom_range(999) < p_inject) begin
+        inject_hold = 1;
+        inject_set  = active_sets[$urandom_range(active_sets.size()-1)];
+      end
+      if (sameset_phase > 0 && cycle % sameset_phase == 0) choose_active_sets();
+    end else if (random_mode && pool_sets.size() > 0 && $urandom_range(999) < p_inject) begin
       int s;
       s = pool_sets[$urandom_range(pool_sets.size()-1)];
       if (model.sets[s].init && !set_in_flight(s))
@@ -795,10 +826,13 @@ module tb_tagpipe;
       bit have;
       have = 0;
       if (plan.size() > 0) begin
-        if ((block_prev & (BANKS'(1) << bank_of(set_of(plan[0].addr)))) == '0) begin
+        if (plan[0].gap) void'(plan.pop_front());
+        else if ((block_prev & (BANKS'(1) << bank_of(set_of(plan[0].addr)))) == '0) begin
           item = plan.pop_front();
           have = 1;
         end
+      end else if (random_mode && sameset_mode) begin
+        have = sameset_item(item);
       end else if (random_mode && pct(p_pick)) begin
         item = random_item();
         have = (block_prev & (BANKS'(1) << bank_of(set_of(item.addr)))) == '0;
@@ -816,9 +850,7 @@ module tb_tagpipe;
         rec.pick.opcode = item.opcode;
         rec.payload = item.payload;
         rec.killed = 0;
-        for (int k = cycle - 4; k < cycle; k++) begin
-          if (picked(k) && rec_live[slot(k)] && set_at(k) == s) rec.killed = 1;
-        end
+        if (picked(cycle - 1) && rec_live[slot(cycle-1)] && set_at(cycle - 1) == s) rec.killed = 1;
         recs[slot(cycle)] = rec;
         rec_valid[slot(cycle)] = 1;
         rec_live[slot(cycle)] = !rec.killed;
@@ -872,12 +904,16 @@ module tb_tagpipe;
   endfunction
 
   function automatic plan_t random_item();
+    return random_item_on(pool_sets[$urandom_range(pool_sets.size()-1)]);
+  endfunction
+
+  function automatic plan_t random_item_on(int s);
     plan_t item;
-    int s, r;
-    s = pool_sets[$urandom_range(pool_sets.size()-1)];
+    int r;
     item.addr = pool_lines[s][$urandom_range(pool_lines[s].size()-1)];
     item.id = HOME_ID_W'($urandom_range(TRACKERS - 1));
     item.label = -1;
+    item.gap = 0;
     item.kind = PASS_REQ;
     r = $urandom_range(99);
     if (r < p_later) item.kind = (r & 1) ? PASS_MAINT : PASS_SCRUB;
@@ -903,6 +939,34 @@ module tb_tagpipe;
     else item.opcode = REQ_SCRUB_FIX;
     item.payload = random_payload(item.opcode);
     return item;
+  endfunction
+
+  // Same-set streams: one pick per cycle onto the active sets, skipping the
+  // blocked bank and, as the tracker table does, the set of the pick in P1,
+  // except for a few picks that are let through to be killed
+  function automatic bit sameset_item(output plan_t item);
+    int candidates[$];
+    foreach (active_sets[i]) begin
+      int s;
+      s = active_sets[i];
+      if ((block_prev & (BANKS'(1) << bank_of(set_t'(s)))) != '0) continue;
+      if (inject_hold && s == inject_set) continue;
+      if (picked(cycle - 1) && set_at(cycle - 1) == s && !pct(p_kill_through)) continue;
+      candidates.push_back(s);
+    end
+    if (candidates.size() == 0 || !pct(p_pick)) return 0;
+    item = random_item_on(candidates[$urandom_range(candidates.size()-1)]);
+    return 1;
+  endfunction
+
+  // One set, two sets in one bank, or two sets in two banks
+  function automatic void choose_active_sets();
+    int shape;
+    shape = $urandom_range(2);
+    active_sets.delete();
+    active_sets.push_back(pool_sets[0]);
+    if (shape == 1) active_sets.push_back(pool_sets[4]);
+    if (shape == 2) active_sets.push_back(pool_sets[1]);
   endfunction
 
   // ===========================================================================
@@ -932,6 +996,7 @@ module tb_tagpipe;
     item.payload = pl;
     item.id = HOME_ID_W'(next_label % TRACKERS);
     item.label = next_label;
+    item.gap = 0;
     plan.push_back(item);
     next_label++;
     return item.label;
@@ -942,6 +1007,19 @@ module tb_tagpipe;
     label = push(PASS_MAINT, addr_of(arg, set_t'(s)), REQ_READ_SHARED, '0);
     plan[$].id = maint_id(sel);
     return label;
+  endfunction
+
+  // Cycles with no pick, to place the next pass a set distance behind
+  function automatic void push_gap(int cycles);
+    plan_t item;
+    item.kind    = PASS_REQ;
+    item.addr    = '0;
+    item.opcode  = REQ_READ_SHARED;
+    item.payload = '0;
+    item.id      = '0;
+    item.label   = -1;
+    item.gap     = 1;
+    repeat (cycles) plan.push_back(item);
   endfunction
 
   task automatic settle(int cycles);
@@ -1374,7 +1452,7 @@ module tb_tagpipe;
     require(scrub_none(label), "an empty set has nothing to read");
 
     // A way held by a live transaction is left for a revisit
-    hold = '{valid: 1, set: s, way: 2, release_at: cycle + 100000};
+    hold = '{valid: 1, set: s, way: 2, made_at: cycle - 1, release_at: cycle + 100000};
     busy.push_back(hold);
     label = push_scrub(s, 2);
     settle(12);
@@ -1569,6 +1647,7 @@ module tb_tagpipe;
     // Three free entries and way 9 busy: ways 4, 5 and 6 are read
     hold_wbb_entries(s, free_wbb_entries() - 3);
     reserve(s, 9);
+    busy[$].made_at    = cycle - 1;
     busy[$].release_at = cycle + 200;
     label = push_maint(MSEL_GROUPS, tag_t'(4'b1110), s);
     settle(12);
@@ -1641,6 +1720,7 @@ module tb_tagpipe;
       hold.valid      = 1;
       hold.set        = s;
       hold.way        = w;
+      hold.made_at    = cycle - 1;
       hold.release_at = cycle + 100;
       busy.push_back(hold);
       busy_label = push(PASS_REQ, line(s, 1), REQ_SCRUB_FIX, '0);
@@ -1657,6 +1737,697 @@ module tb_tagpipe;
             observed[miss_label].result.data_src == SRC_NONE &&
             observed[miss_label].bank_valid == 0 && !observed[miss_label].tag_we,
             "repair of a line that left has no effect");
+  endtask
+
+  // ===========================================================================
+  // Same-set passes two or three cycles apart
+  // ===========================================================================
+  function automatic bit done(int label);
+    return seen(label) && !observed[label].replay;
+  endfunction
+
+  function automatic void require_apart(int ahead, int behind, int distance, string what);
+    require(seen(ahead) && seen(behind) &&
+            observed_rec[behind].p1_cycle - observed_rec[ahead].p1_cycle == distance,
+            $sformatf("%s picked %0d cycles behind", what, distance));
+  endfunction
+
+  function automatic void require_killed(int label, string what);
+    require(seen(label) && observed[label].replay &&
+            observed[label].result.wake_res == RES_SET_BUSY && observed_rec[label].killed,
+            $sformatf("%s killed one cycle behind", what));
+  endfunction
+
+  function automatic void require_removed(int label, int distance, string what);
+    require(seen(label) && observed[label].replay &&
+            observed[label].result.wake_res == RES_SET_BUSY && !observed_rec[label].killed &&
+            observed[label].fwd_removed && observed[label].fwd_distance == distance,
+            $sformatf("%s replayed %0d cycles behind", what, distance));
+  endfunction
+
+  function automatic void require_forwarded(int label, int distance, string what);
+    require(done(label) && observed[label].fwd_distance == distance,
+            $sformatf("%s completed %0d cycles behind", what, distance));
+  endfunction
+
+  function automatic bit row_has_line(tag_entry_t row[WAYS], line_addr_t addr);
+    foreach (row[w]) if (row[w].valid && row[w].tag == tag_of(addr)) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit sf_has_line(sf_entry_t row[WAYS], line_addr_t addr);
+    foreach (row[w]) if (row[w].valid && row[w].tag == tag_of(addr)) return 1;
+    return 0;
+  endfunction
+
+  // Line that an allocation in a full set with no busy way replaces
+  function automatic line_addr_t llc_victim_line(int s);
+    int top, way;
+    top = -1;
+    way = 0;
+    foreach (model.sets[s].tag[w]) begin
+      if (int'(model.sets[s].tag[w].rrpv) > top) begin
+        top = int'(model.sets[s].tag[w].rrpv);
+        way = w;
+      end
+    end
+    return addr_of(model.sets[s].tag[way].tag, set_t'(s));
+  endfunction
+
+  // SF entry that a new entry in a full SF set replaces
+  function automatic line_addr_t sf_victim_line(int s);
+    int top, way;
+    top = -1;
+    way = 0;
+    foreach (model.sets[s].sf[w]) begin
+      if (int'(model.sets[s].sf[w].rrpv) > top) begin
+        top = int'(model.sets[s].sf[w].rrpv);
+        way = w;
+      end
+    end
+    return addr_of(model.sets[s].sf[way].tag, set_t'(s));
+  endfunction
+
+  // Dirty lines written back into ways first to first + count - 1 of an
+  // empty set, by a cluster that holds no SF entry
+  task automatic fill_dirty(int s, int first, int count, int part);
+    for (int i = first; i < first + count; i++) begin
+      void'(push(PASS_REQ, line(s, i), REQ_WRITE_BACK, from_cluster(9, part)));
+      settle(12);
+    end
+  endtask
+
+  // Clean lines held unique by clusters 0 to 7
+  task automatic fill_clean(int s, int first, int count);
+    for (int i = first; i < first + count; i++) begin
+      void'(push(PASS_REQ, line(s, i), REQ_READ_UNIQUE, from_cluster(i % 8, 0)));
+      settle(12);
+    end
+  endtask
+
+  // An allocation with a dirty victim behind another, then a request for the
+  // line that an allocation evicts
+  task automatic test_fwd_alloc();
+    for (int d = 1; d <= 3; d++) begin
+      int s, a, b;
+      line_addr_t gone;
+      s = pool_sets[d-1];
+      fill_dirty(s, 0, WAYS, 0);
+      a = push(PASS_REQ, line(s, 20), REQ_READ_SHARED, from_cluster(1, 0));
+      push_gap(d - 1);
+      b = push(PASS_REQ, line(s, 21), REQ_READ_SHARED, from_cluster(2, 0));
+      settle(12);
+      require(done(a) && observed[a].result.wr_llc && observed[a].bw_wr,
+              "allocation with a dirty victim");
+      require_apart(a, b, d, "second allocation");
+      if (d == 1) require_killed(b, "second allocation");
+      else begin
+        require_forwarded(b, d, "second allocation");
+        require(done(b) && observed[b].result.wr_llc && observed[b].bw_wr &&
+                observed[b].result.way != observed[a].result.way,
+                "second allocation takes another dirty victim");
+        require(done(b) && row_has_line(observed[b].tag_row, line(s, 20)),
+                "second allocation's row keeps the first line");
+      end
+
+      settle(20);
+      gone = llc_victim_line(s);
+      a = push(PASS_REQ, line(s, 22), REQ_READ_SHARED, from_cluster(3, 0));
+      push_gap(d - 1);
+      b = push(PASS_REQ, gone, REQ_READ_SHARED, from_cluster(4, 0));
+      settle(12);
+      require(done(a) && observed[a].wbb[0].valid && observed[a].wbb[0].addr == gone,
+              "allocation evicts the dirty line");
+      require_apart(a, b, d, "request for the victim");
+      if (d == 1) require_killed(b, "request for the victim");
+      else require_removed(b, d, "request for the victim");
+      b = push(PASS_REQ, gone, REQ_READ_SHARED, from_cluster(4, 0));
+      settle(12);
+      require(done(b) && !observed[b].result.llc_hit, "request for the victim runs again and misses");
+    end
+  endtask
+
+  // A hit of another line behind the allocating pass of a fill. The hit adds
+  // an SF entry in the slot after the fill's new entry.
+  task automatic test_fwd_hit_fill();
+    for (int d = 1; d <= 3; d++) begin
+      int s, a, b;
+      s = pool_sets[d-1];
+      fill_dirty(s, 0, 8, 0);
+      a = push(PASS_REQ, line(s, 20), REQ_READ_SHARED, from_cluster(1, 0));
+      push_gap(d - 1);
+      b = push(PASS_REQ, line(s, 3), REQ_READ_SHARED, from_cluster(5, 0));
+      settle(12);
+      require(done(a) && observed[a].occ_inc && !observed[a].evict && observed[a].result.way == 8,
+              "fill allocates the first invalid way");
+      require_apart(a, b, d, "hit");
+      if (d == 1) require_killed(b, "hit");
+      else begin
+        require_forwarded(b, d, "hit");
+        require(done(b) && observed[b].result.llc_hit && observed[b].tag_we && observed[b].sf_we,
+                "hit writes both rows");
+        require(done(b) && row_has_line(observed[b].tag_row, line(s, 20)) &&
+                sf_has_line(observed[b].sf_row, line(s, 20)) &&
+                sf_has_line(observed[b].sf_row, line(s, 3)),
+                "hit's rows keep the fill's line and SF entry");
+      end
+    end
+  endtask
+
+  // A WriteBack that allocates behind a read that allocated, and frees its SF
+  // entry in the row where the read added one
+  task automatic test_fwd_writeback();
+    for (int d = 1; d <= 3; d++) begin
+      int s, a, b;
+      s = pool_sets[d-1];
+      fill_dirty(s, 0, 4, 0);
+      alloc_en = 0;
+      settle(2);
+      void'(push(PASS_REQ, line(s, 10), REQ_READ_UNIQUE, from_cluster(2, 0)));
+      settle(12);
+      alloc_en = 1;
+      settle(2);
+      a = push(PASS_REQ, line(s, 20), REQ_READ_UNIQUE, from_cluster(1, 0));
+      push_gap(d - 1);
+      b = push(PASS_REQ, line(s, 10), REQ_WRITE_BACK, from_cluster(2, 0));
+      settle(12);
+      require(done(a) && observed[a].occ_inc && observed[a].result.way == 4,
+              "read allocates the first invalid way");
+      require_apart(a, b, d, "WriteBack");
+      if (d == 1) require_killed(b, "WriteBack");
+      else begin
+        require_forwarded(b, d, "WriteBack");
+        require(done(b) && !observed[b].result.llc_hit && observed[b].result.wr_llc &&
+                observed[b].result.way != observed[a].result.way,
+                "WriteBack allocates another way");
+        require(done(b) && row_has_line(observed[b].tag_row, line(s, 20)) &&
+                sf_has_line(observed[b].sf_row, line(s, 20)) &&
+                !sf_has_line(observed[b].sf_row, line(s, 10)),
+                "WriteBack's rows keep the read's line and entry and free its own");
+      end
+    end
+  endtask
+
+  // An SF eviction behind a hit that made its entry the youngest, then a
+  // request for the SF victim's line behind the pass that creates the BI
+  task automatic test_fwd_bi();
+    for (int d = 1; d <= 3; d++) begin
+      int s, a, b;
+      line_addr_t y;
+      s = pool_sets[d-1];
+      for (int i = 0; i < WAYS; i++) begin
+        void'(push(PASS_REQ, line(s, i), REQ_READ_SHARED, from_cluster(i % 8, 0)));
+        settle(12);
+      end
+      a = push(PASS_REQ, line(s, 0), REQ_READ_SHARED, from_cluster(3, 0));
+      push_gap(d - 1);
+      b = push(PASS_REQ, line(s, 20), REQ_READ_SHARED, from_cluster(4, 0));
+      settle(12);
+      require(done(a) && observed[a].result.llc_hit && observed[a].sf_we &&
+              observed[a].sf_row[0].rrpv == RRPV_HIT, "hit makes its SF entry the youngest");
+      require_apart(a, b, d, "SF eviction");
+      if (d == 1) require_killed(b, "SF eviction");
+      else begin
+        require_forwarded(b, d, "SF eviction");
+        require(done(b) && observed[b].bi.valid && observed[b].bi.addr != line(s, 0),
+                "SF victim is not the entry just hit");
+      end
+
+      settle(40);
+      y = sf_victim_line(s);
+      a = push(PASS_REQ, line(s, 23), REQ_READ_SHARED, from_cluster(6, 0));
+      push_gap(d - 1);
+      b = push(PASS_REQ, y, REQ_READ_SHARED, from_cluster(7, 0));
+      settle(12);
+      require(done(a) && observed[a].bi.valid && observed[a].bi.addr == y, "BI for the SF victim");
+      require_apart(a, b, d, "request for the SF victim");
+      if (d == 1) require_killed(b, "request for the SF victim");
+      else require_removed(b, d, "request for the SF victim");
+      settle(20);
+      b = push(PASS_REQ, y, REQ_READ_SHARED, from_cluster(7, 0));
+      settle(12);
+      require(done(b), "request for the SF victim runs again");
+    end
+  endtask
+
+  // Maintenance passes behind a request, and requests behind maintenance
+  // passes: for the line taken, for another line, and for the SF entry that a
+  // flush pass back-invalidates
+  task automatic test_fwd_maint();
+    for (int d = 1; d <= 3; d++) begin
+      int s, a, b;
+      s = pool_sets[d-1];
+      fill_dirty(s, 0, 4, 0);
+      a = push(PASS_REQ, line(s, 20), REQ_READ_SHARED, from_cluster(1, 0));
+      push_gap(d - 1);
+      b = push_maint(MSEL_WAY, tag_t'(4), s);
+      settle(12);
+      require(done(a) && observed[a].result.way == 4, "request allocates way 4");
+      require_apart(a, b, d, "maintenance pass");
+      if (d == 1) require_killed(b, "maintenance pass");
+      else begin
+        require_forwarded(b, d, "maintenance pass");
+        require(done(b) && observed[b].result.revisit && observed[b].occ_dec_ways == '0,
+                "maintenance pass leaves the new line's way for a revisit");
+      end
+
+      settle(20);
+      a = push_maint(MSEL_LINE, tag_of(line(s, 1)), s);
+      push_gap(d - 1);
+      b = push(PASS_REQ, line(s, 1), REQ_READ_SHARED, from_cluster(2, 0));
+      settle(12);
+      require(done(a) && observed[a].occ_dec_ways == 16'h0002 && observed[a].bw_wr,
+              "maintenance pass takes dirty line 1");
+      require_apart(a, b, d, "request for the line taken");
+      if (d == 1) require_killed(b, "request for the line taken");
+      else require_removed(b, d, "request for the line taken");
+
+      settle(20);
+      a = push_maint(MSEL_LINE, tag_of(line(s, 2)), s);
+      push_gap(d - 1);
+      b = push(PASS_REQ, line(s, 3), REQ_READ_SHARED, from_cluster(3, 0));
+      settle(12);
+      require(done(a) && observed[a].occ_dec_ways == 16'h0004, "maintenance pass takes line 2");
+      require_apart(a, b, d, "request for another line");
+      if (d == 1) require_killed(b, "request for another line");
+      else begin
+        require_forwarded(b, d, "request for another line");
+        require(done(b) && observed[b].result.llc_hit && observed[b].tag_we &&
+                !row_has_line(observed[b].tag_row, line(s, 2)),
+                "request's row keeps line 2 invalid");
+      end
+
+      settle(20);
+      a = push_maint(MSEL_ALL, '0, s);
+      push_gap(d - 1);
+      b = push(PASS_REQ, line(s, 20), REQ_READ_SHARED, from_cluster(5, 0));
+      settle(12);
+      require(done(a) && observed[a].bi.valid && observed[a].bi.addr == line(s, 20),
+              "flush pass back-invalidates line 20");
+      require_apart(a, b, d, "request for the flushed SF entry");
+      if (d == 1) require_killed(b, "request for the flushed SF entry");
+      else require_removed(b, d, "request for the flushed SF entry");
+      settle(30);
+    end
+  endtask
+
+  // Drain passes behind a request, and requests behind drain passes
+  task automatic test_fwd_drain();
+    for (int d = 1; d <= 3; d++) begin
+      int s, a, b;
+      s = pool_sets[d-1];
+      fill_clean(s, 0, 8);
+      a = push(PASS_REQ, line(s, 20), REQ_READ_SHARED, from_cluster(1, 0));
+      push_gap(d - 1);
+      b = push_maint(MSEL_GROUPS, tag_t'(4'b1111), s);
+      settle(12);
+      require(done(a) && observed[a].result.way == 8, "request allocates way 8");
+      require_apart(a, b, d, "drain pass");
+      if (d == 1) require_killed(b, "drain pass");
+      else begin
+        require_forwarded(b, d, "drain pass");
+        require(done(b) && observed[b].result.revisit && observed[b].occ_dec_ways == 16'h00ff,
+                "drain takes the eight clean lines and leaves the new line's way");
+      end
+
+      settle(30);
+      if (d == 1) maint_until_done_quiet(MSEL_GROUPS, tag_t'(4'b0011), s);
+      fill_clean(s, 0, 8);
+      a = push_maint(MSEL_GROUPS, tag_t'(4'b0001), s);
+      push_gap(d - 1);
+      b = push(PASS_REQ, line(s, 1), REQ_READ_SHARED, from_cluster(6, 0));
+      settle(12);
+      require(done(a) && observed[a].occ_dec_ways == 16'h000f, "drain takes group 0");
+      require_apart(a, b, d, "request for a drained line");
+      if (d == 1) require_killed(b, "request for a drained line");
+      else require_removed(b, d, "request for a drained line");
+
+      settle(30);
+      a = push_maint(MSEL_GROUPS, tag_t'(4'b0010), s);
+      push_gap(d - 1);
+      b = push(PASS_REQ, line(s, 20), REQ_READ_SHARED, from_cluster(6, 0));
+      settle(12);
+      require(done(a) && observed[a].occ_dec_ways == 16'h00f0, "drain takes group 1");
+      require_apart(a, b, d, "request for another line");
+      if (d == 1) require_killed(b, "request behind a drain");
+      else begin
+        require_forwarded(b, d, "request behind a drain");
+        require(done(b) && observed[b].result.llc_hit && observed[b].tag_we &&
+                (observed[b].tag_row[4].valid | observed[b].tag_row[5].valid |
+                 observed[b].tag_row[6].valid | observed[b].tag_row[7].valid) == 0,
+                "request's row keeps group 1 invalid");
+      end
+      settle(30);
+    end
+  endtask
+
+  // Runs a selection until a pass leaves nothing, with no check of its own
+  task automatic maint_until_done_quiet(maint_sel_e sel, tag_t arg, int s);
+    int passes;
+    maint_until_done(sel, arg, s, passes);
+  endtask
+
+  // A scrub pass behind a request that allocated its first way, and a
+  // WriteBack hit behind a scrub pass that reads the line
+  task automatic test_fwd_scrub();
+    for (int d = 1; d <= 3; d++) begin
+      int s, a, b;
+      s = pool_sets[d-1];
+      fill_dirty(s, 0, 4, 0);
+      a = push(PASS_REQ, line(s, 20), REQ_READ_SHARED, from_cluster(1, 0));
+      push_gap(d - 1);
+      b = push_scrub(s, 4);
+      settle(12);
+      require(done(a) && observed[a].result.way == 4, "request allocates way 4");
+      require_apart(a, b, d, "scrub pass");
+      if (d == 1) require_killed(b, "scrub pass");
+      else begin
+        require_forwarded(b, d, "scrub pass");
+        require(done(b) && observed[b].result.revisit && observed[b].result.way == 4 &&
+                observed[b].bank_valid == '0, "scrub pass finds the new line busy");
+      end
+
+      settle(20);
+      a = push_scrub(s, 2);
+      push_gap(d - 1);
+      b = push(PASS_REQ, line(s, 2), REQ_WRITE_BACK, from_cluster(9, 0));
+      settle(12);
+      require(scrub_read(a, 2), "scrub pass reads way 2");
+      require_apart(a, b, d, "WriteBack behind a scrub pass");
+      if (d == 1) require_killed(b, "WriteBack behind a scrub pass");
+      else begin
+        require_forwarded(b, d, "WriteBack behind a scrub pass");
+        require(done(b) && observed[b].result.llc_hit && observed[b].result.way == 2,
+                "WriteBack hits the line that the scrub pass read");
+      end
+      settle(20);
+    end
+  endtask
+
+  // Tag and SF single-bit errors corrected by a request and by a scrub pass,
+  // then a request behind each, which must not report them again
+  task automatic test_fwd_ecc();
+    for (int d = 1; d <= 3; d++) begin
+      int s, a, b;
+      s = pool_sets[d-1];
+      fill_clean(s, 0, 4);
+      inject(s, 1, 1, 2);
+      inject(s, 0, 1, 1);
+      a = push(PASS_REQ, line(s, 0), REQ_READ_SHARED, from_cluster(0, 0));
+      push_gap(d - 1);
+      b = push(PASS_REQ, line(s, 3), REQ_READ_SHARED, from_cluster(4, 0));
+      settle(12);
+      require(done(a) && observed[a].tag_err.etype == ERR_TAG_CE && observed[a].tag_err.way == 2 &&
+              observed[a].sf_err.etype == ERR_SF_CE && observed[a].sf_err.way == 1,
+              "request corrects a tag and an SF error");
+      require_apart(a, b, d, "request behind the correction");
+      if (d == 1) require_killed(b, "request behind the correction");
+      else require_forwarded(b, d, "request behind the correction");
+      require(seen(b) && !observed[b].tag_err.valid && !observed[b].sf_err.valid,
+              "errors reported once");
+
+      settle(20);
+      inject(s, 1, 1, 3);
+      inject(s, 0, 1, 2);
+      a = push_scrub(s, 0);
+      push_gap(d - 1);
+      b = push(PASS_REQ, line(s, 1), REQ_READ_SHARED, from_cluster(5, 0));
+      settle(12);
+      require(scrub_read(a, 0) && observed[a].tag_we && observed[a].sf_we &&
+              observed[a].tag_err.etype == ERR_TAG_CE && observed[a].tag_err.way == 3 &&
+              observed[a].sf_err.etype == ERR_SF_CE && observed[a].sf_err.way == 2,
+              "scrub pass corrects a tag and an SF error");
+      require_apart(a, b, d, "request behind the scrub correction");
+      if (d == 1) require_killed(b, "request behind the scrub correction");
+      else require_forwarded(b, d, "request behind the scrub correction");
+      require(seen(b) && !observed[b].tag_err.valid && !observed[b].sf_err.valid,
+              "errors corrected by the scrub pass reported once");
+      settle(20);
+    end
+  endtask
+
+  // A pass ahead replayed for the snoop queue forwards nothing: the pass
+  // behind allocates the way that it would have taken and reports the error
+  // that it left in the row
+  task automatic test_fwd_replay_ahead();
+    for (int d = 1; d <= 3; d++) begin
+      int s, a, b;
+      s = pool_sets[d-1];
+      fill_dirty(s, 0, 4, 0);
+      alloc_en = 0;
+      settle(2);
+      void'(push(PASS_REQ, line(s, 10), REQ_READ_UNIQUE, from_cluster(4, 0)));
+      settle(12);
+      alloc_en = 1;
+      settle(20);
+      inject(s, 1, 1, 1);
+      hold_resources = 1;
+      snp_occ = snp_cap;
+      settle(2);
+      a = push(PASS_REQ, line(s, 10), REQ_READ_UNIQUE, from_cluster(5, 0));
+      push_gap(d - 1);
+      b = push(PASS_REQ, line(s, 20), REQ_READ_SHARED, from_cluster(6, 0));
+      settle(12);
+      snp_occ = 0;
+      hold_resources = 0;
+      require(seen(a) && observed[a].replay && observed[a].result.wake_res == RES_SNP_Q &&
+              !observed[a].tag_err.valid, "pass ahead replayed for the snoop queue");
+      require_apart(a, b, d, "pass behind a replay");
+      if (d == 1) require_killed(b, "pass behind a replay");
+      else begin
+        require(done(b) && observed[b].fwd_distance == 0 && observed[b].result.way == 4 &&
+                observed[b].tag_err.etype == ERR_TAG_CE && observed[b].tag_err.way == 1,
+                "pass behind a replay allocates way 4 and reports the error");
+      end
+      settle(20);
+      if (d == 1) begin
+        b = push(PASS_REQ, line(s, 21), REQ_READ_SHARED, from_cluster(6, 0));
+        settle(12);
+        require(done(b) && observed[b].tag_err.etype == ERR_TAG_CE, "error reported after the kill");
+      end
+    end
+  endtask
+
+  // Two misses of one partition, the first of which brings it to its quota.
+  // The second must replace an older line of its own, not the first's line.
+  task automatic test_fwd_quota();
+    for (int d = 1; d <= 3; d++) begin
+      int s, a, b;
+      s = pool_sets[d-1];
+      fill_dirty(s, 0, 2, 3);
+      for (int i = 0; i < 2; i++) begin
+        void'(push(PASS_REQ, line(s, i), REQ_READ_SHARED, from_cluster(1, 3)));
+        settle(12);
+      end
+      fill_dirty(s, 2, 2, 0);
+      quota_q[3] = model.occ[3] + 1;
+      settle(4);
+      a = push(PASS_REQ, line(s, 20), REQ_READ_SHARED, from_cluster(2, 3));
+      push_gap(d - 1);
+      b = push(PASS_REQ, line(s, 21), REQ_READ_SHARED, from_cluster(2, 3));
+      settle(12);
+      require(done(a) && observed[a].occ_inc && !observed[a].evict && observed[a].result.way == 4,
+              "first miss allocates way 4 and reaches the quota");
+      require_apart(a, b, d, "second miss");
+      if (d == 1) require_killed(b, "second miss");
+      else begin
+        require_forwarded(b, d, "second miss");
+        require(done(b) && observed[b].evict && observed[b].occ_dec_part == 3 &&
+                observed[b].result.way != observed[a].result.way,
+                "second miss replaces an older line of the partition");
+        require(int'(occ[3]) == quota_q[3], "partition stays at its quota");
+      end
+      quota_q[3] = 32768;
+      settle(4);
+    end
+  endtask
+
+  // SF entry that a full-flush pass frees: the lowest valid one that is not
+  // the entry of the lowest valid LLC line, which the same pass takes
+  function automatic line_addr_t flush_sf_line(int s);
+    int way;
+    way = -1;
+    for (int w = WAYS - 1; w >= 0; w--) if (model.sets[s].tag[w].valid) way = w;
+    foreach (model.sets[s].sf[w]) begin
+      if (model.sets[s].sf[w].valid &&
+          !(way >= 0 && model.sets[s].sf[w].tag == model.sets[s].tag[way].tag))
+        return addr_of(model.sets[s].sf[w].tag, set_t'(s));
+    end
+    return '0;
+  endfunction
+
+  function automatic payload_t clear_target(int cluster);
+    payload_t pl;
+    pl = '0;
+    pl.tgt_is_cluster = 1;
+    pl.tgt_cluster = CLUSTER_W'(cluster);
+    return pl;
+  endfunction
+
+  // Stash-clear passes behind a pass that frees their line's SF entry with a
+  // BI: an SF eviction, then a full-flush pass
+  task automatic test_fwd_stash_clear_bi();
+    for (int d = 1; d <= 3; d++) begin
+      int s, a, b;
+      line_addr_t y;
+      s = pool_sets[d-1];
+      for (int i = 0; i < WAYS; i++) begin
+        void'(push(PASS_REQ, line(s, i), REQ_READ_SHARED, from_cluster(i % 8, 0)));
+        settle(12);
+      end
+      y = sf_victim_line(s);
+      a = push(PASS_REQ, line(s, 20), REQ_READ_SHARED, from_cluster(3, 0));
+      push_gap(d - 1);
+      b = push(PASS_STASH_CLEAR, y, REQ_STASH_WRITE, clear_target(1));
+      settle(12);
+      require(done(a) && observed[a].bi.valid && observed[a].bi.addr == y, "SF eviction of the line");
+      require_apart(a, b, d, "stash-clear behind an SF eviction");
+      if (d == 1) require_killed(b, "stash-clear behind an SF eviction");
+      else require_removed(b, d, "stash-clear behind an SF eviction");
+
+      settle(40);
+      y = flush_sf_line(s);
+      a = push_maint(MSEL_ALL, '0, s);
+      push_gap(d - 1);
+      b = push(PASS_STASH_CLEAR, y, REQ_STASH_WRITE, clear_target(2));
+      settle(12);
+      require(done(a) && observed[a].bi.valid && observed[a].bi.addr == y,
+              "full-flush pass frees the line's SF entry");
+      require_apart(a, b, d, "stash-clear behind a flush pass");
+      if (d == 1) require_killed(b, "stash-clear behind a flush pass");
+      else require_removed(b, d, "stash-clear behind a flush pass");
+      settle(40);
+      b = push(PASS_STASH_CLEAR, y, REQ_STASH_WRITE, clear_target(2));
+      settle(12);
+      require(done(b), "stash-clear runs again");
+    end
+  endtask
+
+  // The bank rule: a pass four cycles behind one on its bank waits a cycle,
+  // and a pass of another set in the same bank two or three cycles behind
+  // takes nothing from the pass ahead
+  task automatic test_fwd_bank();
+    int s, t, a, b;
+    s = pool_sets[0];
+    t = pool_sets[4];
+    require(bank_of(set_t'(s)) == bank_of(set_t'(t)), "two sets in one bank");
+    fill_dirty(s, 0, 4, 0);
+    fill_dirty(t, 0, 4, 0);
+
+    a = push(PASS_REQ, line(s, 20), REQ_READ_SHARED, from_cluster(1, 0));
+    push_gap(3);
+    b = push_maint(MSEL_WAY, tag_t'(4), s);
+    settle(12);
+    require(done(a) && observed[a].result.way == 4, "request allocates way 4");
+    require_apart(a, b, 5, "same set offered four behind");
+    require(done(b) && observed[b].fwd_distance == 0 && observed[b].result.revisit &&
+            observed[b].occ_dec_ways == '0, "pass five behind sees the new line busy");
+
+    for (int d = 1; d <= 4; d++) begin
+      settle(20);
+      a = push(PASS_REQ, line(s, 21 + d), REQ_READ_SHARED, from_cluster(1, 0));
+      push_gap(d - 1);
+      b = push_maint(MSEL_WAY, tag_t'(4 + d), t);
+      settle(12);
+      require(done(a) && int'(observed[a].result.way) == 4 + d, "request allocates the next way");
+      require_apart(a, b, (d == 4) ? 5 : d, "other set of the bank");
+      require(done(b) && !observed_rec[b].killed && observed[b].fwd_distance == 0 &&
+              !observed[b].result.revisit && observed[b].occ_dec_ways == '0,
+              "other set decides on its own row");
+    end
+  endtask
+
+  // Requests two or three cycles behind an initialization pass decide on its
+  // empty rows, not on the SF entries and errors that it overwrote
+  task automatic test_fwd_init();
+    for (int d = 1; d <= 3; d++) begin
+      int s, a, b;
+      s = pool_sets[d-1];
+      alloc_en = 0;
+      settle(2);
+      for (int i = 0; i < 3; i++) begin
+        void'(push(PASS_REQ, line(s, i), REQ_READ_UNIQUE, from_cluster(i, 0)));
+        settle(12);
+      end
+      alloc_en = 1;
+      settle(20);
+      inject(s, 1, 1, 5);
+      inject(s, 0, 1, 4);
+      a = push(PASS_INIT, line(s, 0), REQ_READ_SHARED, '0);
+      push_gap(d - 1);
+      b = push(PASS_REQ, line(s, 1), REQ_READ_SHARED, from_cluster(6, 0));
+      settle(12);
+      require(done(a) && observed[a].tag_we && observed[a].sf_we && !observed[a].tag_err.valid,
+              "initialization pass rewrites both rows");
+      require_apart(a, b, d, "request behind initialization");
+      if (d == 1) require_killed(b, "request behind initialization");
+      else begin
+        require_forwarded(b, d, "request behind initialization");
+        require(done(b) && !observed[b].snp.valid && !observed[b].tag_err.valid &&
+                !observed[b].sf_err.valid && observed[b].result.grant == ST_E,
+                "request finds the set empty");
+      end
+      settle(20);
+    end
+  endtask
+
+  // Reset with same-set passes in flight, the initialization passes that
+  // follow it, and same-set passes behind them
+  task automatic test_fwd_reset();
+    int s, a, b, c;
+    s = pool_sets[0];
+    fill_dirty(s, 0, 4, 0);
+    a = push(PASS_REQ, line(s, 20), REQ_READ_SHARED, from_cluster(1, 0));
+    push_gap(1);
+    b = push(PASS_REQ, line(s, 21), REQ_READ_SHARED, from_cluster(2, 0));
+    c = push(PASS_REQ, line(s, 22), REQ_READ_SHARED, from_cluster(3, 0));
+    while (!seen(a)) @(posedge clk);
+    require(done(a), "pass ahead completes before the reset");
+
+    // Reset while the passes behind are in P3 and P4, just after the edge
+    // that wrote the rows of the pass ahead
+    #1;
+    rst_n = 1'b0;
+    foreach (rec_valid[i]) rec_valid[i] = 0;
+    plan.delete();
+    busy.delete();
+    model.reset();
+    foreach (bw_rd_model[p]) begin
+      bw_rd_model[p] = 0;
+      bw_wr_model[p] = 0;
+    end
+    sweep_after_reset = 1;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    require(!seen(b) && !seen(c), "passes behind dropped by the reset");
+
+    // Initialization of every set, with requests two and three behind it on
+    // two sets
+    a = push(PASS_INIT, line(s, 0), REQ_READ_SHARED, '0);
+    push_gap(1);
+    b = push(PASS_REQ, line(s, 23), REQ_READ_SHARED, from_cluster(4, 0));
+    c = push(PASS_INIT, line(pool_sets[1], 0), REQ_READ_SHARED, '0);
+    push_gap(2);
+    void'(push(PASS_REQ, line(pool_sets[1], 23), REQ_READ_SHARED, from_cluster(4, 0)));
+    for (int i = 2; i < pool_sets.size(); i++)
+      void'(push(PASS_INIT, line(pool_sets[i], 0), REQ_READ_SHARED, '0));
+    settle(12);
+    require_forwarded(b, 2, "request behind initialization after the reset");
+    require_forwarded(c + 1, 3, "request behind initialization of a second set");
+    require(done(b) && observed[b].result.way == 0 && !observed[b].evict,
+            "request allocates way 0 of the empty set");
+    sweep_after_reset = 0;
+
+    // Same-set passes after the reset
+    a = push(PASS_REQ, line(s, 24), REQ_READ_SHARED, from_cluster(5, 0));
+    push_gap(1);
+    b = push(PASS_REQ, line(s, 25), REQ_READ_SHARED, from_cluster(6, 0));
+    settle(12);
+    require_forwarded(b, 2, "allocation behind an allocation after the reset");
+    require(done(a) && done(b) && observed[b].result.way != observed[a].result.way,
+            "allocations after the reset take two ways");
   endtask
 
   function automatic void random_knobs();
@@ -1680,6 +2451,11 @@ module tb_tagpipe;
     require(n_evict > 0, "LLC evictions");
     require(n_fix_hit > 0 && n_fix_miss > 0, "scrub repairs that hit and that missed");
     if (p_inject > 0) require(n_ce > 0 && n_ue > 0, "corrected and uncorrectable errors");
+    if (sameset_mode) begin
+      require(n_fwd2 > 0 && n_fwd3 > 0, "passes two and three cycles behind on the set");
+      require(n_fwd_busy > 0, "reserved ways taken from the pass ahead");
+      require(n_fwd_removed > 0, "requests replayed for a line that the pass ahead removed");
+    end
     if (p_later >= 10) begin
       require(n_maint_line > 0 && n_maint_dirty > 0, "maintenance passes cleaning dirty lines");
       require(n_maint_bi > 0 && n_maint_revisit > 0, "flush BIs and revisits");
@@ -1708,6 +2484,12 @@ module tb_tagpipe;
 
     // Defaults
     random_mode = 0;
+    sameset_mode = 0;
+    sameset_phase = 0;
+    p_kill_through = 0;
+    inject_hold = 0;
+    inject_set = 0;
+    sweep_after_reset = 0;
     p_pick = 85;
     p_inject = 0;
     p_busy_noise = 0;
@@ -1761,6 +2543,10 @@ module tb_tagpipe;
     offer_valid_q = 0;
     offer_q = '0;
     foreach (ovf_busy_until[k]) ovf_busy_until[k] = 0;
+    foreach (wbb[i]) begin
+      wbb[i].valid   = 0;
+      wbb[i].made_at = -1000;
+    end
     part_mask  = '1;
     part_quota = '1;
 
@@ -1800,6 +2586,20 @@ module tb_tagpipe;
       "tagpipe_drain": test_drain();
       "tagpipe_scrub": test_scrub();
       "tagpipe_scrub_fix": test_scrub_fix();
+      "tagpipe_fwd_alloc": test_fwd_alloc();
+      "tagpipe_fwd_hit_fill": test_fwd_hit_fill();
+      "tagpipe_fwd_writeback": test_fwd_writeback();
+      "tagpipe_fwd_bi": test_fwd_bi();
+      "tagpipe_fwd_maint": test_fwd_maint();
+      "tagpipe_fwd_drain": test_fwd_drain();
+      "tagpipe_fwd_scrub": test_fwd_scrub();
+      "tagpipe_fwd_ecc": test_fwd_ecc();
+      "tagpipe_fwd_replay_ahead": test_fwd_replay_ahead();
+      "tagpipe_fwd_quota": test_fwd_quota();
+      "tagpipe_fwd_stash_clear_bi": test_fwd_stash_clear_bi();
+      "tagpipe_fwd_bank": test_fwd_bank();
+      "tagpipe_fwd_init": test_fwd_init();
+      "tagpipe_fwd_reset": test_fwd_reset();
       "tagpipe_random": begin
         random_knobs();
         test_random(cycles);
@@ -1814,6 +2614,26 @@ module tb_tagpipe;
         random_knobs();
         p_later = 30;
         p_inject = 4;
+        test_random(cycles);
+      end
+      "tagpipe_random_sameset", "tagpipe_random_sameset_errors", "tagpipe_fwd_random": begin
+        random_knobs();
+        busy_life_max = 30;
+        sameset_mode = 1;
+        sameset_phase = 2000;
+        p_pick = 100;
+        p_kill_through = 10;
+        p_later = 20;
+        p_clear = 4;
+        if (test_name == "tagpipe_random_sameset_errors") begin
+          p_inject = 20;
+          p_mask_change = 1;
+        end
+        if (test_name == "tagpipe_fwd_random") begin
+          p_inject = 8;
+          sameset_phase = 0;
+          foreach (pool_sets[i]) active_sets.push_back(pool_sets[i]);
+        end else choose_active_sets();
         test_random(cycles);
       end
       "tagpipe_random_tight": begin
@@ -1857,6 +2677,8 @@ module tb_tagpipe;
     $display("RESULT drain_multi %0d quota_multi %0d", n_drain_multi, n_quota_multi);
     $display("RESULT scrub %0d read %0d revisit %0d none %0d", n_scrub, n_scrub_read,
              n_scrub_revisit, n_scrub_none);
+    $display("RESULT same_set fwd2 %0d fwd3 %0d fwd_busy %0d fwd_removed %0d", n_fwd2, n_fwd3,
+             n_fwd_busy, n_fwd_removed);
     $display("RESULT ce %0d ue %0d wbb_forward %0d wbb_line %0d no_alloc %0d", n_ce, n_ue, n_fwd,
              n_wbb_line, n_no_alloc);
     $display("RESULT wakes set_busy %0d bank_q %0d snp_q %0d mem_rd %0d wbb %0d bi %0d none %0d",
