@@ -15,6 +15,8 @@ rtl/common/blr_sf_ecc_dec.sv
 rtl/tagpipe/blr_tag_pipe_pkg.sv
 rtl/tagpipe/blr_tag_rrip_pick.sv
 rtl/tagpipe/blr_tag_pipe_lookup.sv
+rtl/tagpipe/blr_tag_pipe_request.sv
+rtl/tagpipe/blr_tag_pipe_maint.sv
 rtl/tagpipe/blr_tag_pipe_decide.sv
 rtl/tagpipe/blr_tag_pipe.sv
 rtl/partition/blr_partition.sv
