@@ -22,13 +22,6 @@ suite. Each keeps its checks unchanged.
    * - ``top_miss_rate``, ``top_miss_rate_slots24``
      - The streaming miss target is missed (section 2). The slice is at
        fault: the tag pipeline's pick is the stage that limits.
-   * - ``tagpipe_set_kill``, the nine tag pipeline random tests before the
-       maintenance tests, and the same-set tests of Bolster-LLC Tag Pipeline
-       and Partitions, section 8, except ``tagpipe_fwd_bank``
-     - The tag pipeline still kills a pass two or three cycles behind on its
-       set, where the same-set rule (Bolster-LLC Tag Pipeline and Partitions,
-       section 1.1) has it decide on the result of the pass ahead. The
-       testbench follows the rule.
 
 2 Targets not met or not measured
 =================================
