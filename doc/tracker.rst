@@ -412,6 +412,13 @@ The deepest paths are the 112-entry CAM compare with the tail and head selection
 and P5, the 96-entry pick with the line multiplexer and the BI drop compare, and the
 free count (a 96-bit population count of the next free vector).
 
+The set skip of the pick adds a register of the last pick's set (``SET_W`` bits and a
+valid bit), loaded from the winner's line multiplexer or the maintenance address, and
+96 compares of ``SET_W`` bits, one per tracker, plus one for the maintenance request.
+Both sides of each compare come from flops, so the compare settles in parallel with
+the decode of ``block_bank_i`` and adds one AND input to each request of the class
+arbiters. The timing of this path has not been measured by ``make synth``.
+
 8 Errors
 ========
 
@@ -427,7 +434,8 @@ assertion instead.
 The testbench in ``dv/unit/tracker`` drives the table alone. Its reference model is
 written from the transaction flows: a queue per line in allocation order with BIs at
 their placement, the pass outcomes it chose, and the completions it sent. It checks
-every pick (head of its line, data present, bank not blocked, payload), every
+every pick (head of its line, data present, bank not blocked, set not that of the
+pick one cycle ahead, payload), every
 response, snoop request, data-array write and WBB command (due, once, correct fields),
 every retirement (head, all waits met), the busy-way mask, the data-buffer clears and
 the error reports. A scrub repair must be allocated only while ``free_cnt - held_cnt``
@@ -464,6 +472,17 @@ that makes no progress. The tests are listed in the following table.
    * - ``tracker_random``, ``tracker_random_wide``
      - Random traffic with back-pressure, replays, BIs, maintenance picks and scrub
        repairs
+   * - ``tracker_pick_set``
+     - Two trackers of one set that become ready one cycle apart with nothing else
+       ready, in each of four sets, then saturated traffic on three sets. The second
+       tracker of a pair must be picked exactly one cycle after it would otherwise
+       have been, and in the saturated part the pick must never stay empty while a
+       tracker of another set and an open bank has been ready for three cycles
+
+The testbench's pipeline model follows Bolster-LLC Tag Pipeline and Partitions,
+section 1.1, for the tracker's side of it: a pass one cycle behind a pass on its set
+is killed, and a request pass is replayed with ``RES_SET_BUSY`` when a pass one to
+three cycles ahead created a BI for its line.
 
 The testbench reads the retire vector and a few internal strobes of the design to time
 its retirement checks and to count coverage. Expected values come only from the

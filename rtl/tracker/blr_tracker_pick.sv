@@ -56,18 +56,30 @@ module blr_tracker_pick
     end
   end
 
+  logic                last_valid_q;
+  set_t                last_set_q;
+  set_t                maint_set;
+  logic [TRACKERS-1:0] bank_free;
+  logic [TRACKERS-1:0] set_free;
   logic [TRACKERS-1:0] open_bank;
   logic [TRACKERS-1:0] evict_req;
   logic [TRACKERS-1:0] normal_req;
   logic                maint_req;
 
+  // The pipeline kills a pass one cycle behind a pass on its set, so the set
+  // of the pick now in P1 is skipped like a blocked bank. Both sides of the
+  // set compare are flops.
   for (genvar k = 0; k < TRACKERS; k++) begin : g_open
-    assign open_bank[k] = !block_bank_i[bank_of(line_i[k].set)];
+    assign bank_free[k] = !block_bank_i[bank_of(line_i[k].set)];
+    assign set_free[k]  = !(last_valid_q && line_i[k].set == last_set_q);
+    assign open_bank[k] = bank_free[k] && set_free[k];
   end
 
+  assign maint_set  = set_of(maint_pick_i.addr);
   assign evict_req  = ready_i & evict_i & open_bank;
   assign normal_req = ready_i & ~evict_i & open_bank;
-  assign maint_req  = alive_q && maint_valid_i && !block_bank_i[bank_of(set_of(maint_pick_i.addr))];
+  assign maint_req  = alive_q && maint_valid_i && !block_bank_i[bank_of(maint_set)] &&
+      !(last_valid_q && maint_set == last_set_q);
 
   // ===========================================================================
   // Class round robin
@@ -190,6 +202,18 @@ module blr_tracker_pick
     end
   end
 
+  // Set of the pick, kept apart from the address so that the skip compare
+  // does not go through the address hash
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+      last_set_q   <= '0;
+    end else begin
+      last_valid_q <= pick_d.valid;
+      last_set_q   <= maint_ready_o ? maint_set : win_line.set;
+    end
+  end
+
   assign pick_o = pick_q;
 
   // ===========================================================================
@@ -240,7 +264,12 @@ module blr_tracker_pick
   `BLR_ASSERT(GrantIsReady, (grant_o & ~ready_i) == '0)
   `BLR_ASSERT_IN_RESET(NoMaintInReset, !maint_ready_o)
   `BLR_ASSERT(GrantOneHot, $onehot0(grant_o))
-  `BLR_ASSERT(GrantBankOpen, (grant_o & ~open_bank) == '0)
+  `BLR_ASSERT(GrantBankOpen, (grant_o & ~bank_free) == '0)
+  `BLR_ASSERT(GrantSetFree, (grant_o & ~set_free) == '0)
+  `BLR_ASSERT(LastSetIsPick, last_valid_q == pick_q.valid &&
+                             (!pick_q.valid || last_set_q == set_of(pick_q.addr)))
+  `BLR_ASSERT(PickNotSameSet, pick_q.valid && $past(pick_q.valid) |->
+                              set_of(pick_q.addr) != set_of($past(pick_q.addr)))
   `BLR_ASSERT(ClassHasRequest, win |-> class_req[win_class])
   `BLR_ASSERT(EvictMatchesArb, win && win_class == PICK_EVICT |-> evict_valid)
   `BLR_ASSERT(NormalMatchesArb, win && win_class == PICK_NORMAL |-> normal_valid)

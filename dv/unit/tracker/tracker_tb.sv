@@ -164,6 +164,19 @@ module tracker_tb;
         cfg.bi_pct        = 0;
         cfg.maint_pct     = 0;
       end
+      "tracker_pick_set": begin
+        cfg.random_stream = 0;
+        cfg.sets          = 4;
+        cfg.tags          = 8;
+        cfg.requests      = 0;
+        cfg.arrival_pct   = 100;
+        cfg.replay_pct    = 0;
+        cfg.bi_pct        = 0;
+        cfg.ready_pct     = 100;
+        cfg.maint_pct     = 0;
+        cfg.delay_max     = 60;
+        cfg.outstanding   = 16;
+      end
       "tracker_exhaust": begin
         cfg.sets         = 16;
         cfg.tags         = 4;
@@ -503,6 +516,41 @@ module tracker_tb;
     expect_cover("repair_miss");
   endtask
 
+  // Two trackers of one set that become ready one cycle apart, alone: the
+  // second is skipped for one cycle. Then saturated traffic on few sets, where
+  // the pick must never idle while a tracker of another set is ready.
+  task automatic script_pick_set();
+    tb_item first;
+    tb_item second;
+    longint unsigned expect_at;
+    for (int round = 0; round < 4; round++) begin
+      first  = request(REQ_READ_SHARED, env.pool[8*round]);
+      second = request(REQ_READ_SHARED, env.pool[8*round+1]);
+      env.submit(first);
+      env.submit(second);
+      wait_retired(first);
+      wait_retired(second);
+      // Earliest pick seen in P1 is three cycles after A0
+      if (second.alloc_at != first.alloc_at + 1) env.fail("set pair not allocated back to back");
+      if (first.picked_at != first.alloc_at + 3) env.fail("lone tracker not picked at once");
+      expect_at = second.alloc_at + 3;
+      if (expect_at < first.picked_at + 2) expect_at = first.picked_at + 2;
+      if (second.picked_at != expect_at) begin
+        env.fail($sformatf("second tracker of set picked at %0d, expected %0d", second.picked_at,
+                           expect_at));
+      end
+      wait_drained();
+    end
+
+    cfg.random_stream = 1;
+    cfg.check_idle    = 1;
+    cfg.sets          = 3;
+    cfg.requests      = env.requests_made + 3000;
+    env.build_pool();
+    wait_drained(200000);
+    expect_cover("set_skip_other_picked");
+  endtask
+
   // No flit of any kind, and a write only after a hit
   function automatic void check_repair_quiet(tb_item fix, bit hit_line);
     if (fix.dbid_cnt + fix.comp_cnt + fix.cdata_cnt + fix.stash_cnt + fix.stash_data_cnt != 0) begin
@@ -593,6 +641,7 @@ module tracker_tb;
           "tracker_dr1":      script_dr1();
           "tracker_stash":    script_stash();
           "tracker_repair":   script_repair();
+          "tracker_pick_set": script_pick_set();
           "tracker_reset": begin
             script_reset();
             wait_drained(500000);
@@ -609,6 +658,19 @@ module tracker_tb;
         expect_cover("chained");
         expect_cover("long_chain");
         expect_cover("handoff");
+      end
+      "tracker_pick_set": begin
+        cfg.random_stream = 0;
+        cfg.sets          = 4;
+        cfg.tags          = 8;
+        cfg.requests      = 0;
+        cfg.arrival_pct   = 100;
+        cfg.replay_pct    = 0;
+        cfg.bi_pct        = 0;
+        cfg.ready_pct     = 100;
+        cfg.maint_pct     = 0;
+        cfg.delay_max     = 60;
+        cfg.outstanding   = 16;
       end
       "tracker_exhaust": begin
         expect_cover("retry");

@@ -57,6 +57,7 @@ package tracker_tb_pkg;
     int unsigned cycle_limit      = 200000;
     int unsigned reset_at         = 0;
     bit          random_stream    = 1'b1;
+    bit          check_idle       = 1'b0;
   endclass
 
   // ===========================================================================
@@ -102,6 +103,8 @@ package tracker_tb_pkg;
     bit                             data_in;
     bit                             cancel;
     bit                             data_sched;
+    bit                             sleeping;
+    longint unsigned                ready_from       = HOLD;
 
     // Pass outcome
     bit                             snp_sent;
@@ -306,6 +309,9 @@ package tracker_tb_pkg;
         wr_q[b].delete();
       end
       for (int s = 0; s < 6; s++) stage[s] = null;
+      left5[0] = null;
+      left5[1] = null;
+      ready_sets.delete();
       offer      = null;
       held       = 0;
       block_q    = '0;
@@ -770,6 +776,7 @@ package tracker_tb_pkg;
       shift_pipe();
       plan_bw_query();
       coverage_probes();
+      snapshot_ready();
       cycle++;
     endfunction
 
@@ -815,10 +822,15 @@ package tracker_tb_pkg;
       tb_pass ps;
       pick = vif.pick;
       stage[1] = null;
+      check_skip(pick);
       if (!pick.valid) return;
       ps      = new();
       ps.pick = pick;
       ps.set  = set_of(pick.addr);
+      if (stage[2] != null && stage[2].set == ps.set) begin
+        fail($sformatf("pick of ID %0d on set %0d one cycle behind a pick of that set", pick.id,
+                       ps.set));
+      end
       if (block_prev[bank_of(ps.set)]) begin
         fail($sformatf("pick of ID %0d in blocked bank %0d", pick.id, bank_of(ps.set)));
       end
@@ -845,20 +857,71 @@ package tracker_tb_pkg;
         end
         if (pick.kind != (it.passed ? PASS_STASH_CLEAR : PASS_REQ)) fail("pick kind");
         if (pick.addr != it.addr || pick.opcode != it.op) fail("pick address or opcode");
-        it.in_pass = 1;
+        it.in_pass  = 1;
+        it.sleeping = 0;
         if (it.passes == 0) it.picked_at = cycle;
         it.passes++;
       end
-      // Set already in P2 to P5: killed
-      for (int s = 2; s <= 5; s++) begin
-        if (stage[s] != null && stage[s].set == ps.set) ps.killed = 1;
-      end
+      // Set of the pass one cycle ahead: killed. Passes two or three cycles
+      // ahead are forwarded by the pipeline, and four cannot occur.
+      if (stage[2] != null && stage[2].set == ps.set) ps.killed = 1;
       stage[1] = ps;
     endfunction
 
     logic  [BANKS-1:0] block_prev;
     bit                maint_prev_ready;
     pick_t             maint_prev;
+
+    // -------------------------------------------------------------------------
+    // Set skip of the pick
+    // -------------------------------------------------------------------------
+    // A tracker counts as surely ready once the model has seen it pickable for
+    // READY_MARGIN cycles, which covers the design's event latencies.
+    localparam int unsigned READY_MARGIN = 3;
+    set_t ready_sets[$];
+
+    function bit model_ready(tb_item it);
+      return !it.is_bi && it.id >= 0 && is_head(it) && !it.in_pass && !it.sleeping &&
+          (!it.passed || (it.second_needed && !it.second_done)) &&
+          (it.passed || !op_writes(it.op) || it.data_in);
+    endfunction
+
+    // Sets of the trackers surely ready in the cycle that ends now
+    function void snapshot_ready();
+      ready_sets.delete();
+      foreach (by_id[k]) begin
+        tb_item it;
+        it = by_id[k];
+        if (!model_ready(it)) begin
+          it.ready_from = HOLD;
+          continue;
+        end
+        if (it.ready_from == HOLD) it.ready_from = cycle;
+        if (cycle >= it.ready_from + READY_MARGIN) ready_sets.push_back(set_of(it.addr));
+      end
+    endfunction
+
+    // The pick seen now was made in the previous cycle, against the pick then
+    // in P1 (now in P2) and the trackers ready then.
+    function void check_skip(pick_t pick);
+      bit   last_valid;
+      set_t last_set;
+      bit   other_ready;
+      bit   last_ready;
+      last_valid  = stage[2] != null;
+      last_set    = last_valid ? stage[2].set : '0;
+      other_ready = 0;
+      last_ready  = 0;
+      foreach (ready_sets[i]) begin
+        if (last_valid && ready_sets[i] == last_set) last_ready = 1;
+        else if (!block_prev[bank_of(ready_sets[i])]) other_ready = 1;
+      end
+      if (pick.valid && last_ready) hit("set_skip_other_picked");
+      if (!pick.valid && last_ready && !other_ready) hit("set_skip_idle");
+      if (cfg.check_idle && !pick.valid && other_ready) begin
+        fail("no pick while a tracker of another set was ready");
+      end
+    endfunction
 
     function void check_payload();
       payload_t pay;
@@ -888,6 +951,7 @@ package tracker_tb_pkg;
       it.in_pass = 0;
       if (ps.res.replay) begin
         hit($sformatf("replay_%0d", ps.res.wake_res));
+        it.sleeping = !(ps.res.wake_res inside {RES_SET_BUSY, RES_BANK_Q, RES_NONE});
         return;
       end
       if (it.passed) begin
@@ -1361,6 +1425,12 @@ package tracker_tb_pkg;
         hit("kill");
         return;
       end
+      if (bi_ahead(ps)) begin
+        ps.res.replay   = 1'b1;
+        ps.res.wake_res = RES_SET_BUSY;
+        hit("bi_ahead_replay");
+        return;
+      end
       if (!it.no_replay && chance(cfg.replay_pct)) begin
         res_e pick_res[6] = '{RES_BANK_Q, RES_SNP_Q, RES_MEM_RD, RES_WBB, RES_TRACKER, RES_NONE};
         ps.res.replay   = 1'b1;
@@ -1613,7 +1683,28 @@ package tracker_tb_pkg;
       end
     endfunction
 
+    // A pass one to three cycles ahead on the set that created a BI for this
+    // pass's line: the pipeline replays this pass, whose row and chain do not
+    // show the BI yet.
+    tb_pass left5[2];
+
+    function bit bi_ahead(tb_pass ps);
+      tb_pass ahead[3];
+      ahead[0] = stage[5];
+      ahead[1] = left5[0];
+      ahead[2] = left5[1];
+      foreach (ahead[i]) begin
+        if (ahead[i] != null && !ahead[i].maint && ahead[i].bi.valid &&
+            ahead[i].bi.addr == ps.it.addr) begin
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
     function void shift_pipe();
+      left5[1]   = left5[0];
+      left5[0]   = stage[5];
       block_prev = block_q;
       for (int s = 5; s >= 2; s--) stage[s] = stage[s-1];
       stage[1] = null;
