@@ -283,7 +283,7 @@ module blr_tracker_entry
       TRK_GATHER: begin
         if (gathered) begin
           wr_kind_d = write_kind(dest_q, dirty_d, is_bi_q, has_data || is_fix, rd_llc_q);
-          wr_req_d  = write_kind(dest_q, dirty_d, is_bi_q, has_data || is_fix, rd_llc_q) != WR_NONE;
+          wr_req_d  = wr_kind_d != WR_NONE;
           state_d   = (is_bi_q || op_q == REQ_WRITE_BACK || is_fix) ? TRK_DONE : TRK_RESPOND;
         end
       end
