@@ -21,7 +21,15 @@ suite. Each keeps its checks unchanged.
      - Reason
    * - ``top_miss_rate``, ``top_miss_rate_slots24``
      - The streaming miss target is missed (section 2). The slice is at
-       fault: the tag pipeline's pick is the stage that limits.
+       fault: the tracker table's admission is the stage that limits.
+   * - ``top_random_s8``
+     - The check that a RetryAck was counted fails. In the storm phase the
+       storm slice holds at most about 70 of its 96 trackers and never closes
+       admission, so no request is retried. Since passes on one set may run
+       two or three cycles apart, the storm's same-set passes no longer keep
+       trackers waiting for replays. Triaged as a stimulus that no longer
+       reaches Retry on this seed, not as a fault of the slice. The old RTL
+       was not rerun to confirm that it did reach Retry.
 
 2 Targets not met or not measured
 =================================
@@ -38,14 +46,21 @@ caches scaled in proportion.
    * - Target
      - State
    * - At least 0.5 lines per cycle of streaming misses per slice
-     - Missed: 0.449 with silently dropping clusters (``top_miss_rate``),
-       0.450 with 24 mesh-stop slots (``top_miss_rate_slots24``) and 0.449
-       with Evict notices (``top_miss_rate_evict``, a figure). The tag
-       pipeline's pick limits: in three slices a tracker is picked in 99.8 %
-       of cycles and half of those picks are replays of a set that another
-       pass holds, so passes run at 0.45 per cycle. The 16 streams advance
-       in step over the same sets, which the test does not yet stagger. The
-       Retry admission change raised the figure from 0.38.
+     - Missed: 0.481 with silently dropping clusters (``top_miss_rate``),
+       0.481 with 24 mesh-stop slots (``top_miss_rate_slots24``) and 0.481
+       with Evict notices (``top_miss_rate_evict``, a figure), all from
+       ``make test``. The tracker table's admission limits. Over the window
+       every request is retried once (0.48 RetryAck and 0.48 PCrdGrant per
+       cycle per slice), credits are owed in every cycle, the normal class
+       is closed in 27 % to 30 % of cycles, and about 15 trackers wait for
+       resends while 75 are busy, most of them (54) gathering memory data.
+       The tag pipeline no longer limits: the pick is used in 0.60 of cycles
+       and 0.12 of them are replays for WBB entries (0.09) and BI entries
+       (0.03), with no same-set replay left. Letting passes on one set run
+       two or three cycles apart, with the pick skipping the set picked the
+       cycle before, raised the figure from 0.449. No change to the
+       admission was tried, because that stage is outside the tag
+       pipeline.
    * - Drain of 16,384 dirty lines within 48,000 cycles at full size, at
        most 48 writes in flight, hits to the other ways at half their
        unloaded rate

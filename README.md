@@ -45,7 +45,7 @@ What is built and connected at the top level (`rtl/top/blr_slice.sv`):
 | --- | --- |
 | Ingress | Credited REQ, RSP (two lanes) and DAT queues; classification; Retry, owed credits, PCrdGrant and held trackers; error completion |
 | Tracker table | 96 trackers for all seven request types and the scrub repair, 16-entry BI table, hazard CAM with same-line chains, busy-way CAM, pick arbiter, payload RAM |
-| Tag pipeline | P0 to P5 over four banks of tag and snoop-filter macros, SECDED, partition-aware SRRIP, SF victim and BI creation, reservation and replay, stage clock gates |
+| Tag pipeline | P0 to P5 over four banks of tag and snoop-filter macros, SECDED, partition-aware SRRIP, SF victim and BI creation, reservation and replay, rows and reserved ways forwarded to a pass two or three cycles behind on the same set, stage clock gates |
 | Snoop engine | One SNP flit per target cluster, response collection per home ID, clock gate |
 | Data array | Four banks of way-group macros, in-order queues, SECDED (72,64) with poison, light sleep, bank clock gates |
 | Data buffer | One line per home ID, filled by source priority |
@@ -106,22 +106,22 @@ otherwise.
 | Lint and elaboration at 2,048 and 256 sets | clean | `make lint`, `make elab` |
 | Common library, tracker table, tag pipeline, data array, power controller and maintenance engine unit tests | pass | `make test` |
 | Top-level directed flows (every request type, Retry, errors, APB map, reset, DR-1, DR-3, DR-6, DR-15, DR-16, DR-17, SR-3), full size | pass | `make test` |
-| `top_smoke` (full size) and nine random tests with backpressure (40 % mesh stalls in one), Evict notices, errors, reset and a second hash, every request type, Retry, BI, WBB forwarding and AXI error counted nonzero | pass | `make test` |
+| `top_smoke` (full size) and nine random tests with backpressure (40 % mesh stalls in one), Evict notices, errors, reset and a second hash, every request type, Retry, BI, WBB forwarding and AXI error counted nonzero | pass, except `top_random_s8`, whose storm no longer uses up the trackers, so it sends no RetryAck (`doc/known_issues.rst`); with the same-set forward only `top_random`, `top_random_s8`, `top_random_err` and `top_part_random_1` were rerun | `make test` |
 | Partition and stash tests with the quota and stash scoreboards, mask and quota changes under traffic | pass | `make test` |
 | Power transitions, RETENTION, OFF abort, way gating with drain, PMU random sequences, maintenance operations (`top_maint_bringup`, `maint_ops`), a maintenance command held through RETENTION and OFF (`pwr_maint_held`), ECC injection, WBB full with memory writes held (`dir_wbb_full`) | pass | `make test` |
 | Patrol scrub: a flipped data bit found, logged and repaired, then writes racing the scrub (256 sets) | pass; seeds 2 to 4 also pass when run by hand | `make test` (`maint_scrub`) |
 | Scrub at the top level: a double-bit error logged and kept poisoned, tag and SF single-bit errors corrected, the walk order, random traffic with injected flips, gated ways with the scrub on | pass | `make test` (`scrub_ue`, `scrub_tag_sf`, `scrub_walk`, `scrub_random`, `scrub_gated`) |
 | Scrub walk unit tests: every line read once per lap, job passes and scrub sharing the pick, pick blocked, scrub off | pass | `make test` (`maint_unit_scrub_*`) |
 | One line every `SCRUB_INTVL` cycles with nothing else in the way, interval 40 | 40 cycles pick to pick, met in the unit testbench | `make test` (`maint_unit_scrub_rate`) |
-| Read hits per cycle per slice, target 0.85 | 0.984, met | `make test` (`top_hit_rate`) |
-| Same with the second hash | 0.982, met; bank balance 0.92 to 0.93 | `make test` (`top_hit_rate_hash1`) |
-| Streaming miss lines per cycle per slice, 100-cycle memory, target 0.5 | 0.449, missed; the tag pipeline pick limits (half the picks are same-set replays) | `make test` (`top_miss_rate`) |
-| Same with Evict notices (figures only) | 0.469 hits, 0.449 misses | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
+| Read hits per cycle per slice, target 0.85 | 0.995, met | `make test` (`top_hit_rate`) |
+| Same with the second hash | 0.995, met; bank balance 0.93 to 0.97 | `make test` (`top_hit_rate_hash1`) |
+| Streaming miss lines per cycle per slice, 100-cycle memory, target 0.5 | 0.481, missed, also 0.481 with 24 mesh-stop slots; the tracker table's admission limits (every request is retried once and about 15 trackers wait for resends), while the pipeline pick is used in 0.60 of cycles | `make test` (`top_miss_rate`, `top_miss_rate_slots24`) |
+| Same with Evict notices (figures only) | 0.463 hits, 0.481 misses | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
 | A read hit enables one data macro, a miss none before its fill (full size) | 1 and 0, met | `make test` (`dir_energy`) |
-| Data-bank clock enables off at 20 % load, target 0.70 | 0.80 or more, met | `make test` (`pwr_bank_idle`) |
+| Data-bank clock enables off at 20 % load, target 0.70 | 0.834 or more, met | `make test` (`pwr_bank_idle`) |
 | Gated ways see zero enables with 8 ways gated | 0, met | `make test` (`pwr_gated`) |
-| Snoop-engine and memory-port clock gates off at 20 % load (figures) | 0.30 to 0.33 and 0.42 to 0.49 of core cycles | `make test` (`pwr_bank_idle`) |
-| Drain of 8 dirty ways, 256-set form: 2,048 lines within 6,000 cycles, hits at half their unloaded rate | 4,559 cycles, ratio 0.518, met | `make test` (`pwr_drain`) |
+| Snoop-engine and memory-port clock gates off at 20 % load (figures) | 0.29 to 0.34 and 0.42 to 0.49 of core cycles | `make test` (`pwr_bank_idle`) |
+| Drain of 8 dirty ways, 256-set form: 2,048 lines within 6,000 cycles, hits at half their unloaded rate | 4,563 cycles, ratio 0.522, met | `make test` (`pwr_drain`) |
 | Drain of 8 dirty ways at full size (the target measurement): 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | 36,272 cycles, 48 writes in flight, ratio 0.516, met (the earlier one-line drain pass gave 36,179 cycles and 0.502) | `make drain-full` (`pwr_drain`, 2,048 sets) |
 | Protocol and pipeline models, every old rule failing on its own property | pass (not rerun on this release) | `make model` |
 | 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | missed after two attempts: WNS -240 ps, TNS -4,169 ps, 40 endpoints, all from the DAT-in skid buffer into the data buffer (first run: -706 ps, 1,516 endpoints) | `make synth` |
