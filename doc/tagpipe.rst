@@ -741,7 +741,9 @@ checks the kill at one cycle.
      - Stimulus
    * - ``tagpipe_fwd_alloc``
      - A set of sixteen dirty lines, then two misses that both evict a dirty line,
-       and a request for the line that a third miss evicts, which must replay.
+       and a request for the line that a third miss evicts, which must replay. Then
+       two misses of a partition masked to two ways, the younger of which must be
+       taken by the second miss because the first reserved the other.
    * - ``tagpipe_fwd_hit_fill``
      - A miss that fills the first invalid way, then a hit of another line that adds
        an SF entry in the next free slot.
@@ -796,8 +798,30 @@ checks the kill at one cycle.
      - The same on all eight sets at once, with error injection.
 
 The random same-set tests require passes two and three cycles behind, a reserved way
-taken from the pass ahead and a replay for a removed line. The stimulus leaves out
-some cases, as listed below.
+taken from the pass ahead and a replay for a removed line. With the forward in the
+RTL, every tag pipeline test passes with the seeds of the test list.
+
+To show which tests see each part of the rule, the reference model was changed in a
+copy in the four ways below and run against the RTL with the forward. Each row lists
+the same-set tests that failed. Both random same-set tests failed with every change
+(30,000 cycles, seed 1).
+
+.. list-table:: Same-set tests that fail with a weakened reference model
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Model change
+     - Failing directed tests
+   * - No reserved ways taken from the pass ahead
+     - ``tagpipe_fwd_alloc``, ``_bi``, ``_maint``, ``_drain``, ``_scrub``, ``_quota``
+   * - No replay for a removed line
+     - ``tagpipe_fwd_alloc``, ``_bi``, ``_stash_clear_bi``, ``_maint``, ``_drain``
+   * - No replay of a stash-clear pass for a removed line
+     - ``tagpipe_fwd_stash_clear_bi``
+   * - Nothing taken from a pass three cycles ahead
+     - Every directed test except ``tagpipe_fwd_replay_ahead`` and ``tagpipe_fwd_bank``
+
+The stimulus leaves out some cases, as listed below.
 
 * No random stream contains initialization passes or pass kinds 5 to 7, because the
   slice sends initialization passes only in the sweep, before any line is in the set.

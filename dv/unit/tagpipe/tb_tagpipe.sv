@@ -1864,6 +1864,27 @@ module tb_tagpipe;
       b = push(PASS_REQ, gone, REQ_READ_SHARED, from_cluster(4, 0));
       settle(12);
       require(done(b) && !observed[b].result.llc_hit, "request for the victim runs again and misses");
+
+      // Partition 2 masked to ways 5 and 6, with way 6 just hit. The first
+      // miss takes way 5, and the second must take way 6 although its line is
+      // younger than the first miss's line.
+      settle(20);
+      mask_q[2] = 16'h0060;
+      void'(push(PASS_REQ, addr_of(model.sets[s].tag[6].tag, set_t'(s)), REQ_READ_SHARED,
+                 from_cluster(5, 0)));
+      settle(12);
+      require(model.sets[s].tag[6].rrpv == RRPV_HIT && model.sets[s].tag[5].rrpv > RRPV_HIT,
+              "way 6 younger than way 5");
+      a = push(PASS_REQ, line(s, 30), REQ_READ_SHARED, from_cluster(6, 2));
+      push_gap(d - 1);
+      b = push(PASS_REQ, line(s, 31), REQ_READ_SHARED, from_cluster(7, 2));
+      settle(12);
+      mask_q[2] = '1;
+      require(done(a) && observed[a].result.way == 5, "masked miss takes way 5");
+      require_apart(a, b, d, "masked second miss");
+      if (d == 1) require_killed(b, "masked second miss");
+      else require(done(b) && observed[b].result.way == 6, "masked second miss takes way 6");
+      settle(4);
     end
   endtask
 
