@@ -803,8 +803,8 @@ RTL, every tag pipeline test passes with the seeds of the test list.
 
 To show which tests see each part of the rule, the reference model was changed in a
 copy in the four ways below and run against the RTL with the forward. Each row lists
-the same-set tests that failed. Both random same-set tests failed with every change
-(30,000 cycles, seed 1).
+the directed tests that failed. ``tagpipe_random_sameset`` and ``tagpipe_fwd_random``
+(30,000 cycles, seed 1) failed with every change.
 
 .. list-table:: Same-set tests that fail with a weakened reference model
    :header-rows: 1
