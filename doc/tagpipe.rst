@@ -54,9 +54,9 @@ For a pass B two or three cycles behind a pass A on the same set, the row that B
 in P1 is the row that A read, without A's changes. B therefore takes A's results
 when it enters P3, as listed below. A is then in P5 (two cycles ahead) or has just
 left it (three cycles ahead), and the pipeline keeps the P5 rows, reservations and
-removed lines of the last completed pass for one more cycle for this purpose. Only a
-pass that completes (not replayed, not killed) forwards anything, and at most one pass
-can be two or three cycles ahead of B on its set.
+removed lines of the last completed pass for one more cycle (the hold, P6) for this
+purpose. Only a pass that completes (not replayed, not killed) forwards anything, and
+at most one pass can be two or three cycles ahead of B on its set.
 
 .. list-table:: Forwarding from the pass ahead on the same set
    :header-rows: 1
@@ -94,6 +94,35 @@ same set sees the request's new line and its reserved way, so it leaves that way
 later revisit. A BI that A creates for B's line is placed at the head of the line's
 chain while B's pass is in flight (its pass is not done), and B replays by the rule
 for lines removed by A, so B runs after the BI as the ordering rules require.
+
+The hold is loaded from the P5 flops only when the pass in P2 is on the set of a
+completed pass in P5, and a reset flop that records this match qualifies every use of
+it. Its contents are listed below. The lines removed by A are compared with the line of
+the pass in P2 while A is in P5, so the hold keeps the one-bit outcome instead of A's
+removed tags.
+
+.. list-table:: Hold contents
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Contents
+   * - Match
+     - The pass now in P3 is on A's set (reset flop, loaded every cycle).
+   * - Tag row, SF row
+     - A's written entries of all 16 ways, each array with its write flag.
+   * - Reserved ways
+     - One bit per way, from ``way_rsv`` with ``way`` and from the BI's ``to_llc``
+       with its way.
+   * - Removed
+     - The pass now in P3 is a tracker pass whose line A evicted, invalidated or
+       back-invalidated.
+
+The pipeline asserts that live passes in adjacent stages are on different sets, that
+the pass in P3 has at most one source to forward from, and that the live pass in P4
+decides on the newest tag and SF rows of its set. For the last check every completed
+pass that writes an array stamps its set with its pick number in a simulation-only
+table, and each pass carries the stamp of the row it read or forwarded.
 
 This rule has not been model-checked. The pipeline model (Bolster-LLC Protocol
 Models, section 3) still kills a pass whose set is held in P2 to P5 and reads the row
@@ -546,10 +575,10 @@ The first failing cause in the order below sets ``wake_res``.
 
    * - Cause
      - ``wake_res``
-   * - Same set in P2 at P1, the pass's line was removed by the completed pass
-       two or three cycles ahead on the same set (section 1.1), or the hit way
-       must be reserved and is busy (a hit that writes, or a scrub repair that
-       hits)
+   * - Same set in P2 at P1, the line of a request or stash-clear pass was removed
+       by the completed pass two or three cycles ahead on the same set (section
+       1.1), or the hit way must be reserved and is busy (a hit that writes, or a
+       scrub repair that hits)
      - ``RES_SET_BUSY``
    * - Pass kind not defined (5 to 7)
      - ``RES_NONE``
@@ -610,7 +639,18 @@ tag with 16 LLC tags, the candidate mask, the victim choice, and the reservation
 checks. The drain choice adds to P4, beside the request decision, two 16-entry prefix
 counts (dirty ways and free WBB entries) and a 16 by 16 compare of their ranks. The
 quota test adds a count of the P5 evictions in the pass's partition ahead of the
-candidate mask. No timing run has been made on this unit yet.
+candidate mask.
+
+The same-set forward adds one 2:1 mux level per way in P3, after the SECDED decoders
+and before the tag compare. Its select comes from a compare of the P3 set with
+the P5 set, both flops, which settles while the rows decode. The forwarded rows
+themselves come from the P5 or hold flops through one 2:1 mux. The removed-line test
+for the pass in P3 (16 tag compares and one BI tag compare against the P5 flops) and
+the OR of the reserved ways into the busy-way mask run beside the decode and end in
+the P4 flops. The same removed-line test against the pass in P2 runs in P5 and ends in
+the hold. P4 gains one OR term in the replay cause. The slack of the tag pipeline given
+in the README was measured before the forward was added. No timing run has been made
+on this unit since.
 
 8 Verification
 ==============
@@ -625,6 +665,16 @@ the busy-way CAM, the bank, drain-register, snoop, memory-read, WBB and BI offer
 their producers make them, the memory port's entry choice, flips stored bits for error
 injection, and checks that every occupancy counter equals the model's count, and the
 count of valid lines until an uncorrectable tag error has dropped a line.
+
+The model applies the same-set rule of section 1.1. It keeps the reserved ways and
+removed lines of the last completed pass of each set, adds those ways to the busy-way
+mask of a pass picked two or three cycles later, and expects a request or stash-clear
+pass for a removed line to replay with ``RES_SET_BUSY``. The rows need no forwarding
+in the model, because the pass ahead has been applied by then. Only a pass one cycle
+behind a pass that was not itself killed is expected to be killed. The modelled
+busy-way CAM and WBB match show a reservation or entry made in P5 in cycle t to a pass
+whose P1 is after t, as the tracker table and memory port do. The stimulus never picks
+the bank named by ``block_bank_o`` in the cycle before, as the pick does.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -677,6 +727,110 @@ count of valid lines until an uncorrectable tag error has dropped a line.
        passes maintenance passes of random selection and argument and 15% scrub
        passes from a random first way, with error injection. The other three make
        1% of the passes scrub passes.
+
+The same-set tests below were written from this specification and Bolster-LLC Slice
+Microarchitecture before the forwarding RTL existed, and were first run on the RTL
+that killed a pass up to three cycles behind on its set. Each directed test runs its
+cases with the second pass one, two and three cycles behind the first on one set, and
+checks the kill at one cycle.
+
+.. list-table:: Same-set tests
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``tagpipe_fwd_alloc``
+     - A set of sixteen dirty lines, then two misses that both evict a dirty line,
+       and a request for the line that a third miss evicts, which must replay. Then
+       two misses of a partition masked to two ways, the younger of which must be
+       taken by the second miss because the first reserved the other.
+   * - ``tagpipe_fwd_hit_fill``
+     - A miss that fills the first invalid way, then a hit of another line that adds
+       an SF entry in the next free slot.
+   * - ``tagpipe_fwd_writeback``
+     - A read that allocates, then a WriteBack that misses, allocates another way and
+       frees its own SF entry.
+   * - ``tagpipe_fwd_bi``
+     - A full SF set, a hit that makes its entry the youngest, then a miss whose SF
+       victim must be another entry, and a request for the SF victim of a miss, which
+       must replay.
+   * - ``tagpipe_fwd_stash_clear_bi``
+     - Stash-clear passes for the SF victim of a miss and for the entry that a full
+       flush pass frees, which must replay.
+   * - ``tagpipe_fwd_maint``
+     - A maintenance pass by way behind the request that allocated that way, requests
+       behind passes by line for the line taken (replay) and for another line, and a
+       request for the SF entry that a full flush pass frees (replay).
+   * - ``tagpipe_fwd_drain``
+     - A drain of every group behind a request that allocated in it, and requests
+       behind drain passes for a drained line (replay) and for a kept line.
+   * - ``tagpipe_fwd_scrub``
+     - A scrub pass from the way that a request just allocated, and a WriteBack hit
+       behind a scrub pass that reads the line.
+   * - ``tagpipe_fwd_ecc``
+     - Single-bit tag and SF errors corrected by a request and by a scrub pass, then a
+       request that must not report them.
+   * - ``tagpipe_fwd_replay_ahead``
+     - A pass replayed for the snoop queue with a tag error in the row, then a miss
+       that takes the way the first would have taken and reports the error.
+   * - ``tagpipe_fwd_quota``
+     - Two misses of one partition, the first of which reaches the quota. The second
+       must replace an older line of the partition, not the first miss's way.
+   * - ``tagpipe_fwd_bank``
+     - A pass on the same set offered four cycles behind, which must wait a cycle, and
+       passes on another set of the bank one to four cycles behind, which take
+       nothing from the first.
+   * - ``tagpipe_fwd_init``
+     - Initialization passes over SF entries and tag and SF errors, then a request
+       that must find the set empty.
+   * - ``tagpipe_fwd_reset``
+     - A reset with two passes in flight behind a completed pass on their set, then
+       initialization passes with requests two and three cycles behind them, and two
+       misses two cycles apart.
+   * - ``tagpipe_random_sameset``, ``tagpipe_random_sameset_errors``
+     - One pick in every cycle that the pick rules allow, on one set, two sets of one
+       bank or two sets of two banks, changed every 2,000 cycles, with 20% maintenance
+       and scrub passes and 4% stash-clear passes. One pick in ten is let onto the
+       set of the pick before, to be killed. The second adds error injection and mask
+       and quota changes. A set chosen for an injection gets no pick until no pass of
+       it is in flight.
+   * - ``tagpipe_fwd_random``
+     - The same on all eight sets at once, with error injection.
+
+The random same-set tests require passes two and three cycles behind, a reserved way
+taken from the pass ahead and a replay for a removed line. With the forward in the
+RTL, every tag pipeline test passes with the seeds of the test list.
+
+To show which tests see each part of the rule, the reference model was changed in a
+copy in the four ways below and run against the RTL with the forward. Each row lists
+the directed tests that failed. ``tagpipe_random_sameset`` and ``tagpipe_fwd_random``
+(30,000 cycles, seed 1) failed with every change.
+
+.. list-table:: Same-set tests that fail with a weakened reference model
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Model change
+     - Failing directed tests
+   * - No reserved ways taken from the pass ahead
+     - ``tagpipe_fwd_alloc``, ``_bi``, ``_maint``, ``_drain``, ``_scrub``, ``_quota``
+   * - No replay for a removed line
+     - ``tagpipe_fwd_alloc``, ``_bi``, ``_stash_clear_bi``, ``_maint``, ``_drain``
+   * - No replay of a stash-clear pass for a removed line
+     - ``tagpipe_fwd_stash_clear_bi``
+   * - Nothing taken from a pass three cycles ahead
+     - Every directed test except ``tagpipe_fwd_replay_ahead`` and ``tagpipe_fwd_bank``
+
+The stimulus leaves out some cases, as listed below.
+
+* No random stream contains initialization passes or pass kinds 5 to 7, because the
+  slice sends initialization passes only in the sweep, before any line is in the set.
+* The random streams contain requests for one line two or three cycles apart, which
+  the hazard chain of the tracker table does not let happen.
+* No bit is flipped in a set that has a pass in flight, so an error never appears
+  between the reads of two passes on a set.
+* ``tagpipe_fwd_reset`` would miss a held pass that a reset leaves valid if the RTL
+  only used it behind the initialization pass that replaces it.
 
 The sequences of the directed tests also check that the intended case happened.
 
