@@ -234,8 +234,10 @@ stated in Bolster-LLC Slice Interface Specification.
     waits, no PCrdGrant is issued and no new request is admitted. A new
     request is admitted while credits are owed only when a tracker remains
     after every owed credit has one. A new request that cannot be admitted
-    waits at the head of the REQ queue for up to ``RETRY_WAIT`` cycles before
-    it gets RetryAck.
+    waits at the head of the REQ queue and gets RetryAck once ``RETRY_WAIT``
+    failed cycles have passed with no new request admitted, counted over
+    successive heads. It gets RetryAck at once while such a pass waits or
+    while an eviction request or a resend is queued behind it.
 12. A stash target declines while it has any request outstanding for the line.
 13. A scrub repair is a transaction in the line's chain that re-reads,
     corrects and writes the line.

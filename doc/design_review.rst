@@ -397,3 +397,196 @@ findings, and the cases found sound, are listed below.
      - ``tagpipe_fwd_replay_ahead``, ``tagpipe_fwd_quota``,
        ``tagpipe_fwd_bank``, ``tagpipe_fwd_init``, ``tagpipe_fwd_reset``
        (not yet written)
+
+4 Retry wait review
+===================
+
+Before its RTL, the change that holds a new request at the head of the REQ
+queue for up to ``RETRY_WAIT`` (32) cycles before RetryAck was reviewed by
+working the cases below through Bolster-LLC requirements, the specification and
+the written change, cycle by cycle. Only the documents were read (Bolster-LLC
+Slice Interface Specification, sections 5 and 13, Bolster-LLC Ingress, Egress
+and Registers, section 2.4, Bolster-LLC Slice Microarchitecture, sections 5 to
+7, and Bolster-LLC Tracker Table). No RTL, testbench or model was read or run,
+and none of the tests named below has been written yet. Unless a case says
+otherwise, 92 normal trackers are busy, the four reserved trackers are free, no
+credit is held and no tracker retires during the case (every busy tracker waits
+for memory data under a long programmed memory latency). The findings, and the
+cases found sound, are listed below. The fixes of RW-1 to RW-7 are now part of
+the specification.
+
+.. list-table:: Retry wait review findings
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - RW-1
+     - A WriteBack of cluster C sits in the REQ queue behind 15 new normal
+       requests. Each normal head fails (five free trackers are needed) and
+       waits its own 32 cycles, so the WriteBack reaches the head in cycle
+       480 instead of cycle 15, while the four trackers reserved so that
+       evictions always progress stay free. The written claim that a request
+       behind the head waits at most ``RETRY_WAIT`` cycles longer is false by
+       a factor of 15.
+     - High
+     - A failing head gets RetryAck at once while a WriteBack or an Evict is
+       queued behind it (an OR over the class bits of the 16 flop slots).
+     - ``dir_retry_wait_evict_behind_head`` (WriteBack at slots 2 and 16,
+       admission on a reserved tracker within 16 cycles expected; not yet
+       written)
+   * - RW-2
+     - Five trackers are free and one of them is held for a resend of node A
+       (``held_cnt`` 1, nothing owed). A new ReadShared of node B at the head
+       fails (5 - 1 = 4 is not above four) and A's resend is directly behind
+       it. The head waits for a tracker, the held tracker waits for the
+       resend, and the resend waits for the head. Only the time-out breaks the
+       cycle, so the held tracker idles 32 cycles and B gets RetryAck anyway.
+       Before the change the resend was allocated in the next cycle.
+     - Medium
+     - A failing head gets RetryAck at once while a resend (``allow_retry``
+       clear) is queued behind it, because a held tracker never serves it.
+     - ``dir_retry_wait_resend_behind_head`` (resend allocated within two
+       cycles of the head's first failure expected; not yet written)
+   * - RW-3
+     - The queue holds 16 new normal requests and a WriteBack and a resend
+       wait at the mesh stop with no REQ credit, where the rules of RW-1 and
+       RW-2 cannot see them. With one count per head, a slot and its credit
+       free only every 32 cycles, the last head is answered in cycle 512, and
+       both waiting flits enter only as slots free one by one. The same holds
+       after a ``trk_wait`` burst leaves more credits owed than trackers free
+       in 32 cycles, because every head then times out.
+     - Medium
+     - The wait count is shared by successive heads and cleared only when a
+       new request is allocated (and by reset), not by a RetryAck or a resend.
+       Once 32 failed cycles pass with no new request allocated, every failing
+       head is answered in its first cycle, so the case above ends with 15
+       RetryAcks in cycles 32 to 46.
+     - ``dir_retry_wait_stalled_queue`` (RetryAck times and credit returns
+       checked; not yet written)
+   * - RW-4
+     - The I/O agent sends WriteUnique W1 and then W2 for line X. W1 fails
+       for 32 cycles and gets RetryAck, a tracker frees in that cycle and W2
+       is accepted, and W1's resend is accepted later. Line X ends with W1's
+       data, which section 6 allows (order of acceptance), but the written
+       change says that the order of one node's requests is kept, so a
+       testbench written from it expects W2's data.
+     - Medium
+     - The sentence is replaced by the rule that a request receiving RetryAck
+       takes its place in its line's order when its resend is accepted.
+     - ``dir_retry_wait_order_io`` (scoreboard on the order of acceptance;
+       not yet written)
+   * - RW-5
+     - The I/O agent sends a ReadShared, which is illegal for a node that is
+       not a cluster, while no tracker is free. The written section 5.7 holds
+       it 32 cycles and answers RetryAck with an owed credit, and section 11
+       completes it with ``RESP_NDERR`` and no tracker. The two cannot both be
+       checked.
+     - Low
+     - An illegal request is completed as soon as it reaches the head and is
+       never held or retried.
+     - ``dir_retry_wait_bad_req`` (Comp with ``RESP_NDERR``, no RetryAck and
+       no PCrdGrant expected, also with the request behind a waiting head;
+       not yet written)
+   * - RW-6
+     - Three trackers are free, ten normal credits and no eviction credit are
+       owed, and a WriteBack is at the head. Its test (3 - 0 above zero)
+       passes at once, but the written change says that the head is admitted
+       only once every owed credit has been granted.
+     - Low
+     - The text names the claim of each class. A normal head waits for every
+       owed credit, an eviction head only for owed eviction credits.
+     - ``dir_retry_wait_evict_claim`` (not yet written)
+   * - RW-7
+     - The collision table of the interface specification (section 13) still
+       answers "All trackers busy" with RetryAck at once, so a testbench
+       written from it fails on every held request.
+     - Low
+     - The row now refers to the held request of section 5.7, which takes a
+       freed tracker after a waiting BI pass and owed credits.
+     - ``dir_retry_wait_stalled_queue`` (not yet written)
+   * - RW-8
+     - No cycle of waits through the REQ queue. A ReadUnique snoops cluster C
+       while C's WriteBack for the line waits behind the head. C answers with
+       SnpRespData at once (section 6, rule 7), CompAck arrives on RSP in and
+       WriteData on DAT in, which are always sunk, and a request in the REQ
+       queue is in no line's chain. Every busy tracker therefore retires
+       without the queue moving, and the held head is answered within the
+       wait.
+     - None
+     - No fault found.
+     - ``dir_retry_wait_writeback_snoop`` (not yet written)
+   * - RW-9
+     - ``trk_wait`` rising and falling. A head waiting since cycle 0 gets
+       RetryAck in the first cycle ``trk_wait`` is high, and every head after
+       it does too while it stays high. The freed tracker goes to the waiting
+       pass, ``trk_wait`` falls, and the next head is tested as before. A
+       waiting head raises no ``alloc_valid``, so the overflow offer may take
+       the only free tracker. The table's own limit (a BI table of at least
+       one entry) keeps the BI from waiting on the queue.
+     - None
+     - No fault found.
+     - ``dir_retry_wait_trk_wait`` (not yet written); ``tracker_exhaust``
+       (not run in this review)
+   * - RW-10
+     - Owed credits and grants while the head waits. A freed tracker goes to
+       a grant first, and the head's claim counts every owed credit, so a
+       grant and a passing head in one cycle (six free, one owed) leave four
+       free trackers for the eviction class. Owed credits cannot starve, and
+       the head is answered within the wait whatever the grants do.
+     - None
+     - No fault found.
+     - ``dir_retry_wait_owed`` (not yet written)
+   * - RW-11
+     - Scrub repair racing the head. With 91 normal trackers busy and five
+       free, a head passes and a repair wins A0 in the same cycle. The head keeps its offer and
+       takes the next free tracker, so 92 trackers stay normal and the repair
+       has used a reserved one, which Bolster-LLC Tracker Table, section 5,
+       already allows, as it allows a repair to take a tracker ahead of an
+       owed credit. The wait adds nothing, and repairs are rare.
+     - None
+     - No fault found.
+     - ``dir_retry_wait_scrub_repair`` (not yet written); ``tracker_repair``
+       (not run in this review)
+   * - RW-12
+     - Inbound credits. The held head keeps its slot, so at most 16 REQ flits
+       are ever held, no credit is returned while it waits and one is returned
+       when it is allocated, retried or completed with an error. The mesh
+       stop holds everything else. Nothing in section 6 lets a requester
+       rely on a RetryAck arriving within a time, and a PCrdGrant is sent only
+       after its RetryAck is queued, as before.
+     - None
+     - No fault found.
+     - ``dir_retry_wait_credits`` (credit count after the sweep, none while
+       waiting, one per decided head; not yet written)
+   * - RW-13
+     - Reset in mid-wait and the first cycle after it. The queue, the held
+       head and the wait count are control state and are reset, and the held
+       request gets no response (section 12.1). No REQ credit is returned
+       before the sweep ends, so the first request finds a count of zero.
+     - None
+     - No fault found.
+     - ``dir_retry_wait_reset`` (not yet written)
+   * - RW-14
+     - RETENTION or OFF requested while a head waits. The held head is a
+       queued inbound flit and ``busy_o`` of the ingress is high, so the slice
+       is not idle and the request is denied. A request arriving during the
+       flush for OFF stops it as before.
+     - None
+     - No fault found.
+     - ``dir_retry_wait_pmu`` (not yet written)
+   * - RW-15
+     - Budgets. At the miss target a tracker lives about 117 + 2 x 10 = 137
+       cycles, so 0.5 x 137 = 69 trackers are busy. A held head takes no
+       tracker and, with retries rare, no tracker is held for a resend, so 69
+       of 92 are used against 84 with one Retry per request. At 0.5 arrivals
+       per cycle, 32 cycles of waiting fill exactly the 16 REQ slots before
+       credits stop. At the hit target 0.85 x 40 = 34 trackers are busy, no
+       head fails its test, and the wait never starts.
+     - None
+     - No fault found. The figures are design figures, not measured.
+     - ``top_miss_rate``, ``top_hit_rate`` (``make test``, not run in this
+       review)

@@ -184,15 +184,29 @@ for, so a retried node is not overtaken by new requests. A new request that find
 tracker beyond every claim is still admitted while credits are owed, which keeps a
 short burst of Retry from turning into a steady stream of RetryAck and resends.
 
-A new request that fails its test is not answered at once. It stays at the head and
-is tested again in every cycle, and it gets RetryAck only after it has failed in
-``RETRY_WAIT`` (32) consecutive cycles. While ``trk_wait_i`` is high it gets RetryAck
-at once. Trackers freed meanwhile still go to owed credits first, so the head is
-admitted only once every owed credit has been granted. Under a sustained overload
-the queue then fills, inbound REQ credits stop, and requests wait in the mesh
-instead of holding a tracker idle for each resend. A request behind the head waits
-at most ``RETRY_WAIT`` cycles longer than it would otherwise, so the eviction class
-still progresses.
+A legal new request that fails its test is not answered at once. It stays at the head,
+keeps its REQ slot and is tested again in every cycle. The wait counter counts the
+cycles in which a new request at the head fails its test. It is cleared when a new
+request is allocated and by reset, but not when a head gets RetryAck, so successive
+heads share one count. A failing head gets RetryAck in the first cycle in which any
+of the following holds:
+
+* the wait counter has reached ``RETRY_WAIT`` (32),
+* ``trk_wait_i`` is high,
+* a request of the eviction class or a resend (AllowRetry clear) is queued behind it.
+
+The third case keeps the eviction class and resends moving, because the four reserved
+trackers and a tracker held for a resend can never serve a waiting normal head. The
+shared count means that once ``RETRY_WAIT`` cycles have passed with no new request
+allocated, every failing head is answered in its first cycle, as it would be with no
+wait. An illegal request (section 2.3) is completed as soon as it reaches the head and
+is never held or retried.
+
+Trackers freed meanwhile still go to owed credits first. A waiting normal head is
+therefore admitted only once every owed credit has been granted, and a waiting
+eviction head once every owed eviction credit has been granted. Under a sustained
+overload the queue fills, inbound REQ credits stop, and requests wait in the mesh
+instead of holding a tracker idle for each resend.
 
 A PCrdGrant is issued for an owed (node, class) pair whose class test passes. The pairs
 are served round robin over all 64 nodes and both classes. The grant moves the owed

@@ -651,12 +651,21 @@ others). A request with ``allow_retry`` set is accepted when a tracker of its
 class is free. Four of the 96 trackers serve only the eviction class and BI
 overflow, so a normal request needs more than four free trackers that are not
 held for a resend, and an eviction request needs one. A request that finds
-none is held in the REQ queue and tried again in every cycle for up to
-``RETRY_WAIT`` (32) cycles, during which no credit is returned for it. If no
-tracker of its class has become free by then, or at once while a pass waits for
-a BI tracker, the home answers RetryAck and counts one owed credit for that node
-and class. The order of requests from one node is kept, because they leave the
-REQ queue in order.
+none is held at the head of the REQ queue and tried again in every cycle. It
+keeps its REQ slot meanwhile, so no credit is returned for it. The home answers
+it with RetryAck, and counts one owed credit for that node and class, in the
+first cycle in which any of the following holds:
+
+* held requests have failed in ``RETRY_WAIT`` (32) cycles, counted over
+  successive heads since a request with ``allow_retry`` set was last accepted,
+* a pass waits for a BI tracker,
+* a WriteBack, an Evict or a request with ``allow_retry`` clear is queued
+  behind it.
+
+An illegal request is never held or retried. It is completed as section 11
+states as soon as it reaches the head. A request that receives RetryAck takes
+its place in its line's order when its resend is accepted, so requests of the
+same node accepted meanwhile are ordered ahead of it.
 
 When a tracker frees, it goes first to a pass that waits for a tracker to hold
 a BI, then to an owed credit (round robin over nodes), and is held for the
@@ -1468,8 +1477,10 @@ must accept both.
      - The pass is replayed when the resource frees. Nothing is visible at
        the ports except delay.
    * - All trackers busy
-     - RetryAck and an owed credit. A freed tracker goes first to a pass
-       waiting for a BI tracker, then to PCrdGrants round robin over nodes.
+     - The request is held at the head of the REQ queue and answered with
+       RetryAck and an owed credit as section 5.7 states. A freed tracker goes
+       first to a pass waiting for a BI tracker, then to PCrdGrants round robin
+       over nodes, then to the held request.
    * - BI table full
      - A reserved tracker holds the BI. If none is free, the pass is replayed.
    * - RetryAck and the PCrdGrant that follows it
