@@ -186,7 +186,15 @@ short burst of Retry from turning into a steady stream of RetryAck and resends.
 
 A PCrdGrant is issued for an owed (node, class) pair whose class test passes. The pairs
 are served round robin over all 64 nodes and both classes. The grant moves the owed
-credit to a granted credit for that pair and increments ``held_cnt_o``.
+credit to a granted credit for that pair and increments ``held_cnt_o``, which shows it
+from the next cycle.
+
+While a new request that the tracker table did not accept in the previous cycle is
+still offered, the class test for PCrdGrant counts one tracker less. That request was
+admitted on the same count and takes a tracker when the table accepts it, so a grant
+issued meanwhile cannot promise the same tracker. The tracker table holds back an
+offer only for a scrub repair or when no tracker is free, and a scrub repair leaves a
+tracker for a grant issued in its cycle (Bolster-LLC Tracker Table, section 5).
 
 PCrdGrant and the head's RetryAck or error Comp are written to two separate queues (two
 and four entries), so a grant never holds the head, or a resend queued behind it,

@@ -274,11 +274,23 @@ caches scaled in proportion.
        not used by any unit. With the row applied ``dir_dr17`` passes (no
        other existing test was run against it), and ``dir_wbb_full``, which
        fills the WBB while memory writes are held, kills it.
-   * - A scrub repair allocated while ``free_cnt - held_cnt`` is one can take
-       the tracker of a PCrdGrant issued in the same cycle.
-     - The ingress and the tracker table see the grant a cycle apart. The
-       resend then waits for the next retirement, as it does after an
-       overflow BI.
+   * - An overflow BI offered in the cycle of a PCrdGrant, or of a new
+       request that takes the last tracker beyond the held ones, can take the
+       tracker that the grant promised.
+     - The overflow offer keeps no tracker back for either, because a waiting
+       BI pass comes before owed credits. The resend then waits for the next
+       retirement. Found by reasoning. The resend check of the tracker
+       testbench runs only in ``tracker_repair_grant``, which has no BI.
+       ``tracker_exhaust`` (seed 1), which has overflow BIs, counted 8 cycles
+       in which a resend waited. Their cause was not traced.
+   * - A scrub repair leaves one tracker for a PCrdGrant in every cycle, also
+       when no credit is owed.
+     - The tracker table does not see the owed credits, so near exhaustion a
+       repair waits for one tracker more than it needs.
+   * - The timing of the set skip of the pick and of the repair's and the
+       grant's reserves is not measured.
+     - ``make synth`` was not run on them. The set compare runs from flops,
+       and the grant test gains one subtraction of a registered bit.
    * - The triage of ``top_random_bp400`` rests on the slice's own tracker
        count.
      - The storm slice was found never to close the normal class from the

@@ -342,16 +342,30 @@ A scrub repair is allocated through A0 and A1 like a request from the ingress. I
 no source node, PartID, TxnID or credit, and joins the chain of its line as a request
 does. A0 gives it a tracker only when all of the following hold:
 
-* ``free_cnt - held_cnt``, minus a tracker offered to P4 in the previous cycle and a
-  tracker offered as an overflow BI in this cycle, is above zero,
+* ``free_cnt - held_cnt`` is above zero after subtracting a tracker offered to P4 in
+  the previous cycle, a tracker offered as an overflow BI in this cycle, one tracker
+  for a PCrdGrant and one for a new request offered by the ingress in this cycle
+  (``alloc_valid_i`` with ``held`` clear),
 * ``trk_wait_o`` is low,
 * the lowest free tracker is not the one offered as an overflow BI in this cycle.
 
+The ingress decides a PCrdGrant on the same ``free_cnt - held_cnt`` in the same
+cycle, and ``held_cnt_i`` shows the grant only one cycle later. The repair therefore
+always leaves one tracker for a grant, also when no credit is owed, so it never takes
+the tracker that a grant of the same cycle promises.
+
 The repair goes ahead of the ingress, so an ingress offer in the same cycle waits
-with ``alloc_ready_o`` low and is held by the ingress until a later cycle. When
-``free_cnt - held_cnt`` is one, a PCrdGrant issued in the same cycle can find its
-tracker taken by the repair for some cycles. The resend then waits for the next
-retirement, as after an overflow BI.
+with ``alloc_ready_o`` low and is held by the ingress until a later cycle. A new
+request held back this way was admitted on the same count. The repair leaves it a
+tracker, and the ingress leaves it one from its grants while it is still offered
+(Bolster-LLC Ingress, Egress and Registers, section 2.4). A resend held back by a
+repair uses its held tracker one cycle later.
+
+An overflow BI is offered on ``free_cnt - held_cnt`` without these two reserves,
+because a waiting BI pass comes before owed credits. An overflow tracker offered in
+the cycle of a PCrdGrant, or of the allocation of a new request that took the last
+tracker beyond the held ones, leaves a resend without a tracker until the next
+retirement.
 
 A replay with ``RES_SET_BUSY``, ``RES_BANK_Q`` or ``RES_NONE`` makes the tracker ready
 at once. ``RES_SNP_Q``, ``RES_MEM_RD`` and ``RES_WBB`` wake on the matching free pulse.
@@ -441,7 +455,16 @@ every retirement (head, all waits met), the busy-way mask, the data-buffer clear
 the error reports. A scrub repair must be allocated only while ``free_cnt - held_cnt``
 is above zero and ``trk_wait_o`` is low, never in the same cycle as an ingress request,
 and must send no response, CompData or snoop request. A cycle watchdog stops a test
-that makes no progress. The tests are listed in the following table.
+that makes no progress.
+
+The testbench's ingress admits the head of its queue in the cycle of the offer, on the
+claims of the held and owed credits, and issues at most one PCrdGrant per cycle on the
+held count driven in that cycle, with one tracker less while a new request offered in
+an earlier cycle is still waiting. It lowers the held count when a resend is
+allocated. In ``tracker_repair_grant`` every resend that is offered must be allocated
+in that cycle unless a repair is allocated instead. The other tests only count the
+cycles in which a resend waits, because their overflow BIs may take a held tracker
+(section 5). The tests are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -472,6 +495,11 @@ that makes no progress. The tests are listed in the following table.
    * - ``tracker_random``, ``tracker_random_wide``
      - Random traffic with back-pressure, replays, BIs, maintenance picks and scrub
        repairs
+   * - ``tracker_repair_grant``
+     - Every tracker held by a WriteBack waiting for its data, a retried WriteBack and
+       a waiting repair, then one retirement, so that the PCrdGrant and the repair see
+       one tracker beyond the held ones in the same cycle. Then random traffic with
+       a repair offered in 10 % of cycles, Retry and PCrdGrant, and no BI
    * - ``tracker_pick_set``
      - Two trackers of one set that become ready one cycle apart with nothing else
        ready, in each of four sets, then saturated traffic on three sets. The second

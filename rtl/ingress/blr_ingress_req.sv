@@ -86,6 +86,7 @@ module blr_ingress_req
 
   action_e                            action;
   logic                               offered_q;
+  logic                               wait_new_q;
   logic                               alloc_fire;
   logic                               head_rsp_want;
   logic                               head_rsp_fire;
@@ -236,9 +237,11 @@ module blr_ingress_req
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      offered_q <= 1'b0;
+      offered_q  <= 1'b0;
+      wait_new_q <= 1'b0;
     end else begin
-      offered_q <= alloc_valid_o && !alloc_ready_i;
+      offered_q  <= alloc_valid_o && !alloc_ready_i;
+      wait_new_q <= alloc_valid_o && !alloc_ready_i && !alloc_req_o.held;
     end
   end
 
@@ -259,6 +262,7 @@ module blr_ingress_req
       .run_i        (run_i),
       .free_cnt_i   (free_cnt_i),
       .trk_wait_i   (trk_wait_i),
+      .wait_new_i   (wait_new_q),
       .head_node_i  (head_q.flit.src_id),
       .head_class_i (head_q.cls),
       .retry_i      (retry),
@@ -415,6 +419,7 @@ module blr_ingress_req
   `BLR_COVER(HeadRspQueueFull_C, head_rsp_want && !head_rsp_slot_ready)
   `BLR_COVER(ResendAllocated_C, alloc_fire && alloc_req_o.held)
   `BLR_COVER(OfferWaits_C, offered_q)
+  `BLR_ASSERT(WaitNewIsOffered_A, !wait_new_q || (offered_q && !alloc_req_o.held))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -12,6 +12,7 @@ module blr_ingress_retry
     input logic             run_i,
     input logic [TRK_W-1:0] free_cnt_i,
     input logic             trk_wait_i,
+    input logic             wait_new_i,
 
     // Head request
     input  logic       [NODE_W-1:0] head_node_i,
@@ -60,6 +61,8 @@ module blr_ingress_retry
 
   logic signed [AVAIL_W-1:0]              available;
   logic        [CLASSES-1:0]              class_ok;
+  logic signed [AVAIL_W-1:0]              grant_avail;
+  logic        [CLASSES-1:0]              grant_ok;
   logic        [CLASSES-1:0]              new_ok;
   logic                                   retry_eviction;
   logic                                   grant_normal;
@@ -93,13 +96,19 @@ module blr_ingress_retry
   ) > 0;
   assign admit_o = new_ok;
 
+  // A new request that the tracker table held back in the previous cycle is
+  // still offered and takes a tracker when it goes, so a grant leaves it one.
+  assign grant_avail = available - AVAIL_W'(wait_new_i);
+  assign grant_ok[CLASS_NORMAL] = class_ok[CLASS_NORMAL] && grant_avail > RESERVE;
+  assign grant_ok[CLASS_EVICTION] = class_ok[CLASS_EVICTION] && grant_avail > 0;
+
   // ===========================================================================
   // PCrdGrant pick
   // ===========================================================================
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
     assign owed_any[entry]    = owed_q[entry] != '0;
     assign granted_any[entry] = granted_q[entry] != '0;
-    assign eligible[entry]    = owed_any[entry] && class_ok[entry%CLASSES];
+    assign eligible[entry]    = owed_any[entry] && grant_ok[entry%CLASSES];
   end
 
   blr_rr_arb #(
@@ -179,6 +188,7 @@ module blr_ingress_retry
   `BLR_ASSERT(HeldBounded_A, held_q <= TRK_W'(TRACKERS))
   `BLR_ASSERT(NoGrantWhileWaiting_A, !grant_fire || !trk_wait_i)
   `BLR_ASSERT(GrantPassesClassTest_A, !grant_fire || class_ok[grant_class_o])
+  `BLR_ASSERT(GrantLeavesWaitingRequest_A, !(grant_fire && wait_new_i) || available > 1)
   `BLR_ASSERT(OwedClassFlags_A, owed_class_q == owed_flags(owed_any))
   `BLR_ASSERT(ClaimNormal_A, claimed_q[CLASS_NORMAL] == CLAIM_W'(held_q) + owed_sum(owed_q, 2'b11))
   `BLR_ASSERT(ClaimEviction_A, claimed_q[CLASS_EVICTION] == CLAIM_W'(held_q) + owed_sum(owed_q,

@@ -178,10 +178,15 @@ module blr_tracker_alloc
   // ===========================================================================
   // Allocation stage A0
   // ===========================================================================
-  // A repair takes a tracker only while one stays for every owed PCrdGrant
-  // and for the overflow tracker offered now, and never while a pass sleeps
+  // A repair takes a tracker only while one stays for every held credit and
+  // for the overflow tracker offered now, and never while a pass sleeps
   // waiting for a tracker. It goes ahead of the ingress, which holds its offer.
+  // The ingress decides its PCrdGrant on the same free_cnt - held_cnt in this
+  // cycle and its held count shows the grant only in the next, so the repair
+  // always leaves one more tracker for that grant. A new request that the
+  // repair holds back was admitted on that count too and keeps one as well.
   logic                        slot_ok;
+  logic                        new_waits;
   logic signed [TRK_CNT_W+1:0] repair_spare;
   logic                        repair_fire;
   logic                        ingress_fire;
@@ -189,7 +194,9 @@ module blr_tracker_alloc
   alloc_req_t                  repair_req;
 
   assign slot_ok        = low_valid && !(ovf_ok && single);
-  assign repair_spare   = spare - $signed((TRK_CNT_W + 2)'(ovf_ok));
+  assign new_waits      = alloc_valid_i && !alloc_req_i.held;
+  assign repair_spare   = spare - $signed((TRK_CNT_W + 2)'(ovf_ok)) - $signed((TRK_CNT_W + 2)'(1)) -
+      $signed((TRK_CNT_W + 2)'(new_waits));
   assign repair_ready_o = slot_ok && !trk_wait_i && (repair_spare > 0);
   assign repair_fire    = repair_valid_i && repair_ready_o;
 
@@ -281,7 +288,8 @@ module blr_tracker_alloc
   `BLR_ASSERT(RepairReqStable, repair_valid_i && !repair_ready_o |=> repair_valid_i && $stable
                                (repair_addr_i))
   `BLR_ASSERT(OneAllocPerCycle, !(ingress_fire && repair_fire))
-  `BLR_ASSERT(RepairLeavesHeld, repair_fire |-> (spare > 0) && !trk_wait_i)
+  `BLR_ASSERT(RepairLeavesHeld, repair_fire |-> (spare > 1) && !trk_wait_i)
+  `BLR_ASSERT(RepairLeavesOffer, repair_fire && new_waits |-> spare > 2)
   `BLR_ASSERT(RepairNotOffered, repair_fire |-> (take_o & pend_trk_mask) == '0)
   `BLR_ASSERT(RepairNotLent, repair_fire && ovf_ok |-> low_index != high_index)
   `BLR_ASSERT_KNOWN(ReadyKnown, alloc_ready_o)

@@ -177,6 +177,20 @@ module tracker_tb;
         cfg.delay_max     = 60;
         cfg.outstanding   = 16;
       end
+      "tracker_repair_grant": begin
+        cfg.random_stream = 0;
+        cfg.sets          = 4;
+        cfg.tags          = 8;
+        cfg.arrival_pct   = 100;
+        cfg.delay_max     = 150;
+        cfg.snoop_max     = 200;
+        cfg.bi_pct        = 0;
+        cfg.outstanding   = 8;
+        cfg.replay_pct    = 5;
+        cfg.ready_pct     = 60;
+        cfg.maint_pct     = 0;
+        cfg.check_resend  = 1;
+      end
       "tracker_exhaust": begin
         cfg.sets         = 16;
         cfg.tags         = 4;
@@ -551,6 +565,61 @@ module tracker_tb;
     expect_cover("set_skip_other_picked");
   endtask
 
+  // Every tracker is held by a WriteBack waiting for its data, a further
+  // WriteBack is retried and a repair waits. When one tracker frees, the
+  // PCrdGrant and the repair see free_cnt - held_cnt at one in the same cycle,
+  // and the resend must find the tracker. Then random traffic with frequent
+  // repairs and no BI, so no overflow tracker can take a held one.
+  task automatic script_repair_grant();
+    tb_item wbs[$];
+    tb_item late;
+    tb_item fix;
+    int unsigned waited;
+    for (int i = 0; i < TRACKERS; i++) begin
+      tb_item it;
+      it = request(REQ_WRITE_BACK, env.pool[i%env.pool.size()]);
+      it.hold_data = 1;
+      wbs.push_back(it);
+      env.submit(it);
+    end
+    foreach (wbs[i]) wait_allocated(wbs[i]);
+    late = request(REQ_WRITE_BACK, env.pool[0]);
+    env.submit(late);
+    while (env.count("retry") == 0) @(posedge clk);
+    fix           = env.new_repair(env.pool[1]);
+    fix.f_src     = SRC_LLC;
+    fix.no_replay = 1;
+    env.submit_repair(fix);
+    cycles(20);
+    if (fix.id >= 0) env.fail("repair allocated with no tracker free");
+
+    release_held(wbs[0]);
+    waited = 0;
+    while (late.id < 0 && waited < 300) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (late.id < 0) env.fail("resend not allocated after the first retirement");
+    if (fix.id >= 0 && fix.alloc_at <= late.alloc_at) begin
+      env.fail("repair allocated ahead of the resend that the PCrdGrant promised");
+    end
+    foreach (wbs[i]) release_held(wbs[i]);
+    wait_drained();
+    expect_cover("pcrd_grant");
+    expect_cover("repair_held_back");
+
+    cfg.random_stream = 1;
+    cfg.sets          = 16;
+    cfg.tags          = 4;
+    cfg.repair_pct    = 10;
+    cfg.requests      = env.requests_made + 4000;
+    env.build_pool();
+    wait_drained(400000);
+    expect_cover("retry");
+    expect_cover("repair_alloc");
+    expect_cover("repair_beats_request");
+  endtask
+
   // No flit of any kind, and a write only after a hit
   function automatic void check_repair_quiet(tb_item fix, bit hit_line);
     if (fix.dbid_cnt + fix.comp_cnt + fix.cdata_cnt + fix.stash_cnt + fix.stash_data_cnt != 0) begin
@@ -642,6 +711,7 @@ module tracker_tb;
           "tracker_stash":    script_stash();
           "tracker_repair":   script_repair();
           "tracker_pick_set": script_pick_set();
+          "tracker_repair_grant": script_repair_grant();
           "tracker_reset": begin
             script_reset();
             wait_drained(500000);

@@ -58,6 +58,7 @@ package tracker_tb_pkg;
     int unsigned reset_at         = 0;
     bit          random_stream    = 1'b1;
     bit          check_idle       = 1'b0;
+    bit          check_resend     = 1'b0;
   endclass
 
   // ===========================================================================
@@ -104,6 +105,7 @@ package tracker_tb_pkg;
     bit                             cancel;
     bit                             data_sched;
     bit                             sleeping;
+    bit                             wait_reported;
     longint unsigned                ready_from       = HOLD;
 
     // Pass outcome
@@ -221,6 +223,7 @@ package tracker_tb_pkg;
     tb_item                           repairs        [            $];
     tb_item                           repair_offer;
     int                               held;
+    bit                               wait_new;
     tb_item                           owed           [            $];
     int unsigned                      grant_ptr;
     longint unsigned                  max_wait;
@@ -314,6 +317,7 @@ package tracker_tb_pkg;
       ready_sets.delete();
       offer      = null;
       held       = 0;
+      wait_new   = 0;
       block_q    = '0;
       bw_check_q = 0;
       maint_on   = 0;
@@ -557,6 +561,8 @@ package tracker_tb_pkg;
       applied.delete();
 
       // Ingress
+      wait_new = offer != null && !offer.resend;
+      if (offer == null) admit_head();
       vif.alloc_valid = offer != null;
       vif.alloc_req = (offer != null) ? offer.req : '0;
       vif.held_cnt = TRK_CNT_W'(held);
@@ -1074,13 +1080,24 @@ package tracker_tb_pkg;
         hit("repair_alloc");
         if (line_q.exists(it.addr) && line_q[it.addr].size() != 0) hit("repair_chained");
       end else begin
-        if (!(vif.alloc_valid && vif.alloc_ready)) return;
+        if (!(vif.alloc_valid && vif.alloc_ready)) begin
+          if (offer != null && offer.resend) begin
+            hit("resend_waited");
+            if (cfg.check_resend && !offer.wait_reported) begin
+              fail($sformatf("resend %0d found no tracker for its PCrdGrant (free_cnt %0d, held_cnt %0d)",
+                             offer.uid, vif.free_cnt, vif.held_cnt));
+              offer.wait_reported = 1;
+            end
+          end
+          return;
+        end
         it    = offer;
         offer = null;
         if (it == null) begin
           fail("allocation with no offer");
           return;
         end
+        if (it.resend) held--;
       end
       id = int'(vif.alloc_id);
       if (id >= TRACKERS || by_id.exists(id))
@@ -1607,35 +1624,17 @@ package tracker_tb_pkg;
         if (node >= 0) submit(new_request(op, pool[$urandom_range(pool.size()-1)], node));
       end
 
-      // Admission of the head of the request queue
-      if (offer == null && arrivals.size() != 0) begin
-        tb_item it;
-        it = arrivals[0];
-        if (it.resend) begin
-          void'(arrivals.pop_front());
-          held--;
-          offer = it;
-        end else begin
-          bit evict;
-          bit ok;
-          evict = it.req.cls == CLASS_EVICTION;
-          ok    = !vif.trk_wait && (evict ? (free_cnt - held > 0) :
-              (free_cnt - held > int'(RSVD_TRACKERS)));
-          void'(arrivals.pop_front());
-          if (ok) offer = it;
-          else begin
-            owed.push_back(it);
-            hit("retry");
-          end
-        end
-      end
-
-      // PCrdGrant, oldest owed first within the class test
+      // PCrdGrant, oldest owed first within the class test, on the held count
+      // driven in this cycle: a resend allocated now still counts in it, as
+      // its tracker still counts in free_cnt. A new request offered since an
+      // earlier cycle keeps one tracker from the grants.
       if (!vif.trk_wait && owed.size() != 0) begin
         foreach (owed[i]) begin
           bit evict;
+          int room;
           evict = owed[i].req.cls == CLASS_EVICTION;
-          if (evict ? (free_cnt - held > 0) : (free_cnt - held > int'(RSVD_TRACKERS))) begin
+          room  = free_cnt - int'(vif.held_cnt) - int'(wait_new);
+          if (evict ? (room > 0) : (room > int'(RSVD_TRACKERS))) begin
             tb_item it;
             it = owed[i];
             owed.delete(i);
@@ -1650,6 +1649,33 @@ package tracker_tb_pkg;
         end
       end
       if (vif.trk_wait) hit("trk_wait");
+    endfunction
+
+    // Admission of the head of the request queue in the cycle of the offer,
+    // on the claims of the held and owed credits
+    function void admit_head();
+      tb_item it;
+      int     free_cnt;
+      int     claim;
+      bit     evict;
+      bit     ok;
+      if (arrivals.size() == 0) return;
+      it = arrivals.pop_front();
+      if (it.resend) begin
+        offer = it;
+        return;
+      end
+      free_cnt = int'(vif.free_cnt);
+      evict    = it.req.cls == CLASS_EVICTION;
+      claim    = held;
+      foreach (owed[i]) if (!evict || owed[i].req.cls == CLASS_EVICTION) claim++;
+      ok = !vif.trk_wait && (evict ? (free_cnt - claim > 0) :
+          (free_cnt - claim > int'(RSVD_TRACKERS)));
+      if (ok) offer = it;
+      else begin
+        owed.push_back(it);
+        hit("retry");
+      end
     endfunction
 
     function void plan_repair();
