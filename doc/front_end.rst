@@ -193,8 +193,9 @@ While a new request that the tracker table did not accept in the previous cycle 
 still offered, the class test for PCrdGrant counts one tracker less. That request was
 admitted on the same count and takes a tracker when the table accepts it, so a grant
 issued meanwhile cannot promise the same tracker. The tracker table holds back an
-offer only for a scrub repair or when no tracker is free, and a scrub repair leaves a
-tracker for a grant issued in its cycle (Bolster-LLC Tracker Table, section 5).
+offer only for a scrub repair or when no free tracker is left beyond one offered for
+a BI, and a scrub repair leaves a tracker for a grant issued in its cycle
+(Bolster-LLC Tracker Table, section 5).
 
 PCrdGrant and the head's RetryAck or error Comp are written to two separate queues (two
 and four entries), so a grant never holds the head, or a resend queued behind it,

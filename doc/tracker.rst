@@ -499,7 +499,7 @@ cycles in which a resend waits, because their overflow BIs may take a held track
      - Every tracker held by a WriteBack waiting for its data, a retried WriteBack and
        a waiting repair, then one retirement, so that the PCrdGrant and the repair see
        one tracker beyond the held ones in the same cycle. Then random traffic with
-       a repair offered in 10 % of cycles, Retry and PCrdGrant, and no BI
+       a new repair queued in 10 % of cycles, Retry and PCrdGrant, and no BI
    * - ``tracker_pick_set``
      - Two trackers of one set that become ready one cycle apart with nothing else
        ready, in each of four sets, then saturated traffic on three sets. The second
