@@ -295,8 +295,10 @@ findings, and the cases found sound, are listed below.
        variants without the way forwarding and without the replay must fail.
        Section 1.1 of the tag pipeline document now says that the rule is not
        model-checked.
-     - ``make model``: ``pipeline``, ``pipeline_old_no_way_forward``,
-       ``pipeline_old_no_removed_replay`` (not yet written)
+     - ``make model``: ``pipeline`` passes, and
+       ``pipeline_old_no_row_forward``, ``pipeline_old_no_way_forward``,
+       ``pipeline_old_no_removed_replay`` and
+       ``pipeline_old_no_victim_replay`` fail as required
    * - SS-3
      - Bolster-LLC Slice Interface Specification, section 13, still said that
        two passes on one set never overlap and the younger is replayed, and

@@ -19,9 +19,10 @@ buffer (WBB). Both are checked by rumur under ``make model``, which runs
 Every rule that a design review replaced is kept in the models behind a constant
 named ``OLD_...``. ``make model`` checks each model with the current rules, which
 must pass, and once more with each old rule, which must fail with the property named
-in section 5. The run fails when a model with the current rules reports an error, an
-old rule does not produce its counterexample, a verifier runs past 300 s, or rumur's
-output cannot be read. The verifiers are generated with ``--threads 1`` and
+in section 5. The run fails when a model with the current rules reports an error or
+leaves a cover point unhit, an old rule does not produce its counterexample, a
+verifier runs past 300 s, or rumur's output cannot be read. ``model/run.sh`` takes
+variant names as arguments to run only those. The verifiers are generated with ``--threads 1`` and
 ``--deadlock-detection stuck`` and compiled with ``cc -O2 -mcx16`` in
 ``build/model``, where each variant also leaves its log with the full trace.
 
@@ -294,52 +295,68 @@ stages are modelled as follows.
    * - Stage
      - Model
    * - P0
-     - Picks any ready head (the RTL's round robin is one of the orders). No pick
-       while P4 holds a pass, because both sets share the bank that P4 writes in
-       the next cycle.
+     - Picks any ready head. The RTL's round robin, which also skips the set
+       picked in the cycle before, is one of the orders, and the other orders
+       reach the kill in P1. No pick while P4 holds a pass, because both sets
+       share the bank that P4 writes in the next cycle.
    * - P1
-     - Same-set check against P2 to P5. A match kills the pass, and its tracker
-       can be picked again. A tag-bank read and a P5 write in one cycle are an
-       assertion failure.
+     - Same-set check against P2. A match kills the pass, and its tracker can be
+       picked again. Otherwise the pass reads its row, the busy-way mask and the
+       WBB match. A tag-bank read and a P5 write in one cycle are an assertion
+       failure.
    * - P2
-     - Busy-way mask captured.
-   * - P3
      - Nothing beyond moving on.
+   * - P3
+     - Forwarding from a completed pass on the same set that is in P5 in this
+       cycle or was in the cycle before. The pass takes that pass's written row
+       in place of the row it read, adds the ways that pass and its BI reserved
+       to its mask, and is marked for replay when its line is one that pass
+       removed from the LLC row or freed from the SF with a BI.
    * - P4
-     - Decision, and reservation of the LLC way, the WBB entries and the BI entry.
-       A short BI entry or WBB entry, or a hit way that must be reserved and is
-       busy, replays the pass with no side effect, and the tracker sleeps until
-       a home ID or WBB entry frees.
+     - A pass marked in P3 replays and its tracker is ready at once. Otherwise
+       decision, and reservation of the LLC way, the WBB entries and the BI
+       entry. A short BI entry or WBB entry, or a hit way that must be reserved
+       and is busy, replays the pass with no side effect, and the tracker sleeps
+       until a home ID or WBB entry frees.
    * - P5
-     - Full-row write of tag and SF. Snoops leave from here, so a BI created by
-       the pass can snoop only from the next step.
+     - Full-row write of tag and SF. The row, the reserved ways and the removed
+       lines are kept for one more cycle for P3. Snoops leave from here, so a BI
+       created by the pass can snoop only from the next step.
 
 3.3 Modelling decisions
 -----------------------
 
 The pipeline model makes the following choices.
 
-1. P4 reads the array row itself. An assertion checks that no P5 write reached the
-   set between the pass's P1 read and its P4 decision, which makes that row equal
-   to the one captured at P2. The busy-way mask is captured at P2 as in the RTL.
-2. The victim is any candidate way. This covers SRRIP and any other order.
-3. The SF victim's LLC way is removed from the candidates whenever the victim is
+1. P4 decides on the row that the pass read in P1 or took in P3, never on the
+   array itself. An assertion checks that this row equals the array row at the
+   decision, which is the row that a sequential execution in P5 order would
+   decide on.
+2. The decision's reservations are made in P4, one cycle before the RTL makes
+   them. The busy-way mask and the WBB match read in P1 therefore leave out the
+   way, WBB entries and BI of a pass that has not reached P5, as the busy-way CAM
+   and the memory-port match of the RTL do. The BI joins its chain in P4, which no
+   pick can observe, because no pick is made while P4 holds a pass.
+3. The victim is any candidate way. This covers SRRIP and any other order.
+4. The SF victim's LLC way is removed from the candidates whenever the victim is
    resident. The BI reserves that way and its dirty bit is set only when the
    victim is unique, because only then can dirty data come back. A unique victim
    that is not resident gets a WBB entry instead.
-4. A read whose snooped holder is unique reserves its hit or allocated way and sets
+5. A read whose snooped holder is unique reserves its hit or allocated way and sets
    its dirty bit. With no way it reserves a WBB entry. A WriteBack that cannot
    allocate reserves a WBB entry. A dirty LLC victim reserves a WBB entry.
-5. A WBB reservation takes the existing entry of the line when there is one
+6. A WBB reservation takes the existing entry of the line when there is one
    (overwrite in place), as the memory port does, otherwise a free entry. Sending an
    entry's data to memory and its write response are separate steps. New data may
    enter an entry whose older write is in flight, and it leaves only after the
    write response.
-6. Everything a transaction waits for after its pass (snoop responses, memory data,
+7. Everything a transaction waits for after its pass (snoop responses, memory data,
    the victim read into the WBB, the data write) is one step, taken with clean or
-   with dirty snoop data. A memory read of a line waits while a write of that line
-   is in flight. A BI takes the same step once it is the head of its chain.
-7. There is no Retry. A request arrives only when a tracker is free.
+   with dirty snoop data. A miss whose WBB match was set takes its fill from the
+   WBB entry, and any other miss reads memory. A memory read of a line waits while
+   a write of that line is in flight. A BI takes the same step once it is the
+   head of its chain.
+8. There is no Retry. A request arrives only when a tracker is free.
 
 3.4 Properties
 --------------
@@ -352,11 +369,13 @@ The model checks the properties below.
 
    * - Property
      - Check
-   * - ``no two passes on one set between P2 and P5``
-     - Set overlap, together with the P1 kill and the bank assertion.
+   * - ``no two passes on one set in adjacent stages``
+     - No two passes on one set in P2 to P5 one stage apart. A pass in P1 may
+       meet one in P2 on its set and is killed in that cycle.
    * - ``pass decided on a stale row`` (assertion)
-     - Each pass's tag and SF write equals what a sequential execution in P5
-       order would write.
+     - The row that a pass decides on in P4, read in P1 or forwarded in P3,
+       equals the array row at the decision, so each pass's tag and SF write
+       equals what a sequential execution in P5 order would write.
    * - ``pass overtakes a BI of its line`` (assertion)
      - No pass of line Y reaches P4 while a BI for Y is live, so every later SF
        lookup of Y sees the BI's effect.
@@ -370,19 +389,29 @@ The model checks the properties below.
    * - ``one WBB entry per line``
      - No two valid WBB entries for one line.
    * - ``one active transaction per line``
-     - Only the head of a chain is past P1 or has done its pass.
+     - Only the head of a chain has decided in P4 or done its pass. A pass in P2
+       or P3 behind a BI placed ahead of it replays in P4.
+   * - ``memory read of a line with newer data in the LLC or WBB`` (assertion)
+     - No memory read is made for a line that is dirty in the array row, or that
+       has a WBB entry holding data or reserved for data still to come.
    * - Data-landing assertions
      - Data written into a way of another line, dirty data into a way whose dirty
        bit is clear, and WBB data into an entry of another line.
    * - Deadlock and ``every transaction retires``
      - As in the message-level model, both checked in every run.
+   * - Cover points
+     - Forwarding from two and from three cycles ahead, a reserved way added to
+       the mask, and a line removed from the LLC and from the SF ahead. rumur
+       reports a cover point that is never hit as an error, and ``model/run.sh``
+       fails the run on it.
 
 4 Results
 =========
 
-The table below gives the state counts and times measured by ``make model``. Each
-verifier ran on one core of the shared build machine, so the times vary with its
-load.
+The table below gives the state counts and times measured by ``make model`` on this
+release. Each verifier ran on one core of the shared build machine, so the times
+vary with its load. The pipeline model alone took between 80 s and 155 s in the
+runs made for this release.
 
 .. list-table:: Model runs
    :header-rows: 1
@@ -397,54 +426,74 @@ load.
      - Current rules, 3 requests
      - Pass
      - 876,498
-     - 122
+     - 91
    * - ``protocol_progress``
      - Current rules, 2 requests, liveness on
      - Pass
      - 23,853
-     - 7
+     - 4
    * - ``protocol_old_stash_decline``
      - SR-1 old rule
      - ``data value``
      - 279,910
-     - 32
+     - 24
    * - ``protocol_old_stash_presence``
      - SR-2 old rule
      - Assertion, CleanUnique without data
      - 324,057
-     - 36
+     - 28
    * - ``protocol_old_wb_early``
      - DR-1 old rule
      - ``data value``
      - 72,047
-     - 9
+     - 6
    * - ``protocol_old_bi_trackers``
      - DR-12 old rule (no BI table, 2 trackers)
      - Deadlock
      - 693,397
-     - 61
+     - 43
    * - ``pipeline``
-     - Current rules, 5 requests, liveness on
+     - Current rules, 5 requests, liveness on, every cover point hit
      - Pass
-     - 631,805
-     - 68
+     - 1,198,146
+     - 155
    * - ``pipeline_old_wbb_release``
      - SR-3 old rule
      - ``no WBB entry double-booked``
-     - 126,525
-     - 4
+     - 110,058
+     - 6
    * - ``pipeline_old_sf_victim_way``
      - DR-6 old rule
      - ``no way double-booked``
-     - 9,098
-     - Under 1
+     - 12,806
+     - 1
    * - ``pipeline_old_bi_dirty_bit``
      - DR-15 old rule
      - Assertion, dirty data into a clean way
-     - 19,020
+     - 9,169
+     - Under 1
+   * - ``pipeline_old_no_row_forward``
+     - SS-2, no row forwarded in P3
+     - Assertion, ``pass decided on a stale row``
+     - 1,639
+     - Under 1
+   * - ``pipeline_old_no_way_forward``
+     - SS-2, reserved ways not forwarded
+     - ``no way double-booked``
+     - 1,643
+     - Under 1
+   * - ``pipeline_old_no_removed_replay``
+     - SS-2, no replay of removed lines
+     - Assertion, ``pass overtakes a BI of its line``
+     - 29,412
      - 1
+   * - ``pipeline_old_no_victim_replay``
+     - SS-2, no replay of a line removed from the LLC row
+     - Assertion, ``memory read of a line with newer data in the LLC or WBB``
+     - 44,519
+     - 2
 
-The whole run, with the C compilation of the ten verifiers, took 9 min 42 s.
+The whole run, with the C compilation of the fourteen verifiers, took 11 min 21 s.
 
 5 Counterexamples
 =================
@@ -562,8 +611,64 @@ head, receives dirty data, which is written into way 0 with its dirty bit clear
 Fix: a pass that reserves a way for possibly dirty snoop data sets that way's dirty
 bit in the row it writes.
 
-5.8 Directed tests
-------------------
+5.8 Same-set pass without the forwarded row
+-------------------------------------------
+
+From reset, ReadShared X (set 0) is picked in cycle 0 and ReadShared Y (set 0) in
+cycle 2. Y reads the row in cycle 3, while X writes only in cycle 5, so Y's row is
+empty. Under the old rule Y decides in cycle 6 on that row and would write a row
+without X's way and SF entry (``pass decided on a stale row``).
+
+Fix: the pass takes, on entering P3, the row written by the completed pass two or
+three cycles ahead on its set. Y then decides on X's row.
+
+5.9 Same-set pass without the reserved ways
+-------------------------------------------
+
+From reset, ReadShared X (set 0) is picked in cycle 0 and WriteBack Y (set 0) in
+cycle 2. X misses and allocates way 0, which stays reserved for its fill. Y takes
+X's row in P3, but its busy-way mask was read in cycle 3, before X's reservation
+reached the busy-way CAM in cycle 5. Under the old rule Y takes way 0 as its victim
+and reserves it for its own data (``no way double-booked``), so X's fill and Y's
+data would land in one way.
+
+Fix: P3 also adds the ways reserved by the pass ahead and by its BI to the mask. Y
+then has no candidate in this one-way model and writes its data to a WBB entry.
+
+5.10 Request for the SF victim of the pass ahead
+------------------------------------------------
+
+ReadShared X (set 0) completes and leaves X unique in the SF. ReadShared Y (set 0)
+is picked in cycle 0 and a new ReadShared X in cycle 3. Y misses in the SF, whose
+one way holds X, so it creates a BI for X, which goes to the head of X's chain
+because the new ReadShared's pass is not done. The ReadShared X takes Y's rows in
+P3, with X's SF entry freed. Under the old rule it goes on to its decision in cycle
+7 while the BI for X is live (``pass overtakes a BI of its line``). It would then
+act on the line beside the BI, which has yet to snoop X's holder.
+
+Fix: a request whose line the pass ahead freed from the SF with a BI replays. It
+is picked again once it is the head of its chain, after the BI has retired.
+
+5.11 Request for the dirty LLC victim of the pass ahead
+-------------------------------------------------------
+
+WriteBack X (set 0) allocates way 0 and leaves it dirty. ReadShared Y (set 0) is
+picked in cycle 0 and ReadShared X in cycle 2. Y misses, its victim is X's dirty
+way 0, so it reserves a WBB entry for X's data, which its victim read will bring,
+and takes way 0 for its fill. The ReadShared X reads the memory-port match in cycle
+3, before Y's WBB reservation in cycle 5, and finds no entry. It takes Y's row in P3,
+where X is gone, and misses. Under the old rule it reads memory while X's dirty data
+is still on its way to the WBB (``memory read of a line with newer data in the LLC
+or WBB``), so it would return the stale memory copy.
+
+Fix: a request whose line the pass ahead removed from the LLC row replays. Picked
+again, it finds X's WBB entry in P1 and takes its fill from there. The variant
+``pipeline_old_no_victim_replay`` drops only this replay and keeps that of section
+5.10. ``pipeline_old_no_removed_replay`` drops both and stops first at the trace of
+section 5.10.
+
+5.12 Directed tests
+-------------------
 
 Each counterexample becomes a directed test of the slice. The table
 "Counterexamples and their directed tests" below names each test and the case it
@@ -624,6 +729,22 @@ must build.
        the same set evicts Y from the SF. Then evict Y from the LLC and read it
        from memory. Check that the cluster's data is read.
      - ``dir_bi_dirty_bit_set``
+   * - SS-2
+     - ``pipeline_old_no_row_forward``, ``pipeline_old_no_way_forward``
+     - Two misses on one set picked two and three cycles apart. Check that the
+       second decides on the first one's row and allocates outside its way.
+     - ``tagpipe_fwd_alloc`` (not yet written)
+   * - SS-2
+     - ``pipeline_old_no_removed_replay``
+     - A miss whose SF victim is Y, with a request for Y picked two and three
+       cycles behind it. Check that the request replays and runs after the BI.
+     - ``tagpipe_fwd_bi`` (not yet written)
+   * - SS-2
+     - ``pipeline_old_no_victim_replay``
+     - A miss whose LLC victim is the dirty line Y, with a read of Y picked two
+       and three cycles behind it. Check that the read replays and takes its fill
+       from Y's WBB entry, not from memory.
+     - ``tagpipe_fwd_alloc`` (not yet written)
 
 6 Points for the specification
 ==============================
@@ -679,3 +800,15 @@ the following.
    slots are never short. It models only ReadShared, ReadUnique and WriteBack
    passes, so WriteUnique, StashWrite, Evict and the second pass of a declined
    stash are left to the message-level model and to simulation.
+8. Of the same-set rule (Bolster-LLC Tag Pipeline and Partitions, section 1.1) the
+   pipeline model checks the kill in P1, the bank block in P0, and the forwarding
+   of rows, reserved ways and removed lines between request passes. It has no
+   stash-clear pass, so the replay of a stash-clear pass behind a BI for its line
+   is not model-checked. Maintenance, drain, scrub and initialization passes, the
+   forwarding of ECC corrections and the partition counters are not modelled
+   either. The forwarded tag row has one way, so RRPV aging across two passes is
+   not covered.
+9. Both sets share one bank, so a pass in P4 stops every pick, and two passes on
+   different banks four cycles apart are not reached. The pick takes any order,
+   so the RTL's skip of the set picked the cycle before is covered as one of the
+   orders but not checked on its own.

@@ -95,9 +95,9 @@ later revisit. A BI that A creates for B's line is placed at the head of the lin
 chain while B's pass is in flight (its pass is not done), and B replays by the rule
 for lines removed by A, so B runs after the BI as the ordering rules require.
 
-This rule has not been model-checked. The pipeline model (Bolster-LLC Protocol
-Models, section 3) still kills a pass whose set is held in P2 to P5 and reads the row
-in P4, so it reaches none of the cases above.
+The pipeline model (Bolster-LLC Protocol Models, section 3) checks this rule for
+request passes under ``make model``. It has no stash-clear, maintenance, drain, scrub
+or initialization pass and no ECC, so those cases rest on the tests of section 8.
 
 The partition unit (``blr_partition``) keeps 32 occupancy counters updated from the P5
 deltas, compares them with the quota registers, and counts memory reads and writes per

@@ -14,10 +14,15 @@ const
   BUDGET      : 5;
 
   -- Rule switches. Setting one selects the rule that a design review
-  -- replaced, so that its counterexample can be reproduced.
-  OLD_WBB_RELEASE   : false;
-  OLD_SF_VICTIM_WAY : false;
-  OLD_BI_DIRTY_BIT  : false;
+  -- replaced, so that its counterexample can be reproduced. The OLD_NO_
+  -- switches each leave out one part of the same-set pass rule.
+  OLD_WBB_RELEASE       : false;
+  OLD_SF_VICTIM_WAY     : false;
+  OLD_BI_DIRTY_BIT      : false;
+  OLD_NO_ROW_FORWARD    : false;
+  OLD_NO_WAY_FORWARD    : false;
+  OLD_NO_REMOVED_REPLAY : false;
+  OLD_NO_VICTIM_REPLAY  : false;
 
 type
   Line        : 0..LINES - 1;
@@ -60,8 +65,10 @@ type
     line       : Line;
     phase      : Phase;
     stage      : Stage;
-    stale      : boolean;
+    rd         : Row;
     mask       : array [Way] of boolean;
+    match      : boolean;
+    removed    : boolean;
     way        : WayOrNone;
     wbb        : WbbOrNone;
     dirtyMay   : boolean;
@@ -76,6 +83,17 @@ type
     line     : Line;
     data     : boolean;
     inFlight : boolean;
+    pending  : boolean;
+  end;
+
+  -- rows, reserved ways and removed lines of a completed pass
+  Forward     : record
+    valid   : boolean;
+    set     : Set;
+    row     : Row;
+    ways    : array [Way] of boolean;
+    llcGone : array [Line] of boolean;
+    sfGone  : array [Line] of boolean;
   end;
 
 var
@@ -87,6 +105,7 @@ var
            end;
   wbb    : array [Wbb] of WbbRec;
   commit : Row;
+  held   : Forward;
   budget : 0..BUDGET;
 
 --------------------------------------------------------------------------------
@@ -167,6 +186,23 @@ begin
          end;
 end;
 
+-- reservations reach the busy-way CAM in P5
+function busyVisible(s : Set; w : Way) : boolean;
+begin
+  return exists e : Entry do
+           entry[e].busy & entry[e].way = w & setOf(entry[e].line) = s
+           & entry[e].phase != PIPE & entry[e].phase != BI_NEW
+         end;
+end;
+
+-- the memory-port match sees an entry from the P5 of its reservation
+function wbbVisible(l : Line) : boolean;
+var w : WbbOrNone;
+begin
+  w := wbbOf(l);
+  return w != -1 & !wbb[w].pending;
+end;
+
 function wayOf(s : Set; l : Line) : WayOrNone;
 begin
   for w : Way do
@@ -175,6 +211,33 @@ begin
     end;
   end;
   return -1;
+end;
+
+function wayIn(r : Row; l : Line) : WayOrNone;
+begin
+  for w : Way do
+    if r.tag[w].valid & r.tag[w].line = l then
+      return w;
+    end;
+  end;
+  return -1;
+end;
+
+function rowEqual(a : Row; b : Row) : boolean;
+begin
+  for w : Way do
+    if a.tag[w].valid != b.tag[w].valid then
+      return false;
+    end;
+    if a.tag[w].valid
+     & (a.tag[w].line != b.tag[w].line | a.tag[w].dirty != b.tag[w].dirty) then
+      return false;
+    end;
+  end;
+  if a.sf.valid != b.sf.valid then
+    return false;
+  end;
+  return !a.sf.valid | (a.sf.line = b.sf.line & a.sf.unique = b.sf.unique);
 end;
 
 function biResource() : EntryOrNone;
@@ -198,11 +261,10 @@ end;
 
 -- LLC way of this pass's SF victim, or -1
 function sfVictimWay(e : Entry) : WayOrNone;
-var s : Set;
 begin
-  s := setOf(entry[e].line);
-  if entry[e].op != WRITE_BACK & row[s].sf.valid & row[s].sf.line != entry[e].line then
-    return wayOf(s, row[s].sf.line);
+  if entry[e].op != WRITE_BACK & entry[e].rd.sf.valid
+   & entry[e].rd.sf.line != entry[e].line then
+    return wayIn(entry[e].rd, entry[e].rd.sf.line);
   end;
   return -1;
 end;
@@ -215,7 +277,7 @@ end;
 -- the pass allocates a way and v is an allowed victim
 function victimChoice(e : Entry; v : Way) : boolean;
 begin
-  return wayOf(setOf(entry[e].line), entry[e].line) = -1 & candidate(e, v);
+  return wayIn(entry[e].rd, entry[e].line) = -1 & candidate(e, v);
 end;
 
 function allocates(e : Entry) : boolean;
@@ -293,6 +355,7 @@ begin
     wbb[w].line     := l;
     wbb[w].data     := false;
     wbb[w].inFlight := false;
+    wbb[w].pending  := true;
   end;
 end;
 
@@ -368,21 +431,21 @@ begin
   x     := entry[e].line;
   s     := setOf(x);
   op    := entry[e].op;
-  hit   := wayOf(s, x);
-  sfHit := row[s].sf.valid & row[s].sf.line = x;
-  uniq  := sfHit & row[s].sf.unique;
+  hit   := wayIn(entry[e].rd, x);
+  sfHit := entry[e].rd.sf.valid & entry[e].rd.sf.line = x;
+  uniq  := sfHit & entry[e].rd.sf.unique;
 
   -- snoops and possibly dirty data
   snoop    := op != WRITE_BACK & sfHit & (op = READ_UNIQUE | uniq);
   dirtyMay := snoop & uniq;
 
   -- SF victim
-  biNeed := op != WRITE_BACK & !sfHit & row[s].sf.valid;
+  biNeed := op != WRITE_BACK & !sfHit & entry[e].rd.sf.valid;
   u      := -1;
   yUniq  := false;
   if biNeed then
-    y     := row[s].sf.line;
-    yUniq := row[s].sf.unique;
+    y     := entry[e].rd.sf.line;
+    yUniq := entry[e].rd.sf.unique;
     if yUniq then
       u := sfVictimWay(e);
     end;
@@ -394,9 +457,9 @@ begin
   zDirty := false;
   if alloc then
     assert candidate(e, v) "victim outside the candidates";
-    if row[s].tag[v].valid then
-      z      := row[s].tag[v].line;
-      zDirty := row[s].tag[v].dirty;
+    if entry[e].rd.tag[v].valid then
+      z      := entry[e].rd.tag[v].line;
+      zDirty := entry[e].rd.tag[v].dirty;
     end;
   end;
   xWbb := hit = -1 & !alloc & (op = WRITE_BACK | dirtyMay);
@@ -422,15 +485,30 @@ begin
    | (hit != -1 & (op = WRITE_BACK | dirtyMay) & entry[e].mask[hit]) then
     entry[e].phase := SLEEP;
     entry[e].stage := 0;
+    undefine entry[e].rd;
     undefine entry[e].mask;
-    undefine entry[e].stale;
+    undefine entry[e].match;
+    undefine entry[e].removed;
   else
-    commit := row[s];
+    -- a miss with no WBB match in P2 reads memory
+    entry[e].memory := op != WRITE_BACK & hit = -1 & !entry[e].match;
+    if entry[e].memory then
+      w := wbbOf(x);
+      assert (forall d : Way do
+                !(row[s].tag[d].valid & row[s].tag[d].line = x & row[s].tag[d].dirty)
+              end)
+             & (w = -1 | (!wbb[w].data & !pinned(w)))
+             "memory read of a line with newer data in the LLC or WBB";
+    end;
+
+    commit := entry[e].rd;
     entry[e].stage    := 5;
     entry[e].dirtyMay := dirtyMay;
-    entry[e].memory   := op != WRITE_BACK & hit = -1;
     entry[e].victim   := zDirty;
+    undefine entry[e].rd;
     undefine entry[e].mask;
+    undefine entry[e].match;
+    undefine entry[e].removed;
 
     -- LLC row
     if hit != -1 then
@@ -507,27 +585,47 @@ procedure clock(pick : EntryOrNone; v : Way);
 var
   e1, e2, e3, e4, e5 : EntryOrNone;
   s                  : Set;
+  cur                : Forward;
+  src                : Forward;
+  found              : boolean;
 begin
   e1 := at(1);
   e2 := at(2);
   e3 := at(3);
   e4 := at(4);
   e5 := at(5);
+  undefine cur;
+  cur.valid := false;
 
-  -- P5: full-row write of tag and SF
+  -- P5: full-row write of tag and SF, kept one more cycle for forwarding
   if e5 != -1 then
     s := setOf(entry[e5].line);
     assert e1 = -1 "tag bank read and written in one cycle";
+    cur.valid := true;
+    cur.set   := s;
+    cur.row   := commit;
+    for w : Way do
+      cur.ways[w] := entry[e5].way = w
+                   | exists b : Entry do
+                       entry[b].busy & entry[b].bi & entry[b].phase = BI_NEW
+                       & entry[b].way = w
+                     end;
+    end;
+    for l : Line do
+      cur.llcGone[l] := wayOf(s, l) != -1 & wayIn(commit, l) = -1;
+      cur.sfGone[l]  := exists b : Entry do
+                          entry[b].busy & entry[b].bi & entry[b].phase = BI_NEW
+                          & entry[b].line = l
+                        end;
+    end;
     row[s] := commit;
     undefine commit;
-    for f : Entry do
-      if entry[f].busy & entry[f].phase = PIPE & entry[f].stage >= 2
-       & entry[f].stage <= 4 & setOf(entry[f].line) = s then
-        entry[f].stale := true;
+    for w : Wbb do
+      if wbb[w].valid then
+        wbb[w].pending := false;
       end;
     end;
     entry[e5].stage := 0;
-    undefine entry[e5].stale;
     entry[e5].phase := PASSED;
 
     -- snoops, including the BI's, leave at P5
@@ -538,41 +636,76 @@ begin
     end;
   end;
 
-  -- P4: decision
+  -- P4: decision on the row read or forwarded, replay of a removed line
   if e4 != -1 then
-    assert !entry[e4].stale "pass decided on a stale row";
-    assert !exists f : Entry do
-              entry[f].busy & entry[f].bi & entry[f].line = entry[e4].line
-            end "pass overtakes a BI of its line";
-    decide(e4, v);
+    s := setOf(entry[e4].line);
+    assert rowEqual(entry[e4].rd, row[s]) "pass decided on a stale row";
+    if entry[e4].removed then
+      entry[e4].phase := WAIT;
+      entry[e4].stage := 0;
+      undefine entry[e4].rd;
+      undefine entry[e4].mask;
+      undefine entry[e4].match;
+      undefine entry[e4].removed;
+    else
+      assert !exists f : Entry do
+                entry[f].busy & entry[f].bi & entry[f].line = entry[e4].line
+              end "pass overtakes a BI of its line";
+      decide(e4, v);
+    end;
   end;
 
-  -- P3
+  -- P3: forwarding from a completed pass two or three cycles ahead
   if e3 != -1 then
+    s := setOf(entry[e3].line);
+    found := false;
+    if cur.valid & cur.set = s then
+      src   := cur;
+      found := true;
+      cover "forward from two cycles ahead" true;
+    elsif held.valid & held.set = s then
+      src   := held;
+      found := true;
+      cover "forward from three cycles ahead" true;
+    end;
+    if found then
+      cover "reserved way forwarded" exists w : Way do src.ways[w] & !entry[e3].mask[w] end;
+      cover "line removed from the LLC ahead" src.llcGone[entry[e3].line];
+      cover "line removed from the SF ahead" src.sfGone[entry[e3].line];
+      if !OLD_NO_ROW_FORWARD then
+        entry[e3].rd := src.row;
+      end;
+      if !OLD_NO_WAY_FORWARD then
+        for w : Way do
+          entry[e3].mask[w] := entry[e3].mask[w] | src.ways[w];
+        end;
+      end;
+      entry[e3].removed := !OLD_NO_REMOVED_REPLAY
+                         & ((src.llcGone[entry[e3].line] & !OLD_NO_VICTIM_REPLAY)
+                            | src.sfGone[entry[e3].line]);
+    end;
     entry[e3].stage := 4;
   end;
 
-  -- P2: read data, busy-way mask captured
+  -- P2
   if e2 != -1 then
-    s := setOf(entry[e2].line);
-    for w : Way do
-      entry[e2].mask[w] := busyWay(s, w);
-    end;
     entry[e2].stage := 3;
   end;
 
-  -- P1: same-set check against P2 to P5, kill and replay
+  -- P1: same-set check against P2, else row read, busy-way and WBB match
   if e1 != -1 then
     s := setOf(entry[e1].line);
-    if (e2 != -1 & setOf(entry[e2].line) = s)
-     | (e3 != -1 & setOf(entry[e3].line) = s)
-     | (e4 != -1 & setOf(entry[e4].line) = s)
-     | (e5 != -1 & setOf(entry[e5].line) = s) then
+    if e2 != -1 & setOf(entry[e2].line) = s then
       entry[e1].phase := WAIT;
       entry[e1].stage := 0;
-      undefine entry[e1].stale;
     else
-      entry[e1].stage := 2;
+      entry[e1].stage   := 2;
+      entry[e1].rd      := row[s];
+      entry[e1].match   := wbbVisible(entry[e1].line);
+      entry[e1].removed := false;
+      for w : Way do
+        entry[e1].mask[w] := busyVisible(s, w);
+      end;
     end;
   end;
 
@@ -580,8 +713,9 @@ begin
   if pick != -1 then
     entry[pick].phase := PIPE;
     entry[pick].stage := 1;
-    entry[pick].stale := false;
   end;
+
+  held := cur;
 end;
 
 --------------------------------------------------------------------------------
@@ -594,6 +728,8 @@ begin
   undefine chain;
   undefine wbb;
   undefine commit;
+  undefine held;
+  held.valid := false;
   for s : Set do
     for w : Way do
       row[s].tag[w].valid := false;
@@ -774,12 +910,13 @@ end;
 -- Properties
 --------------------------------------------------------------------------------
 
-invariant "no two passes on one set between P2 and P5"
+-- a pass in P1 may meet one in P2 on its set, and is killed in that cycle
+invariant "no two passes on one set in adjacent stages"
   forall e : Entry do
     forall f : Entry do
       (e != f & entry[e].busy & entry[f].busy
        & entry[e].phase = PIPE & entry[f].phase = PIPE
-       & entry[e].stage >= 2 & entry[f].stage >= 2)
+       & entry[e].stage >= 2 & entry[f].stage = entry[e].stage + 1)
       -> setOf(entry[e].line) != setOf(entry[f].line)
     end
   end;
@@ -819,11 +956,12 @@ invariant "one WBB entry per line"
     end
   end;
 
--- only the head of a chain is past P1 or has done its pass
+-- only the head of a chain has decided or done its pass; a pass in P2 or P3
+-- behind a BI placed ahead of it replays in P4
 invariant "one active transaction per line"
   forall e : Entry do
     (entry[e].busy & !entry[e].bi
-     & (entry[e].phase = PASSED | (entry[e].phase = PIPE & entry[e].stage >= 2)))
+     & (entry[e].phase = PASSED | (entry[e].phase = PIPE & entry[e].stage = 5)))
     -> isHead(e)
   end;
 

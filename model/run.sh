@@ -18,22 +18,30 @@ fi
 # Each line: variant, model, constant overrides, then the expected outcome:
 # "pass", or the error rumur must report (the rule the review replaced).
 variants=(
-  "protocol                    protocol -                                  pass"
-  "protocol_progress           protocol BUDGET=2,PROGRESS=true             pass"
-  "protocol_old_stash_decline  protocol OLD_STASH_DECLINE=true             invariant \"data value\" failed"
-  "protocol_old_stash_presence protocol OLD_STASH_PRESENCE=true            CleanUnique completed without data"
-  "protocol_old_wb_early       protocol OLD_WB_EARLY=true                  invariant \"data value\" failed"
-  "protocol_old_bi_trackers    protocol BI_ENTRIES=0,TRACKERS=2            deadlock"
-  "pipeline                    pipeline -                                  pass"
-  "pipeline_old_wbb_release    pipeline OLD_WBB_RELEASE=true               invariant \"no WBB entry double-booked\" failed"
-  "pipeline_old_sf_victim_way  pipeline OLD_SF_VICTIM_WAY=true             invariant \"no way double-booked\" failed"
-  "pipeline_old_bi_dirty_bit   pipeline OLD_BI_DIRTY_BIT=true              dirty data written into a way with a clear dirty bit"
+  "protocol                        protocol -                          pass"
+  "protocol_progress               protocol BUDGET=2,PROGRESS=true     pass"
+  "protocol_old_stash_decline      protocol OLD_STASH_DECLINE=true     invariant \"data value\" failed"
+  "protocol_old_stash_presence     protocol OLD_STASH_PRESENCE=true    CleanUnique completed without data"
+  "protocol_old_wb_early           protocol OLD_WB_EARLY=true          invariant \"data value\" failed"
+  "protocol_old_bi_trackers        protocol BI_ENTRIES=0,TRACKERS=2    deadlock"
+  "pipeline                        pipeline -                          pass"
+  "pipeline_old_wbb_release        pipeline OLD_WBB_RELEASE=true       invariant \"no WBB entry double-booked\" failed"
+  "pipeline_old_sf_victim_way      pipeline OLD_SF_VICTIM_WAY=true     invariant \"no way double-booked\" failed"
+  "pipeline_old_bi_dirty_bit       pipeline OLD_BI_DIRTY_BIT=true      dirty data written into a way with a clear dirty bit"
+  "pipeline_old_no_row_forward     pipeline OLD_NO_ROW_FORWARD=true    pass decided on a stale row"
+  "pipeline_old_no_way_forward     pipeline OLD_NO_WAY_FORWARD=true    invariant \"no way double-booked\" failed"
+  "pipeline_old_no_removed_replay  pipeline OLD_NO_REMOVED_REPLAY=true pass overtakes a BI of its line"
+  "pipeline_old_no_victim_replay   pipeline OLD_NO_VICTIM_REPLAY=true  memory read of a line with newer data in the LLC or WBB"
 )
 
 status=0
 
+# Arguments, if any, name the variants to run
 for line in "${variants[@]}"; do
   read -r name model settings expected <<< "$line"
+  if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$name"; then
+    continue
+  fi
   source=$out/$name.m
   log=$out/$name.log
   cp "$root/model/$model.m" "$source"
@@ -44,7 +52,7 @@ for line in "${variants[@]}"; do
       key=${setting%%=*}
       value=${setting#*=}
       if ! grep -Eq "^  $key +:" "$source"; then
-        printf '%-28s error     constant %s not found\n' "$name" "$key"
+        printf '%-31s error     constant %s not found\n' "$name" "$key"
         status=1
         continue 2
       fi
@@ -56,7 +64,7 @@ for line in "${variants[@]}"; do
   if ! rumur --threads 1 --deadlock-detection stuck --colour off \
          --output "$out/$name.c" "$source" > "$log" 2>&1 \
      || ! cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread >> "$log" 2>&1; then
-    printf '%-28s error     build failed, see %s\n' "$name" "$log"
+    printf '%-31s error     build failed, see %s\n' "$name" "$log"
     status=1
     continue
   fi
@@ -77,9 +85,13 @@ for line in "${variants[@]}"; do
     result="error"
     detail="unparsed output, see $log"
   elif [ "$expected" = "pass" ]; then
-    if [ "$code" -eq 0 ] && grep -q "No error found" "$log"; then
+    uncovered=$(sed -nE 's/^[[:space:]]*cover (".*") not hit$/\1/p' "$log" | paste -sd, -)
+    if [ "$code" -eq 0 ] && grep -q "No error found" "$log" && [ -z "$uncovered" ]; then
       result="pass"
       detail=""
+    elif [ -n "$uncovered" ]; then
+      result="FAIL"
+      detail="cover never hit: $uncovered"
     else
       result="FAIL"
       detail="${found:-exit code $code}"
@@ -96,7 +108,7 @@ for line in "${variants[@]}"; do
   fi
 
   [ "$result" = "pass" ] || status=1
-  printf '%-28s %-8s %9s states %4d s  %s\n' "$name" "$result" "${states:-?}" "$seconds" "$detail"
+  printf '%-31s %-8s %9s states %4d s  %s\n' "$name" "$result" "${states:-?}" "$seconds" "$detail"
 done
 
 exit $status
