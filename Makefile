@@ -12,7 +12,7 @@ JOBS       ?= $(shell nproc)
 SYNTH_TOP  ?= blr_slice
 SYNTH_SETS ?= 2048
 
-.PHONY: all lint test elab mutants drain-full synth model regs-check clean
+.PHONY: all lint test elab mutants drain-full synth model formal regs-check clean
 
 all: lint test elab
 
@@ -63,6 +63,12 @@ synth:
 model:
 	@command -v rumur >/dev/null || (apt-get update -qq && apt-get install -y -qq rumur)
 	@bash model/run.sh
+
+# -----------------------------------------------------------------------------
+# Unit proofs with SymbiYosys (outside CI)
+# -----------------------------------------------------------------------------
+formal:
+	@bash formal/run.sh
 
 clean:
 	rm -rf build

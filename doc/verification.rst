@@ -1161,3 +1161,246 @@ entry, which ``make test`` uses, on the 256-set build.
      - With the mesh stalled 40 % of the time and the storm's memory reads at
        their normal latency, seed 2 drew no RetryAck, so the count check
        failed. The test was at fault (section 4).
+
+9 Formal Proofs
+===============
+
+``make formal`` runs ``formal/run.sh``, which proves properties of small units with
+SymbiYosys, one proof after another. Each proof reads the RTL with Yosys
+``read_slang`` and the define ``BLR_NO_SVA``, because Yosys takes no implication or
+sequence, and binds a checker from ``formal/`` whose properties are each one
+expression. A harness module per unit holds reset in the first cycle, leaves every
+other input free and states the assumptions on the unit's neighbours. The same
+checkers are bound in simulation, where each property is a ``BLR_ASSERT`` of the
+same expression. The run fails when a proof does not pass, when sby gives no
+verdict or runs past 900 s (``FORMAL_TIMEOUT``), or when the design holds another
+number of assertions than the proof's line in ``formal/run.sh`` expects, so that a
+property dropped by the front end is caught.
+
+The FIFO and the inbound credit counter take their sizes as parameters. The node
+width of the Retry logic and the tracker and BI entry counts of the hazard chains
+are package constants, so ``blr_pkg`` takes the defines ``BLR_NODE_W``,
+``BLR_TRACKERS`` and ``BLR_BI_ENTRIES``. They default to the slice's values (6, 96
+and 16), and the slice is built without them. This is the only RTL change made for
+the proofs.
+
+9.1 Properties
+--------------
+
+The properties are listed below. Every property of a checker is also proved in the
+proof of its unit.
+
+.. list-table:: Checker properties
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Property
+     - Check
+   * - ``FifoNoOverflow``, ``FifoNoUnderflow``
+     - No push while full, no pop while empty.
+   * - ``FifoCountExact``, ``FifoValidExact``
+     - ``count_o`` and ``out_valid_o`` agree with a reference queue.
+   * - ``FifoOrder``
+     - While ``out_valid_o`` is high, ``out_data_o`` is the oldest entry of a
+       shift-register reference queue. With ``FifoValidExact`` this also holds
+       the output stable until it is popped.
+   * - ``CreditSlotsConserved``
+     - Slots still to be credited, credits at the sender and flits stored add up
+       to the slot count.
+   * - ``CreditSenderExact``, ``CreditQueueExact``
+     - The credits at the sender equal the credit pulses less the accepted flits,
+       and the stored count equals the accepted flits less the dequeued ones.
+   * - ``EgressCreditExact``, ``EgressAvailableExact``
+     - The outbound counter equals the credits returned less the credits taken,
+       counted one bit wider, so a wrap is caught.
+   * - ``RetryCreditsExact``
+     - For every node and class, the owed and the granted credits add up to the
+       RetryAcks less the resends that used a credit.
+   * - ``RetryHeldExact``, ``RetryHeldBounded``
+     - ``held_cnt_o`` is the sum of the granted credits and never exceeds
+       ``TRACKERS``.
+   * - ``RetryGrantOwed``
+     - A PCrdGrant goes only to a pair that is owed a credit.
+   * - ``RetryGrantWait``
+     - A pair that passes its class test while the egress takes grants is passed
+       over by fewer grants than there are pairs (8 at 4 nodes, 128 in the slice)
+       before its own PCrdGrant.
+   * - ``RetryGrantWithin`` (harness only)
+     - With the tracker assumption of section 9.2, every pair that is owed a
+       credit gets its PCrdGrant after waiting at most 7 cycles at 4 nodes.
+   * - ``ChainOneActive``
+     - No two live nodes of one line are active.
+   * - ``ChainArrivalOrder``
+     - A request is never active while a request of its line that was live when
+       it joined has not retired.
+   * - ``ChainRetireActive``
+     - Only live, active nodes retire.
+   * - ``ChainLinksOnLine``, ``ChainOnePredecessor``, ``ChainHeadNoPredecessor``,
+       ``ChainOneTail``, ``ChainAheadLinked`` (proof only)
+     - Induction lemmas: links stay on their line, each node has at most one
+       predecessor, a node is active exactly when it has none, one tail per line,
+       and every request ahead of a request precedes it along the links. They
+       walk every chain, which is too slow for the full table in simulation,
+       where the unit's own chain assertions stand in.
+
+9.2 Assumptions
+---------------
+
+The harnesses assume the following of each unit's neighbours.
+
+.. list-table:: Proof assumptions
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Unit
+     - Assumption
+   * - ``blr_fifo``
+     - None.
+   * - ``blr_ingress_credit``
+     - The queue dequeues only a flit that it holds.
+   * - ``blr_egress_credit``
+     - The mesh stop has 31 slots, the most the slice can count, and returns a
+       credit only for a free slot. The egress takes a credit only while one is
+       available.
+   * - ``blr_ingress_retry``
+     - The head either gets RetryAck or uses a credit in a cycle. No RetryAck
+       while its pair's owed count is at its maximum. A resend uses a credit only
+       when its pair holds one. ``free_cnt_i`` is at most ``TRACKERS``.
+   * - ``blr_ingress_retry``, trackers freed
+     - In addition, trackers are freed fast enough that ``free_cnt_i`` exceeds
+       ``held_cnt_o`` plus ``RSVD_TRACKERS`` in every cycle, ``trk_wait_i`` is
+       low, ``run_i`` is high and the egress takes every PCrdGrant at once.
+   * - ``blr_tracker_chain``
+     - A request joins in a free tracker and a BI in a free node, with two
+       different IDs when both arrive in one cycle. Only active nodes are done.
+       Two line addresses stand for every line.
+
+9.3 Results
+-----------
+
+The table below gives the results of ``make formal`` on this release. Times are
+wall-clock on the shared build machine.
+
+.. list-table:: Proof results
+   :header-rows: 1
+   :widths: 18 24 14 14 10 10 10
+
+   * - Proof
+     - Unit and size
+     - Engine
+     - Depth
+     - Result
+     - Time (s)
+     - In simulation
+   * - ``fifo_depth3``, ``fifo_depth4``
+     - ``blr_fifo``, 2 bits wide, 3 and 4 entries
+     - abc pdr
+     - Unbounded
+     - Pass
+     - 2, 3
+     - ``Fifo...``, ``common_fifo`` and top level
+   * - ``ingress_credit_slots8``, ``ingress_credit_slots16``
+     - ``blr_ingress_credit``, 8 and 16 slots (the slice's sizes)
+     - abc pdr
+     - Unbounded
+     - Pass
+     - 3, 7
+     - ``Credit...``, top level
+   * - ``egress_credit``
+     - ``blr_egress_credit``, 5-bit counter, 31 mesh slots
+     - abc pdr
+     - Unbounded
+     - Pass
+     - 2
+     - ``Egress...``, top level
+   * - ``ingress_retry_nodes4``
+     - ``blr_ingress_retry``, 4 nodes (8 pairs)
+     - smtbmc yices
+     - k-induction, 12
+     - Pass
+     - 246
+     - ``Retry...``, top level
+   * - ``ingress_retry_nodes4_freed``
+     - As above, trackers freed (section 9.2), with ``RetryGrantWithin``
+     - smtbmc yices
+     - k-induction, 12
+     - Pass
+     - 377
+     - ``RetryGrantWait`` stands in
+   * - ``tracker_chain_nodes4``
+     - ``blr_tracker_chain``, 3 trackers and 1 BI entry, with the lemmas
+     - abc pdr
+     - Unbounded
+     - Pass
+     - 37
+     - ``Chain...``, tracker unit tests
+   * - ``tracker_chain_nodes6_bmc``
+     - ``blr_tracker_chain``, 4 trackers and 2 BI entries
+     - smtbmc bitwuzla
+     - Bounded, 6 cycles
+     - Pass
+     - 22
+     - ``Chain...``, tracker unit tests
+
+The whole run took 11 min 39 s (``make formal``) while the build machine carried a
+load of about 22 on its eight cores. At five nodes the chain proof with PDR ran past
+a 300 s limit, and at six nodes it was stopped after about three minutes in its
+fourth frame. A bounded run at six nodes had not finished its seventh cycle after
+three more minutes, so the bound is 6.
+
+9.4 Checkers in simulation
+--------------------------
+
+The checkers are bound by the file lists of existing tests, so they run in those
+tests with no change to the testbenches. ``blr_fifo_check`` is bound in
+``dv/unit/common/fifo.f`` and ``dv/top.f``. The credit and Retry checkers are bound
+in ``dv/top.f``, which ``dv/top256.f`` includes. ``blr_tracker_chain_check`` is bound
+in ``dv/unit/tracker/tracker_tb.f`` only, because it compares every pair of the 112
+nodes in every cycle. The tests run with the checkers for this release are listed
+below.
+
+.. list-table:: Tests run with the checkers
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Tests
+     - Result
+     - Checkers
+   * - ``common_fifo``
+     - Pass
+     - ``blr_fifo_check`` on every FIFO of the testbench
+   * - The twelve tracker unit tests of ``dv/tests.txt`` with their seeds
+     - Pass
+     - ``blr_tracker_chain_check`` at 96 trackers and 16 BI entries
+   * - ``dir_retry`` (full size)
+     - Pass
+     - FIFO, credit and Retry checkers in four slices
+
+The checkers now run in every top-level test, but only ``dir_retry`` was run with
+them for this release. Their cost in simulation time was not measured.
+
+9.5 Limits
+----------
+
+The proofs leave the following open.
+
+1. The hazard chains are proved for every depth only at four nodes (three
+   trackers and one BI entry). Six nodes (four trackers and two BI entries) are
+   checked by bounded model checking to a depth of 6 cycles only (section 9.3).
+2. ``RetryGrantWait`` bounds the wait only over cycles in which the pair passes its
+   class test. A normal-class pair whose test fails while eviction-class pairs are
+   granted can see the round-robin pointer pass it, and then waits another round.
+   No bound on the whole wait is proved without the tracker assumption of section
+   9.2, and by this reasoning none holds if the normal class test keeps failing at
+   the moment the pointer reaches the pair.
+3. That a PCrdGrant never leaves two clusters able to write one line cannot be
+   stated on the Retry unit, because a grant carries a credit and no line. Write
+   permission comes from the pass of the line's active transaction, for which
+   ``ChainOneActive`` is the part proved here.
+4. The WBB's one entry per line (``OneEntryPerLine`` of ``blr_mem_wbb``), tracker
+   allocation (``blr_tracker_alloc``) and the BI table and its overflow slots
+   (``blr_tracker_bi_table``) are not proved, so that trackers, BI entries and WBB
+   entries are never lost or duplicated rests on their own assertions in
+   simulation. The WBB's size is a package constant without an override, and no
+   harness states the rules of these units' neighbours.
+5. The FIFO's ready and valid rules are proved, and no other handshake is.

@@ -1,6 +1,7 @@
 -f rtl/blr_slice.f
 +incdir+dv/env
 +incdir+dv/tests
++incdir+formal
 dv/env/blr_tb_pkg.sv
 dv/tests/blr_test_pkg.sv
 dv/env/blr_slice_if.sv
@@ -10,3 +11,7 @@ dv/env/blr_tag_shadow.sv
 dv/env/blr_power_probe.sv
 dv/tests/blr_perf_probe.sv
 dv/tests/blr_perf_entry_probe.sv
+formal/blr_fifo_check.sv
+formal/blr_ingress_credit_check.sv
+formal/blr_egress_credit_check.sv
+formal/blr_ingress_retry_check.sv

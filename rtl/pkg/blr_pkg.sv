@@ -6,6 +6,18 @@
 `define BLR_SETS 2048
 `endif
 
+// Smaller node and home ID counts for unit proofs only. The slice is built
+// with the defaults.
+`ifndef BLR_NODE_W
+`define BLR_NODE_W 6
+`endif
+`ifndef BLR_TRACKERS
+`define BLR_TRACKERS 96
+`endif
+`ifndef BLR_BI_ENTRIES
+`define BLR_BI_ENTRIES 16
+`endif
+
 package blr_pkg;
 
   // Shared constants: not every build or unit uses each of them.
@@ -39,17 +51,17 @@ package blr_pkg;
   // ===========================================================================
   // Agents and transactions
   // ===========================================================================
-  localparam int unsigned NODE_W        = 6;
+  localparam int unsigned NODE_W        = `BLR_NODE_W;
   localparam int unsigned CLUSTERS      = 16;
   localparam int unsigned CLUSTER_W     = 4;
   localparam int unsigned TXN_W         = 8;
   localparam int unsigned PARTS         = 32;
   localparam int unsigned PART_W        = 5;
 
-  localparam int unsigned TRACKERS      = 96;
+  localparam int unsigned TRACKERS      = `BLR_TRACKERS;
   localparam int unsigned TRK_W         = 7;
   localparam int unsigned RSVD_TRACKERS = 4;
-  localparam int unsigned BI_ENTRIES    = 16;
+  localparam int unsigned BI_ENTRIES    = `BLR_BI_ENTRIES;
   localparam int unsigned BI_W          = 4;
   localparam int unsigned HOME_IDS      = TRACKERS + BI_ENTRIES;
   localparam int unsigned HOME_ID_W     = 7;

@@ -4,3 +4,5 @@
 dv/unit/tracker/tracker_tb_if.sv
 dv/unit/tracker/tracker_tb_pkg.sv
 dv/unit/tracker/tracker_tb.sv
++incdir+formal
+formal/blr_tracker_chain_check.sv
