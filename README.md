@@ -74,10 +74,11 @@ make lint elab test mutants
 | `make test` | Unit tests of the common library, the tag pipeline, the tracker table, the data array, the power controller and the maintenance engine, and the four-slice top-level tests in `dv/tests.txt`; tests named in `dv/known_failures.txt` may fail without failing the suite |
 | `make drain-full` | The drain test `pwr_drain` on the full-size four-slice build, which prints the drain figures (about ten minutes, outside CI) |
 | `make model` | The Murphi protocol and pipeline models with rumur (outside CI) |
+| `make formal` | SymbiYosys proofs of the FIFO, the link credit counters, the Retry credits and grant bound, and the hazard chains at small sizes (outside CI) |
 | `make synth` | ASAP7 synthesis of the slice through the OpenROAD flow's synthesis step, cells per unit and OpenSTA setup timing at 384 MHz at the slow corner (outside CI); `SYNTH_TOP` selects one unit |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys for the mutant
-equivalence proofs, rumur (installed by `make model` from Debian's packages), and
+equivalence proofs and `make formal`, rumur (installed by `make model` from Debian's packages), and
 for `make synth` the OpenROAD flow in `$FLOW_HOME` with OpenSTA. `.ci/run` installs
 ccache from Debian when it is missing and prints the time of each stage.
 
@@ -88,6 +89,7 @@ ccache from Debian when it is missing and prints the time of each stage.
 | `rtl/` | RTL, one folder per unit; `rtl/blr_slice.f` lists the whole slice |
 | `dv/` | Unit testbenches, the four-slice top-level environment, tests and test list |
 | `model/` | Murphi models |
+| `formal/` | Proof harnesses, checkers bound in the proofs and in simulation, sby files |
 | `doc/` | Specification (`interface.rst`), architecture, unit datasheets, review tables, known issues |
 | `syn/` | Lint and elaboration scripts, macro blackboxes |
 | `sw/` | C register header and its generator |
@@ -124,6 +126,7 @@ otherwise.
 | Drain of 8 dirty ways, 256-set form: 2,048 lines within 6,000 cycles, hits at half their unloaded rate | 4,559 cycles, ratio 0.518, met | `make test` (`pwr_drain`) |
 | Drain of 8 dirty ways at full size (the target measurement): 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | 36,272 cycles, 48 writes in flight, ratio 0.516, met (the earlier one-line drain pass gave 36,179 cycles and 0.502) | `make drain-full` (`pwr_drain`, 2,048 sets) |
 | Protocol and pipeline models (the pipeline model with the same-set pass rule), every old rule failing on its own property | pass, 14 variants in 11 min 21 s | `make model` |
+| Unit proofs: FIFO, link credits and Retry credits unbounded, hazard chains unbounded at 4 nodes and to 6 cycles at 6 nodes | pass, 9 proofs in 11 min 39 s | `make formal` |
 | 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | missed after two attempts: WNS -240 ps, TNS -4,169 ps, 40 endpoints, all from the DAT-in skid buffer into the data buffer (first run: -706 ps, 1,516 endpoints) | `make synth` |
 | Tracker table under 40,000 cells | missed: 136,709 cells in the slice, 135,558 alone | `make synth`, `make synth SYNTH_TOP=blr_tracker_table` |
 
