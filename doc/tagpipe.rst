@@ -124,9 +124,9 @@ decides on the newest tag and SF rows of its set. For the last check every compl
 pass that writes an array stamps its set with its pick number in a simulation-only
 table, and each pass carries the stamp of the row it read or forwarded.
 
-This rule has not been model-checked. The pipeline model (Bolster-LLC Protocol
-Models, section 3) still kills a pass whose set is held in P2 to P5 and reads the row
-in P4, so it reaches none of the cases above.
+The pipeline model (Bolster-LLC Protocol Models, section 3) checks this rule for
+request passes under ``make model``. It has no stash-clear, maintenance, drain, scrub
+or initialization pass and no ECC, so those cases rest on the tests of section 8.
 
 The partition unit (``blr_partition``) keeps 32 occupancy counters updated from the P5
 deltas, compares them with the quota registers, and counts memory reads and writes per
