@@ -167,13 +167,6 @@ caches scaled in proportion.
        in the unit testbench of the walk, with its own check delays. Sets with
        no valid line are passed at about one per seven cycles, with no
        interval, and use the pick's maintenance slot meanwhile.
-   * - A scrub pass on the pick port when the power controller blocks the
-       pick stays there through OFF.
-     - The port holds an offer until the pick takes it. After the wake from
-       OFF the pass is taken before the initialization sweep reaches its
-       set, reads a row that the power gate left random, and can log tag or
-       SF errors. ``blr_maint`` asserts against it (``ScrubNotInSweep``), and
-       no test has produced it. Found by reasoning.
    * - The scrub tests allow 8 cycles per set stepped and 512 cycles per
        scrub read beyond ``SCRUB_INTVL``.
      - The specification gives one valid line per ``SCRUB_INTVL`` cycles and

@@ -127,10 +127,13 @@ table of the specification does not list is denied at the decode.
      - Only the state it came from is accepted. The core clock, the link
        front and the pick restart and sleep is released in the same cycle.
    * - ON or WAYS_REDUCED to OFF
-     - Denied unless idle. ``flush_req_o`` is held until ``flush_done_i``.
-       The controller then waits until the slice is idle and every bank is
-       empty, which lets the write-backs of the flush finish, and runs the
-       quiesce. All tag, SF and data macros are power gated for two core
+     - Denied unless idle. ``flush_req_o`` is raised and waits for
+       ``flush_done_i``. The controller then waits until the slice is idle and
+       every bank is empty, which lets the write-backs of the flush finish,
+       and runs the quiesce. ``flush_req_o`` stays high until the pick is
+       blocked at the start of the quiesce, so that the patrol scrub leaves
+       no pass on the pick port (Bolster-LLC Tag Pipeline and Partitions,
+       section 9.4). All tag, SF and data macros are power gated for two core
        clock cycles before the core clock stops and the request is accepted.
        A REQ flit (``fabric_req_i``, the ``req_valid_i`` port) arriving
        during the flush or the wait after it drops ``flush_req_o`` and the
@@ -276,7 +279,8 @@ The ports of ``blr_power_ctrl`` are listed below. All are synchronous to
    * - ``flush_req_o``
      - out
      - 1
-     - Full flush request (level), dropped to abort
+     - Full flush request (level), held until the pick is blocked, dropped
+       earlier to abort
    * - ``flush_done_i``
      - in
      - 1

@@ -756,12 +756,15 @@ active-low asynchronous reset ``rst_ni``.
    * - ``flush_req_i``
      - in
      - 1
-     - Full flush while high. Dropping it stops the flush.
+     - Full flush while high. Dropping it before ``flush_done_o`` stops the
+       flush. The power controller holds it after ``flush_done_o`` until the
+       pick is blocked.
    * - ``flush_done_o``
      - out
      - 1
-     - Every LLC line invalid and every SF entry back-invalidated, and every BI
-       retired. Held while ``flush_req_i`` is high.
+     - Every LLC line invalid and every SF entry back-invalidated, every BI
+       retired, and no scrub pass on the pick port. Held while ``flush_req_i``
+       is high.
    * - ``init_req_i``
      - in
      - 1
@@ -774,7 +777,7 @@ active-low asynchronous reset ``rst_ni``.
      - in
      - 1
      - The power controller blocks the pick. No scrub pass is offered while it is
-       high, and a pass already on the port stays there.
+       high, and a pass already on the port stays there (section 9.4).
    * - ``scrub_line_i``
      - in
      - ``scrub_line_t``
@@ -836,8 +839,9 @@ or while a drain is requested and not done, is dropped.
      - ``MSEL_ALL``
      - All
 
-The full flush for OFF ends when its walk has ended and, three cycles later, the
-tracker table reports idle, so every BI that the flush created has retired. Operation 4
+The full flush for OFF ends when its walk has ended, the tracker table reports idle
+three cycles later or after, so every BI that the flush created has retired, and no
+scrub pass is on the pick port. Operation 4
 ends with its walk, and the BIs that it created retire afterwards. A drain or flush
 whose request drops stops loading sets at once. The pass already offered cannot be
 withdrawn, so it completes, and the revisits of passes in flight are dropped. Lines
@@ -911,8 +915,16 @@ pass that has waited ``SCRUB_PATIENCE`` (32) cycles goes ahead of the next job p
 the scrub takes at most one pass in 33 while a job runs, and is never held back for
 longer. A pass on the port stays there until the pick takes it.
 
-The scrub starts no pass during the initialization sweep or while ``scrub_hold_i`` is
-high, and runs on the core clock, so it stops in RETENTION and OFF. It raises neither
+The scrub shows no new pass on the port during the initialization sweep, in the
+cycle of ``init_req_i``, while ``scrub_hold_i`` is high or while ``flush_req_i`` is
+high. The power controller holds ``flush_req_i`` from the decode of OFF until the
+cycle in which it blocks the pick, and drops the block in the cycle of ``init_req_i``,
+so no scrub pass is on the port while the pick is blocked for OFF, and none is taken
+after the wake before the sweep has ended. A scrub pass already shown when the flush
+is requested stays on the port until the pick takes it, and the flush does not end
+before that. A pass on the port when the pick is blocked for RETENTION stays there
+and is taken after the return, which is harmless because the arrays keep their
+contents. The scrub runs on the core clock, so it stops in RETENTION and OFF. It raises neither
 ``maint_busy_o`` nor ``sw_busy_o``, so it never makes the slice look busy to the power
 controller. A scrub pass in flight when the power controller blocks the pick leaves
 P5 within the quiesce, and the quiesce waits for its check read to leave the bank
@@ -952,6 +964,13 @@ are listed below.
      - Six software flushes while the scrub runs with short waits. Each flush
        must end within ``SETS`` plus ``SETS/32`` plus 40 cycles and let at least
        ``SETS/48`` scrub passes through.
+   * - ``maint_unit_scrub_off``
+     - Twelve entries to OFF and wakes while the scrub runs with an interval of
+       0. The flush request stays up for 0 to 12 cycles after ``flush_done_o``,
+       then the pick is blocked and takes nothing for 16 to 56 cycles, and the
+       block falls with ``init_req_i``. No scrub pass may be taken in the cycle
+       of ``init_req_i`` or before the sweep ends, and in at least one entry a
+       scrub pass must have been waiting when the pick was blocked.
    * - ``maint_unit_scrub_rate``
      - A full cache, an interval of 40 and nothing else in the way. From the
        second lap, consecutive lines must be read exactly 40 cycles apart, with
@@ -963,8 +982,6 @@ are listed below.
 The check read in the data array and the repair transaction are exercised at the top
 level only, by ``maint_scrub``.
 
-A scrub pass that is on the port when the power controller blocks the pick cannot be
-withdrawn. When the slice then goes to OFF, that pass is taken after the wake, before
-the initialization sweep has visited its set, so it reads a row that the power gate
-left random and can log tag or SF errors. The assertion ``ScrubNotInSweep`` of
-``blr_maint`` fails in that case. No test has produced it.
+The assertions ``ScrubNotInSweep`` and ``NoScrubAfterFlush`` of ``blr_maint`` check
+that no scrub pass is offered during the sweep or after ``flush_done_o``. The scrub
+takes no pass during the flush for OFF.

@@ -72,7 +72,9 @@ module blr_maint
   logic        init_done_q;
   logic        drain_done_q;
   logic        flush_done_q;
+  logic        walk_end;
   logic        job_end;
+  logic        scrub_on_port;
   logic        job_aborted;
 
   logic        start_init, start_flush, start_drain, start_sw;
@@ -241,9 +243,11 @@ module blr_maint
   assign walk_idle = !walk_open_q && !offer_valid_q && (inflight_q == '0) && (fifo_count == '0) &&
       (start_job == JOB_NONE);
 
-  // A full flush ends once the BIs that it created have retired.
-  assign job_end = (job_q != JOB_NONE) && walk_idle &&
+  // A full flush ends once the BIs that it created have retired. The flush
+  // for OFF also waits until no scrub pass is left on the port.
+  assign walk_end = (job_q != JOB_NONE) && walk_idle &&
       ((job_q != JOB_FLUSH) || stop || (walked_q && (settle_q == '0) && tracker_idle_i));
+  assign job_end = walk_end && ((job_q != JOB_FLUSH) || stop || !scrub_on_port);
   assign job_aborted = stop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -301,13 +305,17 @@ module blr_maint
   way_t                             scrub_line_way_q;
   err_report_t                      scrub_err_q;
 
-  logic scrub_run, scrub_result, scrub_last_way, scrub_wrap, scrub_read;
+  logic scrub_open, scrub_run, scrub_result, scrub_last_way, scrub_wrap, scrub_read;
   logic scrub_offer, show_scrub;
   logic [SCRUB_INTVL_W-1:0] scrub_wait;
   set_t scrub_next_set;
 
-  assign scrub_run = scrub_en_i && init_done_q && !init_pending_q && (job_q != JOB_INIT) &&
-      !scrub_hold_i;
+  // The scrub shows no new pass from the flush for OFF until the sweep after
+  // the wake has ended, because the pick is blocked at the end of the flush
+  // and a pass left on the port would be taken before the sweep reaches it.
+  assign scrub_open = init_done_q && !init_pending_q && !init_req_i && (job_q != JOB_INIT) &&
+      !scrub_hold_i && !flush_req_i;
+  assign scrub_run = scrub_en_i && scrub_open;
   assign scrub_result = pass_result_i.valid && (pass_result_i.id == SCRUB_ID);
   assign scrub_read = scrub_result && !pass_result_i.replay && pass_result_i.llc_hit;
 
@@ -406,7 +414,8 @@ module blr_maint
   assign scrub_offer = scrub_state_q == SCRUB_OFFER;
   assign urgent = patience_q == SCRUB_PATIENCE_W'(SCRUB_PATIENCE);
   assign show_scrub = locked_q ? locked_scrub_q :
-      (scrub_offer && !scrub_hold_i && (!offer_valid_q || urgent));
+      (scrub_offer && scrub_open && (!offer_valid_q || urgent));
+  assign scrub_on_port = show_scrub && !take_scrub;
   assign take_job = take && !show_scrub;
   assign take_scrub = take && show_scrub;
 
@@ -485,6 +494,7 @@ module blr_maint
   `BLR_ASSERT(ScrubCheckExpected, scrub_check_i.valid |-> scrub_state_q == SCRUB_CHECK)
   `BLR_ASSERT(ScrubCheckMatches, scrub_check_i.valid |-> scrub_check_i.way == scrub_line_way_q &&
                                                       scrub_check_i.set == set_of(scrub_addr_q))
+  `BLR_ASSERT(NoScrubAfterFlush, flush_done_o |-> !show_scrub)
   `BLR_ASSERT(ScrubNotInSweep,
               maint_pick_valid_o && maint_pick_o.kind == PASS_SCRUB |-> init_done_o)
   `BLR_ASSERT(RepairHeld, repair_valid_o && !repair_ready_i |=> repair_valid_o && $stable

@@ -183,7 +183,9 @@ module blr_power_ctrl
         end
       end
 
-      // Full flush for OFF, stopped by an arriving request
+      // Full flush for OFF, stopped by an arriving request. The request stays
+      // up until the pick is blocked, which keeps new scrub passes off the
+      // pick port meanwhile.
       CTRL_FLUSH: begin
         if (fabric_req_i) begin
           ctrl_d = CTRL_ANSWER;
@@ -327,7 +329,7 @@ module blr_power_ctrl
   assign pwr_state_o       = pwr_state_q;
   assign drain_req_o       = (ctrl_q == CTRL_DRAIN);
   assign drain_groups_o    = drain_groups_q;
-  assign flush_req_o       = (ctrl_q == CTRL_FLUSH);
+  assign flush_req_o       = (ctrl_q == CTRL_FLUSH) || (ctrl_q == CTRL_DONE);
   assign init_req_o        = init_req_q;
   assign link_run_o        = link_run_q;
   assign core_clk_en_o     = core_clk_en_q;

@@ -82,10 +82,12 @@ module tb_maint_scrub;
   int               p_en_toggle;
   bit               tight_rate;
   int               rate_slack;
+  bit               block_pick;
 
   // Statistics
   int n_scrub_picks, n_reads, n_none, n_revisit, n_replay, n_ce, n_ue, n_repairs, n_laps;
   int n_job_picks, n_scrub_in_job, n_hold_cycles, n_locked_takes, max_gap;
+  int n_offs, n_offer_at_block;
 
   // ===========================================================================
   // Helpers
@@ -273,7 +275,7 @@ module tb_maint_scrub;
     end
 
     // Inputs of this cycle
-    maint_pick_ready = pct(p_ready);
+    maint_pick_ready = pct(p_ready) && !(block_pick && scrub_hold);
     repair_ready     = pct(p_repair_ready);
     if (p_hold > 0 && pct(p_hold)) scrub_hold = !scrub_hold;
     if (p_en_toggle > 0 && pct(p_en_toggle)) scrub_en = !scrub_en;
@@ -322,6 +324,7 @@ module tb_maint_scrub;
           fail($sformatf("scrub pass at set %0d way %0d, walk at set %0d way %0d",
                          set_of(maint_pick.addr), tag_of(maint_pick.addr), walk_set, walk_way));
         if (!init_done) fail("scrub pass before the initialization sweep ended");
+        if (init_req) fail("scrub pass taken in the cycle that starts the sweep");
         if (flights.size() > 1)
           foreach (flights[i])
           if (i < flights.size() - 1 && flights[i].pick.kind == PASS_SCRUB)
@@ -375,6 +378,32 @@ module tb_maint_scrub;
     if (!maint_done) fail($sformatf("software flush did not end within %0d cycles", limit));
   endtask
 
+  // Entry to OFF and the wake as the power controller runs them. The flush
+  // request stays up after flush_done until the pick is blocked, the block
+  // falls in the cycle of init_req, and the blocked pick takes nothing.
+  task automatic off_round();
+    int start;
+    @(negedge clk);
+    flush_req = 1'b1;
+    start = cycle;
+    while (!flush_done && cycle - start < 8 * SETS) @(negedge clk);
+    if (!flush_done) fail("flush for OFF not done");
+    repeat ($urandom_range(0, 12)) @(negedge clk);
+    if (u_dut.scrub_state_q == SCRUB_OFFER) n_offer_at_block++;
+    scrub_hold = 1'b1;
+    flush_req  = 1'b0;
+    repeat (16 + $urandom_range(0, 40)) @(negedge clk);
+    init_req   = 1'b1;
+    scrub_hold = 1'b0;
+    @(negedge clk);
+    init_req = 1'b0;
+    start = cycle;
+    while (!init_done && cycle - start < 8 * SETS) @(negedge clk);
+    if (!init_done) fail("sweep after the wake not done");
+    n_offs++;
+    repeat ($urandom_range(20, 200)) @(negedge clk);
+  endtask
+
   function automatic void random_knobs();
     p_ready        = 70;
     p_busy         = 10;
@@ -387,6 +416,7 @@ module tb_maint_scrub;
     p_hold         = 0;
     p_en_toggle    = 0;
     tight_rate     = 0;
+    block_pick     = 0;
   endfunction
 
   initial begin
@@ -507,6 +537,19 @@ module tb_maint_scrub;
         until_lap_end(800000);
       end
 
+      // Entries to OFF and wakes while the scrub runs with short waits
+      "scrub_off": begin
+        p_busy = 0;
+        p_replay = 0;
+        p_repair_ready = 100;
+        check_min = 1;
+        check_max = 3;
+        scrub_interval = '0;
+        block_pick = 1;
+        fill_lines(60);
+        for (int i = 0; i < 12; i++) off_round();
+      end
+
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -520,11 +563,14 @@ module tb_maint_scrub;
              test_name, seed, n_laps, n_scrub_picks, n_reads, n_none, n_revisit, n_replay);
     $display("RESULT ce %0d ue %0d repairs %0d job_picks %0d scrub_in_job %0d hold_cycles %0d",
              n_ce, n_ue, n_repairs, n_job_picks, n_scrub_in_job, n_hold_cycles);
-    $display("RESULT locked_takes %0d longest_gap_between_reads %0d", n_locked_takes, max_gap);
+    $display("RESULT locked_takes %0d longest_gap_between_reads %0d offs %0d offer_at_block %0d",
+             n_locked_takes, max_gap, n_offs, n_offer_at_block);
     if (n_reads == 0 && test_name != "scrub_hold") fail("no line read");
     if (test_name == "scrub_walk" && (n_ce == 0 || n_ue == 0 || n_revisit == 0 || n_replay == 0))
       fail("scenario not reached: every pass and check outcome");
     if (test_name == "scrub_hold" && n_hold_cycles == 0) fail("scenario not reached: hold");
+    if (test_name == "scrub_off" && (n_offs < 12 || n_offer_at_block == 0))
+      fail("scenario not reached: a scrub pass waiting when the pick was blocked for OFF");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
