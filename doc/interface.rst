@@ -1119,6 +1119,13 @@ op  Operation                          Lines affected
 4   Full flush                         Every LLC line, and every SF entry is back-invalidated
 ==  =================================  ==========================================================
 
+Operation 4 ends, and ``IRQ_STATUS[3]`` is set, only when every dirty line
+that it cleaned has reached memory (its AXI write response has been received)
+and every back-invalidation that it created has completed, which also waits
+for the other transactions that are live in the slice at that time. Operations 1
+to 3 end when every selected line has been invalidated, and their write-backs
+may still be in flight.
+
 A line whose way is reserved by a live transaction is handled after that
 transaction retires. Requests continue during an operation, and lines that they
 allocate meanwhile in an affected set may or may not be cleaned.

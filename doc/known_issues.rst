@@ -149,11 +149,14 @@ caches scaled in proportion.
        ``NODE_MAP`` write under traffic are not detected.
      - These are requester or software rule violations with undefined
        outcome.
-   * - Operation 4 (full flush by ``MAINT_CMD``) ends with its walk.
-     - ``MAINT_CMD.busy`` drops and ``IRQ_STATUS[3]`` is set while the last
-       BIs it created may still be snooping and its write-backs may still be
-       on their way to memory. Only the flush for OFF waits for the tracker
-       table to be idle.
+   * - Operation 4 (full flush by ``MAINT_CMD``) ends only in a cycle in
+       which the whole slice has no live tracker and no write in the WBB.
+     - It reads the tracker table's idle flag and the memory port's write
+       flag, which cover every transaction, so traffic that never leaves the
+       slice idle delays its end without bound. Whether a BI that returns dirty
+       data can retire before its line is reserved in the WBB was not
+       checked. If it can, operation 4 can end a cycle early. The unit test
+       ``maint_unit_ops_full_flush`` models both flags in the testbench.
    * - A set whose selected line stays reserved is revisited about every
        seven cycles.
      - Each revisit takes a maintenance slot of the pick until the

@@ -201,6 +201,12 @@ Interface Specification, section 2.3, and are not repeated here.
      - 1
      - No read slot, write tracker or WBB entry in use and no request in P5 (flop on
        the ungated ``clk_i``).
+   * - ``write_idle_o``
+     - out
+     - 1
+     - No WBB entry, write tracker or WBB reservation in use, so every write handed
+       to the port has its B response (flop on the ungated ``clk_i``). Operation 4
+       of the maintenance engine waits for it.
    * - ``busy_o``
      - out
      - 1

@@ -722,6 +722,11 @@ active-low asynchronous reset ``rst_ni``.
      - in
      - 1
      - No tracker or BI entry is live.
+   * - ``mem_write_idle_i``
+     - in
+     - 1
+     - No line is in the WBB or being written to memory (``write_idle_o`` of the
+       memory port).
    * - ``init_done_o``
      - out
      - 1
@@ -738,7 +743,9 @@ active-low asynchronous reset ``rst_ni``.
    * - ``maint_done_o``
      - out
      - 1
-     - Pulse at the end of a software operation (``IRQ_STATUS[3]``).
+     - Pulse at the end of a software operation (``IRQ_STATUS[3]``). For operation
+       4 it also means that the operation's BIs have retired and its write-backs
+       have their B responses.
    * - ``sw_busy_o``
      - out
      - 1
@@ -842,7 +849,14 @@ or while a drain is requested and not done, is dropped.
 The full flush for OFF ends when its walk has ended, the tracker table reports idle
 three cycles later or after, so every BI that the flush created has retired, and no
 scrub pass is on the pick port. Operation 4
-ends with its walk, and the BIs that it created retire afterwards. A drain or flush
+ends when its walk has ended and, three cycles later or after, the tracker table
+reports idle and the memory port reports no line in the WBB or in flight to memory
+(``mem_write_idle_i``) in the same cycle. Every dirty line that it cleaned, including
+data returned by its BIs, has then had its B response, and every BI that it created
+has retired. Because both flags cover the whole slice, requests that keep a tracker
+live or a write in the WBB delay the end of operation 4 for as long as they last.
+Operations 1 to 3 end with their walk, and their write-backs may still be on their
+way to memory. A drain or flush
 whose request drops stops loading sets at once. The pass already offered cannot be
 withdrawn, so it completes, and the revisits of passes in flight are dropped. Lines
 already invalidated stay invalid.
@@ -936,9 +950,17 @@ queue.
 The pass rules are checked by the tag pipeline tests of section 8. The engine is
 exercised at the top level by ``top_maint_bringup`` (``make test``), which runs
 operations 1 to 4 on four slices and checks ``PART_OCC``, ``IRQ_STATUS[3]``, the
-memory contents and the clusters' states. No test of this unit drives the drain or
-the flush for OFF, which the power controller requests. The scrub rules of the pass
-are checked by ``tagpipe_scrub`` and the random tag pipeline tests.
+memory contents and the clusters' states. The scrub rules of the pass are checked by
+``tagpipe_scrub`` and the random tag pipeline tests.
+
+The jobs are checked by the unit testbench ``tb_maint_ops`` in ``dv/unit/maint``
+(``maint_unit_ops_*``), which models the pick, the pass results, the tracker table's
+idle flag with BIs of random life, and the memory port's write flag with write-backs
+of random life. It checks the passes of the sweep, operations 1 to 4, the drain and
+the flush for OFF, their done flags and busy flags, and stops and dropped commands.
+``maint_unit_ops_full_flush`` runs operation 4 ten times with BIs that live up to 300
+cycles and write-backs up to 400 cycles, and fails if ``maint_done_o`` rises while one
+of them is live.
 
 The scrub walk is checked by the unit testbench in ``dv/unit/maint``, which drives
 ``blr_maint`` alone at 256 sets. It models the pick, returns each pass result five

@@ -22,6 +22,7 @@ module blr_maint
     input pass_result_t pass_result_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         tracker_idle_i,
+    input logic         mem_write_idle_i,
 
     output logic init_done_o,
 
@@ -73,6 +74,7 @@ module blr_maint
   logic        drain_done_q;
   logic        flush_done_q;
   logic        walk_end;
+  logic        sw_flush;
   logic        job_end;
   logic        scrub_on_port;
   logic        job_aborted;
@@ -244,10 +246,13 @@ module blr_maint
       (start_job == JOB_NONE);
 
   // A full flush ends once the BIs that it created have retired. The flush
-  // for OFF also waits until no scrub pass is left on the port.
+  // for OFF also waits until no scrub pass is left on the port, and
+  // operation 4 until its write-backs have their B responses.
+  assign sw_flush = (job_q == JOB_SW) && (walk_q.sel == MSEL_ALL);
   assign walk_end = (job_q != JOB_NONE) && walk_idle &&
       ((job_q != JOB_FLUSH) || stop || (walked_q && (settle_q == '0) && tracker_idle_i));
-  assign job_end = walk_end && ((job_q != JOB_FLUSH) || stop || !scrub_on_port);
+  assign job_end = walk_end && ((job_q != JOB_FLUSH) || stop || !scrub_on_port) &&
+      (!sw_flush || (walked_q && (settle_q == '0) && tracker_idle_i && mem_write_idle_i));
   assign job_aborted = stop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

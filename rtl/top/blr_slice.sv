@@ -342,6 +342,7 @@ module blr_slice
   logic                                       evt_mem_read;
   logic                                       evt_mem_write;
   logic                                       mem_idle;
+  logic                                       mem_write_idle;
 
   // Events, errors and status
   err_report_t [ErrPorts-1:0]                 err_report;
@@ -485,6 +486,7 @@ module blr_slice
       .maint_pick_ready_i(maint_pick_ready),
       .pass_result_i     (pass_result),
       .tracker_idle_i    (tracker_idle),
+      .mem_write_idle_i  (mem_write_idle),
       .init_done_o       (init_done),
       .maint_start_i     (maint_start),
       .maint_op_i        (maint_op),
@@ -904,6 +906,7 @@ module blr_slice
       .evt_mem_read_o  (evt_mem_read),
       .evt_mem_write_o (evt_mem_write),
       .idle_o          (mem_idle),
+      .write_idle_o    (mem_write_idle),
       .busy_o          (mem_busy),
       .bw_rd_valid_o   (bw_rd_valid),
       .bw_rd_part_o    (bw_rd_part),

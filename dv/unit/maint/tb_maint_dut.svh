@@ -7,6 +7,7 @@
   logic                             maint_pick_ready;
   pass_result_t                     pass_result;
   logic                             tracker_idle;
+  logic                             mem_write_idle;
   logic                             init_done;
   logic                             maint_start;
   maint_op_e                        maint_op;
@@ -41,6 +42,7 @@
       .maint_pick_ready_i(maint_pick_ready),
       .pass_result_i     (pass_result),
       .tracker_idle_i    (tracker_idle),
+      .mem_write_idle_i  (mem_write_idle),
       .init_done_o       (init_done),
       .maint_start_i     (maint_start),
       .maint_op_i        (maint_op),

@@ -74,6 +74,10 @@ module tb_maint_ops;
   bit                       tracker_work;
   bit                       idle_hist        [IdleLag];
 
+  // Memory port: write-backs by B response cycle, and its lagging flag
+  int                       write_retire     [      $];
+  bit                       write_idle_hist  [IdleLag];
+
   // Pick and pipeline
   flight_t                  flights          [      $];
   bit                       held_prev;
@@ -118,11 +122,13 @@ module tb_maint_ops;
   int                       p_work_off;
   int                       p_alloc;
   int                       bi_life_max;
+  int                       write_life_max;
 
   // Statistics
   int n_picks, n_replays, n_cleaned, n_short, n_busy_left, n_bis, n_foreign, n_multi;
   int last_init_pick, sweep_lag_min, sweep_lag_max;
   int n_sweeps, n_ops, n_drains, n_flushes, n_stops, n_dropped, n_allocs, n_ops_by[5];
+  int n_flush_waits;
 
   // ===========================================================================
   // Helpers
@@ -182,6 +188,20 @@ module tb_maint_ops;
 
   function automatic bit bis_live();
     return bi_retire.size() != 0;
+  endfunction
+
+  function automatic bit writes_live();
+    return write_retire.size() != 0;
+  endfunction
+
+  // Operation 4 ends only after its BIs and write-backs
+  function automatic bit waits_for_memory();
+    return exp_job == EXP_FLUSH || (exp_job == EXP_OP && exp_sel == MSEL_ALL);
+  endfunction
+
+  // A dirty line cleaned by a pass goes to memory
+  function automatic void write_back(int s, int w);
+    if (dirty[s][w]) write_retire.push_back(cycle + $urandom_range(1, write_life_max));
   endfunction
 
   function automatic void start_job(expect_e job, maint_sel_e sel, tag_t arg, int first, int last);
@@ -272,6 +292,7 @@ module tb_maint_ops;
           n_short++;
         end else begin
           if (dirty[s][w]) wbb_free--;
+          write_back(s, w);
           valid[s][w] = 0;
           dirty[s][w] = 0;
           r.llc_hit   = 1'b1;
@@ -286,6 +307,7 @@ module tb_maint_ops;
           left = 1;
           n_short++;
         end else begin
+          write_back(s, w);
           valid[s][w] = 0;
           dirty[s][w] = 0;
           r.llc_hit   = 1'b1;
@@ -371,6 +393,8 @@ module tb_maint_ops;
 
     // Tracker table
     for (int i = bi_retire.size() - 1; i >= 0; i--) if (bi_retire[i] <= cycle) bi_retire.delete(i);
+    for (int i = write_retire.size() - 1; i >= 0; i--)
+    if (write_retire[i] <= cycle) write_retire.delete(i);
     if (!tracker_work && pct(p_work_on)) tracker_work = 1;
     else if (tracker_work && pct(p_work_off)) tracker_work = 0;
 
@@ -387,6 +411,10 @@ module tb_maint_ops;
     tracker_idle = idle_hist[IdleLag-1];
     for (int i = IdleLag - 1; i > 0; i--) idle_hist[i] = idle_hist[i-1];
     idle_hist[0] = !bis_live() && !tracker_work;
+
+    mem_write_idle = write_idle_hist[IdleLag-1];
+    for (int i = IdleLag - 1; i > 0; i--) write_idle_hist[i] = write_idle_hist[i-1];
+    write_idle_hist[0] = !writes_live();
 
     maint_pick_ready = pct(p_ready);
 
@@ -480,6 +508,11 @@ module tb_maint_ops;
           fail($sformatf(
                "operation done with %0d selected lines left or sets not visited", lines_left()));
         if (in_flight) fail("operation done with a pass in flight");
+        if (exp_sel == MSEL_ALL && bis_live())
+          fail($sformatf("operation 4 done with %0d BIs live", bi_retire.size()));
+        if (exp_sel == MSEL_ALL && writes_live())
+          fail($sformatf("operation 4 done with %0d write-backs before their B response",
+                         write_retire.size()));
         end_job();
       end
       done_event = 1;
@@ -539,11 +572,15 @@ module tb_maint_ops;
     end
 
     // A job with nothing left must end
+    if (exp_job == EXP_OP && exp_sel == MSEL_ALL && !offered && !in_flight && job_complete() &&
+        (bis_live() || writes_live() || tracker_work))
+      n_flush_waits++;
     if (exp_job != EXP_IDLE && !stopping && !offered && !in_flight && job_complete() &&
-        (exp_job != EXP_FLUSH || (!bis_live() && !tracker_work)))
+        (!waits_for_memory() || (!bis_live() && !tracker_work &&
+                                 (exp_job == EXP_FLUSH || !writes_live()))))
       quiet++;
     else quiet = 0;
-    if (!late_flagged && quiet > int'((exp_job == EXP_FLUSH) ? FlushSlack : DoneSlack)) begin
+    if (!late_flagged && quiet > int'(waits_for_memory() ? FlushSlack : DoneSlack)) begin
       late_flagged = 1;
       case (exp_job)
         EXP_SWEEP: fail("every set initialized but init_done is still low");
@@ -762,6 +799,7 @@ module tb_maint_ops;
     p_work_off  = 20;
     p_alloc     = 30;
     bi_life_max = 40;
+    write_life_max = 40;
   endfunction
 
   initial begin
@@ -774,6 +812,7 @@ module tb_maint_ops;
     maint_pick_ready = 1'b0;
     pass_result      = '0;
     tracker_idle     = 1'b1;
+    mem_write_idle   = 1'b1;
     maint_start      = 1'b0;
     maint_op         = MAINT_NONE;
     maint_part       = '0;
@@ -792,6 +831,7 @@ module tb_maint_ops;
     repair_ready     = 1'b1;
     tracker_work     = 0;
     foreach (idle_hist[i]) idle_hist[i] = 1;
+    foreach (write_idle_hist[i]) write_idle_hist[i] = 1;
     held_prev       = 0;
     stopping        = 0;
     init_queued     = 0;
@@ -871,6 +911,23 @@ module tb_maint_ops;
         end
       end
 
+      // Operation 4 with long-lived BIs, slow write-backs and other tracker
+      // work, which must all be over before maint_done
+      "ops_full_flush": begin
+        bi_life_max    = 300;
+        write_life_max = 400;
+        for (int i = 0; i < 10; i++) begin
+          fill($urandom_range(5, 60), 8);
+          p_work_on  = (i % 2 == 0) ? 0 : 3;
+          p_work_off = 10;
+          command(MAINT_FLUSH, '0, '0, '0, 0);
+          wait_idle(40 * SETS, "operation 4");
+          p_work_on    = 0;
+          tracker_work = 0;
+          run_cycles($urandom_range(0, 5));
+        end
+      end
+
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -884,6 +941,7 @@ module tb_maint_ops;
              n_sweeps, n_ops, n_drains, n_flushes, n_stops, n_dropped, n_allocs);
     $display("RESULT cycles %0d from_last_sweep_pick_to_init_done %0d to %0d", cycle,
              sweep_lag_min, sweep_lag_max);
+    $display("RESULT op4_cycles_waiting_for_bis_and_writes %0d", n_flush_waits);
     if (n_sweeps == 0 || n_picks == 0 || n_replays == 0 || n_foreign == 0)
       fail("scenario not reached: a sweep with replays and foreign results");
     if (test_name == "ops_sw" && (n_ops < 40 || n_cleaned == 0 || n_busy_left == 0 || n_short == 0))
@@ -892,6 +950,8 @@ module tb_maint_ops;
       fail("scenario not reached: drains, stops and allocations");
     if (test_name == "ops_flush" && (n_flushes < 8 || n_stops < 2 || n_bis == 0))
       fail("scenario not reached: flushes with BIs and stops");
+    if (test_name == "ops_full_flush" && (n_ops_by[4] < 10 || n_flush_waits == 0))
+      fail("scenario not reached: operation 4 walks that end before their BIs and writes");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

@@ -429,6 +429,7 @@ module tb_maint_scrub;
     maint_pick_ready = 1'b0;
     pass_result      = '0;
     tracker_idle     = 1'b1;
+    mem_write_idle   = 1'b1;
     maint_start      = 1'b0;
     maint_op         = MAINT_NONE;
     maint_part       = '0;
