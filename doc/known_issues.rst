@@ -218,10 +218,13 @@ caches scaled in proportion.
    * - The DAT-in queue and the data buffer use more macro area than their
        data needs.
      - The 1R1W macros available are 64 bits wide and 32 to 128 rows deep.
-   * - The accept of WAYS_REDUCED waits until every data bank has been empty
-       in one cycle after the drain.
-     - This keeps a queued read of a drained line from meeting a gated macro.
-       Traffic that never lets a bank empty delays the answer without bound.
+   * - The accept of WAYS_REDUCED blocks the pick in a data bank that has not
+       been empty 32 cycles after the drain.
+     - Hits to that bank stall until it empties. The bank's queue is not
+       visible outside the data array, so the controller cannot wait only for
+       the commands queued before the drain ended. The time a blocked bank
+       takes to empty was not measured at the top level, and the unit test
+       uses a model of it.
    * - An accepted request for the current state sets no power interrupt.
      - ``IRQ_STATUS[4]`` is set when the state changes, which is how the
        register block reads the specification.

@@ -115,7 +115,9 @@ table of the specification does not list is denied at the decode.
        ``drain_done_i``. The controller then waits until every data bank has
        been empty (``bank_clk_en_o`` low) in at least one cycle, so that no
        read of a drained line is still queued, and gates the groups and
-       accepts in one cycle.
+       accepts in one cycle. A bank that is still busy after
+       ``SETTLE_PATIENCE`` cycles has its pick blocked until it empties
+       (section 2.6).
    * - WAYS_REDUCED to ON
      - The groups are ungated and the request is accepted in the next cycle.
    * - ON or WAYS_REDUCED to RETENTION
@@ -205,6 +207,37 @@ is never blocked by them.
      - Two cycles
    * - Return from RETENTION
      - One cycle after the accept
+
+2.6 Wait for empty banks before WAYS_REDUCED
+--------------------------------------------
+
+Hits to the ways that remain can keep a data bank busy in every cycle, so
+the wait after the drain is bounded by blocking the pick in the banks that
+do not empty on their own. Let D be the cycle in which the controller sees
+``drain_done_i`` high. The rules are listed below.
+
+.. list-table:: Settle rules
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event
+     - Rule
+   * - Bank b empty
+     - The first cycle from D+1 on in which ``banks_busy_i[b]`` is low
+       (cycle E(b)).
+   * - Pick block of bank b (``settle_block_o[b]``)
+     - High in every cycle from D+1+``SETTLE_PATIENCE`` up to and including
+       E(b), and low otherwise. ``SETTLE_PATIENCE`` is 32.
+   * - Accept
+     - ``pmu_accept_o`` and the gated groups rise in cycle
+       max(D+1, E(0), ..., E(3)) + 2.
+
+A blocked bank receives no new pass, so it empties once the commands already
+in its queue, those of the passes in P1 to P5 and the writes of trackers that
+are already live have left it. The accept therefore comes at most
+``SETTLE_PATIENCE`` + 3 cycles after D plus that emptying time, whatever the
+hit rate. Banks that empty on their own within ``SETTLE_PATIENCE`` cycles see
+no block. The top level ORs ``settle_block_o`` into the per-bank pick block.
 
 3 Ports
 =======
@@ -301,6 +334,11 @@ The ports of ``blr_power_ctrl`` are listed below. All are synchronous to
      - out
      - 1
      - Blocks the pick in every bank
+   * - ``settle_block_o``
+     - out
+     - ``BANKS``
+     - Blocks the pick in a bank that stays busy after the drain (section
+       2.6)
    * - ``draining_groups_o``, ``gated_groups_o``
      - out
      - ``WAY_GROUPS``
@@ -344,6 +382,8 @@ window and while gated (Bolster-LLC Common Block Library, section 2.3).
      - Group gates, array gates and forced sleep only in their states
    * - ``DrainGroupsStable``, ``FlushFromActive``, ``InitPulse``
      - Maintenance interface rules
+   * - ``SettleBlockOnlySettle``
+     - A bank's pick is blocked for the drain only in the wait after it
    * - ``SleepNeedsQuiet``, ``WakeOnActivity``, ``BlockCoversWake``
      - Sleep rises only after a quiet cycle, falls on activity, and the pick
        is blocked in the cycle after it falls
@@ -422,7 +462,13 @@ state, way groups, clock, link, sleep and gate outputs are checked after
 every answer. The test fails unless every accepted transition of the table,
 a denial for a busy slice, for a software operation, for a request during
 the flush and for one after it, for a tracker taken during the quiesce, and
-``pmu_active_o`` were seen. The same test
+``pmu_active_o`` were seen. After the random
+requests, eight WAYS_REDUCED requests are made with hot banks (all four in
+every other request, a random set otherwise), which a model keeps busy while
+their pick is open and lets empty 1 to 40 cycles after the block. The block
+of every bank is compared in every cycle with section 2.6, the accept must
+come in the cycle that section 2.6 gives and no later than 75 cycles after
+D, and the block must have been needed in every one of the eight. The same test
 runs the sleep module for 40,000 cycles against a model of the idle count,
 with picks taken only while the pick is open and a check that no picked pass
 reads or writes a macro that was asleep in the cycle of the access or the

@@ -45,6 +45,7 @@ module blr_power_ctrl
     output logic                  link_run_o,
     output logic                  core_clk_en_o,
     output logic                  pick_block_o,
+    output logic [     BANKS-1:0] settle_block_o,
     output logic [WAY_GROUPS-1:0] draining_groups_o,
     output logic [WAY_GROUPS-1:0] gated_groups_o,
     output logic                  array_sleep_o,
@@ -62,6 +63,7 @@ module blr_power_ctrl
   logic [WAY_GROUPS-1:0] gated_groups_d, gated_groups_q;
   logic [BANKS-1:0] quiet_seen_d, quiet_seen_q;
   logic [QUIESCE_W-1:0] count_d, count_q;
+  logic [SETTLE_W-1:0] settle_d, settle_q;
   logic accept_d, accept_q;
   logic deny_d, deny_q;
   logic link_run_d, link_run_q;
@@ -95,6 +97,7 @@ module blr_power_ctrl
     gated_groups_d = gated_groups_q;
     quiet_seen_d   = quiet_seen_q | ~banks_busy_i;
     count_d        = count_q;
+    settle_d       = settle_q;
     accept_d       = accept_q;
     deny_d         = deny_q;
     link_run_d     = link_run_q;
@@ -166,15 +169,19 @@ module blr_power_ctrl
         end
       end
 
-      // Way drain, then every bank empties once before the gate
+      // Way drain, then every bank empties once before the gate. A bank that
+      // has not been empty after SETTLE_PATIENCE cycles gets its pick blocked
+      // until it is, so hits that keep it busy cannot hold up the accept.
       CTRL_DRAIN: begin
         quiet_seen_d = '0;
         if (drain_done_i) begin
-          ctrl_d = CTRL_SETTLE;
+          ctrl_d   = CTRL_SETTLE;
+          settle_d = SETTLE_W'(SETTLE_PATIENCE);
         end
       end
 
       CTRL_SETTLE: begin
+        if (settle_q != '0) settle_d = settle_q - 1'b1;
         if (quiet_seen_q == '1) begin
           ctrl_d         = CTRL_ANSWER;
           pwr_state_d    = PWR_WAYS_REDUCED;
@@ -288,6 +295,7 @@ module blr_power_ctrl
       gated_groups_q <= '0;
       quiet_seen_q   <= '0;
       count_q        <= '0;
+      settle_q       <= '0;
       accept_q       <= 1'b0;
       deny_q         <= 1'b0;
       link_run_q     <= 1'b1;
@@ -307,6 +315,7 @@ module blr_power_ctrl
       gated_groups_q <= gated_groups_d;
       quiet_seen_q   <= quiet_seen_d;
       count_q        <= count_d;
+      settle_q       <= settle_d;
       accept_q       <= accept_d;
       deny_q         <= deny_d;
       link_run_q     <= link_run_d;
@@ -334,6 +343,7 @@ module blr_power_ctrl
   assign link_run_o        = link_run_q;
   assign core_clk_en_o     = core_clk_en_q;
   assign pick_block_o      = pick_block_q;
+  assign settle_block_o    = (ctrl_q == CTRL_SETTLE && settle_q == '0) ? ~quiet_seen_q : '0;
   assign draining_groups_o = (ctrl_q == CTRL_DRAIN || ctrl_q == CTRL_SETTLE) ? drain_groups_q : '0;
   assign gated_groups_o    = gated_groups_q;
   assign array_sleep_o     = sleep_q;
@@ -368,9 +378,11 @@ module blr_power_ctrl
   `BLR_ASSERT(FlushFromActive,
               flush_req_o |-> pwr_state_o == PWR_ON || pwr_state_o == PWR_WAYS_REDUCED)
   `BLR_ASSERT(InitPulse, init_req_o |=> !init_req_o)
+  `BLR_ASSERT(SettleBlockOnlySettle, settle_block_o != '0 |-> ctrl_q == CTRL_SETTLE)
   `BLR_ASSERT(ActiveOnlyResting, pmu_active_o |-> $past
                                  (pwr_state_o == PWR_RETENTION || pwr_state_o == PWR_OFF))
   `BLR_COVER(DrainAccepted, ctrl_q == CTRL_SETTLE && ctrl_d == CTRL_ANSWER)
+  `BLR_COVER(SettleBlocked, settle_block_o != '0)
   `BLR_COVER(FlushAborted, ctrl_q == CTRL_FLUSH && fabric_req_i)
   `BLR_COVER(SweepAccepted, ctrl_q == CTRL_SWEEP && ctrl_d == CTRL_ANSWER)
   /* verilator lint_on SYNCASYNCNET */

@@ -9,6 +9,11 @@ package blr_power_pkg;
   localparam int unsigned QUIESCE_CYCLES = 16;
   localparam int unsigned QUIESCE_W = $clog2(QUIESCE_CYCLES + 1);
 
+  // Cycles after the drain for WAYS_REDUCED before the pick is blocked in a
+  // bank that has not been empty since
+  localparam int unsigned SETTLE_PATIENCE = 32;
+  localparam int unsigned SETTLE_W = $clog2(SETTLE_PATIENCE + 1);
+
   // Cycles between raising the array power gates and stopping the core clock
   localparam int unsigned GATE_CYCLES = 2;
 

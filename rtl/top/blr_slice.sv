@@ -189,6 +189,7 @@ module blr_slice
   logic                                       tag_sleep;
   logic                                       tag_block;
   logic      [        BANKS-1:0]              pick_block_bank;
+  logic      [        BANKS-1:0]              settle_block;
   logic                                       snoop_busy;
   logic                                       mem_busy;
 
@@ -432,6 +433,7 @@ module blr_slice
       .link_run_o       (link_run),
       .core_clk_en_o    (core_clk_en),
       .pick_block_o     (pick_block),
+      .settle_block_o   (settle_block),
       .draining_groups_o(draining_groups),
       .gated_groups_o   (gated_groups),
       .array_sleep_o    (array_sleep),
@@ -473,7 +475,7 @@ module blr_slice
       .block_o     (tag_block)
   );
 
-  assign pick_block_bank = block_bank | {BANKS{tag_block || pick_block}};
+  assign pick_block_bank = block_bank | settle_block | {BANKS{tag_block || pick_block}};
 
   // ===========================================================================
   // Maintenance engine

@@ -11,6 +11,8 @@ module tb_power_ctrl;
   localparam int unsigned AnswerLimit = 3000;
   localparam int unsigned SleepCycles = 40000;
   localparam int unsigned WatchdogCycles = 2000000;
+  localparam int unsigned HotRounds = 8;
+  localparam int unsigned HotDrainMax = 40;
 
   logic clk;
   logic rst_n;
@@ -46,6 +48,7 @@ module tb_power_ctrl;
   logic                        link_run;
   logic                        core_clk_en;
   logic                        pick_block;
+  logic       [     BANKS-1:0] settle_block;
   logic       [WAY_GROUPS-1:0] draining_groups;
   logic       [WAY_GROUPS-1:0] gated_groups;
   logic                        array_sleep;
@@ -79,6 +82,7 @@ module tb_power_ctrl;
       .link_run_o       (link_run),
       .core_clk_en_o    (core_clk_en),
       .pick_block_o     (pick_block),
+      .settle_block_o   (settle_block),
       .draining_groups_o(draining_groups),
       .gated_groups_o   (gated_groups),
       .array_sleep_o    (array_sleep),
@@ -152,6 +156,31 @@ module tb_power_ctrl;
         if ($urandom_range(19) == 0) maint_busy <= $urandom_range(4) == 0;
         if ($urandom_range(4) == 0) banks_busy <= BANKS'($urandom()) & BANKS'($urandom());
         if ($urandom_range(9) == 0) link_busy <= $urandom_range(3) == 0;
+      end
+    end
+  end
+
+  // Saturating hits: a hot bank never empties while its pick is open, and
+  // empties 1 to HotDrainMax cycles after its pick is blocked
+  logic        [BANKS-1:0] hot_banks;
+  int unsigned             hot_left   [BANKS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hot_banks <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        if (hot_banks[bank]) begin
+          if (!settle_block[bank]) begin
+            banks_busy[bank] <= 1'b1;
+            hot_left[bank]   <= 1 + $urandom_range(HotDrainMax - 1);
+          end else if (hot_left[bank] != 0) begin
+            banks_busy[bank] <= 1'b1;
+            hot_left[bank]   <= hot_left[bank] - 1;
+          end else begin
+            banks_busy[bank] <= 1'b0;
+          end
+        end
       end
     end
   end
@@ -492,6 +521,91 @@ module tb_power_ctrl;
     check_resting_outputs();
   endtask
 
+  // ON to WAYS_REDUCED with hot banks. The accept must follow 2 cycles after
+  // every bank has been empty once since the cycle after drain_done, and a
+  // bank's pick is blocked from SETTLE_PATIENCE cycles after that cycle until
+  // it has been empty.
+  int unsigned hot_blocked_rounds;
+
+  task automatic hot_drain(input logic [BANKS-1:0] hot);
+    int          done_cycle;
+    int          first_empty    [BANKS];
+    int          last_empty;
+    int unsigned waited;
+    bit          want_block;
+
+    hold_status   = 1'b1;
+    trackers_idle = 1'b1;
+    mem_idle      = 1'b1;
+    link_busy     = 1'b0;
+    egress_busy   = 1'b0;
+    maint_busy    = 1'b0;
+    sw_busy       = 1'b0;
+    banks_busy    = '0;
+    gate_groups   = WAY_GROUPS'($urandom_range(1, (1 << WAY_GROUPS) - 1));
+    drain_groups_seen = gate_groups;
+    expect_drain  = 1'b1;
+    hot_banks     = hot;
+    repeat (3) next_cycle();
+
+    pmu_state  = PWR_WAYS_REDUCED;
+    pmu_req    = 1'b1;
+    done_cycle = -1;
+    foreach (first_empty[bank]) first_empty[bank] = -1;
+    waited = 0;
+    while (!pmu_accept && !pmu_deny) begin
+      next_cycle();
+      waited++;
+      if (waited > AnswerLimit) $fatal(1, "no answer to WAYS_REDUCED with hot banks %b", hot);
+      if (pmu_accept || pmu_deny) break;
+      if (done_cycle < 0 && drain_req && drain_done) begin
+        done_cycle = cycle;
+        continue;
+      end
+      if (done_cycle < 0) begin
+        if (settle_block != '0) fail("pick blocked in a bank before drain_done");
+        continue;
+      end
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        want_block = cycle >= done_cycle + 1 + SETTLE_PATIENCE &&
+            (first_empty[bank] < 0 || cycle <= first_empty[bank]);
+        if (settle_block[bank] != want_block)
+          fail($sformatf("bank %0d pick block %b, expected %b, %0d cycles after drain_done",
+                         bank, settle_block[bank], want_block, cycle - done_cycle));
+        if (first_empty[bank] < 0 && !banks_busy[bank]) first_empty[bank] = cycle;
+      end
+    end
+
+    if (pmu_deny) fail("WAYS_REDUCED with hot banks denied");
+    last_empty = done_cycle + 1;
+    foreach (first_empty[bank]) begin
+      if (first_empty[bank] < 0) fail($sformatf("bank %0d never empty before the accept", bank));
+      else if (first_empty[bank] > last_empty) last_empty = first_empty[bank];
+    end
+    if (done_cycle < 0) fail("no drain_done before the accept");
+    else if (cycle != last_empty + 2)
+      fail($sformatf("WAYS_REDUCED accepted %0d cycles after drain_done, expected %0d",
+                     cycle - done_cycle, last_empty + 2 - done_cycle));
+    if (cycle > done_cycle + 1 + SETTLE_PATIENCE + HotDrainMax + 3)
+      fail($sformatf("WAYS_REDUCED accepted %0d cycles after drain_done, beyond the bound",
+                     cycle - done_cycle));
+    if (last_empty >= done_cycle + 1 + SETTLE_PATIENCE) hot_blocked_rounds++;
+    if ($test$plusargs("verbose"))
+      $display("cycle %0d: hot banks %b, WAYS_REDUCED accepted %0d cycles after drain_done",
+               cycle, hot, cycle - done_cycle);
+
+    accepts[int'(PWR_ON)][int'(PWR_WAYS_REDUCED)]++;
+    model_groups = drain_groups_seen;
+    model_state  = PWR_WAYS_REDUCED;
+    hot_banks    = '0;
+    hold_status  = 1'b0;
+    pmu_req      = 1'b0;
+    next_cycle();
+    expect_drain = 1'b0;
+    repeat (4) next_cycle();
+    check_resting_outputs();
+  endtask
+
   // ===========================================================================
   // Stimulus
   // ===========================================================================
@@ -581,6 +695,17 @@ module tb_power_ctrl;
            deny_abort_settle
            ));
     if (active_cycles == 0) fail("pmu_active never raised");
+
+    // WAYS_REDUCED under saturating hits
+    hot_blocked_rounds = 0;
+    for (int unsigned round = 0; round < HotRounds; round++) begin
+      if (model_state == PWR_RETENTION) request(model_ret_from, 1, 0);
+      if (model_state != PWR_ON) request(PWR_ON, 1, 0);
+      hot_drain((round % 2 == 0) ? '1 : BANKS'($urandom_range(1, (1 << BANKS) - 1)));
+    end
+    if (hot_blocked_rounds != HotRounds)
+      fail($sformatf("the pick was blocked in only %0d of %0d hot rounds", hot_blocked_rounds,
+                     HotRounds));
 
     $display(
         "power: %0d requests, %0d drains, %0d flushes, %0d sweeps, denies busy %0d sw %0d abort %0d/%0d quiesce %0d",
