@@ -396,8 +396,9 @@ sets the number of error report inputs.
    * - ``maint_start_o``
      - out
      - 1
-     - Pulse that starts the operation written to MAINT_CMD (operation 1 to 4,
-       written while not busy), given while ``core_run_i`` is high
+     - Starts the operation written to MAINT_CMD (operation 1 to 4). High for
+       one cycle, in the first cycle with ``core_run_i`` and ``init_done_i``
+       high and ``maint_busy_i`` low
    * - ``maint_op_o``, ``maint_part_o``
      - out
      - ``maint_op_e``, ``PART_W``
@@ -413,8 +414,8 @@ sets the number of error report inputs.
    * - ``core_run_i``
      - in
      - 1
-     - Core clock running and link front open (``link_run_o`` of the power
-       controller)
+     - Link front open (``link_run_o`` of the power controller) and no flush
+       for OFF requested (``flush_req_o`` low)
    * - ``part_occ_i``, ``part_bw_rd_i``, ``part_bw_wr_i``
      - in
      - ``[PARTS][QUOTA_W]``, ``[PARTS][BW_CNT_W]`` each
@@ -453,17 +454,20 @@ normally. The following accesses end with PSLVERR and have no effect:
 * a write with PSTRB not all ones.
 
 A read with PSLVERR returns zero. A write to MAINT_CMD, MAINT_ADDR_LO or
-MAINT_ADDR_HI from the MAINT_CMD write until ``maint_busy_i`` falls completes without
-an error and is ignored, so a running operation never sees its registers change. A
+MAINT_ADDR_HI completes without an error and is ignored while a command is held, and
+while ``maint_busy_i`` and ``core_run_i`` are both high, so a running operation never
+sees its registers change. A
 MAINT_CMD operation code of 5 to 7 is stored and starts nothing. The set field of
 MAINT_ADDR_HI keeps all 12 written bits, and only the low ``SET_W`` bits go to the
 maintenance engine.
 
-A MAINT_CMD write is held in the register block while ``core_run_i`` is low, which
-covers the quiesce, RETENTION, OFF and the return from OFF up to the end of the
-initialization sweep. ``maint_start_o`` pulses once ``core_run_i`` is high again.
-MAINT_CMD.busy and STATUS.maint_busy read 1 from the write until the engine drops
-``maint_busy_i``.
+A MAINT_CMD write is held in the register block until ``maint_start_o``. The start
+waits while ``core_run_i`` is low, which covers the flush for OFF and the wait after
+it, the quiesce, RETENTION, OFF and the return from OFF up to the end of the
+initialization sweep, and while the engine is busy, as it is with the flush for OFF
+or a stopped flush that has not ended yet. The engine therefore takes every start
+(the slice asserts ``maint_start_taken``). MAINT_CMD.busy and STATUS.maint_busy read
+1 from the write until the engine drops ``maint_busy_i``.
 
 4.4 Error logs
 --------------

@@ -901,14 +901,16 @@ saturating.
      - RO
      - 0
      - ``busy``. Same as ``STATUS.maint_busy``. A command written while it is
-       set is ignored.
+       set is ignored, except during the entry to OFF and in RETENTION or
+       OFF, where a command is held unless one is held already (section
+       9.1).
    * - ``MAINT_ADDR_LO``
      - [31:0]
      - RW
      - 0
      - Line address bits [31:0] (a[37:6]) for operation 1. Like every
-       ``MAINT_ADDR_LO`` and ``MAINT_ADDR_HI`` field, it ignores a write while
-       ``MAINT_CMD.busy`` is set.
+       ``MAINT_ADDR_LO`` and ``MAINT_ADDR_HI`` field, it ignores a write when
+       ``MAINT_CMD`` would ignore one.
    * - ``MAINT_ADDR_HI``
      - [9:0]
      - RW
@@ -1132,9 +1134,14 @@ allocate meanwhile in an affected set may or may not be cleaned.
 
 A ``MAINT_CMD`` write made in RETENTION or OFF, or while the slice is entering
 either state, is held with ``MAINT_CMD.busy`` and ``STATUS.maint_busy`` reading
-1, and the operation starts when the slice is back in ON or WAYS_REDUCED. After
-OFF it starts at the end of the initialization sweep, so it finds every line
-invalid.
+1, and the operation starts when the slice is back in ON or WAYS_REDUCED. The
+slice is entering OFF from the cycle after the PMU request for OFF is decoded
+until the accept, which includes the full flush. A command written during the
+flush is held although the flush itself sets ``MAINT_CMD.busy``, and only a
+second command written while one is held is ignored. After OFF the operation
+starts at the end of the initialization sweep, so it finds every line invalid.
+When the entry is denied, the operation starts once the stopped flush has
+ended.
 
 9.2 Patrol scrub
 ----------------
@@ -1495,8 +1502,12 @@ must accept both.
    * - Maintenance operation and a live transaction on a line it covers
      - The operation waits for the reserved way. The line is cleaned before or
        after the transaction, which is free. No data is lost.
-   * - Maintenance command while another operation, drain or flush runs
+   * - Maintenance command while another operation or the drain for
+       WAYS_REDUCED runs, or while a command is held
      - Ignored. ``MAINT_CMD.busy`` reads 1.
+   * - Maintenance command during the flush for OFF
+     - Held, and started after the wake and the initialization sweep, or
+       after the stopped flush when the entry is denied (section 9.1).
    * - PMU request for WAYS_REDUCED during a maintenance operation, such as a
        partition flush
      - Denied.

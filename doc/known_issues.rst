@@ -301,14 +301,12 @@ caches scaled in proportion.
      - No line is allocated during operations 1 to 4 or the flush,
        ``init_req_i`` is not pulsed during a sweep, the patrol scrub is off,
        and no command is sent while a flush is requested and done.
-   * - A ``MAINT_CMD`` written during the flush for OFF is dropped.
-     - ``blr_maint`` drops every command while ``flush_req_i`` is high
-       (Bolster-LLC Tag Pipeline and Partitions, section 9.3), and the
-       register block holds a command only while the core clock is stopped.
-       Bolster-LLC Slice Interface Specification, section 9.1, holds a
-       command written while the slice is entering OFF, so such a command
-       should run after the initialization sweep. Found by reading, not
-       tested.
+   * - A ``MAINT_CMD`` presented to the maintenance engine in the cycle in
+       which the drain for WAYS_REDUCED is requested is lost.
+     - The PMU request is decoded with no operation running, and the command,
+       written a cycle earlier, reaches the engine as the drain starts. The
+       engine drops it while the register block clears it, and the assertion
+       ``maint_start_taken`` of the slice fails. Found by reasoning. No test has produced it.
    * - The maintenance engine's mutant rows come from the job start and end
        only.
      - The set walk and the pick output were left out of the draw because

@@ -735,7 +735,8 @@ active-low asynchronous reset ``rst_ni``.
        ``maint_set_i``, ``maint_way_i``
      - in
      - 1, ``maint_op_e``, ``PART_W``, ``line_addr_t``, ``set_t``, ``way_t``
-     - Software command pulse and its arguments from the registers.
+     - Software command and its arguments from the registers. The command is
+       taken in the cycle of ``maint_start_i`` or dropped.
    * - ``maint_busy_o``
      - out
      - 1
@@ -808,7 +809,11 @@ active-low asynchronous reset ``rst_ni``.
 
 The jobs are listed below in priority order. A job starts only when none runs. A
 software command that arrives while a job runs, while the flush for OFF is requested,
-or while a drain is requested and not done, is dropped.
+or while a drain is requested and not done, is dropped. The register block holds a
+command written during the flush for OFF, RETENTION or OFF and presents it only when
+the link front runs, no flush for OFF is requested, the sweep has ended and no job
+runs, so in the slice a command is dropped only if a drain request rises in the cycle
+in which it is presented.
 
 .. list-table:: Jobs
    :header-rows: 1
@@ -961,6 +966,16 @@ the flush for OFF, their done flags and busy flags, and stops and dropped comman
 ``maint_unit_ops_full_flush`` runs operation 4 ten times with BIs that live up to 300
 cycles and write-backs up to 400 cycles, and fails if ``maint_done_o`` rises while one
 of them is live.
+
+The testbench ``tb_maint_held`` (``maint_unit_held_*``) connects the register block,
+the power controller and the engine as the slice does, with a pick that takes
+nothing while blocked and passes that find nothing. It writes ``MAINT_CMD`` (operation
+3) through APB during the flush for OFF and checks that ``MAINT_CMD.busy`` and
+``STATUS.maint_busy`` read 1 during the flush and in OFF, that the operation's first
+pass comes after ``init_done_o`` has risen again and after the last pass of the
+sweep, and that ``IRQ_STATUS[3]`` is set and busy clear at its end. ``held_abort``
+stops the flush with a fabric request and checks that the operation runs after the
+denial.
 
 The scrub walk is checked by the unit testbench in ``dv/unit/maint``, which drives
 ``blr_maint`` alone at 256 sets. It models the pick, returns each pass result five

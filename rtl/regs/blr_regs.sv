@@ -315,7 +315,8 @@ module blr_regs
   // ===========================================================================
   // Writes to the maintenance registers are ignored from the command write
   // until the engine drops busy, so that a running operation never sees them
-  // change. They complete without an error.
+  // change. They complete without an error. While the core is stopped or the
+  // flush for OFF runs, only a held command locks them.
   logic maint_locked;
   logic maint_go;
 
@@ -324,7 +325,7 @@ module blr_regs
   assign access = apb_psel_i & apb_penable_i & ~pready_q;
 
   assign write_legal = writable(reg_sel) && apb_pstrb_i == '1;
-  assign maint_locked = maint_busy &&
+  assign maint_locked = (maint_pending_q || (maint_busy_i && core_run_i)) &&
       (reg_sel inside {REG_MAINT_CMD, REG_MAINT_ADDR_LO, REG_MAINT_ADDR_HI});
 
   assign error = (reg_sel == REG_NONE) || (apb_pwrite_i && !write_legal);
@@ -490,9 +491,10 @@ module blr_regs
   // ===========================================================================
   // Maintenance command
   // ===========================================================================
-  // A start is held while the core clock is stopped or about to stop, and is
-  // delivered once the link front runs again. After OFF that is the end of
-  // the initialization sweep, so the engine never walks scrambled tags.
+  // A start is held while the core clock is stopped or about to stop, or the
+  // flush for OFF runs, and is delivered once the link front runs again and
+  // the engine is free. After OFF that is the end of the initialization
+  // sweep, so the engine never walks scrambled tags.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       maint_pending_q <= 1'b0;
@@ -525,7 +527,7 @@ module blr_regs
     end
   end
 
-  assign maint_start_o = maint_pending_q && core_run_i;
+  assign maint_start_o = maint_pending_q && core_run_i && !maint_busy_i && init_done_i;
   assign maint_op_o    = maint_op_q;
   assign maint_part_o  = maint_part_q;
   assign maint_addr_o  = maint_addr_q;
@@ -648,7 +650,7 @@ module blr_regs
   `BLR_ASSERT(StableInAccess_A, !(apb_psel_i && apb_penable_i) || $stable(apb_command))
   `BLR_ASSERT(ReadyOnlyInAccess_A, !apb_pready_o || (apb_psel_i && apb_penable_i))
   `BLR_ASSERT(ErrorOnlyWithReady_A, !apb_pslverr_o || apb_pready_o)
-  `BLR_ASSERT(StartOnlyWhenIdle_A, !maint_start_o || !$past(maint_busy_i))
+  `BLR_ASSERT(StartOnlyWhenIdle_A, !maint_start_o || !maint_busy_i)
   `BLR_ASSERT(StartHeldWhileStopped_A, maint_pending_q && !core_run_i |=> maint_pending_q)
   `BLR_ASSERT(StartHasOperation_A,
               !maint_start_o || (maint_op_o != MAINT_NONE && maint_op_o <= MAINT_FLUSH))

@@ -190,6 +190,7 @@ module blr_slice
   logic                                       tag_block;
   logic      [        BANKS-1:0]              pick_block_bank;
   logic      [        BANKS-1:0]              settle_block;
+  logic                                       maint_run;
   logic                                       snoop_busy;
   logic                                       mem_busy;
 
@@ -393,7 +394,7 @@ module blr_slice
       .maint_way_o     (maint_way),
       .maint_busy_i    (maint_busy),
       .maint_done_i    (maint_done),
-      .core_run_i      (link_run),
+      .core_run_i      (maint_run),
       .part_occ_i      (part_occ),
       .part_bw_rd_i    (part_bw_rd),
       .part_bw_wr_i    (part_bw_wr),
@@ -401,6 +402,10 @@ module blr_slice
       .evt_inc_i       (evt_inc),
       .irq_o           (irq_o)
   );
+
+  // A maintenance command written from the decode of OFF to the wake is held
+  // in the registers and starts after the initialization sweep.
+  assign maint_run = link_run && !maint_flush_req;
 
   // ===========================================================================
   // Power controller
@@ -999,6 +1004,7 @@ module blr_slice
               tracker_idle && mem_idle && bank_clk_en == '0 && !pick.valid, clk_i, rst_n)
   `BLR_ASSERT(core_clock_off_link_stopped, !core_clk_en |-> !link_run && !alloc_valid, clk_i, rst_n)
   `BLR_ASSERT(core_clock_off_units_quiet, !core_clk_en |-> !snoop_busy && !mem_busy, clk_i, rst_n)
+  `BLR_ASSERT(maint_start_taken, maint_start |=> maint_sw_busy, core_clk, rst_n)
   for (genvar lane = 0; lane < PASS_BANK_CMDS; lane++) begin : g_pass_cmd_check
     `BLR_ASSERT(pass_cmd_not_gated, !(pass_cmd_valid[lane] && gated_ways[pass_cmd[lane].way]),
                 core_clk, rst_n)
