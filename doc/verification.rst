@@ -495,7 +495,9 @@ and as many dirty ones as 1 to 4 free WBB entries allow (Bolster-LLC Slice
 Interface Specification, section 10.2).
 Every BI that a pass creates lives 1 to 40 cycles. The tracker table's idle
 flag follows the model three cycles late, and other tracker work holds it low
-at random during the flush. In cycles without a result of the engine, 20 % carry
+at random during the flush. Every dirty line that a pass cleans is written to
+memory in 1 to 40 cycles, and the memory port's write flag follows the
+outstanding writes three cycles late. In cycles without a result of the engine, 20 % carry
 a random tracker result, which the engine must ignore. The patrol scrub is off.
 
 The expected job comes from the stimulus and the job rules of Bolster-LLC Tag
@@ -519,8 +521,9 @@ Pipeline and Partitions, section 9.3. The checks are listed below.
      - ``maint_busy_o`` and ``sw_busy_o`` are high from the second cycle after
        the command. ``maint_done_o`` is a one-cycle pulse, given only when every
        set of the operation has been visited, no selected line (or SF entry for
-       operation 4) is left and no pass is in flight. Both busy flags are low
-       in the next cycle.
+       operation 4) is left and no pass is in flight. For operation 4 no BI
+       and no write-back may be live either. Both busy flags are low in the
+       next cycle.
    * - Drain
      - ``drain_done_o`` rises only when every set has been visited, no line of
        the draining groups is left and no pass is in flight, and is held while ``drain_req_i``
@@ -539,9 +542,10 @@ Pipeline and Partitions, section 9.3. The checks are listed below.
 
 The specification gives no latency for the done flags, so the testbench allows
 them. Once a job has nothing left to do (every set visited, nothing selected
-left, no pass offered or in flight, and for the flush no BI live and no tracker
-work), its done flag must come within 8 cycles, or 14 for the flush, whose idle
-flag lags. A stopped job must drop ``maint_busy_o`` within 4 cycles after its
+left, no pass offered or in flight, and for the flush and operation 4 no BI
+live and no tracker work, and for operation 4 no write-back live), its done flag
+must come within 8 cycles, or 14 for the flush and operation 4, whose idle flags
+lag. A stopped job must drop ``maint_busy_o`` within 4 cycles after its
 last pass is back. A sweep with the pick always ready and no replays must end
 within ``SETS`` plus 19 cycles of ``init_req_i``. The tests are listed below.
 
@@ -566,13 +570,25 @@ within ``SETS`` plus 19 cycles of ``init_req_i``. The tests are listed below.
    * - ``maint_unit_ops_flush_s1``, ``maint_unit_ops_flush_s2``
      - 8 flushes for OFF with BIs and tracker work, and two flushes stopped
        partway and then rerun.
+   * - ``maint_unit_ops_full_flush_s1``, ``maint_unit_ops_full_flush_s2``
+     - 10 runs of operation 4 with BIs living up to 300 cycles, write-backs up
+       to 400 cycles and, in every other run, tracker work. Cycles in which
+       the walk is over but a BI or write is live must occur.
 
 The testbench does not allocate lines during operations 1 to 4 or the flush,
 because the specification lets a line allocated during an operation be
 cleaned or not, and a request stops the flush for OFF. It does not pulse
 ``init_req_i`` during a sweep, and it sends no command while a flush is
 requested and done. Each test has a cycle watchdog set in ``dv/tests.txt``
-(20,000 to 120,000 cycles).
+(20,000 to 200,000 cycles).
+
+The command held through the entry to OFF is tested by
+``dv/unit/maint/tb_maint_held.sv`` (``maint_unit_held_off_s1``,
+``maint_unit_held_off_s2`` and ``maint_unit_held_abort``), which connects the
+register block, the power controller and the engine as the slice does
+(Bolster-LLC Tag Pipeline and Partitions, section 9.5). The patrol scrub at the
+entry to OFF is tested by ``maint_unit_scrub_off`` (same document, section
+9.5).
 
 3.3 Power and maintenance tests
 -------------------------------
