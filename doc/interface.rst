@@ -1123,8 +1123,21 @@ op  Operation                          Lines affected
 
 Operation 4 ends, and ``IRQ_STATUS[3]`` is set, only when every dirty line
 that it cleaned has reached memory (its AXI write response has been received)
-and every back-invalidation that it created has completed, which also waits
-for the other transactions that are live in the slice at that time. Operations 1
+and every back-invalidation that it created has completed. The end is found in
+three steps after the walk over the sets has ended:
+
+1. The home IDs that hold a live BI are recorded. The step ends when each of
+   them has retired.
+2. The WBB entries that are then in use are recorded. The step ends when each
+   of them has been freed once.
+3. The write trackers that are then busy are recorded. The operation ends when
+   each of them has been freed once, which is after its write response.
+
+A WBB entry is freed only after its data has been handed to a write tracker,
+and a BI's data has its entry from the pass that created the BI, so no line of
+the operation escapes the three records. Transactions that start later are not
+waited for, so requests that continue during the operation cannot delay its
+end beyond the life of the BIs, WBB entries and writes recorded. Operations 1
 to 3 end when every selected line has been invalidated, and their write-backs
 may still be in flight.
 
@@ -1142,6 +1155,10 @@ second command written while one is held is ignored. After OFF the operation
 starts at the end of the initialization sweep, so it finds every line invalid.
 When the entry is denied, the operation starts once the stopped flush has
 ended.
+
+A ``MAINT_CMD`` written before a PMU request for WAYS_REDUCED is decoded, and
+not yet started when the drain is requested, is held likewise with
+``MAINT_CMD.busy`` reading 1, and it starts once the drain is done.
 
 9.2 Patrol scrub
 ----------------

@@ -156,14 +156,14 @@ caches scaled in proportion.
        ``NODE_MAP`` write under traffic are not detected.
      - These are requester or software rule violations with undefined
        outcome.
-   * - Operation 4 (full flush by ``MAINT_CMD``) ends only in a cycle in
-       which the whole slice has no live tracker and no write in the WBB.
-     - It reads the tracker table's idle flag and the memory port's write
-       flag, which cover every transaction, so traffic that never leaves the
-       slice idle delays its end without bound. Whether a BI that returns dirty
-       data can retire before its line is reserved in the WBB was not
-       checked. If it can, operation 4 can end a cycle early. The unit test
-       ``maint_unit_ops_full_flush`` models both flags in the testbench.
+   * - The end of operation 4 (full flush by ``MAINT_CMD``) waits for a
+       recorded WBB entry to be freed once.
+     - An entry stays allocated while reservations or reads of its line
+       overlap, so traffic that keeps reserving or reading one recorded line
+       back to back extends the wait for as long as it lasts. Found by
+       reasoning, not produced by a test. The BI and write-tracker steps have
+       no such case. The unit testbench models the three masks' ports, not the
+       memory port's entry rules.
    * - A set whose selected line stays reserved is revisited about every
        seven cycles.
      - Each revisit takes a maintenance slot of the pick until the
@@ -308,12 +308,12 @@ caches scaled in proportion.
      - No line is allocated during operations 1 to 4 or the flush,
        ``init_req_i`` is not pulsed during a sweep, the patrol scrub is off,
        and no command is sent while a flush is requested and done.
-   * - A ``MAINT_CMD`` presented to the maintenance engine in the cycle in
-       which the drain for WAYS_REDUCED is requested is lost.
-     - The PMU request is decoded with no operation running, and the command,
-       written a cycle earlier, reaches the engine as the drain starts. The
-       engine drops it while the register block clears it, and the assertion
-       ``maint_start_taken`` of the slice fails. Found by reasoning. No test has produced it.
+   * - A PMU request for WAYS_REDUCED decoded in the cycle in which a
+       ``MAINT_CMD`` starts is not denied.
+     - The power controller reads the engine's busy flag, which rises a cycle
+       later. The operation runs first and the drain starts after it, so
+       nothing is lost, but the accept waits for the whole operation
+       (``maint_unit_held_drain``).
    * - The maintenance engine's mutant rows come from the job start and end
        only.
      - The set walk and the pick output were left out of the draw because

@@ -201,12 +201,12 @@ Interface Specification, section 2.3, and are not repeated here.
      - 1
      - No read slot, write tracker or WBB entry in use and no request in P5 (flop on
        the ungated ``clk_i``).
-   * - ``write_idle_o``
+   * - ``wr_live_o``
      - out
-     - 1
-     - No WBB entry, write tracker or WBB reservation in use, so every write handed
-       to the port has its B response (flop on the ungated ``clk_i``). Operation 4
-       of the maintenance engine waits for it.
+     - ``AXI_WR_TRK``
+     - Write trackers in use, each from the cycle after its launch to the cycle
+       after its B response. Operation 4 of the maintenance engine records it
+       together with ``wbb_free_o``.
    * - ``busy_o``
      - out
      - 1

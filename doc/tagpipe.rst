@@ -722,11 +722,20 @@ active-low asynchronous reset ``rst_ni``.
      - in
      - 1
      - No tracker or BI entry is live.
-   * - ``mem_write_idle_i``
+   * - ``bi_live_i``
      - in
-     - 1
-     - No line is in the WBB or being written to memory (``write_idle_o`` of the
+     - ``HOME_IDS``
+     - Home IDs that hold a live BI, a BI entry or an overflow tracker
+       (``bi_live_o`` of the tracker table).
+   * - ``wbb_free_i``
+     - in
+     - ``WBB_ENTRIES``
+     - WBB entries neither allocated nor proposed in P5 (``wbb_free_o`` of the
        memory port).
+   * - ``wr_live_i``
+     - in
+     - ``AXI_WR_TRK``
+     - Busy write trackers of the memory port (``wr_live_o``).
    * - ``init_done_o``
      - out
      - 1
@@ -736,7 +745,14 @@ active-low asynchronous reset ``rst_ni``.
      - in
      - 1, ``maint_op_e``, ``PART_W``, ``line_addr_t``, ``set_t``, ``way_t``
      - Software command and its arguments from the registers. The command is
-       taken in the cycle of ``maint_start_i`` or dropped.
+       taken in the cycle of ``maint_start_i`` when ``maint_ready_o`` is high,
+       and dropped otherwise.
+   * - ``maint_ready_o``
+     - out
+     - 1
+     - A command would start now. No job runs, the sweep has ended, and no
+       flush and no unfinished drain is requested. The register block presents
+       a command only while it is high.
    * - ``maint_busy_o``
      - out
      - 1
@@ -746,7 +762,7 @@ active-low asynchronous reset ``rst_ni``.
      - 1
      - Pulse at the end of a software operation (``IRQ_STATUS[3]``). For operation
        4 it also means that the operation's BIs have retired and its write-backs
-       have their B responses.
+       have their B responses (section 9.3).
    * - ``sw_busy_o``
      - out
      - 1
@@ -809,11 +825,12 @@ active-low asynchronous reset ``rst_ni``.
 
 The jobs are listed below in priority order. A job starts only when none runs. A
 software command that arrives while a job runs, while the flush for OFF is requested,
-or while a drain is requested and not done, is dropped. The register block holds a
-command written during the flush for OFF, RETENTION or OFF and presents it only when
-the link front runs, no flush for OFF is requested, the sweep has ended and no job
-runs, so in the slice a command is dropped only if a drain request rises in the cycle
-in which it is presented.
+or while a drain is requested and not done, is dropped, and ``maint_ready_o`` is low
+in exactly those cycles. The register block holds a command written during the flush
+for OFF, RETENTION or OFF, and presents it only when the link front runs, the sweep
+has ended and ``maint_ready_o`` is high. A drain request that rises in the cycle in
+which a command would be presented lowers ``maint_ready_o`` in that cycle, so the
+command stays held until the drain is done, and no command is dropped in the slice.
 
 .. list-table:: Jobs
    :header-rows: 1
@@ -853,15 +870,47 @@ in which it is presented.
 
 The full flush for OFF ends when its walk has ended, the tracker table reports idle
 three cycles later or after, so every BI that the flush created has retired, and no
-scrub pass is on the pick port. Operation 4
-ends when its walk has ended and, three cycles later or after, the tracker table
-reports idle and the memory port reports no line in the WBB or in flight to memory
-(``mem_write_idle_i``) in the same cycle. Every dirty line that it cleaned, including
-data returned by its BIs, has then had its B response, and every BI that it created
-has retired. Because both flags cover the whole slice, requests that keep a tracker
-live or a write in the WBB delay the end of operation 4 for as long as they last.
-Operations 1 to 3 end with their walk, and their write-backs may still be on their
-way to memory. A drain or flush
+scrub pass is on the pick port. Operations 1 to 3 end with their walk, and their
+write-backs may still be on their way to memory.
+
+Operation 4 ends in the three steps listed below. Each step records a mask and clears
+a bit in any cycle in which that BI, entry or tracker reads free, and the next step
+starts in the cycle after its mask is empty. Entries and trackers taken by later
+traffic are not waited for.
+
+.. list-table:: End of operation 4
+   :header-rows: 1
+
+   * - Step
+     - Mask recorded
+     - When recorded
+   * - BIs
+     - ``bi_live_i``
+     - The walk has ended and ``FLUSH_SETTLE`` (3) cycles have passed
+   * - WBB entries
+     - Inverse of ``wbb_free_i``
+     - The BI mask is empty
+   * - Write trackers
+     - ``wr_live_i``
+     - The WBB mask is empty
+
+The order matters. A dirty line cleaned by a pass, and the dirty data of a BI, have a
+WBB entry from the pass's P5, before the walk ends. A BI retires one cycle after the
+copy of its data into the entry and two cycles before the data is written there, but
+an entry with an open reservation, a copy in progress or unsent data is never freed,
+so the entry is still in use or its data has left for a write tracker. An entry is
+freed at least three cycles after its data has left, while the write tracker stays
+busy until the cycle after its B response, so recording the trackers after the
+entries catches every write of the operation that has no B response yet. Recording
+the trackers at the end of the walk would miss an entry whose data is handed to a
+tracker later. The end of operation 4 therefore comes after the walk, the settle
+delay and at most the life of one BI, one WBB entry and one AXI write in turn. The
+BI and write lives depend on the clusters' snoop answers and the memory's write
+responses. An entry's life can be extended by later reservations or reads of the
+same line (Bolster-LLC Memory Port and Maintenance Engine, section 3.1, rules 5 and
+6).
+
+A drain or flush
 whose request drops stops loading sets at once. The pass already offered cannot be
 withdrawn, so it completes, and the revisits of passes in flight are dropped. Lines
 already invalidated stay invalid.
@@ -960,12 +1009,20 @@ memory contents and the clusters' states. The scrub rules of the pass are checke
 
 The jobs are checked by the unit testbench ``tb_maint_ops`` in ``dv/unit/maint``
 (``maint_unit_ops_*``), which models the pick, the pass results, the tracker table's
-idle flag with BIs of random life, and the memory port's write flag with write-backs
-of random life. It checks the passes of the sweep, operations 1 to 4, the drain and
-the flush for OFF, their done flags and busy flags, and stops and dropped commands.
-``maint_unit_ops_full_flush`` runs operation 4 ten times with BIs that live up to 300
-cycles and write-backs up to 400 cycles, and fails if ``maint_done_o`` rises while one
-of them is live.
+idle flag, and BIs and write-backs of random life. It checks the passes of the sweep,
+operations 1 to 4, the drain and the flush for OFF, their done flags and busy flags,
+and stops and dropped commands. It models the BI home IDs, the 16 WBB entries and
+the 48 write trackers behind ``bi_live_i``, ``wbb_free_i`` and ``wr_live_i``. A dirty
+line reserves an entry at its pass, a BI with dirty data reserves one too and its
+data arrives two cycles after the BI retires, a launch takes a free write tracker,
+the entry frees three to six cycles later and the tracker one cycle after its B
+response. ``maint_unit_ops_full_flush_s1`` and ``_s2`` run operation 4 ten times
+with BIs that live up to 300 cycles and write-backs up to 400 cycles, and fail if
+``maint_done_o`` rises while a BI or write-back of the operation is live.
+``maint_unit_ops_full_flush_bg`` runs it six times while background BIs and
+write-backs keep a BI, a WBB entry and a write tracker in use in at least 99 % of
+the cycles, and fails if the operation has not ended 1,600 cycles after its walk
+(twice the sum of the longest BI and write lives, plus 200).
 
 The testbench ``tb_maint_held`` (``maint_unit_held_*``) connects the register block,
 the power controller and the engine as the slice does, with a pick that takes
@@ -975,7 +1032,11 @@ nothing while blocked and passes that find nothing. It writes ``MAINT_CMD`` (ope
 pass comes after ``init_done_o`` has risen again and after the last pass of the
 sweep, and that ``IRQ_STATUS[3]`` is set and busy clear at its end. ``held_abort``
 stops the flush with a fabric request and checks that the operation runs after the
-denial.
+denial. ``held_drain`` writes ``MAINT_CMD`` while a PMU request for WAYS_REDUCED is
+made 0 to 7 cycles later. It checks that every command presented is taken, that the
+operation runs either first (taken at the decode) or after ``drain_done_o``, and
+that the command was presented in the cycle of the drain request's rise in at least
+one round.
 
 The scrub walk is checked by the unit testbench in ``dv/unit/maint``, which drives
 ``blr_maint`` alone at 256 sets. It models the pick, returns each pass result five

@@ -189,6 +189,11 @@ are listed in the following table.
      - out
      - 1
      - Registered. No live tracker or BI entry, and no request or repair offered
+   * - ``bi_live_o``
+     - out
+     - ``HOME_IDS``
+     - Home IDs that hold a BI, the 16 BI entries above the trackers that are
+       lent as overflow BIs. A bit falls in the cycle after the BI retires
    * - ``err_report_o[2:0]``
      - out
      - ``err_report_t``

@@ -574,6 +574,10 @@ within ``SETS`` plus 19 cycles of ``init_req_i``. The tests are listed below.
      - 10 runs of operation 4 with BIs living up to 300 cycles, write-backs up
        to 400 cycles and, in every other run, tracker work. Cycles in which
        the walk is over but a BI or write is live must occur.
+   * - ``maint_unit_ops_full_flush_bg``
+     - 6 runs of operation 4 while background BIs and write-backs keep the
+       tracker table and the memory port busy. Each run must end within a
+       bound after its walk.
 
 The testbench does not allocate lines during operations 1 to 4 or the flush,
 because the specification lets a line allocated during an operation be
@@ -584,7 +588,8 @@ requested and done. Each test has a cycle watchdog set in ``dv/tests.txt``
 
 The command held through the entry to OFF is tested by
 ``dv/unit/maint/tb_maint_held.sv`` (``maint_unit_held_off_s1``,
-``maint_unit_held_off_s2`` and ``maint_unit_held_abort``), which connects the
+``maint_unit_held_off_s2``, ``maint_unit_held_abort`` and
+``maint_unit_held_drain``), which connects the
 register block, the power controller and the engine as the slice does
 (Bolster-LLC Tag Pipeline and Partitions, section 9.5). The patrol scrub at the
 entry to OFF is tested by ``maint_unit_scrub_off`` (same document, section

@@ -22,7 +22,11 @@ module blr_maint
     input pass_result_t pass_result_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         tracker_idle_i,
-    input logic         mem_write_idle_i,
+
+    // Transactions that operation 4 waits for
+    input logic [   HOME_IDS-1:0] bi_live_i,
+    input logic [WBB_ENTRIES-1:0] wbb_free_i,
+    input logic [ AXI_WR_TRK-1:0] wr_live_i,
 
     output logic init_done_o,
 
@@ -33,6 +37,7 @@ module blr_maint
     input  line_addr_t              maint_addr_i,
     input  set_t                    maint_set_i,
     input  way_t                    maint_way_i,
+    output logic                    maint_ready_o,
     output logic                    maint_busy_o,
     output logic                    maint_done_o,
     output logic                    sw_busy_o,
@@ -79,19 +84,22 @@ module blr_maint
   logic        scrub_on_port;
   logic        job_aborted;
 
-  logic        start_init, start_flush, start_drain, start_sw;
+  logic        start_init, start_flush, start_drain, start_sw, sw_ready;
   maint_job_e  start_job;
   maint_walk_t start_walk;
 
-  // Initialization goes first, then the power controller's requests, and a
-  // software command that meets any of them is dropped.
+  // Initialization goes first, then the power controller's requests. The
+  // register block presents a command only with maint_ready_o, so a drain
+  // request that rises in the same cycle holds the command back instead of
+  // dropping it.
   assign start_init  = (job_q == JOB_NONE) && init_pending_q;
   assign start_flush = (job_q == JOB_NONE) && !init_pending_q && init_done_q && flush_req_i &&
       !flush_done_q;
   assign start_drain = (job_q == JOB_NONE) && !init_pending_q && init_done_q && !flush_req_i &&
       drain_req_i && !drain_done_q;
-  assign start_sw = (job_q == JOB_NONE) && !init_pending_q && init_done_q && !flush_req_i &&
-      !(drain_req_i && !drain_done_q) && maint_start_i && (maint_op_i != MAINT_NONE);
+  assign sw_ready = (job_q == JOB_NONE) && !init_pending_q && init_done_q && !flush_req_i &&
+      !(drain_req_i && !drain_done_q);
+  assign start_sw = sw_ready && maint_start_i && (maint_op_i != MAINT_NONE);
 
   always_comb begin
     start_job  = JOB_NONE;
@@ -239,20 +247,80 @@ module blr_maint
   // Job state
   // ===========================================================================
   logic                      walk_idle;
+  logic                      settled;
   logic [FLUSH_SETTLE_W-1:0] settle_q;
   logic                      walked_q;
 
   assign walk_idle = !walk_open_q && !offer_valid_q && (inflight_q == '0) && (fifo_count == '0) &&
       (start_job == JOB_NONE);
+  assign settled = walk_idle && walked_q && (settle_q == '0);
+
+  // ===========================================================================
+  // Operation 4 completion
+  // ===========================================================================
+  // Each step takes a mask of the live BIs, WBB entries or write trackers and
+  // clears a bit once that one has been seen free. The write trackers are
+  // taken last because an entry frees only after its data has left for one,
+  // so every line written back by the walk or by its BIs is in a captured
+  // tracker or has had its B response. Later traffic is not waited for.
+  flush_wait_e                   fwait_q;
+  logic        [   HOME_IDS-1:0] bi_wait_q;
+  logic        [WBB_ENTRIES-1:0] wbb_wait_q;
+  logic        [ AXI_WR_TRK-1:0] wr_wait_q;
+  logic                          fwait_done;
+
+  assign fwait_done = (fwait_q == FWAIT_WRITE) && (wr_wait_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwait_q    <= FWAIT_WALK;
+      bi_wait_q  <= '0;
+      wbb_wait_q <= '0;
+      wr_wait_q  <= '0;
+    end else begin
+      bi_wait_q  <= bi_wait_q & bi_live_i;
+      wbb_wait_q <= wbb_wait_q & ~wbb_free_i;
+      wr_wait_q  <= wr_wait_q & wr_live_i;
+
+      if ((start_job != JOB_NONE) || !sw_flush || job_end) begin
+        fwait_q    <= FWAIT_WALK;
+        bi_wait_q  <= '0;
+        wbb_wait_q <= '0;
+        wr_wait_q  <= '0;
+      end else begin
+        unique case (fwait_q)
+          FWAIT_WALK: begin
+            if (settled) begin
+              fwait_q   <= FWAIT_BI;
+              bi_wait_q <= bi_live_i;
+            end
+          end
+          FWAIT_BI: begin
+            if (bi_wait_q == '0) begin
+              fwait_q    <= FWAIT_WBB;
+              wbb_wait_q <= ~wbb_free_i;
+            end
+          end
+          FWAIT_WBB: begin
+            if (wbb_wait_q == '0) begin
+              fwait_q   <= FWAIT_WRITE;
+              wr_wait_q <= wr_live_i;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
 
   // A full flush ends once the BIs that it created have retired. The flush
   // for OFF also waits until no scrub pass is left on the port, and
   // operation 4 until its write-backs have their B responses.
   assign sw_flush = (job_q == JOB_SW) && (walk_q.sel == MSEL_ALL);
   assign walk_end = (job_q != JOB_NONE) && walk_idle &&
-      ((job_q != JOB_FLUSH) || stop || (walked_q && (settle_q == '0) && tracker_idle_i));
+      ((job_q != JOB_FLUSH) || stop || (settled && tracker_idle_i));
   assign job_end = walk_end && ((job_q != JOB_FLUSH) || stop || !scrub_on_port) &&
-      (!sw_flush || (walked_q && (settle_q == '0) && tracker_idle_i && mem_write_idle_i));
+      (!sw_flush || fwait_done);
   assign job_aborted = stop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -462,6 +530,7 @@ module blr_maint
   assign init_done_o        = init_done_q;
   assign maint_busy_o       = (job_q == JOB_SW) || (job_q == JOB_DRAIN) || (job_q == JOB_FLUSH);
   assign sw_busy_o          = job_q == JOB_SW;
+  assign maint_ready_o      = sw_ready;
   assign maint_done_o       = job_end && (job_q == JOB_SW);
   assign drain_done_o       = drain_done_q && drain_req_i;
   assign flush_done_o       = flush_done_q && flush_req_i;
@@ -485,6 +554,8 @@ module blr_maint
   `BLR_ASSERT(WalkInRange, walk_open_q |-> cursor_q <= walk_q.last)
   `BLR_ASSERT(ResultOnTime, result_mine == track_valid_q[PASS_LATENCY-1])
   `BLR_ASSERT(DoneIsPulse, maint_done_o |=> !maint_done_o)
+  `BLR_ASSERT(FlushWaitOnlyInFlush, fwait_q != FWAIT_WALK |-> sw_flush)
+  `BLR_ASSERT(FlushWaitAfterWalk, fwait_q != FWAIT_WALK |-> walk_idle)
   `BLR_ASSERT(DrainDoneHeld, drain_done_o && drain_req_i |=> drain_done_o || !drain_req_i)
   `BLR_ASSERT(FlushDoneHeld, flush_done_o && flush_req_i |=> flush_done_o || !flush_req_i)
   `BLR_ASSERT(NoInitPassAfterSweep, init_done_o |-> !(maint_pick_valid_o &&
@@ -512,6 +583,9 @@ module blr_maint
   `BLR_COVER(SweepFinished, init_done_o && !$past(init_done_o))
   `BLR_COVER(RevisitUsed, load_fifo)
   `BLR_COVER(SoftwareDone, maint_done_o)
+  `BLR_COVER(FlushWaitedForBi, fwait_q == FWAIT_BI && bi_wait_q != '0)
+  `BLR_COVER(FlushWaitedForWbb, fwait_q == FWAIT_WBB && wbb_wait_q != '0)
+  `BLR_COVER(FlushWaitedForWrite, fwait_q == FWAIT_WRITE && wr_wait_q != '0)
   `BLR_COVER(DrainDone, drain_done_o && !$past(drain_done_o))
   `BLR_COVER(FlushDone, flush_done_o && !$past(flush_done_o))
   `BLR_COVER(FlushAborted, job_end && job_aborted && job_q == JOB_FLUSH)

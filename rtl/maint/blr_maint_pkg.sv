@@ -42,6 +42,16 @@ package blr_maint_pkg;
     SCRUB_REPAIR = 3'd4
   } scrub_state_e;
 
+  // Operation 4 after its walk: the BIs live at the walk's end, then the WBB
+  // entries in use when they have retired, then the write trackers busy when
+  // those entries have been freed
+  typedef enum logic [1:0] {
+    FWAIT_WALK  = 2'd0,
+    FWAIT_BI    = 2'd1,
+    FWAIT_WBB   = 2'd2,
+    FWAIT_WRITE = 2'd3
+  } flush_wait_e;
+
   // A walk visits the sets from first to last with one selection
   typedef struct packed {
     maint_sel_e sel;

@@ -100,7 +100,7 @@ module blr_mem_port
     output logic                            evt_mem_read_o,
     output logic                            evt_mem_write_o,
     output logic                            idle_o,
-    output logic                            write_idle_o,
+    output logic [          AXI_WR_TRK-1:0] wr_live_o,
     output logic                            busy_o,
 
     // Partition bandwidth monitors
@@ -356,6 +356,7 @@ module blr_mem_port
       .m_axi_bresp_i  (m_axi_bresp_i),
       .err_o          (err_o[ErrWrite]),
       .evt_write_o    (evt_mem_write_o),
+      .live_o         (wr_live_o),
       .busy_o         (wr_busy)
   );
 
@@ -380,20 +381,16 @@ module blr_mem_port
   // The flag runs on the ungated clock, so it follows the port while the
   // gate is off.
   logic idle_q;
-  logic write_idle_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      idle_q       <= 1'b0;
-      write_idle_q <= 1'b0;
+      idle_q <= 1'b0;
     end else begin
-      idle_q       <= !(wbb_busy || rd_busy || wr_busy || mem_rd_i.valid || rsv_any);
-      write_idle_q <= !(wbb_busy || wr_busy || rsv_any);
+      idle_q <= !(wbb_busy || rd_busy || wr_busy || mem_rd_i.valid || rsv_any);
     end
   end
 
-  assign idle_o       = idle_q;
-  assign write_idle_o = write_idle_q;
+  assign idle_o = idle_q;
 
   // ===========================================================================
   // Assertions

@@ -57,9 +57,10 @@ module blr_mem_wr
     input  logic [AXI_ID_W-1:0] m_axi_bid_i,
     input  logic [         1:0] m_axi_bresp_i,
 
-    output err_report_t err_o,
-    output logic        evt_write_o,
-    output logic        busy_o
+    output err_report_t           err_o,
+    output logic                  evt_write_o,
+    output logic [AXI_WR_TRK-1:0] live_o,
+    output logic                  busy_o
 );
 
   localparam int unsigned Trackers = AXI_WR_TRK;
@@ -312,6 +313,7 @@ module blr_mem_wr
 
   assign m_axi_bready_o = active_q;
 
+  assign live_o = valid_q;
   assign busy_o = (free_count_q != TrackerCountW'(Trackers)) || aw_out_valid || w_out_valid ||
       (data_due_q != '0) || b_q.valid;
 

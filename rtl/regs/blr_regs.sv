@@ -50,6 +50,7 @@ module blr_regs
     output line_addr_t              maint_addr_o,
     output set_t                    maint_set_o,
     output way_t                    maint_way_o,
+    input  logic                    maint_ready_i,
     input  logic                    maint_busy_i,
     input  logic                    maint_done_i,
     input  logic                    core_run_i,
@@ -494,7 +495,9 @@ module blr_regs
   // A start is held while the core clock is stopped or about to stop, or the
   // flush for OFF runs, and is delivered once the link front runs again and
   // the engine is free. After OFF that is the end of the initialization
-  // sweep, so the engine never walks scrambled tags.
+  // sweep, so the engine never walks scrambled tags. A drain request that
+  // rises in the cycle of the start drops the engine's ready, and the command
+  // stays held until the drain is done.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       maint_pending_q <= 1'b0;
@@ -527,7 +530,8 @@ module blr_regs
     end
   end
 
-  assign maint_start_o = maint_pending_q && core_run_i && !maint_busy_i && init_done_i;
+  assign maint_start_o = maint_pending_q && core_run_i && !maint_busy_i && init_done_i &&
+      maint_ready_i;
   assign maint_op_o    = maint_op_q;
   assign maint_part_o  = maint_part_q;
   assign maint_addr_o  = maint_addr_q;

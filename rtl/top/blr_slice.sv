@@ -155,6 +155,7 @@ module blr_slice
   line_addr_t                                 maint_addr;
   set_t                                       maint_set;
   way_t                                       maint_way;
+  logic                                       maint_ready;
   logic                                       maint_busy;
   logic                                       maint_done;
   logic                                       maint_pick_valid;
@@ -303,6 +304,7 @@ module blr_slice
   logic                                       ev_retire;
   logic                                       ev_bi_create;
   logic                                       tracker_idle;
+  logic      [     HOME_IDS-1:0]              tracker_bi_live;
 
   // Data array and data buffer
   logic                                       arr_rd_valid;
@@ -344,7 +346,7 @@ module blr_slice
   logic                                       evt_mem_read;
   logic                                       evt_mem_write;
   logic                                       mem_idle;
-  logic                                       mem_write_idle;
+  logic      [   AXI_WR_TRK-1:0]              mem_wr_live;
 
   // Events, errors and status
   err_report_t [ErrPorts-1:0]                 err_report;
@@ -392,6 +394,7 @@ module blr_slice
       .maint_addr_o    (maint_addr),
       .maint_set_o     (maint_set),
       .maint_way_o     (maint_way),
+      .maint_ready_i   (maint_ready),
       .maint_busy_i    (maint_busy),
       .maint_done_i    (maint_done),
       .core_run_i      (maint_run),
@@ -493,7 +496,9 @@ module blr_slice
       .maint_pick_ready_i(maint_pick_ready),
       .pass_result_i     (pass_result),
       .tracker_idle_i    (tracker_idle),
-      .mem_write_idle_i  (mem_write_idle),
+      .bi_live_i         (tracker_bi_live),
+      .wbb_free_i        (wbb_free),
+      .wr_live_i         (mem_wr_live),
       .init_done_o       (init_done),
       .maint_start_i     (maint_start),
       .maint_op_i        (maint_op),
@@ -501,6 +506,7 @@ module blr_slice
       .maint_addr_i      (maint_addr),
       .maint_set_i       (maint_set),
       .maint_way_i       (maint_way),
+      .maint_ready_o     (maint_ready),
       .maint_busy_o      (maint_busy),
       .maint_done_o      (maint_done),
       .sw_busy_o         (maint_sw_busy),
@@ -627,6 +633,7 @@ module blr_slice
       .ev_retire_o       (ev_retire),
       .ev_bi_create_o    (ev_bi_create),
       .idle_o            (tracker_idle),
+      .bi_live_o         (tracker_bi_live),
       .err_report_o      (err_report[ErrTracker+:TRK_ERR_PORTS])
   );
 
@@ -913,7 +920,7 @@ module blr_slice
       .evt_mem_read_o  (evt_mem_read),
       .evt_mem_write_o (evt_mem_write),
       .idle_o          (mem_idle),
-      .write_idle_o    (mem_write_idle),
+      .wr_live_o       (mem_wr_live),
       .busy_o          (mem_busy),
       .bw_rd_valid_o   (bw_rd_valid),
       .bw_rd_part_o    (bw_rd_part),

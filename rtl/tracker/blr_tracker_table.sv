@@ -91,6 +91,7 @@ module blr_tracker_table
     output logic                            ev_retire_o,
     output logic                            ev_bi_create_o,
     output logic                            idle_o,
+    output logic        [     HOME_IDS-1:0] bi_live_o,
     output err_report_t [TRK_ERR_PORTS-1:0] err_report_o
 );
 
@@ -650,6 +651,7 @@ module blr_tracker_table
   assign ev_retire_o           = retire_q;
   assign ev_bi_create_o        = bi_create_q;
   assign idle_o                = idle_q;
+  assign bi_live_o             = {~bi_entry_free, trk_lent & ~trk_free};
   assign dbuf_clear_o[0].valid = join_valid;
   assign dbuf_clear_o[0].id    = HOME_ID_W'(join_id);
   assign dbuf_clear_o[1]       = bi_clear_q;

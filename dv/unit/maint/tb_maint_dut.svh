@@ -7,7 +7,10 @@
   logic                             maint_pick_ready;
   pass_result_t                     pass_result;
   logic                             tracker_idle;
-  logic                             mem_write_idle;
+  logic [HOME_IDS-1:0]              bi_live;
+  logic [WBB_ENTRIES-1:0]           wbb_free;
+  logic [AXI_WR_TRK-1:0]            wr_live;
+  logic                             maint_ready;
   logic                             init_done;
   logic                             maint_start;
   maint_op_e                        maint_op;
@@ -42,7 +45,9 @@
       .maint_pick_ready_i(maint_pick_ready),
       .pass_result_i     (pass_result),
       .tracker_idle_i    (tracker_idle),
-      .mem_write_idle_i  (mem_write_idle),
+      .bi_live_i         (bi_live),
+      .wbb_free_i        (wbb_free),
+      .wr_live_i         (wr_live),
       .init_done_o       (init_done),
       .maint_start_i     (maint_start),
       .maint_op_i        (maint_op),
@@ -50,6 +55,7 @@
       .maint_addr_i      (maint_addr),
       .maint_set_i       (maint_set),
       .maint_way_i       (maint_way),
+      .maint_ready_o     (maint_ready),
       .maint_busy_o      (maint_busy),
       .maint_done_o      (maint_done),
       .sw_busy_o         (sw_busy),

@@ -83,6 +83,7 @@ module tb_maint_held;
       .maint_addr_o    (maint_addr),
       .maint_set_o     (maint_set),
       .maint_way_o     (maint_way),
+      .maint_ready_i   (maint_ready),
       .maint_busy_i    (maint_busy),
       .maint_done_i    (maint_done),
       .core_run_i      (core_run),
@@ -148,6 +149,13 @@ module tb_maint_held;
   int      init_rise;
   int      done_cycle;
   bit      init_done_prev;
+  bit      drain_req_prev;
+  int      drain_done_rise;
+  int      race_hits;
+  int      drain_rise;
+  int      op_start;
+  int      n_op_first;
+  int      n_drain_first;
 
   function automatic void fail(string msg);
     errors++;
@@ -181,9 +189,30 @@ module tb_maint_held;
       end
       if (init_done && !init_done_prev) init_rise = cycle;
       if (maint_done) done_cycle = cycle;
+      if (drain_done && drain_done_rise < 0) drain_done_rise = cycle;
+      if (drain_req && drain_rise < 0) drain_rise = cycle;
+      if (sw_busy && op_start < 0) op_start = cycle;
+
+      // The register block would present the held command in this cycle,
+      // by its own conditions, as the drain request rises
+      if (drain_req && !drain_req_prev && u_regs.maint_pending_q && core_run && !maint_busy &&
+          init_done)
+        race_hits++;
+      if (maint_start && maint_pick_valid && maint_pick.kind == PASS_MAINT &&
+          maint_pick.id == maint_id(MSEL_GROUPS))
+        fail("command presented while a drain pass is offered");
       init_done_prev = init_done;
+      drain_req_prev = drain_req;
       cycle++;
     end
+  end
+
+  // A command presented to the engine is taken
+  logic start_prev;
+
+  always @(posedge clk) begin
+    if (rst_n && start_prev && !sw_busy) fail("command presented to the engine and not taken");
+    start_prev <= rst_n && maint_start;
   end
 
   // ===========================================================================
@@ -294,7 +323,9 @@ module tb_maint_held;
     maint_pick_ready = 1'b0;
     pass_result      = '0;
     tracker_idle     = 1'b1;
-    mem_write_idle   = 1'b1;
+    bi_live          = '0;
+    wbb_free         = '1;
+    wr_live          = '0;
     scrub_en         = 1'b0;
     scrub_interval   = '0;
     scrub_hold       = 1'b0;
@@ -306,6 +337,14 @@ module tb_maint_held;
     init_rise        = -1;
     done_cycle       = -1;
     init_done_prev   = 0;
+    start_prev       = 0;
+    drain_req_prev   = 0;
+    drain_done_rise  = -1;
+    race_hits        = 0;
+    drain_rise       = -1;
+    op_start         = -1;
+    n_op_first       = 0;
+    n_drain_first    = 0;
 
     repeat (4) @(posedge clk);
     #1;
@@ -315,6 +354,9 @@ module tb_maint_held;
 
     $display("RESULT %s seed %0d op_first_pick %0d init_rise %0d init_last_pick %0d done %0d",
              test_name, seed, op_first_pick, init_rise, init_last_pick, done_cycle);
+    $display("RESULT commands presented as the drain request rose %0d", race_hits);
+    $display("RESULT rounds with the operation first %0d, the drain first %0d", n_op_first,
+             n_drain_first);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
@@ -322,6 +364,7 @@ module tb_maint_held;
 
   task automatic run_test();
     bit accepted;
+    bit reduced;
     int deny_cycle;
     case (test_name)
       // Written during the flush, held through OFF, run after the sweep
@@ -371,6 +414,48 @@ module tb_maint_held;
           expect_ran("after the denial", deny_cycle - 2);
           repeat ($urandom_range(10, 100)) next_cycle();
         end
+      end
+
+      // Written so that the command reaches the engine in or near the cycle in
+      // which the drain for WAYS_REDUCED is requested. It must run once the
+      // drain is done.
+      "held_drain": begin
+        for (int offset = 0; offset < 8; offset++) begin
+          op_first_pick   = -1;
+          done_cycle      = -1;
+          drain_done_rise = -1;
+          drain_rise      = -1;
+          op_start        = -1;
+          fork
+            write_reg(AddrMaintCmd, 32'h0000_0503);
+            begin
+              repeat (offset) next_cycle();
+              pmu(PWR_WAYS_REDUCED, reduced);
+            end
+          join
+
+          // A denial is right only when the operation had started first
+          if (reduced && drain_done_rise < 0) fail("WAYS_REDUCED accepted with no drain");
+          if (!reduced && op_first_pick < 0 && !sw_busy)
+            fail($sformatf("offset %0d: WAYS_REDUCED denied with no operation running", offset));
+
+          // A command taken in the cycle of the decode runs first and the
+          // drain follows it. Otherwise it must wait until the drain is done.
+          if (reduced && op_start >= 0 && op_start <= drain_rise) begin
+            expect_ran($sformatf("offset %0d", offset), -1);
+            n_op_first++;
+          end else begin
+            expect_ran($sformatf("offset %0d", offset), reduced ? drain_done_rise : -1);
+            if (reduced) n_drain_first++;
+          end
+          if (reduced) begin
+            pmu(PWR_ON, accepted);
+            if (!accepted) fail($sformatf("offset %0d: return to ON not accepted", offset));
+          end
+          repeat ($urandom_range(10, 40)) next_cycle();
+        end
+        if (race_hits == 0 || n_drain_first == 0)
+          fail("scenario not reached: no command presented as the drain request rose");
       end
 
       default: fail($sformatf("unknown test %s", test_name));

@@ -21,6 +21,11 @@ module tb_maint_ops;
   localparam int unsigned FlushSlack = 14;
   localparam int unsigned StopSlack = 4;
 
+  // Operation 4 waits for the BIs live at its walk's end, then the WBB
+  // entries, then the write trackers, each one lifetime at most. The slack
+  // covers the settle delay, the steps and the launch waits of the model.
+  localparam int unsigned Op4Slack = 200;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
@@ -56,6 +61,26 @@ module tb_maint_ops;
     pick_t pick;
   } flight_t;
 
+  // A BI is live after its create cycle up to its retire cycle
+  typedef struct {
+    int home;
+    int create;
+    int retire;
+    bit own;
+  } bi_t;
+
+  // A write-back holds its WBB entry from the reservation until free_at, and
+  // its write tracker after the launch until the cycle after its B response
+  typedef struct {
+    int entry;
+    int ready;
+    int launch;
+    int tracker;
+    int b_cycle;
+    int free_at;
+    bit own;
+  } write_t;
+
   string                    test_name;
   int unsigned              seed;
   int                       cycle;
@@ -69,14 +94,20 @@ module tb_maint_ops;
   int                       busy_until       [   SETS] [WAYS];
   logic        [SfWays-1:0] sf               [   SETS];
 
-  // Tracker table: BIs by retire cycle, other work, and its lagging idle flag
-  int                       bi_retire        [      $];
+  // Tracker table: BIs, other work, and its lagging idle flag
+  bi_t                      bis              [      $];
   bit                       tracker_work;
   bit                       idle_hist        [IdleLag];
 
-  // Memory port: write-backs by B response cycle, and its lagging flag
-  int                       write_retire     [      $];
-  bit                       write_idle_hist  [IdleLag];
+  // Memory port: write-backs from reservation to B response
+  write_t                   writes           [      $];
+  int                       wbb_free_at      [WBB_ENTRIES];
+  int                       wr_free_at       [AXI_WR_TRK];
+
+  // Background traffic that never lets the slice go idle
+  bit                       background;
+  int                       op4_walked;
+  int                       op4_deadline;
 
   // Pick and pipeline
   flight_t                  flights          [      $];
@@ -123,12 +154,14 @@ module tb_maint_ops;
   int                       p_alloc;
   int                       bi_life_max;
   int                       write_life_max;
+  int                       p_launch;
 
   // Statistics
   int n_picks, n_replays, n_cleaned, n_short, n_busy_left, n_bis, n_foreign, n_multi;
   int last_init_pick, sweep_lag_min, sweep_lag_max;
   int n_sweeps, n_ops, n_drains, n_flushes, n_stops, n_dropped, n_allocs, n_ops_by[5];
   int n_flush_waits;
+  int n_busy_slice, n_bg_cycles;
 
   // ===========================================================================
   // Helpers
@@ -186,22 +219,133 @@ module tb_maint_ops;
     return n;
   endfunction
 
-  function automatic bit bis_live();
-    return bi_retire.size() != 0;
+  function automatic int bis_live(bit own_only);
+    int n = 0;
+    foreach (bis[i]) if (bis[i].retire >= cycle && (bis[i].own || !own_only)) n++;
+    return n;
   endfunction
 
-  function automatic bit writes_live();
-    return write_retire.size() != 0;
+  // Write-backs of the job without their B response
+  function automatic int writes_live();
+    int n = 0;
+    foreach (writes[i]) if (writes[i].own && (writes[i].b_cycle < 0 || writes[i].b_cycle >= cycle)) n++;
+    return n;
   endfunction
 
-  // Operation 4 ends only after its BIs and write-backs
-  function automatic bit waits_for_memory();
-    return exp_job == EXP_FLUSH || (exp_job == EXP_OP && exp_sel == MSEL_ALL);
+  function automatic bit is_op4();
+    return exp_job == EXP_OP && exp_sel == MSEL_ALL;
   endfunction
 
-  // A dirty line cleaned by a pass goes to memory
-  function automatic void write_back(int s, int w);
-    if (dirty[s][w]) write_retire.push_back(cycle + $urandom_range(1, write_life_max));
+  // Resources free in this cycle. An entry or tracker is handed out again
+  // only after one cycle in which it reads free.
+  function automatic int free_entry();
+    int list[$];
+    foreach (wbb_free_at[e]) if (wbb_free_at[e] < cycle) list.push_back(e);
+    if (list.size() == 0) return -1;
+    return list[$urandom_range(list.size() - 1)];
+  endfunction
+
+  function automatic int free_tracker();
+    int list[$];
+    foreach (wr_free_at[t]) if (wr_free_at[t] < cycle) list.push_back(t);
+    if (list.size() == 0) return -1;
+    return list[$urandom_range(list.size() - 1)];
+  endfunction
+
+  function automatic int free_home();
+    bit used[HOME_IDS];
+    int list[$];
+    foreach (bis[i]) if (bis[i].retire + 1 >= cycle) used[bis[i].home] = 1;
+    for (int h = 0; h < HOME_IDS; h++) if (!used[h]) list.push_back(h);
+    if (list.size() == 0) return -1;
+    return list[$urandom_range(list.size() - 1)];
+  endfunction
+
+  // The entry is allocated from the pass's P5, so it reads busy at once
+  function automatic void reserve(int entry, int ready, bit own);
+    write_t w;
+    w.entry   = entry;
+    w.ready   = ready;
+    w.launch  = -1;
+    w.tracker = -1;
+    w.b_cycle = -1;
+    w.free_at = 1 << 30;
+    w.own     = own;
+    wbb_free_at[entry] = 1 << 30;
+    writes.push_back(w);
+  endfunction
+
+  function automatic void create_bi(int home, int life, bit own);
+    bi_t b;
+    b.home   = home;
+    b.create = cycle;
+    b.retire = cycle + life;
+    b.own    = own;
+    bis.push_back(b);
+  endfunction
+
+  // A dirty line cleaned by a pass goes to memory through a WBB entry, whose
+  // data comes from the bank a few cycles later. Returns 0 with no entry.
+  function automatic bit write_back(int s, int w);
+    int e;
+    if (!dirty[s][w]) return 1;
+    e = free_entry();
+    if (e < 0) return 0;
+    reserve(e, cycle + $urandom_range(2, 12), is_op4() || exp_job == EXP_FLUSH);
+    return 1;
+  endfunction
+
+  // Launches, B responses and frees of the memory port model
+  function automatic void memory_step();
+    for (int i = writes.size() - 1; i >= 0; i--) begin
+      if (writes[i].launch < 0 && writes[i].ready <= cycle && pct(p_launch)) begin
+        int t;
+        t = free_tracker();
+        if (t >= 0) begin
+          writes[i].launch  = cycle;
+          writes[i].tracker = t;
+          writes[i].b_cycle = cycle + $urandom_range(1, write_life_max);
+          writes[i].free_at = cycle + $urandom_range(3, 6);
+          wbb_free_at[writes[i].entry] = writes[i].free_at;
+          wr_free_at[t] = writes[i].b_cycle + 2;
+        end
+      end
+      if (writes[i].launch >= 0 && writes[i].free_at < cycle && writes[i].b_cycle + 2 < cycle)
+        writes.delete(i);
+    end
+    for (int i = bis.size() - 1; i >= 0; i--) if (bis[i].retire + 2 < cycle) bis.delete(i);
+  endfunction
+
+  // Two background BIs and two background write-backs at least, each with a
+  // random life, so the tracker table and the memory port are never idle
+  function automatic void background_step();
+    int n_bi, n_wr;
+    n_bi = 0;
+    n_wr = 0;
+    foreach (bis[i]) if (!bis[i].own && bis[i].retire >= cycle) n_bi++;
+    foreach (writes[i]) if (!writes[i].own && writes[i].free_at >= cycle) n_wr++;
+    if (n_bi < 2 || (n_bi < 8 && pct(10))) begin
+      int h;
+      h = free_home();
+      if (h >= 0) create_bi(h, $urandom_range(20, bi_life_max), 0);
+    end
+    if (n_wr < 2 || (n_wr < 6 && pct(10))) begin
+      int e;
+      e = free_entry();
+      if (e >= 0) reserve(e, cycle + $urandom_range(1, 20), 0);
+    end
+  endfunction
+
+  // Ports of the tracker table and the memory port, from the model
+  function automatic void drive_live();
+    bi_live  = '0;
+    wbb_free = '1;
+    wr_live  = '0;
+    foreach (bis[i]) if (bis[i].create < cycle && bis[i].retire >= cycle) bi_live[bis[i].home] = 1'b1;
+    foreach (wbb_free_at[e]) if (wbb_free_at[e] > cycle) wbb_free[e] = 1'b0;
+    foreach (writes[i])
+    if (writes[i].launch >= 0 && writes[i].launch < cycle && writes[i].b_cycle + 1 >= cycle)
+      wr_live[writes[i].tracker] = 1'b1;
   endfunction
 
   function automatic void start_job(expect_e job, maint_sel_e sel, tag_t arg, int first, int last);
@@ -211,6 +355,7 @@ module tb_maint_ops;
     exp_first    = first;
     exp_last     = last;
     job_start    = cycle;
+    op4_walked   = -1;
     quiet        = 0;
     late_flagged = 0;
     foreach (visits[s]) visits[s] = 0;
@@ -244,8 +389,8 @@ module tb_maint_ops;
     pass_result_t r;
     maint_sel_e sel;
     tag_t arg;
-    int s, taken, wbb_free;
-    bit left, multi;
+    int s, taken, wbb_free, home, entry, life;
+    bit left, multi, data;
     r       = '0;
     r.valid = 1'b1;
     r.id    = pick.id;
@@ -290,9 +435,11 @@ module tb_maint_ops;
         if (dirty[s][w] && wbb_free == 0) begin
           left = 1;
           n_short++;
+        end else if (!write_back(s, w)) begin
+          left = 1;
+          n_short++;
         end else begin
           if (dirty[s][w]) wbb_free--;
-          write_back(s, w);
           valid[s][w] = 0;
           dirty[s][w] = 0;
           r.llc_hit   = 1'b1;
@@ -303,11 +450,10 @@ module tb_maint_ops;
         end
       end else if (taken < 0) begin
         taken = w;
-        if (dirty[s][w] && pct(p_short)) begin
+        if ((dirty[s][w] && pct(p_short)) || !write_back(s, w)) begin
           left = 1;
           n_short++;
         end else begin
-          write_back(s, w);
           valid[s][w] = 0;
           dirty[s][w] = 0;
           r.llc_hit   = 1'b1;
@@ -324,12 +470,21 @@ module tb_maint_ops;
       int e;
       e = 0;
       while (!sf[s][e]) e++;
-      if (pct(p_short)) begin
+      home  = free_home();
+      data  = pct(50);
+      entry = data ? free_entry() : 0;
+      if (pct(p_short) || home < 0 || entry < 0) begin
         n_short++;
       end else begin
         sf[s][e]   = 1'b0;
         r.bi_alloc = 1'b1;
-        bi_retire.push_back(cycle + $urandom_range(1, bi_life_max));
+        life       = $urandom_range(1, bi_life_max);
+        create_bi(home, life, 1);
+
+        // Dirty data from the cluster reaches the WBB entry reserved by the
+        // pass. The BI retires a cycle after the copy, two cycles before
+        // the data is written.
+        if (data) reserve(entry, cycle + life + 2, 1);
         n_bis++;
       end
       if (sf[s] != '0) left = 1;
@@ -391,10 +546,9 @@ module tb_maint_ops;
   task automatic step();
     bit take, done_event, offered, in_flight;
 
-    // Tracker table
-    for (int i = bi_retire.size() - 1; i >= 0; i--) if (bi_retire[i] <= cycle) bi_retire.delete(i);
-    for (int i = write_retire.size() - 1; i >= 0; i--)
-    if (write_retire[i] <= cycle) write_retire.delete(i);
+    // Tracker table and memory port
+    memory_step();
+    if (background) background_step();
     if (!tracker_work && pct(p_work_on)) tracker_work = 1;
     else if (tracker_work && pct(p_work_off)) tracker_work = 0;
 
@@ -410,11 +564,12 @@ module tb_maint_ops;
 
     tracker_idle = idle_hist[IdleLag-1];
     for (int i = IdleLag - 1; i > 0; i--) idle_hist[i] = idle_hist[i-1];
-    idle_hist[0] = !bis_live() && !tracker_work;
-
-    mem_write_idle = write_idle_hist[IdleLag-1];
-    for (int i = IdleLag - 1; i > 0; i--) write_idle_hist[i] = write_idle_hist[i-1];
-    write_idle_hist[0] = !writes_live();
+    idle_hist[0] = bis_live(0) == 0 && !tracker_work;
+    drive_live();
+    if (background) begin
+      n_bg_cycles++;
+      if (bi_live != '0 && wbb_free != '1 && wr_live != '0) n_busy_slice++;
+    end
 
     maint_pick_ready = pct(p_ready);
 
@@ -508,11 +663,11 @@ module tb_maint_ops;
           fail($sformatf(
                "operation done with %0d selected lines left or sets not visited", lines_left()));
         if (in_flight) fail("operation done with a pass in flight");
-        if (exp_sel == MSEL_ALL && bis_live())
-          fail($sformatf("operation 4 done with %0d BIs live", bi_retire.size()));
-        if (exp_sel == MSEL_ALL && writes_live())
+        if (exp_sel == MSEL_ALL && bis_live(1) != 0)
+          fail($sformatf("operation 4 done with %0d of its BIs live", bis_live(1)));
+        if (exp_sel == MSEL_ALL && writes_live() != 0)
           fail($sformatf("operation 4 done with %0d write-backs before their B response",
-                         write_retire.size()));
+                         writes_live()));
         end_job();
       end
       done_event = 1;
@@ -547,7 +702,7 @@ module tb_maint_ops;
           fail($sformatf(
                "flush done with %0d lines left, SF entries left or sets not visited", lines_left()
                ));
-        if (bis_live()) fail($sformatf("flush done with %0d BIs live", bi_retire.size()));
+        if (bis_live(0) != 0) fail($sformatf("flush done with %0d BIs live", bis_live(0)));
         if (in_flight) fail("flush done with a pass in flight");
         end_job();
       end
@@ -571,16 +726,25 @@ module tb_maint_ops;
       end
     end
 
-    // A job with nothing left must end
-    if (exp_job == EXP_OP && exp_sel == MSEL_ALL && !offered && !in_flight && job_complete() &&
-        (bis_live() || writes_live() || tracker_work))
-      n_flush_waits++;
-    if (exp_job != EXP_IDLE && !stopping && !offered && !in_flight && job_complete() &&
-        (!waits_for_memory() || (!bis_live() && !tracker_work &&
-                                 (exp_job == EXP_FLUSH || !writes_live()))))
+    // A job with nothing left must end. Operation 4 must end within the
+    // lives of the BIs and writes that were live when its walk ended.
+    if (is_op4() && !offered && !in_flight && job_complete()) begin
+      if (bis_live(1) != 0 || writes_live() != 0) n_flush_waits++;
+      if (op4_walked < 0) begin
+        op4_walked   = cycle;
+        op4_deadline = cycle + Op4Slack + 2 * (bi_life_max + write_life_max);
+      end
+      if (!late_flagged && cycle > op4_deadline) begin
+        late_flagged = 1;
+        fail($sformatf("operation 4 still running %0d cycles after its walk ended",
+                       cycle - op4_walked));
+      end
+    end
+    if (exp_job != EXP_IDLE && !is_op4() && !stopping && !offered && !in_flight &&
+        job_complete() && (exp_job != EXP_FLUSH || (bis_live(0) == 0 && !tracker_work)))
       quiet++;
     else quiet = 0;
-    if (!late_flagged && quiet > int'(waits_for_memory() ? FlushSlack : DoneSlack)) begin
+    if (!late_flagged && quiet > int'(exp_job == EXP_FLUSH ? FlushSlack : DoneSlack)) begin
       late_flagged = 1;
       case (exp_job)
         EXP_SWEEP: fail("every set initialized but init_done is still low");
@@ -800,6 +964,7 @@ module tb_maint_ops;
     p_alloc     = 30;
     bi_life_max = 40;
     write_life_max = 40;
+    p_launch    = 70;
   endfunction
 
   initial begin
@@ -812,7 +977,13 @@ module tb_maint_ops;
     maint_pick_ready = 1'b0;
     pass_result      = '0;
     tracker_idle     = 1'b1;
-    mem_write_idle   = 1'b1;
+    bi_live          = '0;
+    wbb_free         = '1;
+    wr_live          = '0;
+    background       = 0;
+    op4_walked       = -1;
+    foreach (wbb_free_at[e]) wbb_free_at[e] = -10;
+    foreach (wr_free_at[t]) wr_free_at[t] = -10;
     maint_start      = 1'b0;
     maint_op         = MAINT_NONE;
     maint_part       = '0;
@@ -831,7 +1002,6 @@ module tb_maint_ops;
     repair_ready     = 1'b1;
     tracker_work     = 0;
     foreach (idle_hist[i]) idle_hist[i] = 1;
-    foreach (write_idle_hist[i]) write_idle_hist[i] = 1;
     held_prev       = 0;
     stopping        = 0;
     init_queued     = 0;
@@ -928,6 +1098,26 @@ module tb_maint_ops;
         end
       end
 
+      // Operation 4 while background BIs and write-backs keep the tracker
+      // table and the memory port busy throughout
+      "ops_full_flush_bg": begin
+        bi_life_max    = 300;
+        write_life_max = 400;
+        background     = 1;
+        run_cycles(200);
+        n_bg_cycles  = 0;
+        n_busy_slice = 0;
+        for (int i = 0; i < 6; i++) begin
+          fill($urandom_range(5, 60), 8);
+          command(MAINT_FLUSH, '0, '0, '0, 0);
+          wait_idle(40 * SETS + 2 * (bi_life_max + write_life_max) + Op4Slack, "operation 4");
+          run_cycles($urandom_range(0, 20));
+        end
+        if (n_busy_slice * 100 < n_bg_cycles * 99)
+          fail($sformatf("background left a BI, WBB entry or write tracker idle in %0d of %0d cycles",
+                         n_bg_cycles - n_busy_slice, n_bg_cycles));
+      end
+
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -942,6 +1132,8 @@ module tb_maint_ops;
     $display("RESULT cycles %0d from_last_sweep_pick_to_init_done %0d to %0d", cycle,
              sweep_lag_min, sweep_lag_max);
     $display("RESULT op4_cycles_waiting_for_bis_and_writes %0d", n_flush_waits);
+    if (background)
+      $display("RESULT background_busy_cycles %0d of %0d", n_busy_slice, n_bg_cycles);
     if (n_sweeps == 0 || n_picks == 0 || n_replays == 0 || n_foreign == 0)
       fail("scenario not reached: a sweep with replays and foreign results");
     if (test_name == "ops_sw" && (n_ops < 40 || n_cleaned == 0 || n_busy_left == 0 || n_short == 0))
@@ -952,6 +1144,8 @@ module tb_maint_ops;
       fail("scenario not reached: flushes with BIs and stops");
     if (test_name == "ops_full_flush" && (n_ops_by[4] < 10 || n_flush_waits == 0))
       fail("scenario not reached: operation 4 walks that end before their BIs and writes");
+    if (test_name == "ops_full_flush_bg" && (n_ops_by[4] < 6 || n_flush_waits == 0))
+      fail("scenario not reached: operation 4 under background traffic");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
