@@ -22,13 +22,6 @@ suite. Each keeps its checks unchanged.
    * - ``top_miss_rate``, ``top_miss_rate_slots24``
      - The streaming miss target is missed (section 2). The slice is at
        fault: the tag pipeline's pick is the stage that limits.
-   * - ``maint_ops``
-     - Operation 4 runs while background traffic continues, and
-       ``MAINT_CMD.busy`` is still set 400,000 cycles after the command. The
-       slice is at fault: operation 4 ends only in a cycle in which the
-       tracker table is idle and the memory port holds no write (section 4),
-       which the traffic never allows. The checks before operation 4 passed
-       on seed 1.
 
 2 Targets not met or not measured
 =================================

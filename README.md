@@ -108,7 +108,7 @@ otherwise.
 | Top-level directed flows (every request type, Retry, errors, APB map, reset, DR-1, DR-3, DR-6, DR-15, DR-16, DR-17, SR-3), full size | pass | `make test` |
 | `top_smoke` (full size) and nine random tests with backpressure (40 % mesh stalls in one), Evict notices, errors, reset and a second hash, every request type, Retry, BI, WBB forwarding and AXI error counted nonzero | pass | `make test` |
 | Partition and stash tests with the quota and stash scoreboards, mask and quota changes under traffic | pass | `make test` |
-| Power transitions, RETENTION, OFF abort, way gating with drain, PMU random sequences, maintenance operations (`top_maint_bringup`; `maint_ops` fails on operation 4, listed in `doc/known_issues.rst`), a maintenance command held through RETENTION and OFF (`pwr_maint_held`), ECC injection, WBB full with memory writes held (`dir_wbb_full`) | pass | `make test` |
+| Power transitions, RETENTION, OFF abort, way gating with drain, PMU random sequences, maintenance operations (`top_maint_bringup`, `maint_ops`), a maintenance command held through RETENTION and OFF (`pwr_maint_held`), ECC injection, WBB full with memory writes held (`dir_wbb_full`) | pass | `make test` |
 | Patrol scrub: a flipped data bit found, logged and repaired, then writes racing the scrub (256 sets) | pass; seeds 2 to 4 also pass when run by hand | `make test` (`maint_scrub`) |
 | Scrub at the top level: a double-bit error logged and kept poisoned, tag and SF single-bit errors corrected, the walk order, random traffic with injected flips, gated ways with the scrub on | pass | `make test` (`scrub_ue`, `scrub_tag_sf`, `scrub_walk`, `scrub_random`, `scrub_gated`) |
 | Scrub walk unit tests: every line read once per lap, job passes and scrub sharing the pick, pick blocked, scrub off | pass | `make test` (`maint_unit_scrub_*`) |
