@@ -915,14 +915,16 @@ saturating.
      - RO
      - 0
      - ``busy``. Same as ``STATUS.maint_busy``. A command written while it is
-       set is ignored.
+       set is ignored, except during the entry to OFF and in RETENTION or
+       OFF, where a command is held unless one is held already (section
+       9.1).
    * - ``MAINT_ADDR_LO``
      - [31:0]
      - RW
      - 0
      - Line address bits [31:0] (a[37:6]) for operation 1. Like every
-       ``MAINT_ADDR_LO`` and ``MAINT_ADDR_HI`` field, it ignores a write while
-       ``MAINT_CMD.busy`` is set.
+       ``MAINT_ADDR_LO`` and ``MAINT_ADDR_HI`` field, it ignores a write when
+       ``MAINT_CMD`` would ignore one.
    * - ``MAINT_ADDR_HI``
      - [9:0]
      - RW
@@ -1133,15 +1135,44 @@ op  Operation                          Lines affected
 4   Full flush                         Every LLC line, and every SF entry is back-invalidated
 ==  =================================  ==========================================================
 
+Operation 4 ends, and ``IRQ_STATUS[3]`` is set, only when every dirty line
+that it cleaned has reached memory (its AXI write response has been received)
+and every back-invalidation that it created has completed. The end is found in
+three steps after the walk over the sets has ended:
+
+1. The home IDs that hold a live BI are recorded. The step ends when each of
+   them has retired.
+2. The WBB entries that are then in use are recorded. The step ends when each
+   of them has been freed once.
+3. The write trackers that are then busy are recorded. The operation ends when
+   each of them has been freed once, which is after its write response.
+
+A WBB entry is freed only after its data has been handed to a write tracker,
+and a BI's data has its entry from the pass that created the BI, so no line of
+the operation escapes the three records. Transactions that start later are not
+waited for, so requests that continue during the operation cannot delay its
+end beyond the life of the BIs, WBB entries and writes recorded. Operations 1
+to 3 end when every selected line has been invalidated, and their write-backs
+may still be in flight.
+
 A line whose way is reserved by a live transaction is handled after that
 transaction retires. Requests continue during an operation, and lines that they
 allocate meanwhile in an affected set may or may not be cleaned.
 
 A ``MAINT_CMD`` write made in RETENTION or OFF, or while the slice is entering
 either state, is held with ``MAINT_CMD.busy`` and ``STATUS.maint_busy`` reading
-1, and the operation starts when the slice is back in ON or WAYS_REDUCED. After
-OFF it starts at the end of the initialization sweep, so it finds every line
-invalid.
+1, and the operation starts when the slice is back in ON or WAYS_REDUCED. The
+slice is entering OFF from the cycle after the PMU request for OFF is decoded
+until the accept, which includes the full flush. A command written during the
+flush is held although the flush itself sets ``MAINT_CMD.busy``, and only a
+second command written while one is held is ignored. After OFF the operation
+starts at the end of the initialization sweep, so it finds every line invalid.
+When the entry is denied, the operation starts once the stopped flush has
+ended.
+
+A ``MAINT_CMD`` written before a PMU request for WAYS_REDUCED is decoded, and
+not yet started when the drain is requested, is held likewise with
+``MAINT_CMD.busy`` reading 1, and it starts once the drain is done.
 
 9.2 Patrol scrub
 ----------------
@@ -1505,8 +1536,12 @@ must accept both.
    * - Maintenance operation and a live transaction on a line it covers
      - The operation waits for the reserved way. The line is cleaned before or
        after the transaction, which is free. No data is lost.
-   * - Maintenance command while another operation, drain or flush runs
+   * - Maintenance command while another operation or the drain for
+       WAYS_REDUCED runs, or while a command is held
      - Ignored. ``MAINT_CMD.busy`` reads 1.
+   * - Maintenance command during the flush for OFF
+     - Held, and started after the wake and the initialization sweep, or
+       after the stopped flush when the entry is denied (section 9.1).
    * - PMU request for WAYS_REDUCED during a maintenance operation, such as a
        partition flush
      - Denied.

@@ -164,11 +164,14 @@ caches scaled in proportion.
        ``NODE_MAP`` write under traffic are not detected.
      - These are requester or software rule violations with undefined
        outcome.
-   * - Operation 4 (full flush by ``MAINT_CMD``) ends with its walk.
-     - ``MAINT_CMD.busy`` drops and ``IRQ_STATUS[3]`` is set while the last
-       BIs it created may still be snooping and its write-backs may still be
-       on their way to memory. Only the flush for OFF waits for the tracker
-       table to be idle.
+   * - The end of operation 4 (full flush by ``MAINT_CMD``) waits for a
+       recorded WBB entry to be freed once.
+     - An entry stays allocated while reservations or reads of its line
+       overlap, so traffic that keeps reserving or reading one recorded line
+       back to back extends the wait for as long as it lasts. Found by
+       reasoning, not produced by a test. The BI and write-tracker steps have
+       no such case. The unit testbench models the three masks' ports, not the
+       memory port's entry rules.
    * - A set whose selected line stays reserved is revisited about every
        seven cycles.
      - Each revisit takes a maintenance slot of the pick until the
@@ -182,13 +185,6 @@ caches scaled in proportion.
        in the unit testbench of the walk, with its own check delays. Sets with
        no valid line are passed at about one per seven cycles, with no
        interval, and use the pick's maintenance slot meanwhile.
-   * - A scrub pass on the pick port when the power controller blocks the
-       pick stays there through OFF.
-     - The port holds an offer until the pick takes it. After the wake from
-       OFF the pass is taken before the initialization sweep reaches its
-       set, reads a row that the power gate left random, and can log tag or
-       SF errors. ``blr_maint`` asserts against it (``ScrubNotInSweep``), and
-       no test has produced it. Found by reasoning.
    * - The scrub tests allow 8 cycles per set stepped and 512 cycles per
        scrub read beyond ``SCRUB_INTVL``.
      - The specification gives one valid line per ``SCRUB_INTVL`` cycles and
@@ -237,10 +233,13 @@ caches scaled in proportion.
    * - The DAT-in queue and the data buffer use more macro area than their
        data needs.
      - The 1R1W macros available are 64 bits wide and 32 to 128 rows deep.
-   * - The accept of WAYS_REDUCED waits until every data bank has been empty
-       in one cycle after the drain.
-     - This keeps a queued read of a drained line from meeting a gated macro.
-       Traffic that never lets a bank empty delays the answer without bound.
+   * - The accept of WAYS_REDUCED blocks the pick in a data bank that has not
+       been empty 32 cycles after the drain.
+     - Hits to that bank stall until it empties. The bank's queue is not
+       visible outside the data array, so the controller cannot wait only for
+       the commands queued before the drain ended. The time a blocked bank
+       takes to empty was not measured at the top level, and the unit test
+       uses a model of it.
    * - An accepted request for the current state sets no power interrupt.
      - ``IRQ_STATUS[4]`` is set when the state changes, which is how the
        register block reads the specification.
@@ -329,14 +328,12 @@ caches scaled in proportion.
      - No line is allocated during operations 1 to 4 or the flush,
        ``init_req_i`` is not pulsed during a sweep, the patrol scrub is off,
        and no command is sent while a flush is requested and done.
-   * - A ``MAINT_CMD`` written during the flush for OFF is dropped.
-     - ``blr_maint`` drops every command while ``flush_req_i`` is high
-       (Bolster-LLC Tag Pipeline and Partitions, section 9.3), and the
-       register block holds a command only while the core clock is stopped.
-       Bolster-LLC Slice Interface Specification, section 9.1, holds a
-       command written while the slice is entering OFF, so such a command
-       should run after the initialization sweep. Found by reading, not
-       tested.
+   * - A PMU request for WAYS_REDUCED decoded in the cycle in which a
+       ``MAINT_CMD`` starts is not denied.
+     - The power controller reads the engine's busy flag, which rises a cycle
+       later. The operation runs first and the drain starts after it, so
+       nothing is lost, but the accept waits for the whole operation
+       (``maint_unit_held_drain``).
    * - The maintenance engine's mutant rows come from the job start and end
        only.
      - The set walk and the pick output were left out of the draw because

@@ -883,6 +883,20 @@ active-low asynchronous reset ``rst_ni``.
      - in
      - 1
      - No tracker or BI entry is live.
+   * - ``bi_live_i``
+     - in
+     - ``HOME_IDS``
+     - Home IDs that hold a live BI, a BI entry or an overflow tracker
+       (``bi_live_o`` of the tracker table).
+   * - ``wbb_free_i``
+     - in
+     - ``WBB_ENTRIES``
+     - WBB entries neither allocated nor proposed in P5 (``wbb_free_o`` of the
+       memory port).
+   * - ``wr_live_i``
+     - in
+     - ``AXI_WR_TRK``
+     - Busy write trackers of the memory port (``wr_live_o``).
    * - ``init_done_o``
      - out
      - 1
@@ -891,7 +905,15 @@ active-low asynchronous reset ``rst_ni``.
        ``maint_set_i``, ``maint_way_i``
      - in
      - 1, ``maint_op_e``, ``PART_W``, ``line_addr_t``, ``set_t``, ``way_t``
-     - Software command pulse and its arguments from the registers.
+     - Software command and its arguments from the registers. The command is
+       taken in the cycle of ``maint_start_i`` when ``maint_ready_o`` is high,
+       and dropped otherwise.
+   * - ``maint_ready_o``
+     - out
+     - 1
+     - A command would start now. No job runs, the sweep has ended, and no
+       flush and no unfinished drain is requested. The register block presents
+       a command only while it is high.
    * - ``maint_busy_o``
      - out
      - 1
@@ -899,7 +921,9 @@ active-low asynchronous reset ``rst_ni``.
    * - ``maint_done_o``
      - out
      - 1
-     - Pulse at the end of a software operation (``IRQ_STATUS[3]``).
+     - Pulse at the end of a software operation (``IRQ_STATUS[3]``). For operation
+       4 it also means that the operation's BIs have retired and its write-backs
+       have their B responses (section 9.3).
    * - ``sw_busy_o``
      - out
      - 1
@@ -917,12 +941,15 @@ active-low asynchronous reset ``rst_ni``.
    * - ``flush_req_i``
      - in
      - 1
-     - Full flush while high. Dropping it stops the flush.
+     - Full flush while high. Dropping it before ``flush_done_o`` stops the
+       flush. The power controller holds it after ``flush_done_o`` until the
+       pick is blocked.
    * - ``flush_done_o``
      - out
      - 1
-     - Every LLC line invalid and every SF entry back-invalidated, and every BI
-       retired. Held while ``flush_req_i`` is high.
+     - Every LLC line invalid and every SF entry back-invalidated, every BI
+       retired, and no scrub pass on the pick port. Held while ``flush_req_i``
+       is high.
    * - ``init_req_i``
      - in
      - 1
@@ -935,7 +962,7 @@ active-low asynchronous reset ``rst_ni``.
      - in
      - 1
      - The power controller blocks the pick. No scrub pass is offered while it is
-       high, and a pass already on the port stays there.
+       high, and a pass already on the port stays there (section 9.4).
    * - ``scrub_line_i``
      - in
      - ``scrub_line_t``
@@ -959,7 +986,12 @@ active-low asynchronous reset ``rst_ni``.
 
 The jobs are listed below in priority order. A job starts only when none runs. A
 software command that arrives while a job runs, while the flush for OFF is requested,
-or while a drain is requested and not done, is dropped.
+or while a drain is requested and not done, is dropped, and ``maint_ready_o`` is low
+in exactly those cycles. The register block holds a command written during the flush
+for OFF, RETENTION or OFF, and presents it only when the link front runs, the sweep
+has ended and ``maint_ready_o`` is high. A drain request that rises in the cycle in
+which a command would be presented lowers ``maint_ready_o`` in that cycle, so the
+command stays held until the drain is done, and no command is dropped in the slice.
 
 .. list-table:: Jobs
    :header-rows: 1
@@ -997,9 +1029,49 @@ or while a drain is requested and not done, is dropped.
      - ``MSEL_ALL``
      - All
 
-The full flush for OFF ends when its walk has ended and, three cycles later, the
-tracker table reports idle, so every BI that the flush created has retired. Operation 4
-ends with its walk, and the BIs that it created retire afterwards. A drain or flush
+The full flush for OFF ends when its walk has ended, the tracker table reports idle
+three cycles later or after, so every BI that the flush created has retired, and no
+scrub pass is on the pick port. Operations 1 to 3 end with their walk, and their
+write-backs may still be on their way to memory.
+
+Operation 4 ends in the three steps listed below. Each step records a mask and clears
+a bit in any cycle in which that BI, entry or tracker reads free, and the next step
+starts in the cycle after its mask is empty. Entries and trackers taken by later
+traffic are not waited for.
+
+.. list-table:: End of operation 4
+   :header-rows: 1
+
+   * - Step
+     - Mask recorded
+     - When recorded
+   * - BIs
+     - ``bi_live_i``
+     - The walk has ended and ``FLUSH_SETTLE`` (3) cycles have passed
+   * - WBB entries
+     - Inverse of ``wbb_free_i``
+     - The BI mask is empty
+   * - Write trackers
+     - ``wr_live_i``
+     - The WBB mask is empty
+
+The order matters. A dirty line cleaned by a pass, and the dirty data of a BI, have a
+WBB entry from the pass's P5, before the walk ends. A BI retires one cycle after the
+copy of its data into the entry and two cycles before the data is written there, but
+an entry with an open reservation, a copy in progress or unsent data is never freed,
+so the entry is still in use or its data has left for a write tracker. An entry is
+freed at least three cycles after its data has left, while the write tracker stays
+busy until the cycle after its B response, so recording the trackers after the
+entries catches every write of the operation that has no B response yet. Recording
+the trackers at the end of the walk would miss an entry whose data is handed to a
+tracker later. The end of operation 4 therefore comes after the walk, the settle
+delay and at most the life of one BI, one WBB entry and one AXI write in turn. The
+BI and write lives depend on the clusters' snoop answers and the memory's write
+responses. An entry's life can be extended by later reservations or reads of the
+same line (Bolster-LLC Memory Port and Maintenance Engine, section 3.1, rules 5 and
+6).
+
+A drain or flush
 whose request drops stops loading sets at once. The pass already offered cannot be
 withdrawn, so it completes, and the revisits of passes in flight are dropped. Lines
 already invalidated stay invalid.
@@ -1072,8 +1144,16 @@ pass that has waited ``SCRUB_PATIENCE`` (32) cycles goes ahead of the next job p
 the scrub takes at most one pass in 33 while a job runs, and is never held back for
 longer. A pass on the port stays there until the pick takes it.
 
-The scrub starts no pass during the initialization sweep or while ``scrub_hold_i`` is
-high, and runs on the core clock, so it stops in RETENTION and OFF. It raises neither
+The scrub shows no new pass on the port during the initialization sweep, in the
+cycle of ``init_req_i``, while ``scrub_hold_i`` is high or while ``flush_req_i`` is
+high. The power controller holds ``flush_req_i`` from the decode of OFF until the
+cycle in which it blocks the pick, and drops the block in the cycle of ``init_req_i``,
+so no scrub pass is on the port while the pick is blocked for OFF, and none is taken
+after the wake before the sweep has ended. A scrub pass already shown when the flush
+is requested stays on the port until the pick takes it, and the flush does not end
+before that. A pass on the port when the pick is blocked for RETENTION stays there
+and is taken after the return, which is harmless because the arrays keep their
+contents. The scrub runs on the core clock, so it stops in RETENTION and OFF. It raises neither
 ``maint_busy_o`` nor ``sw_busy_o``, so it never makes the slice look busy to the power
 controller. A scrub pass in flight when the power controller blocks the pick leaves
 P5 within the quiesce, and the quiesce waits for its check read to leave the bank
@@ -1085,9 +1165,39 @@ queue.
 The pass rules are checked by the tag pipeline tests of section 8. The engine is
 exercised at the top level by ``top_maint_bringup`` (``make test``), which runs
 operations 1 to 4 on four slices and checks ``PART_OCC``, ``IRQ_STATUS[3]``, the
-memory contents and the clusters' states. No test of this unit drives the drain or
-the flush for OFF, which the power controller requests. The scrub rules of the pass
-are checked by ``tagpipe_scrub`` and the random tag pipeline tests.
+memory contents and the clusters' states. The scrub rules of the pass are checked by
+``tagpipe_scrub`` and the random tag pipeline tests.
+
+The jobs are checked by the unit testbench ``tb_maint_ops`` in ``dv/unit/maint``
+(``maint_unit_ops_*``), which models the pick, the pass results, the tracker table's
+idle flag, and BIs and write-backs of random life. It checks the passes of the sweep,
+operations 1 to 4, the drain and the flush for OFF, their done flags and busy flags,
+and stops and dropped commands. It models the BI home IDs, the 16 WBB entries and
+the 48 write trackers behind ``bi_live_i``, ``wbb_free_i`` and ``wr_live_i``. A dirty
+line reserves an entry at its pass, a BI with dirty data reserves one too and its
+data arrives two cycles after the BI retires, a launch takes a free write tracker,
+the entry frees three to six cycles later and the tracker one cycle after its B
+response. ``maint_unit_ops_full_flush_s1`` and ``_s2`` run operation 4 ten times
+with BIs that live up to 300 cycles and write-backs up to 400 cycles, and fail if
+``maint_done_o`` rises while a BI or write-back of the operation is live.
+``maint_unit_ops_full_flush_bg`` runs it six times while background BIs and
+write-backs keep a BI, a WBB entry and a write tracker in use in at least 99 % of
+the cycles, and fails if the operation has not ended 1,600 cycles after its walk
+(twice the sum of the longest BI and write lives, plus 200).
+
+The testbench ``tb_maint_held`` (``maint_unit_held_*``) connects the register block,
+the power controller and the engine as the slice does, with a pick that takes
+nothing while blocked and passes that find nothing. It writes ``MAINT_CMD`` (operation
+3) through APB during the flush for OFF and checks that ``MAINT_CMD.busy`` and
+``STATUS.maint_busy`` read 1 during the flush and in OFF, that the operation's first
+pass comes after ``init_done_o`` has risen again and after the last pass of the
+sweep, and that ``IRQ_STATUS[3]`` is set and busy clear at its end. ``held_abort``
+stops the flush with a fabric request and checks that the operation runs after the
+denial. ``held_drain`` writes ``MAINT_CMD`` while a PMU request for WAYS_REDUCED is
+made 0 to 7 cycles later. It checks that every command presented is taken, that the
+operation runs either first (taken at the decode) or after ``drain_done_o``, and
+that the command was presented in the cycle of the drain request's rise in at least
+one round.
 
 The scrub walk is checked by the unit testbench in ``dv/unit/maint``, which drives
 ``blr_maint`` alone at 256 sets. It models the pick, returns each pass result five
@@ -1113,6 +1223,13 @@ are listed below.
      - Six software flushes while the scrub runs with short waits. Each flush
        must end within ``SETS`` plus ``SETS/32`` plus 40 cycles and let at least
        ``SETS/48`` scrub passes through.
+   * - ``maint_unit_scrub_off``
+     - Twelve entries to OFF and wakes while the scrub runs with an interval of
+       0. The flush request stays up for 0 to 12 cycles after ``flush_done_o``,
+       then the pick is blocked and takes nothing for 16 to 56 cycles, and the
+       block falls with ``init_req_i``. No scrub pass may be taken in the cycle
+       of ``init_req_i`` or before the sweep ends, and in at least one entry a
+       scrub pass must have been waiting when the pick was blocked.
    * - ``maint_unit_scrub_rate``
      - A full cache, an interval of 40 and nothing else in the way. From the
        second lap, consecutive lines must be read exactly 40 cycles apart, with
@@ -1124,8 +1241,6 @@ are listed below.
 The check read in the data array and the repair transaction are exercised at the top
 level only, by ``maint_scrub``.
 
-A scrub pass that is on the port when the power controller blocks the pick cannot be
-withdrawn. When the slice then goes to OFF, that pass is taken after the wake, before
-the initialization sweep has visited its set, so it reads a row that the power gate
-left random and can log tag or SF errors. The assertion ``ScrubNotInSweep`` of
-``blr_maint`` fails in that case. No test has produced it.
+The assertions ``ScrubNotInSweep`` and ``NoScrubAfterFlush`` of ``blr_maint`` check
+that no scrub pass is offered during the sweep or after ``flush_done_o``. The scrub
+takes no pass during the flush for OFF.

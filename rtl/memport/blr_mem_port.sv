@@ -100,6 +100,7 @@ module blr_mem_port
     output logic                            evt_mem_read_o,
     output logic                            evt_mem_write_o,
     output logic                            idle_o,
+    output logic [          AXI_WR_TRK-1:0] wr_live_o,
     output logic                            busy_o,
 
     // Partition bandwidth monitors
@@ -355,6 +356,7 @@ module blr_mem_port
       .m_axi_bresp_i  (m_axi_bresp_i),
       .err_o          (err_o[ErrWrite]),
       .evt_write_o    (evt_mem_write_o),
+      .live_o         (wr_live_o),
       .busy_o         (wr_busy)
   );
 

@@ -155,6 +155,7 @@ module blr_slice
   line_addr_t                                 maint_addr;
   set_t                                       maint_set;
   way_t                                       maint_way;
+  logic                                       maint_ready;
   logic                                       maint_busy;
   logic                                       maint_done;
   logic                                       maint_pick_valid;
@@ -189,6 +190,8 @@ module blr_slice
   logic                                       tag_sleep;
   logic                                       tag_block;
   logic      [        BANKS-1:0]              pick_block_bank;
+  logic      [        BANKS-1:0]              settle_block;
+  logic                                       maint_run;
   logic                                       snoop_busy;
   logic                                       mem_busy;
 
@@ -301,6 +304,7 @@ module blr_slice
   logic                                       ev_retire;
   logic                                       ev_bi_create;
   logic                                       tracker_idle;
+  logic      [     HOME_IDS-1:0]              tracker_bi_live;
 
   // Data array and data buffer
   logic                                       arr_rd_valid;
@@ -342,6 +346,7 @@ module blr_slice
   logic                                       evt_mem_read;
   logic                                       evt_mem_write;
   logic                                       mem_idle;
+  logic      [   AXI_WR_TRK-1:0]              mem_wr_live;
 
   // Events, errors and status
   err_report_t [ErrPorts-1:0]                 err_report;
@@ -389,9 +394,10 @@ module blr_slice
       .maint_addr_o    (maint_addr),
       .maint_set_o     (maint_set),
       .maint_way_o     (maint_way),
+      .maint_ready_i   (maint_ready),
       .maint_busy_i    (maint_busy),
       .maint_done_i    (maint_done),
-      .core_run_i      (link_run),
+      .core_run_i      (maint_run),
       .part_occ_i      (part_occ),
       .part_bw_rd_i    (part_bw_rd),
       .part_bw_wr_i    (part_bw_wr),
@@ -399,6 +405,10 @@ module blr_slice
       .evt_inc_i       (evt_inc),
       .irq_o           (irq_o)
   );
+
+  // A maintenance command written from the decode of OFF to the wake is held
+  // in the registers and starts after the initialization sweep.
+  assign maint_run = link_run && !maint_flush_req;
 
   // ===========================================================================
   // Power controller
@@ -431,6 +441,7 @@ module blr_slice
       .link_run_o       (link_run),
       .core_clk_en_o    (core_clk_en),
       .pick_block_o     (pick_block),
+      .settle_block_o   (settle_block),
       .draining_groups_o(draining_groups),
       .gated_groups_o   (gated_groups),
       .array_sleep_o    (array_sleep),
@@ -472,7 +483,7 @@ module blr_slice
       .block_o     (tag_block)
   );
 
-  assign pick_block_bank = block_bank | {BANKS{tag_block || pick_block}};
+  assign pick_block_bank = block_bank | settle_block | {BANKS{tag_block || pick_block}};
 
   // ===========================================================================
   // Maintenance engine
@@ -485,6 +496,9 @@ module blr_slice
       .maint_pick_ready_i(maint_pick_ready),
       .pass_result_i     (pass_result),
       .tracker_idle_i    (tracker_idle),
+      .bi_live_i         (tracker_bi_live),
+      .wbb_free_i        (wbb_free),
+      .wr_live_i         (mem_wr_live),
       .init_done_o       (init_done),
       .maint_start_i     (maint_start),
       .maint_op_i        (maint_op),
@@ -492,6 +506,7 @@ module blr_slice
       .maint_addr_i      (maint_addr),
       .maint_set_i       (maint_set),
       .maint_way_i       (maint_way),
+      .maint_ready_o     (maint_ready),
       .maint_busy_o      (maint_busy),
       .maint_done_o      (maint_done),
       .sw_busy_o         (maint_sw_busy),
@@ -618,6 +633,7 @@ module blr_slice
       .ev_retire_o       (ev_retire),
       .ev_bi_create_o    (ev_bi_create),
       .idle_o            (tracker_idle),
+      .bi_live_o         (tracker_bi_live),
       .err_report_o      (err_report[ErrTracker+:TRK_ERR_PORTS])
   );
 
@@ -904,6 +920,7 @@ module blr_slice
       .evt_mem_read_o  (evt_mem_read),
       .evt_mem_write_o (evt_mem_write),
       .idle_o          (mem_idle),
+      .wr_live_o       (mem_wr_live),
       .busy_o          (mem_busy),
       .bw_rd_valid_o   (bw_rd_valid),
       .bw_rd_part_o    (bw_rd_part),
@@ -994,6 +1011,7 @@ module blr_slice
               tracker_idle && mem_idle && bank_clk_en == '0 && !pick.valid, clk_i, rst_n)
   `BLR_ASSERT(core_clock_off_link_stopped, !core_clk_en |-> !link_run && !alloc_valid, clk_i, rst_n)
   `BLR_ASSERT(core_clock_off_units_quiet, !core_clk_en |-> !snoop_busy && !mem_busy, clk_i, rst_n)
+  `BLR_ASSERT(maint_start_taken, maint_start |=> maint_sw_busy, core_clk, rst_n)
   for (genvar lane = 0; lane < PASS_BANK_CMDS; lane++) begin : g_pass_cmd_check
     `BLR_ASSERT(pass_cmd_not_gated, !(pass_cmd_valid[lane] && gated_ways[pass_cmd[lane].way]),
                 core_clk, rst_n)
