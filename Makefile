@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elab, synth and model targets
+# Makefile : lint, test, coverage, elab, synth and model targets
 # =============================================================================
 
 SHELL      := /bin/bash
@@ -12,7 +12,14 @@ JOBS       ?= $(shell nproc)
 SYNTH_TOP  ?= blr_slice
 SYNTH_SETS ?= 2048
 
-.PHONY: all lint test elab mutants drain-full synth model regs-check clean
+# The tests run on builds instrumented for coverage, so that make coverage and
+# the mutant rows reuse the builds and the compiler cache of make test.
+# SIM_COVERAGE=0 gives plain builds.
+SIM_COVERAGE ?= 1
+export SIM_COVERAGE
+SIM_ROOT   := $(if $(filter 1,$(SIM_COVERAGE)),build/simcov,build/sim)
+
+.PHONY: all lint test coverage elab formal mutants drain-full synth model regs-check clean
 
 all: lint test elab
 
@@ -38,18 +45,29 @@ regs-check:
 test:
 	@bash dv/scripts/run_suite.sh dv/tests.txt $(JOBS) dv/unit/common/negative.txt
 
+# Line, branch and cover-point coverage of the RTL over dv/tests.txt, from the
+# data of make test when it ran on instrumented builds
+coverage:
+	@bash dv/scripts/coverage.sh $(JOBS)
+
 # Drain target at full size on the four-slice build of make test (outside CI,
 # about ten minutes of run time)
 drain-full:
-	@rm -f build/sim/top/run.log; \
+	@rm -f $(SIM_ROOT)/top/run.log; \
 	  TEST_TIMEOUT=$${TEST_TIMEOUT:-7200} bash dv/scripts/run_test.sh top dv/top.f blr_tb_top 1 \
 	  +test=pwr_drain; status=$$?; \
-	  grep -h '^RESULT' build/sim/top/run.log || { echo "FAIL drain-full printed no RESULT line"; status=1; }; \
+	  grep -h '^RESULT' $(SIM_ROOT)/top/run.log || { echo "FAIL drain-full printed no RESULT line"; status=1; }; \
 	  exit $$status
 
 # Deliberate test bugs, each applied to a copy, for the units whose own tests pass
 mutants:
 	@MUTANT_JOBS=$$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )) MUTANT_TOP_JOBS=$${MUTANT_TOP_JOBS:-3} bash mutants/run.sh
+
+# -----------------------------------------------------------------------------
+# Property proofs
+# -----------------------------------------------------------------------------
+formal:
+	@echo "FAIL formal: no proofs"; exit 1
 
 # -----------------------------------------------------------------------------
 # ASAP7 synthesis and slow-corner timing (outside CI)

@@ -650,7 +650,10 @@ place it inside the entry.
 ==============
 
 Each test prints one ``COVER`` line per event below, counted by the agents.
-No goal is checked yet.
+At the end of every four-slice test the same counts are sampled into the
+covergroup ``plan_cg`` (``dv/coverage/blr_cover_pkg.sv``), one coverpoint per
+event named as below, and ``make coverage`` fails unless every event was hit
+in at least one test of ``dv/tests.txt`` (section 9).
 
 =====================  ========================================================
 Event                  Counted when

@@ -26,9 +26,10 @@ if [ -z "$rows" ]; then
 fi
 
 # Rows whose test runs on the four-slice testbench rebuild that model, and each
-# verilation holds about 2 GB, so they run MUTANT_TOP_JOBS at a time after the
-# unit rows. Their unchanged C++ files come from the compiler cache when the
-# tests have been built first.
+# verilation holds about 2 GB, so they run MUTANT_TOP_JOBS at a time. They
+# start first, because they take longest, and the unit rows run beside them.
+# Their unchanged C++ files come from the compiler cache when the tests have
+# been built first with the same instrumentation.
 four_slice=$(awk '$4 == "blr_tb_top" {print $1}' dv/tests.txt)
 unit_rows=$(echo "$rows" | while read -r id test; do
   echo "$four_slice" | grep -qx "$test" || echo "$id $test"
@@ -37,13 +38,23 @@ top_rows=$(echo "$rows" | while read -r id test; do
   echo "$four_slice" | grep -qx "$test" && echo "$id $test"
 done)
 : >build/mutants/results.txt
+: >build/mutants/top_results.txt
+start=$(date +%s)
+top_pid=""
+if [ -n "$top_rows" ]; then
+  echo "$top_rows" | xargs -P "${MUTANT_TOP_JOBS:-1}" -L 1 bash mutants/run_one.sh \
+    >build/mutants/top_results.txt &
+  top_pid=$!
+fi
 if [ -n "$unit_rows" ]; then
   echo "$unit_rows" | xargs -P "${MUTANT_JOBS:-4}" -L 1 bash mutants/run_one.sh |
     tee -a build/mutants/results.txt
+  echo "unit rows took $(( $(date +%s) - start )) s"
 fi
-if [ -n "$top_rows" ]; then
-  echo "$top_rows" | xargs -P "${MUTANT_TOP_JOBS:-1}" -L 1 bash mutants/run_one.sh |
-    tee -a build/mutants/results.txt
+if [ -n "$top_pid" ]; then
+  wait "$top_pid"
+  tee -a build/mutants/results.txt <build/mutants/top_results.txt
+  echo "four-slice rows took $(( $(date +%s) - start )) s"
 fi
 
 # Every row must give a result; only a kill, a changed line or a waiver passes.

@@ -8,7 +8,18 @@ key=$1
 flist=$2
 top=$3
 cd "$(dirname "$0")/../.." || exit 1
-obj=build/sim/$key
+# Builds instrumented for line, branch and user coverage sit apart from plain ones
+if [ "${SIM_COVERAGE:-0}" = 1 ]; then
+  obj=build/simcov/$key
+  cov_flags="--coverage-line --coverage-user"
+else
+  obj=build/sim/$key
+  cov_flags=""
+fi
+# A build that was cut short can leave a broken precompiled header, so the
+# folder starts afresh unless the last build in it finished
+[ -f "$obj/built" ] || rm -rf "$obj"
+rm -f "$obj/built"
 mkdir -p "$obj"
 
 # The model is compiled at -O1, which builds faster than Verilator's -Os and
@@ -26,10 +37,13 @@ start=$(date +%s)
 if verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-initial unique --x-assign unique \
     -Irtl/include -Idv/include -f "$flist" --top-module "$top" \
-    -Mdir "$obj" -o "V$top" --output-groups 0 ${VFLAGS:-} \
+    -Mdir "$obj" -o "V$top" --output-groups 0 $cov_flags ${VFLAGS:-} \
     >"$obj/build.log" 2>&1 &&
+  verilated=$(date +%s) &&
   make -C "$obj" -f "V$top.mk" -j "${BUILD_JOBS:-2}" OPT_FAST="$opt" >>"$obj/build.log" 2>&1; then
-  echo "BUILT $key ($(( $(date +%s) - start )) s)"
+  now=$(date +%s)
+  touch "$obj/built"
+  echo "BUILT $key ($(( now - start )) s: verilate $(( verilated - start )) s, compile $(( now - verilated )) s)"
   exit 0
 fi
 tail -n 30 "$obj/build.log"

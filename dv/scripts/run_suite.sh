@@ -15,6 +15,16 @@ out=build/suite
 rm -rf "$out"
 mkdir -p "$out/results"
 
+# With SIM_COVERAGE=1 every test runs on a build instrumented for coverage and
+# writes its own data file, which make coverage merges.
+sim_root=build/sim
+if [ "${SIM_COVERAGE:-0}" = 1 ]; then
+  sim_root=build/simcov
+  rm -rf build/cov/data build/cov/suite.done
+  mkdir -p build/cov/data
+fi
+export sim_root
+
 grep -v '^\s*#' "$list" | grep -v '^\s*$' >"$out/tests"
 if [ ! -s "$out/tests" ]; then
   echo "FAIL no tests listed in $list"
@@ -40,20 +50,23 @@ echo "builds took $(( $(date +%s) - build_start )) s"
 run_one() {
   name=$1 key=$2 top=$4 seed=$5
   shift 5
-  bin=build/sim/$key/V$top
+  bin=$sim_root/$key/V$top
   log=build/suite/results/$name.log
+  cov_args=()
+  [ "$sim_root" = build/simcov ] && cov_args=(+verilator+coverage+file+build/cov/data/"$name".dat)
   if [ ! -x "$bin" ]; then
     echo "FAIL" >"build/suite/results/$name.status"
     echo "FAIL $name (no binary)"
     return
   fi
+  test_start=$(date +%s)
   if timeout "${TEST_TIMEOUT:-900}" "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-      +seed="$seed" "$@" >"$log" 2>&1 && grep -q "TEST PASSED" "$log"; then
+      +seed="$seed" "${cov_args[@]}" "$@" >"$log" 2>&1 && grep -q "TEST PASSED" "$log"; then
     echo "PASS" >"build/suite/results/$name.status"
-    echo "PASS $name $(grep -h '^RESULT' "$log" | head -5 | tr '\n' ' ')"
+    echo "PASS $name ($(( $(date +%s) - test_start )) s) $(grep -h '^RESULT' "$log" | head -5 | tr '\n' ' ')"
   else
     echo "FAIL" >"build/suite/results/$name.status"
-    echo "FAIL $name (log build/suite/results/$name.log)"
+    echo "FAIL $name ($(( $(date +%s) - test_start )) s, log build/suite/results/$name.log)"
     tail -n 15 "$log" | sed 's/^/    /'
   fi
 }
@@ -62,11 +75,13 @@ run_start=$(date +%s)
 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$out/tests"
 echo "tests took $(( $(date +%s) - run_start )) s"
 
+[ "$sim_root" = build/simcov ] && cp "$out/tests" build/cov/suite.done
+
 # Tests that must stop on a named assertion
 passed=0
 failed=0
 for negative in "${negative_lists[@]}"; do
-  bash dv/unit/common/expect_fail.sh "$negative" | tee "$out/negative.log" | grep -v "passed, .* failed$"
+  SIM_COVERAGE=0 bash dv/unit/common/expect_fail.sh "$negative" | tee "$out/negative.log" | grep -v "passed, .* failed$"
   counts=$(grep -E "^[0-9]+ passed, [0-9]+ failed$" "$out/negative.log" | tail -1)
   if [ -z "$counts" ]; then
     echo "FAIL negative list $negative gave no result"

@@ -250,6 +250,7 @@ module blr_tb_top;
     join_none
     test.body();
     env.report();
+    blr_cover_pkg::sample(env);
     if (tb_errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", tb_errors);
     $finish;

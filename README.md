@@ -63,7 +63,7 @@ or unmeasured target, are listed in `doc/known_issues.rst`.
 The test command, which CI runs through `.ci/run`:
 
 ```
-make lint elab test mutants
+make lint elab test coverage mutants
 ```
 
 | Target | What it runs |
@@ -71,12 +71,14 @@ make lint elab test mutants
 | `make lint` | Verilator `-Wall` and slang on the whole slice at 2,048 and 256 sets, and the register-header check |
 | `make elab` | Yosys (`read_slang`) elaboration at both sizes: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | The mutant rows of the units whose tests pass (common library, tracker table, tag pipeline, data array, power controller and array sleep, and the ingress, snoop engine, partition unit, memory port, maintenance engine and slice top through the top-level tests), each applied to a copy and run against its test; a surviving row must be waived with a reason or proved equivalent |
-| `make test` | Unit tests of the common library, the tag pipeline, the tracker table, the data array, the power controller and the maintenance engine, and the four-slice top-level tests in `dv/tests.txt`; tests named in `dv/known_failures.txt` may fail without failing the suite |
+| `make test` | Unit tests of the common library, the tag pipeline, the tracker table, the data array, the power controller and the maintenance engine, and the four-slice top-level tests in `dv/tests.txt`; tests named in `dv/known_failures.txt` may fail without failing the suite; the builds are instrumented for coverage (`SIM_COVERAGE=0` gives plain ones) |
+| `make coverage` | Line and branch coverage of `rtl/` and the cover points over every test in `dv/tests.txt`, merged with `verilator_coverage` and read by `dv/coverage/report.py`; it reuses the data of `make test` and fails below 90 % of lines or branches, on a missed cover point or a missing data file, unless the miss is listed in `dv/coverage/known_shortfalls.txt` |
+| `make formal` | Not written: fails with "no proofs" and is not in CI |
 | `make drain-full` | The drain test `pwr_drain` on the full-size four-slice build, which prints the drain figures (about ten minutes, outside CI) |
 | `make model` | The Murphi protocol and pipeline models with rumur (outside CI) |
 | `make synth` | ASAP7 synthesis of the slice through the OpenROAD flow's synthesis step, cells per unit and OpenSTA setup timing at 384 MHz at the slow corner (outside CI); `SYNTH_TOP` selects one unit |
 
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys for the mutant
+Tools: Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang`, SymbiYosys for the mutant
 equivalence proofs, rumur (installed by `make model` from Debian's packages), and
 for `make synth` the OpenROAD flow in `$FLOW_HOME` with OpenSTA. `.ci/run` installs
 ccache from Debian when it is missing and prints the time of each stage.
