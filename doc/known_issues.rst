@@ -80,14 +80,45 @@ caches scaled in proportion.
        corner and the timing after placement are not measured, because
        ``make pnr`` does not exist.
    * - CI within ten minutes
-     - Missed: a full ``.ci/run`` on a clean clone with a cold compiler cache
-       took 1,787 s on 8 cores (lint 67 s, elab 57 s, test 749 s, mutants
-       914 s). Each four-slice model takes about 2.4 CPU minutes to verilate
-       and 14.7 to compile at -O1, and each mutant row whose catching test
-       runs on the four-slice testbench rebuilds one (eight rows: M04, M08,
-       M20, M21, M24, M25, M30 and M31). Verilator emits
-       the slice's logic once per slice instance, and those four copies are
-       121 MB of the 175 MB of C++.
+     - Missed. Before the coverage stage was added, a full ``.ci/run`` on a
+       clean clone with a cold compiler cache took 1,787 s on 8 cores (lint
+       67 s, elab 57 s, test 749 s, mutants 914 s). Each four-slice model
+       takes about 2.4 CPU minutes to verilate and 14.7 to compile at -O1,
+       and each mutant row whose catching test runs on the four-slice
+       testbench rebuilds one (eight rows: M04, M08, M20, M21, M24, M25, M30
+       and M31). Verilator emits the slice's logic once per slice instance,
+       and those four copies are 121 MB of the 175 MB of C++. ``.ci/run`` now
+       runs lint, elab, test, coverage and mutants, prints each stage's time
+       and the total against an aim of 1,800 s, and stops any stage that
+       would pass 7,200 s, which fails it. The whole of it has not been run
+       since, so no total is given. The parts measured are listed in the
+       next row.
+   * - CI stages after the coverage change (parts measured)
+     - Measured on a shared 8-core machine at a load of 15 to 24, with
+       ``BUILD_JOBS=2``, three builds and three tests at a time, so the
+       times are longer than on a machine of its own. The two instrumented
+       four-slice models took 2,236 s (full size) and 2,355 s (256 sets),
+       of which verilation took 293 s and 312 s (about 120 s of CPU each).
+       They hold 199 MB and 247 MB of C++. The 122 tests then ran in
+       1,202 s, and ``make coverage`` merged and reported their data in
+       7 s. Coverage instrumentation slows the simulation by 2.1 to 2.3
+       times (``tagpipe_random_s1``, ``tagpipe_random_tight_s1``: 6.9 s and
+       6.7 s of CPU plain, 14.5 s and 15.4 s instrumented), and it does not
+       change the cycle-counted figures (``top_hit_rate`` gave 0.984, the
+       figure of the plain build).
+       Hierarchical verilation of ``blr_slice`` stops with an error, because
+       the probe bound into every ``blr_ram_sp`` reads ``blr_tb_top.clk``
+       from outside the slice. A copy of the tree with one mutant row (M03)
+       recompiled 3 of the 39 objects of the tag pipeline testbench and took
+       the rest from the compiler cache. The mutant stage with the
+       four-slice rows beside the unit rows has not been run.
+   * - Every RTL cover property hit
+     - Missed: 95 of 106 hit (``make coverage``). The 11 missed are listed
+       with their reasons in ``dv/coverage/known_shortfalls.txt``, so they do
+       not fail CI. Four need protocol errors that no agent or memory model
+       sends (a stray RSP flit or snoop response, an unknown RID or BID), and
+       the other seven were not analysed. Bolster-LLC Slice Verification,
+       section 9, gives the figures.
 
 3 Features not built
 ====================
@@ -98,8 +129,9 @@ caches scaled in proportion.
 
    * - Feature
      - State
-   * - Coverage and formal targets, ``make pnr``
-     - Not written.
+   * - Formal target, ``make pnr``
+     - Not written. ``make formal`` exists and fails with "no proofs", so it
+       is not a stage of ``.ci/run``.
 
 4 Weaknesses
 ============
@@ -110,6 +142,18 @@ caches scaled in proportion.
 
    * - Weakness
      - Reason or consequence
+   * - The line and branch figures of ``make coverage`` leave much of the
+       RTL out.
+     - Verilator puts line points only on procedural statements, so
+       continuous assignments count only through their ``?:`` arms, and
+       expression, toggle and FSM coverage are not measured. Arms that end in
+       ``return`` inside a function are never counted by Verilator 5.052 and
+       are excluded (``dv/coverage/exclusions.txt``).
+   * - The test-plan cover points are sampled once, at the end of a test.
+     - A test that stops before ``env.report()`` records none of them, and
+       a test that stops without ``$finish`` writes no data file, which
+       fails ``make coverage``. ``domain_reset`` counts from the second
+       reset, because every test starts with one.
    * - A poisoned granule with two further bit flips can decode as a
        corrected single-bit error and lose its poison.
      - The poison pattern inverts seven check bits; about half of the double

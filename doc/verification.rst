@@ -1164,3 +1164,237 @@ entry, which ``make test`` uses, on the 256-set build.
      - With the mesh stalled 40 % of the time and the storm's memory reads at
        their normal latency, seed 2 drew no RetryAck, so the count check
        failed. The test was at fault (section 4).
+
+9 Coverage
+==========
+
+``make coverage`` measures the line and branch coverage of the RTL under
+``rtl/`` and the cover points over every test in ``dv/tests.txt``. Every
+simulation is built with Verilator's ``--coverage-line`` and
+``--coverage-user`` options, and every test writes its own data file
+(``+verilator+coverage+file``). ``verilator_coverage`` merges the files, and
+``dv/coverage/report.py`` reads the merged file and prints the figures per
+unit (folder of ``rtl/``) and overall, with every cover point by name.
+``make test`` runs on the same instrumented builds, so in CI the coverage
+stage only merges and reports. Run alone, ``make coverage`` first runs the
+test list, and only the data files count, not whether the tests passed.
+
+The figures are defined below.
+
+.. list-table:: Coverage figures
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Figure
+     - Counted
+   * - Lines
+     - Each source line in the span of a Verilator line point (a statement
+       of an ``always`` block, function or task, and of each arm below). A
+       line is covered when any point over it was reached in any instance of
+       any test. Declarations and continuous assignments carry no line
+       point, so they are not counted.
+   * - Branches
+     - Each arm of an ``if`` (with the implicit ``else`` of an ``if`` that
+       has none), each ``case`` item and each operand of ``?:``. An arm is
+       covered when it was taken in any instance of any test.
+   * - Test-plan cover points
+     - The bins of ``plan_cg`` (section 4), one per event.
+   * - RTL cover properties
+     - Every ``BLR_COVER`` property, with the parameterized copies of a
+       module counted together.
+
+The targets are 90 % of the lines and 90 % of the branches of ``rtl/`` as a
+whole, and every cover point hit. ``make coverage`` fails below either figure,
+on a missed cover point, when a listed test left no data file, or when a
+data file has a line that it cannot read. A miss passes only when
+``dv/coverage/known_shortfalls.txt`` lists it with its measured figure and
+reason, and Bolster-LLC Known Issues names it. Lines left out of the figures
+are listed in ``dv/coverage/exclusions.txt``, each with its reason. Only
+constant functions that are evaluated at elaboration are left out. Code that
+no test reaches stays in the figures and is listed in section 9.2.
+
+9.1 Results
+-----------
+
+The figures below were measured by ``make coverage`` on this release, over the
+122 tests of ``dv/tests.txt`` with the exclusions of
+``dv/coverage/exclusions.txt``. Both targets are met.
+
+.. list-table:: Coverage per unit
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Unit
+     - Lines
+     - Lines (%)
+     - Branches
+     - Branches (%)
+   * - common
+     - 66 / 66
+     - 100.0
+     - 65 / 65
+     - 100.0
+   * - data
+     - 81 / 81
+     - 100.0
+     - 81 / 81
+     - 100.0
+   * - dbuf
+     - 26 / 26
+     - 100.0
+     - 24 / 24
+     - 100.0
+   * - egress
+     - 9 / 9
+     - 100.0
+     - 21 / 21
+     - 100.0
+   * - ingress
+     - 87 / 91
+     - 95.6
+     - 56 / 58
+     - 96.6
+   * - maint
+     - 78 / 79
+     - 98.7
+     - 93 / 94
+     - 98.9
+   * - memport
+     - 120 / 128
+     - 93.8
+     - 128 / 130
+     - 98.5
+   * - partition
+     - 17 / 17
+     - 100.0
+     - 13 / 13
+     - 100.0
+   * - power
+     - 81 / 82
+     - 98.8
+     - 65 / 67
+     - 97.0
+   * - regs
+     - 182 / 182
+     - 100.0
+     - 115 / 116
+     - 99.1
+   * - snoop
+     - 57 / 57
+     - 100.0
+     - 44 / 44
+     - 100.0
+   * - tagpipe
+     - 353 / 353
+     - 100.0
+     - 171 / 171
+     - 100.0
+   * - top
+     - 21 / 21
+     - 100.0
+     - 4 / 4
+     - 100.0
+   * - tracker
+     - 313 / 313
+     - 100.0
+     - 244 / 244
+     - 100.0
+   * - Overall
+     - 1,491 / 1,505
+     - 99.1
+     - 1,124 / 1,132
+     - 99.3
+
+The figures are high partly because they count so little. Verilator places a
+line point only on procedural statements, so the 1,505 lines are a small part
+of the RTL, and most of the datapath, written as continuous assignments, is
+measured only through the arms of its ``?:`` operators. Expression, toggle and
+FSM coverage were not measured.
+
+Every test-plan cover point of section 4 was hit. The count of tests that hit
+each is listed below.
+
+=====================  =======
+Cover point            Tests
+=====================  =======
+``snp_shared``         59
+``snp_unique``         41
+``snp_stash``          19
+``stash_pull``         18
+``stash_decline``      19
+``write_back_cancel``  23
+``clean_unique_data``  17
+``poison_delivered``   20
+``grant_shared``       59
+``retry_ack``          23
+``domain_reset``       3
+=====================  =======
+
+Of the 106 RTL cover properties, 95 were hit. The 11 that were not are listed
+in ``dv/coverage/known_shortfalls.txt`` and in Bolster-LLC Known Issues,
+section 2. ``make coverage`` prints every cover property with its count.
+
+The exclusions are of three kinds, listed below.
+
+.. list-table:: Exclusions
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Lines
+     - Reason
+   * - ``index_mask()`` of ``blr_onehot_to_bin``, ``row_mask()`` of
+       ``blr_secded_enc`` and ``blr_secded_dec``
+     - Constant functions that set a localparam at elaboration and are never
+       called while the model runs.
+   * - Arms ending in ``return`` in ``err_class()`` and ``writable()`` of
+       ``blr_regs``, and in the checker functions of ``blr_mem_rd``,
+       ``blr_mem_wbb``, ``blr_mem_wr`` and ``blr_tag_pipe_decide``
+     - Verilator 5.052 never counts an arm whose body is a ``return`` in a
+       function, also when it is taken. This was shown on a small example
+       with a ``case`` arm and an ``if`` arm. The checker functions are called
+       only by assertions, and their arms are taken only when the assertion
+       fails.
+   * - ``double_rsv`` in ``blr_tracker_busy_way``
+     - Set only when assertion ``OneLinePerWay`` fails.
+
+9.2 Code not reached
+--------------------
+
+The code below was reached by no test and stays in the figures. Each item
+names the lines of ``make coverage``'s run and what a test would need.
+
+.. list-table:: Code not reached
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Unit
+     - Lines
+     - What reaches it
+   * - ingress
+     - ``blr_ingress_dat.sv`` 249 to 252 (``ERR_BAD_DAT`` log)
+     - A DAT flit for no live transaction. No agent sends one.
+   * - ingress
+     - ``blr_ingress_rsp.sv`` 111 (``ERR_BAD_RSP`` log)
+     - An RSP flit that matches no snoop or CompAck. No agent sends one.
+   * - memport
+     - ``blr_mem_rd.sv`` 537 to 540, ``blr_mem_wr.sv`` 278 to 281
+       (``ERR_AXI_BAD_ID`` log)
+     - An R or B beat with an ID that has nothing outstanding. The memory
+       model never sends one.
+   * - maint
+     - ``blr_maint.sv`` 392, ``default`` arm of the scrub state
+     - Nothing while the state holds one of its five encodings, so a test
+       cannot reach it.
+   * - power
+     - ``blr_power_ctrl.sv`` 163, ``default`` arm of the decode of the
+       current power state
+     - Nothing, because the arms above it list all four states of the
+       2-bit encoding, so a test cannot reach it.
+   * - power
+     - ``blr_power_ctrl.sv`` 219, the implicit ``else`` in ``CTRL_QUIESCE``
+     - A core that is idle while a data bank is still busy when the
+       quiesce count expires. Not analysed.
+   * - regs
+     - ``blr_regs_err_log.sv`` 80, error count saturated
+     - More errors between two clears than the count holds. No test logs
+       that many.

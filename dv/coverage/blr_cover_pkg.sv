@@ -41,7 +41,8 @@ package blr_cover_pkg;
       plan_cg = new();
     endfunction
 
-    // Agent counts, summed as blr_env::report() sums them for its COVER lines
+    // Agent counts, summed as blr_env::report() sums them for its COVER lines.
+    // Every test starts with one domain reset, so only a later one is a hit.
     function void sample_env(blr_env env);
       longint snp_shared = 0, snp_unique = 0, snp_stash = 0, pulls = 0, declines = 0;
       longint cancels = 0, cu_data = 0, poison = 0, grants = 0, retries = 0;
@@ -70,7 +71,7 @@ package blr_cover_pkg;
       poison_delivered_seen  = poison > 0;
       grant_shared_seen      = grants > 0;
       retry_ack_seen         = retries > 0;
-      domain_reset_seen      = env.reset_count > 0;
+      domain_reset_seen      = env.reset_count > 1;
       plan_cg.sample();
     endfunction
 

@@ -306,6 +306,14 @@ def main():
                              f"  arms  {' '.join(sorted(missed_arms, key=lambda a: int(a.split(':')[0])))}\n")
         print(f"uncovered lines and arms: {args.uncovered}")
 
+    # A listed miss that is now hit should leave the list
+    for key in sorted(shortfalls):
+        if key.startswith("cover:"):
+            name = key[len("cover:"):]
+            module, _, prop = name.partition(".")
+            if plan.get(name) or rtl_covers.get((module, prop)):
+                print(f"note: {key} is listed in {args.shortfalls} but was hit")
+
     for item in known:
         print(f"KNOWN {item}")
     for failure in failures:

@@ -125,6 +125,7 @@ otherwise.
 | Snoop-engine and memory-port clock gates off at 20 % load (figures) | 0.30 to 0.33 and 0.42 to 0.49 of core cycles | `make test` (`pwr_bank_idle`) |
 | Drain of 8 dirty ways, 256-set form: 2,048 lines within 6,000 cycles, hits at half their unloaded rate | 4,559 cycles, ratio 0.518, met | `make test` (`pwr_drain`) |
 | Drain of 8 dirty ways at full size (the target measurement): 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | 36,272 cycles, 48 writes in flight, ratio 0.516, met (the earlier one-line drain pass gave 36,179 cycles and 0.502) | `make drain-full` (`pwr_drain`, 2,048 sets) |
+| RTL coverage over `dv/tests.txt`, targets 90 % of lines and of branches, every cover point hit | 99.1 % of lines and 99.3 % of branches, met; every test-plan cover point hit; 95 of 106 RTL cover properties hit, missed (the 11 others are listed in `dv/coverage/known_shortfalls.txt`) | `make coverage` |
 | Protocol and pipeline models, every old rule failing on its own property | pass (not rerun on this release) | `make model` |
 | 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | missed after two attempts: WNS -240 ps, TNS -4,169 ps, 40 endpoints, all from the DAT-in skid buffer into the data buffer (first run: -706 ps, 1,516 endpoints) | `make synth` |
 | Tracker table under 40,000 cells | missed: 136,709 cells in the slice, 135,558 alone | `make synth`, `make synth SYNTH_TOP=blr_tracker_table` |
