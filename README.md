@@ -63,7 +63,7 @@ or unmeasured target, are listed in `doc/known_issues.rst`.
 The test command, which CI runs through `.ci/run`:
 
 ```
-make lint elab test mutants
+make lint elab test coverage mutants
 ```
 
 | Target | What it runs |
@@ -71,13 +71,14 @@ make lint elab test mutants
 | `make lint` | Verilator `-Wall` and slang on the whole slice at 2,048 and 256 sets, and the register-header check |
 | `make elab` | Yosys (`read_slang`) elaboration at both sizes: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | The mutant rows of the units whose tests pass (common library, tracker table, tag pipeline, data array, power controller and array sleep, and the ingress, snoop engine, partition unit, memory port, maintenance engine and slice top through the top-level tests), each applied to a copy and run against its test; a surviving row must be waived with a reason or proved equivalent |
-| `make test` | Unit tests of the common library, the tag pipeline, the tracker table, the data array, the power controller and the maintenance engine, and the four-slice top-level tests in `dv/tests.txt`; tests named in `dv/known_failures.txt` may fail without failing the suite |
+| `make test` | Unit tests of the common library, the tag pipeline, the tracker table, the data array, the power controller and the maintenance engine, and the four-slice top-level tests in `dv/tests.txt`; tests named in `dv/known_failures.txt` may fail without failing the suite; the builds are instrumented for coverage (`SIM_COVERAGE=0` gives plain ones) |
+| `make coverage` | Line and branch coverage of `rtl/` and the cover points over every test in `dv/tests.txt`, merged with `verilator_coverage` and read by `dv/coverage/report.py`; it reuses the data of `make test` and fails below 90 % of lines or branches, on a missed cover point or a missing data file, unless the miss is listed in `dv/coverage/known_shortfalls.txt` |
 | `make drain-full` | The drain test `pwr_drain` on the full-size four-slice build, which prints the drain figures (about ten minutes, outside CI) |
 | `make model` | The Murphi protocol and pipeline models with rumur (outside CI) |
 | `make formal` | SymbiYosys proofs of the FIFO, the link credit counters, the Retry credits and grant bound, and the hazard chains at small sizes (outside CI) |
 | `make synth` | ASAP7 synthesis of the slice through the OpenROAD flow's synthesis step, cells per unit and OpenSTA setup timing at 384 MHz at the slow corner (outside CI); `SYNTH_TOP` selects one unit |
 
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys for the mutant
+Tools: Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang`, SymbiYosys for the mutant
 equivalence proofs and `make formal`, rumur (installed by `make model` from Debian's packages), and
 for `make synth` the OpenROAD flow in `$FLOW_HOME` with OpenSTA. `.ci/run` installs
 ccache from Debian when it is missing and prints the time of each stage.
@@ -125,6 +126,7 @@ otherwise.
 | Snoop-engine and memory-port clock gates off at 20 % load (figures) | 0.29 to 0.34 and 0.42 to 0.49 of core cycles | `make test` (`pwr_bank_idle`) |
 | Drain of 8 dirty ways, 256-set form: 2,048 lines within 6,000 cycles, hits at half their unloaded rate | 4,563 cycles, ratio 0.522, met | `make test` (`pwr_drain`) |
 | Drain of 8 dirty ways at full size (the target measurement): 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | 36,272 cycles, 48 writes in flight, ratio 0.516, met (the earlier one-line drain pass gave 36,179 cycles and 0.502) | `make drain-full` (`pwr_drain`, 2,048 sets) |
+| RTL coverage over `dv/tests.txt`, targets 90 % of lines and of branches, every cover point hit | 99.1 % of lines and 99.3 % of branches, met; every test-plan cover point hit; 95 of 106 RTL cover properties hit, missed (the 11 others are listed in `dv/coverage/known_shortfalls.txt`) | `make coverage` |
 | Protocol and pipeline models (the pipeline model with the same-set pass rule), every old rule failing on its own property | pass, 14 variants in 11 min 21 s | `make model` |
 | Unit proofs: FIFO, link credits and Retry credits unbounded, hazard chains unbounded at 4 nodes and to 6 cycles at 6 nodes | pass, 9 proofs in 11 min 39 s | `make formal` |
 | 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | missed after two attempts: WNS -240 ps, TNS -4,169 ps, 40 endpoints, all from the DAT-in skid buffer into the data buffer (first run: -706 ps, 1,516 endpoints) | `make synth` |
