@@ -1190,7 +1190,7 @@ entry, which ``make test`` uses, on the 256-set build.
 ===============
 
 ``make formal`` runs ``formal/run.sh``, which proves properties of small units with
-SymbiYosys, one proof after another. Each proof reads the RTL with Yosys
+SymbiYosys, four proofs at a time (``FORMAL_JOBS``). Each proof reads the RTL with Yosys
 ``read_slang`` and the define ``BLR_NO_SVA``, because Yosys takes no implication or
 sequence, and binds a checker from ``formal/`` whose properties are each one
 expression. A harness module per unit holds reset in the first cycle, leaves every

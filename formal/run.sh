@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # ==============================================================================
 # run.sh
-# Runs the SymbiYosys proofs one after another
+# Runs the SymbiYosys proofs, four at a time
 # ==============================================================================
 set -u
 
@@ -32,22 +32,20 @@ proofs=(
 
 status=0
 total_start=$(date +%s)
+jobs=${FORMAL_JOBS:-4}
 
-# Arguments, if any, name the proof files to run
-for line in "${proofs[@]}"; do
-  read -r proof task expected <<< "$line"
-  if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$proof"; then
-    continue
-  fi
-  name=$proof
-  args=()
+# One proof, its result line written to build/formal/NAME.result
+prove() {
+  local proof=$1 task=$2 expected=$3
+  local name=$proof args=()
   if [ "$task" != "-" ]; then
     name=${proof}_$task
     args=("$task")
   fi
-  log=$out/$name.log
-  rm -rf "$out/$name" "$out/${proof}_$task"
+  local log=$out/$name.log
+  rm -rf "$out/$name" "$out/$name.result"
 
+  local start code seconds done_line verdict asserts result detail
   start=$(date +%s)
   timeout "$limit" sby -f -d "$out/$name" "formal/$proof.sby" "${args[@]}" > "$log" 2>&1
   code=$?
@@ -75,9 +73,34 @@ for line in "${proofs[@]}"; do
     detail=$(grep -Eo 'engine_[0-9]+ \([^)]*\) returned [A-Za-z]+( for [a-z]+)?|successful proof by k-induction' \
                "$log" | tail -n 1)
   fi
+  printf '%-28s %-8s %3d asserts %5d s  %s\n' "$name" "$result" "$asserts" "$seconds" "$detail" \
+    > "$out/$name.result"
+}
 
-  [ "$result" = "pass" ] || status=1
-  printf '%-28s %-8s %3d asserts %5d s  %s\n' "$name" "$result" "$asserts" "$seconds" "$detail"
+# Arguments, if any, name the proof files to run. Proofs run FORMAL_JOBS at a
+# time, and their results are printed in the order of the list.
+names=()
+for line in "${proofs[@]}"; do
+  read -r proof task expected <<< "$line"
+  if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$proof"; then
+    continue
+  fi
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  prove "$proof" "$task" "$expected" &
+  if [ "$task" = "-" ]; then names+=("$proof"); else names+=("${proof}_$task"); fi
+done
+wait
+
+for name in "${names[@]}"; do
+  if [ -s "$out/$name.result" ]; then
+    cat "$out/$name.result"
+    [ "$(awk '{print $2}' "$out/$name.result")" = pass ] || status=1
+  else
+    printf '%-28s %-8s no result\n' "$name" "error"
+    status=1
+  fi
 done
 
 echo "formal: total $(( $(date +%s) - total_start )) s"

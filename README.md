@@ -75,7 +75,7 @@ make lint elab test coverage mutants
 | `make coverage` | Line and branch coverage of `rtl/` and the cover points over every test in `dv/tests.txt`, merged with `verilator_coverage` and read by `dv/coverage/report.py`; it reuses the data of `make test` and fails below 90 % of lines or branches, on a missed cover point or a missing data file, unless the miss is listed in `dv/coverage/known_shortfalls.txt` |
 | `make drain-full` | The drain test `pwr_drain` on the full-size four-slice build, which prints the drain figures (about ten minutes, outside CI) |
 | `make model` | The Murphi protocol and pipeline models with rumur (outside CI) |
-| `make formal` | SymbiYosys proofs of the FIFO, the link credit counters, the Retry credits and grant bound, and the hazard chains at small sizes (outside CI) |
+| `make formal` | SymbiYosys proofs of the FIFO, the link credit counters, the Retry credits and grant bound, and the hazard chains at small sizes |
 | `make synth` | ASAP7 synthesis of the slice through the OpenROAD flow's synthesis step, cells per unit and OpenSTA setup timing at 384 MHz at the slow corner (outside CI); `SYNTH_TOP` selects one unit |
 
 Tools: Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang`, SymbiYosys for the mutant
