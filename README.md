@@ -63,7 +63,7 @@ or unmeasured target, are listed in `doc/known_issues.rst`.
 The test command, which CI runs through `.ci/run`:
 
 ```
-make lint elab test coverage mutants
+make lint elab test coverage formal mutants
 ```
 
 | Target | What it runs |
