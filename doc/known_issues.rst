@@ -94,15 +94,20 @@ caches scaled in proportion.
        since, so no total is given. The parts measured are listed in the
        next row.
    * - CI stages after the coverage change (parts measured)
-     - Measured on a shared 8-core machine at a load of 15 to 24, with
-       ``BUILD_JOBS=2``, three builds and three tests at a time, so the
-       times are longer than on a machine of its own. The two instrumented
+     - Measured with the runner of ``make test`` on a shared 8-core machine
+       at a load of 15 to 24, with ``BUILD_JOBS=2``, three builds and three
+       tests at a time, so the times are longer than on a machine of its
+       own. The two instrumented
        four-slice models took 2,236 s (full size) and 2,355 s (256 sets),
        of which verilation took 293 s and 312 s (about 120 s of CPU each).
-       They hold 199 MB and 247 MB of C++. The 122 tests then ran in
-       1,202 s, and ``make coverage`` merged and reported their data in
-       7 s. Coverage instrumentation slows the simulation by 2.1 to 2.3
-       times (``tagpipe_random_s1``, ``tagpipe_random_tight_s1``: 6.9 s and
+       They hold 199 MB and 247 MB of C++. After a change to the testbench
+       package alone, they were rebuilt in 230 s and 236 s, of which
+       verilation took 201 s and 209 s and the rest came mostly from the
+       compiler cache. The 122 tests then ran in
+       1,202 s and, on a second run, 1,009 s, and ``make coverage`` merged
+       and reported their data in 4 to 7 s. Coverage instrumentation slows the simulation by 2.1 to 2.3
+       times (``tagpipe_random_s1`` and ``tagpipe_random_tight_s1`` run by
+       hand on both builds: 6.9 s and
        6.7 s of CPU plain, 14.5 s and 15.4 s instrumented), and it does not
        change the cycle-counted figures (``top_hit_rate`` gave 0.984, the
        figure of the plain build).

@@ -1170,8 +1170,9 @@ entry, which ``make test`` uses, on the 256-set build.
 
 ``make coverage`` measures the line and branch coverage of the RTL under
 ``rtl/`` and the cover points over every test in ``dv/tests.txt``. Every
-simulation is built with Verilator's ``--coverage-line`` and
-``--coverage-user`` options, and every test writes its own data file
+simulation is built with Verilator's ``--coverage-line`` option, which also
+places the branch points, and ``--coverage-user``, and every test writes its
+own data file
 (``+verilator+coverage+file``). ``verilator_coverage`` merges the files, and
 ``dv/coverage/report.py`` reads the merged file and prints the figures per
 unit (folder of ``rtl/``) and overall, with every cover point by name.
