@@ -115,8 +115,11 @@ caches scaled in proportion.
        the probe bound into every ``blr_ram_sp`` reads ``blr_tb_top.clk``
        from outside the slice. A copy of the tree with one mutant row (M03)
        recompiled 3 of the 39 objects of the tag pipeline testbench and took
-       the rest from the compiler cache. The mutant stage with the
-       four-slice rows beside the unit rows has not been run.
+       the rest from the compiler cache. After those builds,
+       ``bash mutants/run.sh M31 M32`` ran the four-slice row M31 (killed by
+       ``dir_wbb_full`` on an instrumented 256-set copy) in 142 s, with the
+       unit row M32 beside it in 5 s. The whole mutant stage has not been run
+       since the change, so its time is not known.
    * - Every RTL cover property hit
      - Missed: 95 of 106 hit (``make coverage``). The 11 missed are listed
        with their reasons in ``dv/coverage/known_shortfalls.txt``, so they do

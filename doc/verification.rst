@@ -1172,8 +1172,7 @@ entry, which ``make test`` uses, on the 256-set build.
 ``rtl/`` and the cover points over every test in ``dv/tests.txt``. Every
 simulation is built with Verilator's ``--coverage-line`` option, which also
 places the branch points, and ``--coverage-user``, and every test writes its
-own data file
-(``+verilator+coverage+file``). ``verilator_coverage`` merges the files, and
+own data file (``+verilator+coverage+file``). ``verilator_coverage`` merges the files, and
 ``dv/coverage/report.py`` reads the merged file and prints the figures per
 unit (folder of ``rtl/``) and overall, with every cover point by name.
 ``make test`` runs on the same instrumented builds, so in CI the coverage
@@ -1210,9 +1209,9 @@ on a missed cover point, when a listed test left no data file, or when a
 data file has a line that it cannot read. A miss passes only when
 ``dv/coverage/known_shortfalls.txt`` lists it with its measured figure and
 reason, and Bolster-LLC Known Issues names it. Lines left out of the figures
-are listed in ``dv/coverage/exclusions.txt``, each with its reason. Only
-constant functions that are evaluated at elaboration are left out. Code that
-no test reaches stays in the figures and is listed in section 9.2.
+are listed in ``dv/coverage/exclusions.txt``, each with its reason, and
+section 9.1 gives their three kinds. Code that no test reaches stays in the
+figures and is listed in section 9.2.
 
 9.1 Results
 -----------
