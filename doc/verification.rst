@@ -876,11 +876,9 @@ The items below are not done or are weak.
 7 Status
 ========
 
-Every test above was first built and run against a behavioral stand-in of the
-slice (``dv/env/blr_slice_standin.sv``, a testbench component that serves one
-request at a time from memory and has no LLC, registers or Retry). The random
-tests passed on it, and four deliberate faults applied to copies of the
-stand-in were each caught by ``top_smoke``.
+The first tests were brought up against a behavioral stand-in of the slice
+that served one request at a time from memory. No test uses it any more, and
+it has been removed from the testbench.
 
 On the RTL, the random tests first stopped on cluster stores made while a
 WriteUnique to the line was pending. The scoreboard was wrong: it treated a

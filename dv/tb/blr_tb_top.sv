@@ -18,11 +18,7 @@ module blr_tb_top;
   // Slices
   // ===========================================================================
   for (genvar s = 0; s < 4; s++) begin : g_slice
-`ifdef BLR_TB_STANDIN
-    blr_slice_standin u_slice (
-`else
     blr_slice u_slice (
-`endif
       .clk_i           (clk),
       .rst_ni          (sif[s].rst_ni),
       .node_id_i       (sif[s].node_id),
@@ -121,7 +117,6 @@ module blr_tb_top;
     end
   end
 
-`ifndef BLR_TB_STANDIN
   bind blr_ram_sp blr_ram_probe #(
     .WIDTH (WIDTH)
   ) u_tb_probe (
@@ -220,7 +215,6 @@ module blr_tb_top;
     .rst_ni  (rst_ni),
     .state_i (state_q)
   );
-`endif
 
   // ===========================================================================
   // Test
