@@ -134,15 +134,6 @@ caches scaled in proportion.
      - The way is treated as invalid and its PartID cannot be trusted, so no
        counter is decremented. The error is logged as fatal, and only a
        reset makes the counter exact again.
-   * - The cluster agents send WriteBack and Evict with an unset PartID.
-     - A WriteBack that misses allocates, or is charged in ``PART_BW_WR``,
-       in whatever partition the flit names, so the random tests move the
-       monitors of arbitrary partitions. ``dir_part_bw`` therefore uses only
-       WriteBacks that hit.
-   * - The partition and stash scoreboards see the tag, SF and data arrays
-       through a shadow rebuilt from the wrappers' write ports.
-     - A bit inverted by the RAM model's ``backdoor_flip`` is missed, so
-       these checks cannot run together with backdoor error injection.
    * - The energy proxy counts one enable per logical data macro.
      - The RAM wrapper spreads a 576-bit row over several physical macros.
    * - A resend without a PCrdGrant, a flit sent without a credit, and a

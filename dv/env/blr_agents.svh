@@ -95,6 +95,7 @@ virtual class blr_requester extends blr_node;
     f.allow_retry = r.allow_retry;
     f.stash_tgt   = r.stash_tgt;
     f.partial     = r.partial;
+    sb.note_part(r.la, r.op, r.part);
     mesh.send_req(f);
   endfunction
 
@@ -192,6 +193,7 @@ class blr_cluster extends blr_requester;
   line_state_e           st[line_addr_t];
   logic [LINE_W-1:0]     cdata[line_addr_t];
   logic [GRANULES-1:0]   cpois[line_addr_t];
+  logic [PART_W-1:0]     cpart[line_addr_t];
   line_addr_t            slots[int unsigned][$];
   blr_req                by_line[line_addr_t];
   line_addr_t            pulls[int unsigned];
@@ -231,6 +233,7 @@ class blr_cluster extends blr_requester;
     st.delete();
     cdata.delete();
     cpois.delete();
+    cpart.delete();
     slots.delete();
     by_line.delete();
     pulls.delete();
@@ -274,6 +277,7 @@ class blr_cluster extends blr_requester;
       st.delete(la);
       cdata.delete(la);
       cpois.delete(la);
+      cpart.delete(la);
     end else st[la] = s;
     sb.check_swmr(la, when);
   endfunction
@@ -296,12 +300,15 @@ class blr_cluster extends blr_requester;
     return 1;
   endfunction
 
+  // WriteBack and Evict carry the PartID of the request that filled the line
   function void evict_line(line_addr_t v);
-    blr_req r;
+    blr_req            r;
+    logic [PART_W-1:0] part = cpart.exists(v) ? cpart[v] : idx[PART_W-1:0];
     if (st[v] == ST_M) begin
       r        = new_req(REQ_WRITE_BACK, v);
       r.data   = cdata[v];
       r.poison = cpois[v];
+      r.part   = part;
       set_state(v, ST_I, "at WriteBack");
       slot_del(v);
       by_line[v] = r;
@@ -310,7 +317,8 @@ class blr_cluster extends blr_requester;
       set_state(v, ST_I, "at clean drop");
       slot_del(v);
       if (cfg.evict_notice || chance(cfg.evict_pm)) begin
-        r = new_req(REQ_EVICT, v);
+        r      = new_req(REQ_EVICT, v);
+        r.part = part;
         by_line[v] = r;
         issue(r);
       end
@@ -531,7 +539,7 @@ class blr_cluster extends blr_requester;
       pulls.delete(key);
       if (f.grant != ST_E) tb_error($sformatf("%s: stash CompData grant %s", name, f.grant.name()));
       sb.check_read(la, f.data, f.poison, $sformatf("%s stash pull", name));
-      install(la, ST_E, f);
+      install(la, ST_E, f, idx[PART_W-1:0]);
       send_ack(s, f.dbid);
       tb_last_progress = tb_cycle;
       return;
@@ -554,7 +562,7 @@ class blr_cluster extends blr_requester;
     if (r.op == REQ_CLEAN_UNIQUE) cu_data++;
     if (f.poison != '0) poison_seen++;
     if (f.grant == ST_S) shared_grants++;
-    install(r.la, f.grant, f);
+    install(r.la, f.grant, f, r.part);
     send_ack(s, f.dbid);
     finish(r);
     by_line.delete(r.la);
@@ -575,10 +583,13 @@ class blr_cluster extends blr_requester;
     return "unknown request";
   endfunction
 
-  function void install(line_addr_t la, line_state_e g, dato_flit_t f);
+  // A stash pull has no request of its own, so the line takes the cluster's
+  // own partition
+  function void install(line_addr_t la, line_state_e g, dato_flit_t f, logic [PART_W-1:0] part);
     if (!slot_held(la)) tb_error($sformatf("%s: fill of 0x%011h without a slot", name, la));
     cdata[la] = f.data;
     cpois[la] = f.poison;
+    cpart[la] = part;
     ever_held[la] = 1'b1;
     set_state(la, g, "at CompData");
   endfunction

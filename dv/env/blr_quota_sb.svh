@@ -3,64 +3,179 @@
 // =============================================================================
 
 // =============================================================================
-// Tag and SF row shadows, written by blr_tag_shadow
+// SECDED decode of the testbench
 // =============================================================================
-tag_row_t          shadow_tag[4][BANKS][ROWS];
-sf_row_t           shadow_sf[4][BANKS][ROWS];
-logic [LINE_CW-1:0] shadow_data[4][BANKS][WAY_GROUPS][ROWS*4];
-int unsigned       shadow_regs[4][BANKS][2+WAY_GROUPS];
-int unsigned       shadow_bad_regs;
+// Data column i of a CHECK_W-bit code is the i-th value of weight 3 in
+// increasing order, then of weight 5, and so on (Bolster-LLC Common Block
+// Library, section 7.1). Written from that text, not from the RTL decoder.
+typedef enum int {
+  ECC_CLEAN,
+  ECC_CORRECTED,
+  ECC_POISON,
+  ECC_UNCORRECTABLE
+} ecc_status_e;
 
-// Kind 0 is the tag bank, 1 the SF bank, 2 + g data way group g
-function automatic void shadow_register(int kind, int slice, int bank, string path);
-  if ($test$plusargs("shadow_paths")) $display("shadow kind %0d bank %0d: %s", kind, bank, path);
-  if (slice < 0 || slice > 3 || bank < 0 || bank >= BANKS || kind < 0 || kind >= 2 + WAY_GROUPS) begin
-    shadow_bad_regs++;
-    return;
-  end
-  shadow_regs[slice][bank][kind]++;
+logic [7:0] ecc_columns[int unsigned][$];
+
+function automatic void ecc_column_table(int unsigned check_w);
+  if (ecc_columns.exists(check_w)) return;
+  ecc_columns[check_w] = {};
+  for (int weight = 3; weight <= int'(check_w); weight += 2)
+    for (int unsigned v = 0; v < (1 << check_w); v++)
+      if ($countones(v) == weight) ecc_columns[check_w].push_back(8'(v));
 endfunction
 
-function automatic void data_shadow_write(int slice, int bank, int group, int row, logic [LINE_CW-1:0] value);
-  if (bank >= 0 && bank < BANKS && group < WAY_GROUPS && row < ROWS * 4)
-    shadow_data[slice][bank][group][row] = value;
+// Corrects data in place. A granule read as syndrome 8'h7f is poisoned.
+function automatic ecc_status_e ecc_decode(inout logic [63:0] data, input logic [7:0] check,
+                                           input int unsigned data_w, input int unsigned check_w,
+                                           input bit granule = 0);
+  logic [7:0] syndrome = check;
+  ecc_column_table(check_w);
+  for (int i = 0; i < int'(data_w); i++) if (data[i]) syndrome ^= ecc_columns[check_w][i];
+  syndrome &= 8'((1 << check_w) - 1);
+  if (syndrome == '0) return ECC_CLEAN;
+  if (granule && syndrome == 8'h7f) return ECC_POISON;
+  if ($countones(syndrome) == 1) return ECC_CORRECTED;
+  for (int i = 0; i < int'(data_w); i++)
+    if (ecc_columns[check_w][i] == syndrome) begin
+      data[i] = ~data[i];
+      return ECC_CORRECTED;
+    end
+  return ECC_UNCORRECTABLE;
 endfunction
 
-function automatic void tag_shadow_write(int slice, int bank, int row, tag_row_t value);
-  if (bank >= 0 && bank < BANKS && row < ROWS) shadow_tag[slice][bank][row] = value;
-endfunction
+// =============================================================================
+// Tag, SF and data rows read through the RAM models' backdoor
+// =============================================================================
+// The rows are copied by arrays_read and decoded by the accessors below, so a
+// bit flipped into a RAM model is seen and corrected as the slice would.
+tag_row_t           array_tag[4][BANKS][ROWS];
+sf_row_t            array_sf[4][BANKS][ROWS];
+logic [LINE_CW-1:0] array_data[4][BANKS][WAY_GROUPS][ROWS*4];
+longint             array_reads;
+longint             array_corrected;
+longint             array_uncorrectable;
 
-function automatic void sf_shadow_write(int slice, int bank, int row, sf_row_t value);
-  if (bank >= 0 && bank < BANKS && row < ROWS) shadow_sf[slice][bank][row] = value;
-endfunction
-
-// Exactly one tag and one SF wrapper per bank of every slice
-function automatic bit shadow_complete();
-  if (shadow_bad_regs != 0) return 0;
-  for (int s = 0; s < 4; s++)
-    for (int b = 0; b < BANKS; b++)
-      for (int k = 0; k < 2 + WAY_GROUPS; k++) if (shadow_regs[s][b][k] != 1) return 0;
+// Every tag, SF and data RAM of every slice known to the power probe
+function automatic bit arrays_found(int unsigned slices);
+  for (int s = 0; s < int'(slices); s++)
+    for (int b = 0; b < BANKS; b++) begin
+      if (ram_find(s, RAM_TAG, b) < 0 || ram_find(s, RAM_SF, b) < 0) return 0;
+      for (int g = 0; g < WAY_GROUPS; g++) if (ram_find(s, RAM_DATA, b, g) < 0) return 0;
+    end
   return 1;
 endfunction
 
-// Data of way w: group w / 4, row 4 * (set >> 2) + w % 4, granule k in the
-// low 64 bits of codeword [72k +: 72]
-function automatic logic [LINE_W-1:0] llc_data_at(int unsigned s, set_t set, int unsigned way);
-  logic [LINE_CW-1:0] row = shadow_data[s][set[BANK_W-1:0]][way / 4][4 * (set >> BANK_W) + way % 4];
+// Copy the rows of one set (set >= 0) or of every set of a slice. The probe
+// serves every queued read at its next clock edge.
+task automatic arrays_read(blr_env env, int unsigned slice, int set = -1);
+  int unsigned ids[$];
+  int unsigned rows[$];
+  longint      t0 = tb_cycle;
+  for (int b = 0; b < BANKS; b++) begin
+    int tag_id = ram_find(slice, RAM_TAG, b);
+    int sf_id  = ram_find(slice, RAM_SF, b);
+    if (set >= 0 && set % BANKS != b) continue;
+    if (tag_id < 0 || sf_id < 0) begin
+      tb_error($sformatf("slice %0d bank %0d: tag or SF RAM not found for the backdoor", slice, b));
+      return;
+    end
+    for (int r = 0; r < ROWS; r++) begin
+      if (set >= 0 && r != set / BANKS) continue;
+      ids.push_back(tag_id);
+      rows.push_back(r);
+      ids.push_back(sf_id);
+      rows.push_back(r);
+    end
+    for (int g = 0; g < WAY_GROUPS; g++) begin
+      int data_id = ram_find(slice, RAM_DATA, b, g);
+      if (data_id < 0) begin
+        tb_error($sformatf("slice %0d bank %0d group %0d: data RAM not found for the backdoor", slice, b, g));
+        return;
+      end
+      for (int r = 0; r < ROWS * 4; r++) begin
+        if (set >= 0 && r / 4 != set / BANKS) continue;
+        ids.push_back(data_id);
+        rows.push_back(r);
+      end
+    end
+  end
+  foreach (ids[i]) begin
+    ram_read_cycle[ids[i]].delete(rows[i]);
+    ram_read(ids[i], rows[i]);
+  end
+
+  // Served rows are copied back
+  foreach (ids[i]) begin
+    while (!ram_read_cycle[ids[i]].exists(rows[i])) begin
+      env.cycles(1);
+      if (tb_cycle - t0 > 20) begin
+        tb_error($sformatf("backdoor read of %s row %0d not served", ram_path[ids[i]], rows[i]));
+        return;
+      end
+    end
+  end
+  foreach (ids[i]) begin
+    int unsigned id = ids[i];
+    int          index[$];
+    int          n;
+    ram_path_indices(id, index);
+    n = index.size();
+    case (ram_kind[id])
+      RAM_TAG:  array_tag[slice][index[n-1]][rows[i]] = TAG_ROW_W'(ram_read_value[id][rows[i]]);
+      RAM_SF:   array_sf[slice][index[n-1]][rows[i]] = SF_ROW_W'(ram_read_value[id][rows[i]]);
+      RAM_DATA: array_data[slice][index[n-2]][index[n-1]][rows[i]] = LINE_CW'(ram_read_value[id][rows[i]]);
+      default: ;
+    endcase
+    array_reads++;
+  end
+endtask
+
+// Granule k sits in the low 64 bits of codeword [72k +: 72]. Way w is group
+// w / 4, row 4 * (set >> 2) + w % 4.
+function automatic logic [LINE_W-1:0] llc_data_at(int unsigned s, set_t set, int unsigned way,
+                                                  output logic [GRANULES-1:0] poison);
+  logic [LINE_CW-1:0] row = array_data[s][set[BANK_W-1:0]][way / 4][4 * (set >> BANK_W) + way % 4];
   logic [LINE_W-1:0]  data;
-  for (int k = 0; k < GRANULES; k++) data[64*k+:64] = row[GRAN_CW*k+:64];
+  poison = '0;
+  for (int k = 0; k < GRANULES; k++) begin
+    logic [63:0] d = row[GRAN_CW*k+:64];
+    ecc_status_e st = ecc_decode(d, row[GRAN_CW*k+64+:8], 64, 8, 1);
+    if (st == ECC_CORRECTED) array_corrected++;
+    if (st == ECC_UNCORRECTABLE) array_uncorrectable++;
+    poison[k] = st inside {ECC_POISON, ECC_UNCORRECTABLE};
+    data[64*k+:64] = d;
+  end
   return data;
 endfunction
 
-// Way w of a row holds its codeword at [w*CW +: CW], data bits at the bottom
+// Way w of a row holds its codeword at [w*CW +: CW], check bits above the
+// entry. An entry that does not decode is taken as invalid, as the slice
+// takes it.
 function automatic tag_entry_t tag_entry_at(int unsigned s, set_t set, int unsigned way);
-  tag_cw_t cw = shadow_tag[s][set[BANK_W-1:0]][set >> BANK_W][way*TAG_CW+:TAG_CW];
-  return tag_entry_t'(cw[TAG_ENTRY_W-1:0]);
+  tag_cw_t     cw = array_tag[s][set[BANK_W-1:0]][set >> BANK_W][way*TAG_CW+:TAG_CW];
+  logic [63:0] d = 64'(cw[TAG_ENTRY_W-1:0]);
+  ecc_status_e st = ecc_decode(d, 8'(cw[TAG_CW-1:TAG_ENTRY_W]), TAG_ENTRY_W, TAG_ECC_W);
+  tag_entry_t  e = tag_entry_t'(d[TAG_ENTRY_W-1:0]);
+  if (st == ECC_CORRECTED) array_corrected++;
+  if (st == ECC_UNCORRECTABLE) begin
+    array_uncorrectable++;
+    e.valid = 1'b0;
+  end
+  return e;
 endfunction
 
 function automatic sf_entry_t sf_entry_at(int unsigned s, set_t set, int unsigned way);
-  sf_cw_t cw = shadow_sf[s][set[BANK_W-1:0]][set >> BANK_W][way*SF_CW+:SF_CW];
-  return sf_entry_t'(cw[SF_ENTRY_W-1:0]);
+  sf_cw_t      cw = array_sf[s][set[BANK_W-1:0]][set >> BANK_W][way*SF_CW+:SF_CW];
+  logic [63:0] d = 64'(cw[SF_ENTRY_W-1:0]);
+  ecc_status_e st = ecc_decode(d, 8'(cw[SF_CW-1:SF_ENTRY_W]), SF_ENTRY_W, SF_ECC_W);
+  sf_entry_t   e = sf_entry_t'(d[SF_ENTRY_W-1:0]);
+  if (st == ECC_CORRECTED) array_corrected++;
+  if (st == ECC_UNCORRECTABLE) begin
+    array_uncorrectable++;
+    e.valid = 1'b0;
+  end
+  return e;
 endfunction
 
 // LLC way holding la in slice s, or -1
@@ -163,10 +278,11 @@ class blr_quota_sb;
   // Check at a quiescent point
   // ===========================================================================
   task check(string when);
-    if (!shadow_complete()) begin
-      tb_error($sformatf("quota check %s: the tag, SF and data wrappers of every bank were not found for the backdoor", when));
+    if (!arrays_found(cfg.slices)) begin
+      tb_error($sformatf("quota check %s: the tag, SF and data RAMs of every bank were not found for the backdoor", when));
       return;
     end
+    for (int s = 0; s < cfg.slices; s++) arrays_read(env, s);
     checks++;
     for (int s = 0; s < cfg.slices; s++) begin
       logic [31:0]     d;

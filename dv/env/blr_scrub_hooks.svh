@@ -55,7 +55,7 @@ function automatic int ram_find(int unsigned slice, int unsigned kind, int unsig
 endfunction
 
 // =============================================================================
-// Data-array reads, from blr_tag_shadow at the wrapper ports
+// Data-array reads, from blr_read_log at the wrapper ports
 // =============================================================================
 typedef struct {
   int unsigned slice;

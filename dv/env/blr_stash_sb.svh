@@ -207,10 +207,11 @@ class blr_stash_sb;
   // Check at a quiescent point
   // ===========================================================================
   task check(string when);
-    if (!shadow_complete()) begin
-      tb_error($sformatf("stash check %s: the tag, SF and data wrappers of every bank were not found for the backdoor", when));
+    if (!arrays_found(cfg.slices)) begin
+      tb_error($sformatf("stash check %s: the tag, SF and data RAMs of every bank were not found for the backdoor", when));
       return;
     end
+    for (int s = 0; s < cfg.slices; s++) arrays_read(env, s);
     foreach (by_home[k])
         tb_error($sformatf("stash check %s: StashWrite of 0x%011h to node %0d not finished (Comp %0b, SnpStash %0d, pull %0d, data %0d)",
                            when, by_home[k].la, by_home[k].target, by_home[k].comp, by_home[k].snp_count,
@@ -231,12 +232,17 @@ class blr_stash_sb;
         blr_scoreboard::gold_t g = env.sb.get(r.la);
         int                    w = llc_way_of(r.slice, r.la);
         if (w >= 0) begin
-          logic [LINE_W-1:0] d = llc_data_at(r.slice, set_of(r.la), w);
+          logic [GRANULES-1:0] poison;
+          logic [LINE_W-1:0]   d = llc_data_at(r.slice, set_of(r.la), w, poison);
           in_llc++;
-          for (int k = 0; k < GRANULES; k++)
+          for (int k = 0; k < GRANULES; k++) begin
             if (!g.unknown && !g.maybe_poison[k] && d[64*k+:64] !== g.data[64*k+:64])
               tb_error($sformatf("stash check %s: LLC copy of 0x%011h after the StashWrite, granule %0d is %016h, latest value %016h",
                                  when, r.la, k, d[64*k+:64], g.data[64*k+:64]));
+            if (!g.unknown && poison[k] && !g.maybe_poison[k])
+              tb_error($sformatf("stash check %s: LLC copy of 0x%011h after the StashWrite, granule %0d poisoned, which no write made",
+                                 when, r.la, k));
+          end
         end else if (!g.unknown && env.mem[r.slice].peek(r.la) === g.data) in_memory++;
         else if (!g.unknown)
           tb_error($sformatf("stash check %s: declined StashWrite of 0x%011h is neither in the LLC nor in memory",

@@ -126,16 +126,15 @@ module blr_tb_top;
     .write_count  (write_count)
   );
 
-  bind blr_ram_sp blr_tag_shadow #(
+  bind blr_ram_sp blr_read_log #(
     .WIDTH  (WIDTH),
     .DEPTH  (DEPTH),
     .ADDR_W (ADDR_W)
-  ) u_tb_shadow (
-    .clk_i   (clk_i),
-    .req_i   (req_i),
-    .we_i    (we_i),
-    .addr_i  (addr_i),
-    .wdata_i (wdata_i)
+  ) u_tb_read_log (
+    .clk_i  (clk_i),
+    .req_i  (req_i),
+    .we_i   (we_i),
+    .addr_i (addr_i)
   );
 
   bind blr_ram_sp blr_ram_power_probe #(

@@ -5,15 +5,15 @@
 // =============================================================================
 // Bandwidth and occupancy monitors
 // =============================================================================
-// Reads, no-allocate writes and dirty victims of known partitions on slice 0.
-// Each monitor is checked against the stimulus, and the sums of the
-// bandwidth monitors against the memory model's own transfer counts. The
-// WriteBacks of the cluster agents carry no chosen PartID, so only writes
-// that hit their line are used.
+// Reads, no-allocate writes, WriteBacks that miss and dirty victims of known
+// partitions on slice 0. Each monitor is checked against the stimulus, and
+// the sums of the bandwidth monitors against the memory model's own transfer
+// counts. A WriteBack carries the PartID of the request that filled the line.
 class blr_test_part_bw extends blr_test;
   localparam int unsigned LinesPerCluster = 4;
   localparam int unsigned NoAllocLines = 3;
   localparam int unsigned VictimLines = 4;
+  localparam int unsigned WriteBackLines = 3;
 
   int unsigned exp_rd[PARTS];
   int unsigned exp_wr[PARTS];
@@ -68,8 +68,22 @@ class blr_test_part_bw extends blr_test;
     foreach (q[i]) io_write(q[i], '1);
     exp_wr[1] += NoAllocLines;
     settle();
-    env.apb[0].write(12'h004, 32'h3);
     check_monitors("no-allocate writes");
+
+    // Stores of clusters 2 and 3 with allocation off, then their WriteBacks,
+    // which miss and go to memory in the cluster's own partition
+    for (int c = 2; c < 4; c++) begin
+      lines_in_set(0, set_t'(420 + c), WriteBackLines, q);
+      foreach (q[i]) begin
+        store(c, q[i]);
+        evict(c, q[i]);
+      end
+      exp_rd[c] += WriteBackLines;
+      exp_wr[c] += WriteBackLines;
+    end
+    settle();
+    env.apb[0].write(12'h004, 32'h3);
+    check_monitors("WriteBacks that miss");
 
     // Dirty lines of partition 0 in ways 0 to 3, then replaced by partition 1.
     // Every old line has RRPV 0 after its write-back hit and every new line

@@ -4,9 +4,6 @@
 
 class blr_test_part extends blr_test_random;
 
-  blr_quota_sb qsb;
-  blr_stash_sb ssb;
-
   // No memory errors: a poisoned or lost line would hide the data checks
   virtual function void configure(blr_tb_cfg cfg);
     super.configure(cfg);
@@ -16,11 +13,7 @@ class blr_test_part extends blr_test_random;
 
   task start_part();
     start();
-    qsb = new(env);
-    ssb = new(env);
-    fork
-      ssb.run();
-    join_none
+    start_scoreboards();
   endtask
 
   // Traffic stopped, links and memories quiet, then both scoreboards
@@ -40,9 +33,16 @@ class blr_test_part extends blr_test_random;
     $display("COVER quota_lines_counted      %0d", qsb.lines_seen);
   endtask
 
+  // LLC way of la as last read by settle
   function int way_of(int unsigned s, line_addr_t la);
     return llc_way_of(s, la);
   endfunction
+
+  // Quiet, then the arrays of every slice read through the backdoor
+  task settle();
+    env.wait_quiet();
+    for (int s = 0; s < cfg.slices; s++) arrays_read(env, s);
+  endtask
 
   task wait_mem_read(int unsigned s, line_addr_t la, int unsigned limit = 5000);
     longint t0 = tb_cycle;
@@ -158,7 +158,7 @@ class blr_test_part_mask_shrink extends blr_test_part;
     check(mem_read_pending(s, q[0]), "the fill was no longer in flight when the mask shrank");
     wait_line(p, q[0]);
     cfg.rd_lat = 40;
-    env.wait_quiet();
+    settle();
     check(way_of(s, q[0]) == 0, $sformatf("fill in flight ended in way %0d, not its reserved way 0", way_of(s, q[0])));
     qsb.check("after the fill");
 
@@ -166,7 +166,7 @@ class blr_test_part_mask_shrink extends blr_test_part;
     env.cl[p].evict_line(q[0]);
     reads0 = env.mem[s].reads;
     load(3, q[0]);
-    env.wait_quiet();
+    settle();
     check(env.mem[s].reads == reads0, "a line outside its partition's new mask missed");
     if (way_of(s, q[0]) >= 0) begin
       e = tag_entry_at(s, set_of(q[0]), way_of(s, q[0]));
@@ -175,13 +175,13 @@ class blr_test_part_mask_shrink extends blr_test_part;
 
     // The next miss of the partition takes way 1
     load(p, q[1]);
-    env.wait_quiet();
+    settle();
     check(way_of(s, q[1]) == 1, $sformatf("miss under mask FFFE allocated way %0d, expected 1", way_of(s, q[1])));
 
     // Empty mask: served without allocation
     qsb.set_mask(s, p, 16'h0000);
     load(p, q[2]);
-    env.wait_quiet();
+    settle();
     check(way_of(s, q[2]) < 0, "miss with an empty mask allocated");
     qsb.check("after the empty mask");
     end_checks();
@@ -209,13 +209,13 @@ class blr_test_part_quota_full_set extends blr_test_part;
     qsb.set_quota(s, a, 2);
     load(a, line_of(s, 500));
     load(a, line_of(s, 501));
-    env.wait_quiet();
+    settle();
     check(way_of(s, line_of(s, 500)) >= 0 && way_of(s, line_of(s, 501)) >= 0,
           "partition below its quota did not allocate");
 
     // Partition b owns the whole set
     for (int i = 0; i < WAYS; i++) load(b, q[i]);
-    env.wait_quiet();
+    settle();
     for (int w = 0; w < WAYS; w++) begin
       prior[w] = tag_entry_at(s, set_t'(30), w);
       check(prior[w].valid && prior[w].part == b, $sformatf("way %0d of the full set is not partition %0d's", w, b));
@@ -225,7 +225,7 @@ class blr_test_part_quota_full_set extends blr_test_part;
     // Partition a at quota, none of its lines in the set: no allocation
     reads0 = env.mem[s].reads;
     load(a, q[WAYS]);
-    env.wait_quiet();
+    settle();
     check(way_of(s, q[WAYS]) < 0, "partition at its quota allocated in a set with none of its lines");
     for (int w = 0; w < WAYS; w++) begin
       tag_entry_t e = tag_entry_at(s, set_t'(30), w);
@@ -246,7 +246,7 @@ class blr_test_part_quota_full_set extends blr_test_part;
     end
     env.cl[a].evict_line(q[WAYS]);
     load(a, q[WAYS]);
-    env.wait_quiet();
+    settle();
     check(env.mem[s].reads == reads0 + 2, "the line of a partition at its quota was not read from memory twice");
     qsb.check("after the refused allocation");
 
@@ -254,11 +254,11 @@ class blr_test_part_quota_full_set extends blr_test_part;
     qsb.set_quota(s, a, 3);
     env.cl[a].evict_line(q[WAYS]);
     load(a, q[WAYS]);
-    env.wait_quiet();
+    settle();
     own_way = way_of(s, q[WAYS]);
     check(own_way >= 0, "partition below its quota did not replace a line of the full set");
     load(a, q[WAYS + 1]);
-    env.wait_quiet();
+    settle();
     check(own_way >= 0 && way_of(s, q[WAYS + 1]) == own_way,
           $sformatf("partition at its quota put its line in way %0d, its own line was in way %0d",
                     way_of(s, q[WAYS + 1]), own_way));

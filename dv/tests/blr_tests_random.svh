@@ -9,6 +9,9 @@ class blr_test_random extends blr_test;
   line_addr_t  hot[$];
   line_addr_t  storm[$];
   int unsigned storm_slice;
+  blr_quota_sb qsb;
+  blr_stash_sb ssb;
+  longint      resets_at_start;
 
   virtual function void configure(blr_tb_cfg cfg);
     cfg.c_sets    = 4;
@@ -97,10 +100,71 @@ class blr_test_random extends blr_test;
              real'(perf_cnt[storm_slice][PC_ZERO_REQ]) / n, perf_cnt[storm_slice][PC_RETRY]);
   endfunction
 
+  // ===========================================================================
+  // Partition and stash scoreboards
+  // ===========================================================================
+  task start_scoreboards();
+    if (qsb != null) return;
+    resets_at_start = env.reset_count;
+    qsb = new(env);
+    ssb = new(env);
+    fork
+      ssb.run();
+    join_none
+  endtask
+
+  // Every valid line carries a PartID that a request for it carried, or the
+  // stash partition after a StashWrite, and each slice's monitors add up to
+  // the transfers its memory saw. A domain reset clears the monitors and not
+  // the memory's counts, so the sums are compared only without one.
+  task partition_checks(string when);
+    qsb.check(when);
+    ssb.check(when);
+    ssb.report();
+    for (int s = 0; s < cfg.slices; s++) begin
+      logic [31:0] d;
+      logic [31:0] stash_part;
+      longint      rd_sum = 0;
+      longint      wr_sum = 0;
+      int unsigned lines = 0;
+      env.apb[s].read(12'h00C, stash_part);
+      for (int set = 0; set < SETS; set++)
+        for (int w = 0; w < WAYS; w++) begin
+          tag_entry_t e = tag_entry_at(s, set_t'(set), w);
+          line_addr_t la;
+          bit         legal;
+          if (e.valid !== 1'b1) continue;
+          la    = addr_of(e.tag, set_t'(set));
+          legal = (env.sb.parts_used.exists(la) && env.sb.parts_used[la][e.part])
+                  || (env.sb.stashed.exists(la) && e.part == stash_part[PART_W-1:0]);
+          lines++;
+          if (!legal)
+            tb_error($sformatf("partition check %s: slice %0d line 0x%011h in partition %0d, which no request for it named",
+                               when, s, la, e.part));
+        end
+      for (int p = 0; p < PARTS; p++) begin
+        env.apb[s].read(12'h200 + 12'(4 * p), d);
+        rd_sum += d;
+        env.apb[s].read(12'h280 + 12'(4 * p), d);
+        wr_sum += d;
+      end
+      $display("RESULT partition_monitors_slice%0d lines %0d bw_rd %0d reads %0d bw_wr %0d writes %0d", s, lines,
+               rd_sum, env.mem[s].reads, wr_sum, env.mem[s].writes);
+      if (env.reset_count != resets_at_start) begin
+        $display("partition check %s: slice %0d monitor sums not compared, the domain was reset", when, s);
+        continue;
+      end
+      if (rd_sum != env.mem[s].reads || wr_sum != env.mem[s].writes)
+        tb_error($sformatf("partition check %s: slice %0d PART_BW_RD sums to %0d for %0d reads, PART_BW_WR to %0d for %0d writes",
+                           when, s, rd_sum, env.mem[s].reads, wr_sum, env.mem[s].writes));
+    end
+  endtask
+
   virtual task body();
     longint share;
     start();
     make_pool();
+    start_scoreboards();
     share = cfg.ops / (resets + 1);
     for (int r = 0; r <= resets; r++) begin
       traffic(share / 2);
@@ -112,6 +176,7 @@ class blr_test_random extends blr_test;
       end
     end
     env.final_check();
+    partition_checks("at the end");
     env.check_counts();
   endtask
 

@@ -138,13 +138,15 @@ class blr_scrub_kit;
   // Array layout and backdoor
   // ===========================================================================
   // The replacement rule fills an empty set from way 0 upwards, and the tag
-  // shadow must agree before a row is chosen from it
-  function void expect_way(int unsigned s, line_addr_t la, int way, string when);
-    int w = llc_way_of(s, la);
+  // array must agree before a row is chosen from it
+  task automatic expect_way(int unsigned s, line_addr_t la, int way, string when);
+    int w;
+    arrays_read(env, s, set_of(la));
+    w = llc_way_of(s, la);
     if (w != way)
-      tb_error($sformatf("slice %0d %s: 0x%011h is in LLC way %0d by the tag shadow, the replacement rule gives %0d",
+      tb_error($sformatf("slice %0d %s: 0x%011h is in LLC way %0d by the tag array, the replacement rule gives %0d",
                          s, when, la, w, way));
-  endfunction
+  endtask
 
   function int data_ram(int unsigned s, set_t set, int unsigned way);
     return ram_find(s, RAM_DATA, set % BANKS, way / 4);
@@ -210,7 +212,7 @@ class blr_scrub_kit;
     end
   endtask
 
-  // Valid LLC lines of a slice, from the tag shadow
+  // Valid LLC lines of a slice, from the tag array as last read
   function int unsigned valid_lines(int unsigned s);
     int unsigned n = 0;
     for (int set = 0; set < SETS; set++)
@@ -400,7 +402,7 @@ class blr_test_scrub_tag_sf extends blr_test_scrub_base;
     expect_state(holder, a, ST_E, "only holder");
     kit.expect_way(s, a, 0, "first line of an empty set");
     if (sf_way_of(s, a) != 0)
-      tb_error($sformatf("slice %0d: SF entry of 0x%011h in way %0d by the shadow, expected 0", s, a, sf_way_of(s, a)));
+      tb_error($sformatf("slice %0d: SF entry of 0x%011h in way %0d by the SF array, expected 0", s, a, sf_way_of(s, a)));
     id = sf ? kit.sf_ram(s, set) : kit.tag_ram(s, set);
     kit.backdoor(id, row, clean);
     clear_logs(s);
@@ -577,6 +579,7 @@ class blr_test_scrub_random extends blr_test_random;
       int          w;
       env.cycles(urand(50, 150));
       if (!injecting) break;
+      arrays_read(env, s, set);
       w = llc_way_of(s, la);
       if (w >= 0) begin
         int unsigned key = key_of(s, set, w);
@@ -601,6 +604,7 @@ class blr_test_scrub_random extends blr_test_random;
     int unsigned checked = 0;
     start();
     make_pool();
+    start_scoreboards();
     kit = new(env);
     for (int s = 0; s < cfg.slices; s++)
       if (kit.data_ram(s, set_t'(0), 0) < 0) tb_error($sformatf("slice %0d: no data RAM found, so no error can be injected", s));
@@ -621,26 +625,31 @@ class blr_test_scrub_random extends blr_test_random;
 
     // Every flipped row that still holds a valid line is repaired within a walk
     for (int s = 0; s < cfg.slices; s++) begin
-      longint b = kit.walk_bound(s, kit.valid_lines(s));
+      longint b;
+      arrays_read(env, s);
+      b = kit.walk_bound(s, kit.valid_lines(s));
       if (b > wait_cycles) wait_cycles = b;
     end
     env.cycles(wait_cycles);
+    for (int s = 0; s < cfg.slices; s++) arrays_read(env, s);
+
+    // A repaired row decodes with no single-bit error left in any granule
     foreach (flipped[key]) begin
-      int unsigned s   = key >> 16;
-      set_t        set = set_t'(key >> 4);
-      int unsigned w   = key % 16;
-      int          id  = kit.data_ram(s, set, w);
-      int unsigned row = kit.data_row(set, w);
-      ram_row_t    now;
-      logic [LINE_CW-1:0] written;
+      int unsigned        s   = key >> 16;
+      set_t               set = set_t'(key >> 4);
+      int unsigned        w   = key % 16;
+      logic [LINE_CW-1:0] row = array_data[s][set % BANKS][w / 4][kit.data_row(set, w)];
+      int unsigned        left = 0;
       if (tag_entry_at(s, set, w).valid !== 1'b1) continue;
       checked++;
-      kit.backdoor(id, row, now);
-      written = shadow_data[s][set % BANKS][w / 4][row];
-      if (LINE_CW'(now) !== written) begin
+      for (int g = 0; g < GRANULES; g++) begin
+        logic [63:0] d = row[GRAN_CW*g+:64];
+        if (ecc_decode(d, row[GRAN_CW*g+64+:8], 64, 8, 1) == ECC_CORRECTED) left++;
+      end
+      if (left != 0) begin
         unrepaired++;
-        tb_error($sformatf("slice %0d set %0d way %0d: the row differs from its last write %0d cycles after traffic stopped",
-                           s, set, w, wait_cycles));
+        tb_error($sformatf("slice %0d set %0d way %0d: %0d granules still hold a single-bit error %0d cycles after traffic stopped",
+                           s, set, w, left, wait_cycles));
       end
     end
     for (int s = 0; s < cfg.slices; s++) begin
@@ -657,6 +666,7 @@ class blr_test_scrub_random extends blr_test_random;
     check(ce != 0, "no corrected error was logged");
     check(checked != 0, "no flipped row still held a valid line at the end");
     env.final_check();
+    partition_checks("at the end");
     env.check_counts();
   endtask
 
@@ -709,7 +719,9 @@ class blr_test_scrub_gated extends blr_test_random;
 
     // Only the scrub reads the data array from here on
     for (int s = 0; s < cfg.slices; s++) begin
-      longint b = kit.walk_bound(s, kit.valid_lines(s));
+      longint b;
+      arrays_read(env, s);
+      b = kit.walk_bound(s, kit.valid_lines(s));
       if (b > quiet) quiet = b;
     end
     for (int i = 0; i < ram_count; i++) quiet0[i] = ram_access[i];
