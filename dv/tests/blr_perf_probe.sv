@@ -50,6 +50,19 @@ module blr_perf_probe
   end
 
   // ===========================================================================
+  // Held trackers
+  // ===========================================================================
+  // A tracker held for a resend must stay free until the resend takes it
+  always @(posedge clk_i)
+    if (slice >= 0 && rst_ni === 1'b1 && blr_test_pkg::held_check_on) begin
+      blr_test_pkg::held_checked[slice]++;
+      if (held_cnt_i > free_cnt_i) begin
+        if (blr_test_pkg::held_over[slice] == 0) blr_test_pkg::held_first_over[slice] = blr_tb_pkg::tb_cycle;
+        blr_test_pkg::held_over[slice]++;
+      end
+    end
+
+  // ===========================================================================
   // Counters
   // ===========================================================================
   always @(posedge clk_i) begin

@@ -17,6 +17,7 @@ package blr_test_pkg;
   `include "blr_tests_power.svh"
   `include "blr_tests_maint.svh"
   `include "blr_tests_scrub.svh"
+  `include "blr_tests_power_maint.svh"
 
   // ===========================================================================
   // Test selection by name
@@ -82,6 +83,11 @@ package blr_test_pkg;
       "scrub_walk":      begin blr_test_scrub_walk      t = new(); return t; end
       "scrub_random":    begin blr_test_scrub_random    t = new(); return t; end
       "scrub_gated":     begin blr_test_scrub_gated     t = new(); return t; end
+      "pwr_maint_off_flush":   begin blr_test_pwr_maint_off_flush   t = new(); return t; end
+      "pwr_ways_reduced_hits": begin blr_test_pwr_ways_reduced_hits t = new(); return t; end
+      "maint_flush_done_mem":  begin blr_test_maint_flush_done_mem  t = new(); return t; end
+      "scrub_off_pending":     begin blr_test_scrub_off_pending     t = new(); return t; end
+      "scrub_retry_storm":     begin blr_test_scrub_retry_storm     t = new(); return t; end
       default:          return null;
     endcase
   endfunction

@@ -39,6 +39,13 @@ localparam int PC_KINDS       = 30;
 
 bit     perf_on = 1'b0;
 longint perf_cnt[4][PC_KINDS];
+
+// Cycles in which more trackers were held for resends than were free, and
+// the cycles checked, counted while held_check_on is set
+bit     held_check_on = 1'b0;
+longint held_over[4];
+longint held_checked[4];
+longint held_first_over[4] = '{-1, -1, -1, -1};
 longint perf_replay[4][8];
 longint perf_bank_q[4][BANKS];
 longint perf_state[4][16];
