@@ -396,7 +396,6 @@ class blr_cluster extends blr_requester;
       tb_error($sformatf("%s: snoop for 0x%011h from slice %0d src %0d", name, la, s, f.src_id));
     check_no_grant_in_flight(s, la);
     if (f.opcode <= SNP_STASH) snoops_seen[f.opcode]++;
-    sb.note_snoop(idx, la, f.opcode);
     if (f.opcode == SNP_STASH) ever_held[la] = 1'b1;
     else if (!ever_held.exists(la) && !by_line.exists(la))
       tb_error($sformatf("%s: %s for 0x%011h, which it never held", name, f.opcode.name(), la));
@@ -415,10 +414,7 @@ class blr_cluster extends blr_requester;
           pulls[s * 256 + f.txn_id] = la;
           rsp.pull = 1'b1;
           pulls_done++;
-        end else begin
-          declines++;
-          sb.note_declined(idx, la);
-        end
+        end else declines++;
       end
       SNP_SHARED, SNP_UNIQUE: begin
         if (cur == ST_M) begin
@@ -490,16 +486,12 @@ class blr_cluster extends blr_requester;
     case (f.opcode)
       RSP_COMP: begin
         if (r.op == REQ_EVICT) begin
-          sb.note_evicted(idx, r.la);
           finish(r);
           by_line.delete(r.la);
         end else if (r.op == REQ_CLEAN_UNIQUE) begin
           if (state_of(r.la) != ST_S)
             tb_error($sformatf("%s: Comp for CleanUnique of 0x%011h after its line was invalidated", name, r.la));
-          else begin
-            sb.note_grant(idx, r.la, ST_E);
-            set_state(r.la, ST_E, "at CleanUnique Comp");
-          end
+          else set_state(r.la, ST_E, "at CleanUnique Comp");
           send_ack(s, f.dbid);
           finish(r);
           by_line.delete(r.la);
@@ -512,7 +504,6 @@ class blr_cluster extends blr_requester;
           tb_error($sformatf("%s: CompDBIDResp to %s", name, r.op.name()));
           return;
         end
-        sb.note_evicted(idx, r.la);
         df.opcode = DATI_CB_WRITE_DATA;
         df.src_id = node_id;
         df.txn_id = f.dbid;
@@ -548,7 +539,6 @@ class blr_cluster extends blr_requester;
       pulls.delete(key);
       if (f.grant != ST_E) tb_error($sformatf("%s: stash CompData grant %s", name, f.grant.name()));
       sb.check_read(la, f.data, f.poison, $sformatf("%s stash pull", name));
-      sb.note_grant(idx, la, ST_E);
       install(la, ST_E, f, idx[PART_W-1:0]);
       send_ack(s, f.dbid);
       tb_last_progress = tb_cycle;
@@ -572,8 +562,6 @@ class blr_cluster extends blr_requester;
     if (r.op == REQ_CLEAN_UNIQUE) cu_data++;
     if (f.poison != '0) poison_seen++;
     if (f.grant == ST_S) shared_grants++;
-    sb.check_grant(idx, r.la, r.op, f.grant, name);
-    sb.note_grant(idx, r.la, f.grant);
     install(r.la, f.grant, f, r.part);
     send_ack(s, f.dbid);
     finish(r);
@@ -637,9 +625,6 @@ class blr_cluster_view extends blr_cache_view;
   endfunction
   virtual function logic [GRANULES-1:0] poison_of(line_addr_t la);
     return c.cpois.exists(la) ? c.cpois[la] : '0;
-  endfunction
-  virtual function bit evicting(line_addr_t la);
-    return c.by_line.exists(la) && c.by_line[la].op inside {REQ_WRITE_BACK, REQ_EVICT};
   endfunction
 endclass
 

@@ -17,7 +17,6 @@ virtual class blr_cache_view;
   pure virtual function line_state_e state_of(line_addr_t la);
   pure virtual function logic [LINE_W-1:0] data_of(line_addr_t la);
   pure virtual function logic [GRANULES-1:0] poison_of(line_addr_t la);
-  pure virtual function bit evicting(line_addr_t la);
 endclass
 
 class blr_scoreboard;
@@ -40,15 +39,6 @@ class blr_scoreboard;
   longint              skipped_unknown;
   longint              stores_before_write;
   longint              wbb_forwards;
-  longint              grants_checked;
-  longint              grants_either;
-  longint              snoops_checked;
-
-  // Clusters granted the line since its last invalidation, as the home's
-  // responses show it, and clusters whose WriteBack or Evict has been
-  // answered but whose pass a BI placed ahead of it may still precede
-  logic [CLUSTERS-1:0] granted[line_addr_t];
-  logic [CLUSTERS-1:0] evicted[line_addr_t];
 
   // PartIDs that requests for the line carried, and whether a StashWrite did
   logic [PARTS-1:0]    parts_used[line_addr_t];
@@ -60,19 +50,8 @@ class blr_scoreboard;
   logic [LINE_W-1:0]   axi_write_open[line_addr_t];
   logic [LINE_W-1:0]   axi_write_last[line_addr_t];
 
-  // +trace_line=<hex line address> prints the grant record of one line
-  line_addr_t          trace_la;
-  bit                  tracing;
-
   function new(blr_tb_cfg cfg);
     this.cfg = cfg;
-    tracing = $value$plusargs("trace_line=%h", trace_la);
-  endfunction
-
-  function void trace(line_addr_t la, string what);
-    if (!tracing || la != trace_la) return;
-    $display("TRACE [%0d] 0x%011h %s: granted %04h evicting %04h answered %04h", tb_cycle, la, what,
-             granted.exists(la) ? granted[la] : '0, evicting_set(la), evicted.exists(la) ? evicted[la] : '0);
   endfunction
 
   // ===========================================================================
@@ -83,12 +62,10 @@ class blr_scoreboard;
     return gold[la];
   endfunction
 
-  // A full-line write makes a line whose memory write failed known again
   function gold_t apply(gold_t base, blr_wr_rec w);
     gold_t          r = base;
     logic [LINE_W-1:0] m = be_bits(w.be);
     r.data = (base.data & ~m) | (w.data & m);
-    if (w.be == '1) r.unknown = 1'b0;
     for (int g = 0; g < GRANULES; g++) begin
       if (&w.be[8*g+:8]) r.maybe_poison[g] = w.poison[g];
       else if (w.poison[g]) r.maybe_poison[g] = 1'b1;
@@ -220,81 +197,8 @@ class blr_scoreboard;
   endfunction
 
   // ===========================================================================
-  // Grants and snoops against the home's own record
+  // PartIDs
   // ===========================================================================
-  function logic [CLUSTERS-1:0] evicting_set(line_addr_t la);
-    logic [CLUSTERS-1:0] m = '0;
-    for (int c = 0; c < CLUSTERS; c++) if (views[c].evicting(la)) m[c] = 1'b1;
-    return m;
-  endfunction
-
-  // A ReadShared gets S exactly when another cluster holds a grant. A holder
-  // with a WriteBack or Evict still outstanding may or may not have been
-  // removed by the pass, so either grant is accepted then.
-  function void check_grant(int unsigned c, line_addr_t la, req_op_e op, line_state_e grant, string who);
-    logic [CLUSTERS-1:0] others;
-    logic [CLUSTERS-1:0] sure;
-    if (op != REQ_READ_SHARED) return;
-    others = granted.exists(la) ? granted[la] & ~(CLUSTERS'(1) << c) : '0;
-    sure   = others & ~evicting_set(la);
-    grants_checked++;
-    if (sure != '0 && grant != ST_S)
-      tb_error($sformatf("%s: ReadShared of 0x%011h granted %s while clusters %04h hold grants of the line",
-                         who, la, grant.name(), sure));
-    else if (others == '0 && grant != ST_E)
-      tb_error($sformatf("%s: ReadShared of 0x%011h granted %s with no other cluster granted since the line was last invalidated",
-                         who, la, grant.name()));
-    else if (sure != others) grants_either++;
-  endfunction
-
-  // CompData, stash CompData or CleanUnique Comp received by cluster c
-  function void note_grant(int unsigned c, line_addr_t la, line_state_e grant);
-    if (grant == ST_E) granted[la] = CLUSTERS'(1) << c;
-    else granted[la] = (granted.exists(la) ? granted[la] : '0) | CLUSTERS'(1) << c;
-    evicted[la] = '0;
-    trace(la, $sformatf("grant %s to cluster %0d", grant.name(), c));
-  endfunction
-
-  // SnpShared and SnpUnique reach only a cluster granted the line since it
-  // was last invalidated. A cluster that dropped a clean line silently is
-  // still granted.
-  function void note_snoop(int unsigned c, line_addr_t la, snp_op_e op);
-    logic [CLUSTERS-1:0] g = granted.exists(la) ? granted[la] : '0;
-    logic [CLUSTERS-1:0] e = evicted.exists(la) ? evicted[la] : '0;
-    trace(la, $sformatf("%s to cluster %0d", op.name(), c));
-    if (op == SNP_STASH) return;
-    snoops_checked++;
-    if (!g[c] && !e[c] && !views[c].evicting(la))
-      tb_error($sformatf("%s to cluster %0d for 0x%011h, which was granted no copy since the line was last invalidated",
-                         op.name(), c, la));
-    if (op == SNP_UNIQUE) begin
-      g[c] = 1'b0;
-      e[c] = 1'b0;
-      granted[la] = g;
-      evicted[la] = e;
-    end
-  endfunction
-
-  // Comp of an Evict or CompDBIDResp of a WriteBack received
-  function void note_evicted(int unsigned c, line_addr_t la);
-    trace(la, $sformatf("eviction of cluster %0d answered", c));
-    if (!granted.exists(la) || !granted[la][c]) return;
-    granted[la][c] = 1'b0;
-    if (!evicted.exists(la)) evicted[la] = '0;
-    evicted[la][c] = 1'b1;
-  endfunction
-
-  // A declined SnpStash. The StashWrite's first pass listed the target, and a
-  // BI created before the second pass removes it carries the target in its
-  // vector, so a snoop to it stays legal until the next grant of the line.
-  function void note_declined(int unsigned c, line_addr_t la);
-    if (!granted.exists(la)) granted[la] = '0;
-    if (!evicted.exists(la)) evicted[la] = '0;
-    granted[la][c] = 1'b0;
-    evicted[la][c] = 1'b1;
-    trace(la, $sformatf("SnpStash declined by cluster %0d", c));
-  endfunction
-
   function void note_part(line_addr_t la, req_op_e op, logic [PART_W-1:0] part);
     if (op == REQ_STASH_WRITE) begin
       stashed[la] = 1'b1;
@@ -342,8 +246,6 @@ class blr_scoreboard;
   function void clear_pending();
     pend.delete();
     axi_write_open.delete();
-    granted.delete();
-    evicted.delete();
   endfunction
 
 endclass

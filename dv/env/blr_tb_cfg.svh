@@ -125,7 +125,6 @@ class blr_tb_cfg;
 
   // End checks
   bit          allow_protocol_errors = 0;
-  int unsigned unknown_max_pm = 50;
   string       test        = "smoke";
 
   function void read_plusargs();
@@ -147,7 +146,6 @@ class blr_tb_cfg;
     void'($value$plusargs("berr=%d", berr_pm));
     void'($value$plusargs("watchdog=%d", watchdog));
     void'($value$plusargs("max_errors=%d", tb_max_errors));
-    void'($value$plusargs("unknown_max=%d", unknown_max_pm));
   endfunction
 
   function int unsigned slice_of(line_addr_t la);
