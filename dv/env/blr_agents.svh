@@ -4,6 +4,19 @@
 
 longint tb_last_progress = 0;
 
+// PartIDs that requests for a line named, and whether a StashWrite wrote it
+logic [PARTS-1:0] parts_named[line_addr_t];
+bit               stash_named[line_addr_t];
+
+function automatic void note_request_part(line_addr_t la, req_op_e op, logic [PART_W-1:0] part);
+  if (op == REQ_STASH_WRITE) begin
+    stash_named[la] = 1'b1;
+    return;
+  end
+  if (!parts_named.exists(la)) parts_named[la] = '0;
+  parts_named[la][part] = 1'b1;
+endfunction
+
 class blr_req;
   int unsigned           txn;
   req_op_e               op;
@@ -95,7 +108,7 @@ virtual class blr_requester extends blr_node;
     f.allow_retry = r.allow_retry;
     f.stash_tgt   = r.stash_tgt;
     f.partial     = r.partial;
-    sb.note_part(r.la, r.op, r.part);
+    note_request_part(r.la, r.op, r.part);
     mesh.send_req(f);
   endfunction
 

@@ -40,10 +40,6 @@ class blr_scoreboard;
   longint              stores_before_write;
   longint              wbb_forwards;
 
-  // PartIDs that requests for the line carried, and whether a StashWrite did
-  logic [PARTS-1:0]    parts_used[line_addr_t];
-  bit                  stashed[line_addr_t];
-
   // AXI traffic per line, for the write-back-buffer forwarding count
   longint              axi_read_at[line_addr_t];
   longint              axi_write_done_at[line_addr_t];
@@ -194,18 +190,6 @@ class blr_scoreboard;
       if (!same(g, views[c].data_of(la), views[c].poison_of(la)))
         tb_error($sformatf("cluster %0d holds stale data for 0x%011h %s", c, la, when));
     end
-  endfunction
-
-  // ===========================================================================
-  // PartIDs
-  // ===========================================================================
-  function void note_part(line_addr_t la, req_op_e op, logic [PART_W-1:0] part);
-    if (op == REQ_STASH_WRITE) begin
-      stashed[la] = 1'b1;
-      return;
-    end
-    if (!parts_used.exists(la)) parts_used[la] = '0;
-    parts_used[la][part] = 1'b1;
   endfunction
 
   // ===========================================================================

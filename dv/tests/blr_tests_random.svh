@@ -135,8 +135,8 @@ class blr_test_random extends blr_test;
           bit         legal;
           if (e.valid !== 1'b1) continue;
           la    = addr_of(e.tag, set_t'(set));
-          legal = (env.sb.parts_used.exists(la) && env.sb.parts_used[la][e.part])
-                  || (env.sb.stashed.exists(la) && e.part == stash_part[PART_W-1:0]);
+          legal = (parts_named.exists(la) && parts_named[la][e.part])
+                  || (stash_named.exists(la) && e.part == stash_part[PART_W-1:0]);
           lines++;
           if (!legal)
             tb_error($sformatf("partition check %s: slice %0d line 0x%011h in partition %0d, which no request for it named",
