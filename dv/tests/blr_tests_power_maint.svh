@@ -113,21 +113,26 @@ endclass
 // =============================================================================
 // WAYS_REDUCED answered under saturating hits to the ways that stay
 // =============================================================================
-// Every cluster reads lines of the ways that stay in sets of data bank 0, so
-// that bank never runs out of work. Each cluster keeps at most five reads
-// outstanding, which stays below the trackers of the normal class, so no
-// request is retried and the REQ channel runs near one flit per cycle. The
+// Every cluster reads, and the I/O agent writes full lines to, the ways that
+// stay in every set, near one REQ flit per cycle, so the four banks together
+// have more reads and writes than their shared return path and access slots
+// can take and their queues do not empty on their own. Each cluster keeps at
+// most four reads outstanding, which with the I/O agent's sixteen stays
+// below the trackers of the normal class, so no request is retried. The
 // bound is the drain target, 48,000 cycles for 16,384 lines at 2,048 sets,
 // scaled by the set count, which covers a drain of fewer lines.
 class blr_test_pwr_ways_reduced_hits extends blr_test_power;
 
-  localparam int unsigned DirtySets = 32;
+  localparam int unsigned DirtySets = 64;
   localparam int unsigned Cap       = 60000;
 
   virtual function void configure(blr_tb_cfg cfg);
     cfg.c_sets      = 4;
     cfg.c_ways      = 2;
-    cfg.c_max_out   = 5;
+    cfg.c_max_out   = 4;
+    cfg.io_issue_pm = 400;
+    cfg.stash_pm    = 0;
+    cfg.partial_pm  = 0;
     cfg.lat         = 8;
     cfg.jitter      = 2;
     cfg.bp_pm       = 0;
@@ -142,6 +147,8 @@ class blr_test_pwr_ways_reduced_hits extends blr_test_power;
     bit          ok;
     line_addr_t  stay[$];
     line_addr_t  drain[$];
+    line_addr_t  reads_pool[$];
+    line_addr_t  writes_pool[$];
     line_addr_t  q[$];
     longint      t_req;
     longint      t_ans = -1;
@@ -150,25 +157,28 @@ class blr_test_pwr_ways_reduced_hits extends blr_test_power;
     int unsigned occ;
     start();
 
-    // Ways 0 to 7 of every bank-0 set hold the hot lines, and ways 8 to 15
-    // of some sets hold dirty lines for the drain
-    for (int x = 0; x < SETS; x += BANKS) begin
+    // Ways 0 to 7 of every set hold the hot lines, and ways 8 to 15 of every
+    // fourth set hold dirty lines for the drain
+    for (int x = 0; x < SETS; x++) begin
       lines_in_set(0, set_t'(x), WAYS, q);
       for (int i = 0; i < WAYS / 2; i++) stay.push_back(q[i]);
-      if (x / BANKS < DirtySets) for (int i = WAYS / 2; i < WAYS; i++) drain.push_back(q[i]);
+      if (x % 4 == 1 && x / 4 < DirtySets) for (int i = WAYS / 2; i < WAYS; i++) drain.push_back(q[i]);
     end
     io_fill(stay);
     io_fill(drain);
     part_occ(0, 1, occ);
     check(occ == stay.size() + drain.size(), $sformatf("PART_OCC[1] = %0d after the fill, expected %0d", occ,
                                                      stay.size() + drain.size()));
+    foreach (stay[i]) if (i % 8 == 5) writes_pool.push_back(stay[i]); else reads_pool.push_back(stay[i]);
     env.cycles(300);
 
-    // Saturating reads, then WAYS_REDUCED gating groups 2 and 3
+    // Saturating reads and writes, then WAYS_REDUCED gating groups 2 and 3
     for (int c = 0; c < CLUSTERS; c++) begin
-      env.cl[c].pool = stay;
+      env.cl[c].pool = reads_pool;
       env.cl[c].mode = blr_cluster::MODE_READS;
     end
+    env.io.pool   = writes_pool;
+    env.io.active = 1;
     env.cycles(1000);
     wr(0, R_PWR_CFG, 32'h0000_400C);
     dato0 = env.mesh.dato_count[0];
@@ -184,6 +194,7 @@ class blr_test_pwr_ways_reduced_hits extends blr_test_power;
 
         // Traffic stops at the cap so that the answer can still come
         for (int c = 0; c < CLUSTERS; c++) env.cl[c].mode = blr_cluster::MODE_IDLE;
+        env.io.active = 0;
       end
     join
     env.wait_quiet();
@@ -381,12 +392,41 @@ class blr_test_scrub_retry_storm extends blr_test_scrub_random;
 
   virtual function void configure(blr_tb_cfg cfg);
     super.configure(cfg);
-    cfg.ops     = 3000;
-    cfg.rerr_pm = 0;
-    cfg.berr_pm = 0;
-    interval    = 1;
-    storm_rd_lat = 1500;
+    cfg.ops          = 3000;
+    cfg.rerr_pm      = 0;
+    cfg.berr_pm      = 0;
+    cfg.evict_notice = 1;
+    interval         = 1;
+    storm_rd_lat     = 1500;
   endfunction
+
+  // One flip every 2 to 12 cycles into a granule of a line of the storm slice,
+  // under the same rules as in scrub_random, so that repairs are allocated
+  // often while credits are owed. Evict notices keep the eviction class busy,
+  // whose grants leave no tracker to spare.
+  task automatic inject();
+    while (injecting) begin
+      line_addr_t  la = hot[urand(0, hot.size() - 1)];
+      int unsigned s  = cfg.slice_of(la);
+      set_t        set = set_of(la);
+      int          w;
+      env.cycles(urand(2, 12));
+      if (!injecting) break;
+      arrays_read(env, s, set);
+      w = llc_way_of(s, la);
+      if (w >= 0) begin
+        int unsigned key = key_of(s, set, w);
+        int unsigned g   = urand(0, GRANULES - 1);
+        if (!flipped.exists(key)) flipped[key] = '0;
+        for (int k = 0; k < GRANULES && flipped[key][g]; k++) g = (g + 1) % GRANULES;
+        if (!flipped[key][g]) begin
+          kit.flip(kit.data_ram(s, set, w), kit.data_row(set, w), GRAN_CW * g + urand(0, GRAN_CW - 1));
+          flipped[key][g] = 1'b1;
+          flips++;
+        end
+      end
+    end
+  endtask
 
   // Flips go to lines of the storm slice only
   virtual task body();
