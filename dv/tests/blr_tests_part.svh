@@ -380,3 +380,72 @@ class blr_test_sf_evict_owner_wb extends blr_test_part;
   endtask
 
 endclass
+
+// =============================================================================
+// Stash decline whose clearing pass follows a BI of the same line
+// =============================================================================
+// Line Y sits in way 0 of a full SF set, every other entry hit again so that
+// Y is the SF victim. A StashWrite of Y goes to a target whose cache set for
+// Y is full, so the target declines, and a read of a seventeenth line of the
+// set is sent 16 to 72 cycles after the StashWrite, so that in some rounds
+// the pass that evicts Y's SF entry runs between the StashWrite's first pass
+// and the pass that clears the declined target.
+class blr_test_stash_clear_behind_bi extends blr_test_part;
+
+  localparam int unsigned Target = 4;
+  localparam int unsigned Reader = 5;
+  localparam int unsigned Holder = 0;
+
+  virtual function void configure(blr_tb_cfg cfg);
+    super.configure(cfg);
+    cfg.evict_pm = 0;
+  endfunction
+
+  virtual task body();
+    line_addr_t  q[$];
+    line_addr_t  fill[$];
+    int unsigned s = 0;
+    int unsigned rounds_hit = 0;
+    start_part();
+    for (int i = 0; i < 29; i++) begin
+      line_addr_t  y;
+      int unsigned d = 16 + 2 * i;
+      longint      snooped0;
+      lines_in_set(s, set_t'(60 + 2 * i), WAYS + 1, q);
+      y = q[0];
+
+      // Y first in the SF set, then fifteen more lines, each hit again
+      load(Holder, y);
+      for (int k = 1; k < WAYS; k++) load(8 + k % 8, q[k]);
+      for (int k = 1; k < WAYS; k++) load(1 + k % 3, q[k]);
+
+      // The target's cache set for Y is full, so it declines
+      fill.delete();
+      for (int n = 0; fill.size() < cfg.c_ways; n++) begin
+        line_addr_t x = line_of((s + 1) % 4, 9000 + 64 * i + n);
+        if (env.cl[Target].cset(x) == env.cl[Target].cset(y) && env.cl[Target].state_of(x) == ST_I)
+          fill.push_back(x);
+      end
+      foreach (fill[k]) load(Target, fill[k]);
+      env.wait_quiet();
+
+      snooped0 = env.cl[Target].snoops_seen[SNP_UNIQUE];
+      io_write(y, '1, Target, 0);
+      env.cycles(d);
+      load(Reader, q[WAYS], 0);
+      io_wait(y);
+      wait_line(Reader, q[WAYS]);
+      env.wait_quiet();
+      if (env.cl[Target].snoops_seen[SNP_UNIQUE] != snooped0) rounds_hit++;
+
+      // The line reads back with the stashed data, from a cluster that held nothing
+      load(6, y);
+      if (i % 4 == 3) quiet_check($sformatf("after round %0d", i));
+    end
+    $display("COVER stash_clear_behind_bi_rounds %0d of 29", rounds_hit);
+    check(env.cl[Target].declines != 0, "the target never declined");
+    check(rounds_hit != 0, "no round had a BI snoop the declined target");
+    end_checks();
+  endtask
+
+endclass
