@@ -22,6 +22,24 @@ suite. Each keeps its checks unchanged.
    * - ``top_miss_rate``, ``top_miss_rate_slots24``
      - The streaming miss target is missed (section 2). The slice is at
        fault: the tag pipeline's pick is the stage that limits.
+   * - ``pwr_maint_off_flush``
+     - A ``MAINT_CMD`` written during the flush for OFF is dropped:
+       ``MAINT_CMD.busy`` reads 0 in OFF and ``IRQ_STATUS[3]`` stays clear
+       after the wake. The slice is at fault (Bolster-LLC Slice Interface
+       Specification, section 9.1, and the weakness in section 4).
+       It passes with the fixes of Bolster-LLC Slice Verification, section
+       7.1.
+   * - ``maint_flush_done_mem``
+     - Operation 4 ends with its walk, and 39 of 416 lines are not in memory
+       in the cycle of its interrupt. The slice is at fault (section 4).
+       It passes with the fixes of Bolster-LLC Slice Verification, section
+       7.1.
+   * - ``scrub_off_pending``
+     - A scrub pass held on the pick through OFF is taken after the wake
+       before the sweep, and ``blr_maint`` stops the run with
+       ``ScrubNotInSweep``. The slice is at fault (section 4).
+       It passes with the fixes of Bolster-LLC Slice Verification, section
+       7.1.
 
 2 Targets not met or not measured
 =================================
@@ -210,6 +228,50 @@ caches scaled in proportion.
    * - ``pwr_off_abort`` does not check that lines flushed before the stop
        stay invalid.
      - Only the denial, the power state and the data read back are checked.
+   * - ``pwr_ways_reduced_hits`` bounds the answer by the drain target,
+       counted from the request.
+     - The wait for empty banks starts when the drain is done, which the
+       ports do not show, so a wait longer than the settle rule of
+       Bolster-LLC Power Controller and Array Sleep passes while the whole
+       answer stays within 6,000 cycles at 256 sets.
+   * - ``scrub_off_pending`` on this release's RTL stops on the design's
+       assertion ``ScrubNotInSweep``.
+     - The testbench's own checks (error logs and data-array reads before
+       the sweep ends) have not yet seen the fault, because the assertion
+       stops the run first. On the RTL with the fix they see nothing, as
+       they should.
+   * - ``pwr_ways_reduced_hits`` and ``scrub_retry_storm`` pass on this
+       release's RTL.
+     - Their stimulus did not make the fault happen: the WAYS_REDUCED answer
+       came 1,288 cycles after the request, and no scrub repair met a
+       PCrdGrant in the same cycle in 33,644 slice cycles checked. Both pass
+       with the fixes too, so neither shows that its fix is needed. The
+       first version of ``pwr_ways_reduced_hits``, which loaded bank 0 only,
+       also passed (1,160 cycles).
+   * - ``scrub_retry_storm`` reads ``held_cnt`` and ``free_cnt`` inside the
+       slice.
+     - The stage probe's hooks are used, because a tracker taken from a
+       resend shows at the ports only as a later acceptance of the resend,
+       which the specification does not bound.
+   * - The stash decline check compares no data in the random tests.
+     - Random traffic requests every line again after its StashWrite, so no
+       record qualifies. Only ``dir_stash``, ``dir_stash_evicting`` and the
+       partition tests exercise it, none of them with bits flipped into the
+       RAM models. Flipped data rows are decoded by the testbench only in the
+       end check of ``scrub_random``.
+   * - The PartID check accepts any PartID that some request for the line
+       named.
+     - A WriteBack that names the PartID of another requester of the same
+       line is not caught. The bandwidth sums are compared per slice, not per
+       partition, and not in tests that reset the domain.
+   * - The storm of ``top_random`` closes the normal class in only 3.3 % of
+       its cycles on seed 7.
+     - With the tracker table's admission changes merged it closed the class
+       in none and sent no RetryAck, so the count check failed. The backpressure
+       tests slow the storm's memory reads for the same reason
+       (Bolster-LLC Slice Verification, section 4).
+   * - ``dir_part_bw`` was changed and not run.
+     - It needs the full-size build, which was not made for this change.
    * - The DAT-in queue and the data buffer use more macro area than their
        data needs.
      - The 1R1W macros available are 64 bits wide and 32 to 128 rows deep.

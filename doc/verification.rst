@@ -152,17 +152,23 @@ The model does not predict the SF contents, the choice of victims, or which
 snoops are sent. Those are checked only through their effect on the items
 above, and through the partition and stash checks below.
 
-The partition and stash tests add two scoreboards, ``blr_quota_sb`` and
-``blr_stash_sb``. Both read the tag, SF and data rows through a shadow that
-``blr_tag_shadow``, bound into every ``blr_ram_sp``, rebuilds from the
-wrapper's write port. The bank (and the way group of a data wrapper) is taken
-from the indices in the instance path, the tag and SF row is ``set >> 2`` with
-way w at ``[w*TAG_CW +: TAG_CW]`` (``SF_CW`` for the SF), and the data of way
-w is row ``4*(set >> 2) + w%4`` of group ``w/4``, as Bolster-LLC Common Block
-Library gives them. Nothing inside the RAM model is read. A valid entry that
-does not name a line the test touched is reported, so a wrong layout fails.
-The checks run at quiescent points (traffic stopped, links and memories idle
-for 20 cycles) and at the end of each test. They are listed below.
+The partition and stash tests, every ``top_random`` test, ``top_smoke`` and
+``scrub_random`` add two scoreboards, ``blr_quota_sb`` and ``blr_stash_sb``.
+Both read the tag, SF and data rows through the RAM models' backdoor, which
+the power probe bound into every ``blr_ram_sp`` serves at its next clock edge.
+The bank (and the way group of a data RAM) is taken from the indices in the
+instance path, the tag and SF row is ``set >> 2`` with way w at
+``[w*TAG_CW +: TAG_CW]`` (``SF_CW`` for the SF), and the data of way w is row
+``4*(set >> 2) + w%4`` of group ``w/4``, as Bolster-LLC Common Block Library
+gives them. Each codeword is decoded by the testbench's own SECDED decoder,
+written from section 7 of that document: a single-bit error is corrected as
+the slice would correct it, a tag or SF entry that does not decode is taken as
+invalid, and a data granule with the poison syndrome or a double error is
+taken as poisoned. The checks therefore run together with bits flipped into
+the RAM models (``scrub_random``). A valid entry that does not name a line the
+test touched is reported, so a wrong layout fails. The checks run at quiescent
+points (traffic stopped, links and memories idle for 20 cycles) and at the end
+of each test. They are listed below.
 
 .. list-table:: Partition and stash checks
    :header-rows: 1
@@ -193,12 +199,25 @@ for 20 cycles) and at the end of each test. They are listed below.
    * - Decline
      - After a decline or an unsent SnpStash, and with no later request for
        the line other than a WriteBack or Evict, the line is valid in the LLC
-       with its golden value in the data array, or memory holds that value,
-       and a declined target's presence bit is clear.
+       with its golden value in the data array and poison only where the
+       golden value may hold it, or memory holds that value, and a declined
+       target's presence bit is clear.
    * - Presence
      - Every cluster holding a line has its presence bit set. A holder in E or
        M is the only one present and has the unique bit. Every SF entry with
        the unique bit has exactly one holder.
+   * - PartID
+     - At the end of the random tests, every valid LLC line carries a PartID
+       that some request for the line named, or the value of ``STASH_PART``
+       when a StashWrite wrote the line. A cluster names its own index as
+       PartID in its reads, and its WriteBack and Evict name the PartID of
+       the read that filled the line (its own index for a line it pulled from
+       a stash).
+   * - Monitor sums
+     - At the end of the random tests, ``PART_BW_RD`` and ``PART_BW_WR`` of
+       each slice add up to the reads and writes its memory accepted. A test
+       that resets the domain prints the sums without comparing them, because
+       the reset clears the monitors and not the memory's counts.
 
 3 Tests
 =======
@@ -286,7 +305,7 @@ listed below.
        later. A read of Y behind a second write-back of Y must then finish
        within 3,000 cycles while memory writes stay held, because Y's new
        data overwrites its entry in place. Written after reading the tag pipeline's WBB match logic, for
-       mutant row M31 (section 7.1).
+       mutant row M31 (section 7.2).
    * - ``dir_sr3``
      - Line Y in the WBB with its AXI write held, Y held M by another cluster,
        then evicted from the SF while the WBB drains and other write-backs
@@ -344,6 +363,15 @@ listed below.
        writes it back, sixteen relative delays. The line read afterwards must
        be the written-back data, and at least one round must have the BI meet
        the WriteBack in flight.
+   * - ``dir_stash_clear_behind_bi``
+     - Line Y in way 0 of a full SF set whose other entries were hit again,
+       a StashWrite of Y to a cluster whose cache set for Y is full (so it
+       declines), and a read of a seventeenth line of the set 16 to 72
+       cycles after the StashWrite, 29 rounds. In some rounds the pass that
+       evicts Y's SF entry runs between the StashWrite's two passes. Y must
+       read back with the stashed data, the stash and presence checks run
+       every fourth round, and at least one round must have a BI snoop the
+       declined target.
    * - ``top_part_random_1`` to ``_3``
      - Random traffic as in ``top_random`` with more StashWrites, while
        ``PART_MASK``, ``PART_QUOTA`` and ``STASH_PART`` are reprogrammed on
@@ -636,6 +664,41 @@ listed below.
        lines, with memory compared with the reference model, the lines
        affected read again from memory, a command written while busy
        ignored, and operation 5 starting nothing.
+   * - ``pwr_maint_off_flush``
+     - Operation 4 written while the flush for OFF writes 512 dirty lines
+       (memory writes of 1,500 cycles). OFF must be accepted, the command
+       held in OFF (``MAINT_CMD.busy`` and ``STATUS.maint_busy`` set,
+       ``IRQ_STATUS[3]`` clear), and after the wake it must end only once
+       ``STATUS.init_done`` is set, set ``IRQ_STATUS[3]`` and write nothing
+       (Bolster-LLC Slice Interface Specification, section 9.1).
+   * - ``pwr_ways_reduced_hits``
+     - WAYS_REDUCED gating groups 2 and 3 with 256 dirty lines in them,
+       while every cluster reads lines of the ways that stay, all in sets of
+       data bank 0, with at most five reads outstanding each so that no read
+       is retried. The accept must come within the drain target scaled to the
+       build (6,000 cycles at 256 sets). Traffic stops 60,000 cycles after
+       the request so that a late answer is still measured.
+   * - ``maint_flush_done_mem``
+     - Operation 4 over 256 dirty LLC lines, 96 lines held in M and 64 held
+       in S by two clusters each, with memory writes of 800 cycles. In the
+       cycle ``irq_o`` rises for the operation (``IRQ_ENABLE[3]``), memory
+       must hold the latest value of every line, no cluster may hold one,
+       and no snoop or snoop answer of the slice may be in the mesh.
+   * - ``scrub_off_pending``
+     - The scrub at an interval of 1 on slice 0 with 128 lines written
+       before each of eight rounds of OFF and ON. After each wake, logs 0
+       and 1 must be empty and the data array must not be read before
+       ``STATUS.init_done`` is seen set, because the sweep touches only the
+       tag and SF arrays and no request is admitted before it ends.
+   * - ``scrub_retry_storm``
+     - ``scrub_random`` with the scrub at an interval of 1 in every slice,
+       flips only in lines of the storm slice during the storm, and the
+       storm's memory reads at 1,500 cycles. Every RetryAck must be matched
+       by one PCrdGrant, no resend may get RetryAck, no requester may be
+       left waiting for a grant or holding an unused one, and in no cycle may
+       a slice hold more trackers for resends than it has free
+       (``held_cnt`` and ``free_cnt`` through the stage probe of section
+       5.1).
 
 On this release, ``pwr_transitions``, ``pwr_maint_deny``, ``pwr_way_fill``,
 ``pwr_off_dirty``, ``pwr_off_abort``, ``pwr_retention``, ``pwr_reset_drain``,
@@ -842,10 +905,10 @@ The items below are not done or are weak.
 * The quota scoreboard's gated-way check runs only in the partition tests,
   which do not enter WAYS_REDUCED, so it has not fired on a gated way. The
   power tests check gated ways through the power probes instead.
-* The tag, SF and data shadows are rebuilt from wrapper writes, so a bit
-  inverted through the RAM model's ``backdoor_flip`` is not seen by them. The
-  partition and stash checks must not be combined with such error injection
-  until they read rows through ``backdoor_read`` instead.
+* The arrays are read through the backdoor only when a check asks for them,
+  and all rows of a slice are copied within one clock edge. A check made while
+  traffic runs (the scrub tests' choice of a row to flip) sees the rows of one
+  set as they were at that edge.
 * The model accepts any prefix of the pending writes. It does not learn the
   acceptance order of a write relative to a read whose requests overlap, so a
   read served before a write that it should follow is not detected while the
@@ -913,7 +976,72 @@ listed below.
      - With the mesh stalled 40 % of the time, seed 2 draws no RetryAck, so
        the count check fails. No data or protocol check fails.
 
-7.1 Data array and memory port mutant rows
+With the partition and stash scoreboards, the PartID check and the monitor
+sums added, ``top_random``, ``top_random_s8``, ``top_random_s9``,
+``top_random_err``, ``top_random_evict``, ``top_random_hash1``,
+``top_random_reset``, ``top_part_random_1`` and ``scrub_random`` were run on
+their rows of ``dv/tests.txt`` on this release's RTL and passed. The monitor
+sums matched in every slice of the tests without a domain reset. In these
+tests the stash decline check found no StashWrite whose line stayed untouched
+afterwards, so it compared no data there. ``dir_part_mask_shrink``,
+``dir_part_quota_full_set``, ``dir_stash_evicting``, ``maint_scrub``,
+``scrub_ue``, ``scrub_tag_sf``, ``scrub_walk`` and ``pwr_off_dirty`` were run
+with the arrays read through the backdoor and passed. ``dir_part_bw`` was not
+run, because it needs the full-size build.
+
+7.1 Maintenance, scrub and Retry tests
+--------------------------------------
+
+The tests of section 3.3 that meet OFF, WAYS_REDUCED and Retry were run on
+the RTL of this release and on the same tree with the maintenance engine,
+power controller and tracker table changes that hold a command written
+during the flush for OFF, end operation 4 at its last write response, bound
+the wait for empty banks, keep scrub passes off the pick through OFF and keep
+a scrub repair off a tracker promised to a PCrdGrant. The results are listed
+below.
+
+.. list-table:: Results with and without the fixes
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Test
+     - This release's RTL
+     - With the fixes
+   * - ``pwr_maint_off_flush``
+     - Fail: ``MAINT_CMD.busy`` and ``STATUS.maint_busy`` read 0 in OFF, and
+       ``IRQ_STATUS[3]`` stays clear after the wake, so the command was
+       dropped.
+     - Pass
+   * - ``maint_flush_done_mem``
+     - Fail: 39 of 416 lines not in memory in the cycle of the interrupt.
+     - Pass: every line in memory, no copy held, no snoop in flight.
+   * - ``scrub_off_pending``
+     - Fail: ``blr_maint`` stops the run with ``ScrubNotInSweep`` at cycle
+       24,805, in the first rounds.
+     - Pass: eight rounds, no error logged, no data read before the sweep
+       ended.
+   * - ``pwr_ways_reduced_hits``
+     - Pass: answered 1,288 cycles after the request, with 0.49 hits per
+       cycle. The stimulus did not keep a bank busy long enough to show the
+       unbounded wait, so the test does not show the fault on this RTL.
+     - Pass: answered 1,414 cycles after the request against 6,000, with
+       0.50 hits per cycle.
+   * - ``scrub_retry_storm``
+     - Pass: 799 RetryAcks and 799 PCrdGrants, 444 flips and 296 corrected
+       errors logged, and no cycle with more trackers held than free. The
+       same-cycle race of a repair and a grant did not occur, so the test
+       does not show the fault on this RTL.
+     - Pass: 798 RetryAcks and 798 PCrdGrants, 433 flips and 302 corrected
+       errors logged, no cycle with more trackers held than free.
+
+On the tree with the fixes, ``top_random_err``, ``scrub_random`` and
+``pwr_maint_held`` passed, and ``top_random`` (seed 7) failed its count check
+with no RetryAck: its storm slice averaged 75.8 trackers in use and never
+closed the normal class, so no RetryAck was owed. On this release's RTL the
+same seed closed the class in 3.3 % of the storm's cycles. The margin of
+that storm is listed in Bolster-LLC Known Issues.
+
+7.2 Data array and memory port mutant rows
 ------------------------------------------
 
 The mutant rows of the data array and the memory port were each run once

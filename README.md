@@ -107,7 +107,8 @@ otherwise.
 | Common library, tracker table, tag pipeline, data array, power controller and maintenance engine unit tests | pass | `make test` |
 | Top-level directed flows (every request type, Retry, errors, APB map, reset, DR-1, DR-3, DR-6, DR-15, DR-16, DR-17, SR-3), full size | pass | `make test` |
 | `top_smoke` (full size) and nine random tests with backpressure (40 % mesh stalls in one), Evict notices, errors, reset and a second hash, every request type, Retry, BI, WBB forwarding and AXI error counted nonzero | pass | `make test` |
-| Partition and stash tests with the quota and stash scoreboards, mask and quota changes under traffic | pass | `make test` |
+| Partition and stash tests with the quota and stash scoreboards, mask and quota changes under traffic; the same scoreboards, a PartID check and the bandwidth-monitor sums at the end of every `top_random` test and of `scrub_random` (256 sets) | pass | `make test` |
+| Maintenance and scrub meeting OFF, WAYS_REDUCED and Retry (`pwr_maint_off_flush`, `pwr_ways_reduced_hits`, `maint_flush_done_mem`, `scrub_off_pending`, `scrub_retry_storm`) and a stash decline behind a BI (`dir_stash_clear_behind_bi`), 256 sets | listed in `doc/known_issues.rst` | `make test` |
 | Power transitions, RETENTION, OFF abort, way gating with drain, PMU random sequences, maintenance operations (`top_maint_bringup`, `maint_ops`), a maintenance command held through RETENTION and OFF (`pwr_maint_held`), ECC injection, WBB full with memory writes held (`dir_wbb_full`) | pass | `make test` |
 | Patrol scrub: a flipped data bit found, logged and repaired, then writes racing the scrub (256 sets) | pass; seeds 2 to 4 also pass when run by hand | `make test` (`maint_scrub`) |
 | Scrub at the top level: a double-bit error logged and kept poisoned, tag and SF single-bit errors corrected, the walk order, random traffic with injected flips, gated ways with the scrub on | pass | `make test` (`scrub_ue`, `scrub_tag_sf`, `scrub_walk`, `scrub_random`, `scrub_gated`) |
