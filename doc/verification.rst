@@ -1041,6 +1041,11 @@ closed the normal class, so no RetryAck was owed. On this release's RTL the
 same seed closed the class in 3.3 % of the storm's cycles. The margin of
 that storm is listed in Bolster-LLC Known Issues.
 
+``dir_stash_clear_behind_bi`` passed on this release's RTL, with a BI
+snooping the declined target in 22 of its 29 rounds. The ports do not show
+how far behind the BI-creating pass the clearing pass ran in those rounds. It
+was not run with the fixes.
+
 7.2 Data array and memory port mutant rows
 ------------------------------------------
 
