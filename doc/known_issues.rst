@@ -270,6 +270,10 @@ caches scaled in proportion.
        in none and sent no RetryAck, so the count check failed. The backpressure
        tests slow the storm's memory reads for the same reason
        (Bolster-LLC Slice Verification, section 4).
+   * - ``dir_stash_clear_behind_bi`` reads Y again before the stash
+       scoreboard runs.
+     - The check that a declined target is no longer present therefore
+       applies to none of its rounds. Its data and presence checks ran.
    * - ``dir_part_bw`` was changed and not run.
      - It needs the full-size build, which was not made for this change.
    * - The DAT-in queue and the data buffer use more macro area than their
