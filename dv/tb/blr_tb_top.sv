@@ -18,11 +18,7 @@ module blr_tb_top;
   // Slices
   // ===========================================================================
   for (genvar s = 0; s < 4; s++) begin : g_slice
-`ifdef BLR_TB_STANDIN
-    blr_slice_standin u_slice (
-`else
     blr_slice u_slice (
-`endif
       .clk_i           (clk),
       .rst_ni          (sif[s].rst_ni),
       .node_id_i       (sif[s].node_id),
@@ -121,7 +117,6 @@ module blr_tb_top;
     end
   end
 
-`ifndef BLR_TB_STANDIN
   bind blr_ram_sp blr_ram_probe #(
     .WIDTH (WIDTH)
   ) u_tb_probe (
@@ -131,16 +126,15 @@ module blr_tb_top;
     .write_count  (write_count)
   );
 
-  bind blr_ram_sp blr_tag_shadow #(
+  bind blr_ram_sp blr_read_log #(
     .WIDTH  (WIDTH),
     .DEPTH  (DEPTH),
     .ADDR_W (ADDR_W)
-  ) u_tb_shadow (
-    .clk_i   (clk_i),
-    .req_i   (req_i),
-    .we_i    (we_i),
-    .addr_i  (addr_i),
-    .wdata_i (wdata_i)
+  ) u_tb_read_log (
+    .clk_i  (clk_i),
+    .req_i  (req_i),
+    .we_i   (we_i),
+    .addr_i (addr_i)
   );
 
   bind blr_ram_sp blr_ram_power_probe #(
@@ -220,7 +214,6 @@ module blr_tb_top;
     .rst_ni  (rst_ni),
     .state_i (state_q)
   );
-`endif
 
   // ===========================================================================
   // Test
