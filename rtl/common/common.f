@@ -6,6 +6,7 @@ rtl/common/blr_ram_1r1w_macro.sv
 rtl/common/blr_ram_sp.sv
 rtl/common/blr_ram_1r1w.sv
 rtl/common/blr_clock_gate.sv
+rtl/common/blr_clock_gate_warm.sv
 rtl/common/blr_reset_sync.sv
 rtl/common/blr_fifo.sv
 rtl/common/blr_onehot_to_bin.sv

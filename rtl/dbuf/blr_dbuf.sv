@@ -64,6 +64,68 @@ module blr_dbuf
   localparam int unsigned ReadMem = 2;
 
   // ===========================================================================
+  // DAT-in request stage
+  // ===========================================================================
+  // Two registered slots take the DAT-in writes, so the RAM enables start at
+  // a flop and the ready returned to the ingress is a flop. The head is
+  // always slot 0, so the banks see it without a mux.
+  logic     [        1:0] stage_count_q;
+  logic     [        1:0] stage_count_d;
+  logic                   stage_ready_q;
+  dbuf_wr_t               stage_head_q;
+  dbuf_wr_t               stage_next_q;
+  logic                   stage_push;
+  logic                   stage_pop;
+  logic                   head_valid;
+  logic                   next_valid;
+  logic                   head_drains;
+
+  assign head_valid = stage_count_q != '0;
+  assign next_valid = stage_count_q == 2'd2;
+  assign stage_push = dat_wr_valid_i && stage_ready_q;
+  assign stage_pop  = head_valid && head_drains;
+
+  always_comb begin
+    stage_count_d = stage_count_q;
+    if (stage_push && !stage_pop) begin
+      stage_count_d = stage_count_q + 1'b1;
+    end else if (stage_pop && !stage_push) begin
+      stage_count_d = stage_count_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_count_q <= '0;
+      stage_ready_q <= 1'b0;
+    end else begin
+      stage_count_q <= stage_count_d;
+      stage_ready_q <= stage_count_d != 2'd2;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_pop) begin
+      if (next_valid) begin
+        stage_head_q <= stage_next_q;
+      end else if (stage_push) begin
+        stage_head_q <= dat_wr_i;
+      end
+      if (next_valid && stage_push) begin
+        stage_next_q <= dat_wr_i;
+      end
+    end else if (stage_push) begin
+      if (head_valid) begin
+        stage_next_q <= dat_wr_i;
+      end else begin
+        stage_head_q <= dat_wr_i;
+      end
+    end
+  end
+
+  assign dat_wr_ready_o = stage_ready_q;
+
+  // ===========================================================================
   // Port gathering
   // ===========================================================================
   // Write data goes to its own region. Snoop, array and memory data share
@@ -73,22 +135,31 @@ module blr_dbuf
   dbuf_wr_t [Clients-1:0]                fill_req;
   logic     [Clients-1:0]                read_valid;
   logic     [Clients-1:0][HOME_ID_W-1:0] read_id;
+  logic     [Clients-1:0]                read_waits;
 
-  assign dat_is_write = dat_wr_i.src == FILL_WRITE;
+  assign dat_is_write = stage_head_q.src == FILL_WRITE;
 
-  assign fill_valid[FillDat] = dat_wr_valid_i && !dat_is_write;
+  assign fill_valid[FillDat] = head_valid && !dat_is_write;
   assign fill_valid[FillArray] = array_wr_valid_i;
   assign fill_valid[FillMem] = mem_wr_valid_i;
-  assign fill_req[FillDat]   = dat_wr_i;
+  assign fill_req[FillDat]   = stage_head_q;
   assign fill_req[FillArray]   = array_wr_i;
   assign fill_req[FillMem]   = mem_wr_i;
 
-  assign read_valid[ReadEgress] = egress_rd_valid_i;
-  assign read_valid[ReadArray] = array_rd_valid_i;
-  assign read_valid[ReadMem] = mem_rd_valid_i;
   assign read_id[ReadEgress]    = egress_rd_id_i;
   assign read_id[ReadArray]    = array_rd_id_i;
   assign read_id[ReadMem]    = mem_rd_id_i;
+
+  // The ingress reports a write to its tracker when the stage takes it, so a
+  // read of a line whose data still waits in the stage is held back.
+  for (genvar client = 0; client < Clients; client++) begin : g_read_wait
+    assign read_waits[client] = (head_valid && stage_head_q.id == read_id[client]) ||
+                                (next_valid && stage_next_q.id == read_id[client]);
+  end
+
+  assign read_valid[ReadEgress] = egress_rd_valid_i && !read_waits[ReadEgress];
+  assign read_valid[ReadArray]  = array_rd_valid_i && !read_waits[ReadArray];
+  assign read_valid[ReadMem]    = mem_rd_valid_i && !read_waits[ReadMem];
 
   // ===========================================================================
   // Banks by home ID parity
@@ -136,11 +207,11 @@ module blr_dbuf
         .rst_ni        (rst_ni),
         .clear_i       (clear_here),
         .clear_row_i   (clear_row),
-        .write_valid_i (dat_wr_valid_i && dat_is_write && dat_wr_i.id[0] == 1'(bank)),
-        .write_row_i   (dat_wr_i.id[HOME_ID_W-1:1]),
-        .write_be_i    (dat_wr_i.be),
-        .write_poison_i(dat_wr_i.poison),
-        .write_data_i  (dat_wr_i.data),
+        .write_valid_i (head_valid && dat_is_write && stage_head_q.id[0] == 1'(bank)),
+        .write_row_i   (stage_head_q.id[HOME_ID_W-1:1]),
+        .write_be_i    (stage_head_q.be),
+        .write_poison_i(stage_head_q.poison),
+        .write_data_i  (stage_head_q.data),
         .fill_valid_i  (fill_valid_here),
         .fill_row_i    (fill_row),
         .fill_src_i    (fill_src),
@@ -166,7 +237,7 @@ module blr_dbuf
   assign fill_ready = bank_fill_ready[0] | bank_fill_ready[1];
   assign read_ready = bank_read_ready[0] | bank_read_ready[1];
 
-  assign dat_wr_ready_o = dat_is_write || fill_ready[FillDat];
+  assign head_drains = dat_is_write || fill_ready[FillDat];
   assign array_wr_ready_o = fill_ready[FillArray];
   assign mem_wr_ready_o = fill_ready[FillMem];
   assign egress_rd_ready_o = read_ready[ReadEgress];
@@ -216,9 +287,9 @@ module blr_dbuf
     if (!rst_ni) begin
       done_q <= '0;
     end else begin
-      done_q.valid <= dat_wr_valid_i && dat_wr_ready_o;
-      done_q.id    <= dat_wr_i.id;
-      done_q.src   <= dat_wr_i.src;
+      done_q.valid <= stage_pop;
+      done_q.id    <= stage_head_q.id;
+      done_q.src   <= stage_head_q.src;
     end
   end
 
@@ -228,13 +299,20 @@ module blr_dbuf
   // Assertions
   // ===========================================================================
 `ifndef BLR_NO_SVA
-  logic ids_in_range;
+  logic               ids_in_range;
+  logic [Clients-1:0] read_valid_i_raw;
+
+  assign read_valid_i_raw = {mem_rd_valid_i, array_rd_valid_i, egress_rd_valid_i};
 
   always_comb begin
     ids_in_range = !(dat_wr_valid_i && dat_wr_i.id >= HOME_ID_W'(HOME_IDS));
     for (int unsigned client = 0; client < Clients; client++) begin
-      if ((fill_valid[client] && fill_req[client].id >= HOME_ID_W'(HOME_IDS)) ||
-          (read_valid[client] && read_id[client] >= HOME_ID_W'(HOME_IDS))) begin
+      if (read_valid_i_raw[client] && read_id[client] >= HOME_ID_W'(HOME_IDS)) begin
+        ids_in_range = 1'b0;
+      end
+    end
+    for (int unsigned client = 0; client < Clients; client++) begin
+      if (fill_valid[client] && fill_req[client].id >= HOME_ID_W'(HOME_IDS)) begin
         ids_in_range = 1'b0;
       end
     end
@@ -261,6 +339,8 @@ module blr_dbuf
   `BLR_ASSERT(ArraySource, array_wr_valid_i |-> array_wr_i.src == FILL_ARRAY)
   `BLR_ASSERT(MemSource, mem_wr_valid_i |-> mem_wr_i.src == FILL_MEM)
   `BLR_ASSERT(IdsInRange, ids_in_range)
+  `BLR_ASSERT(StageNotOverfilled, stage_count_q != 2'd3)
+  `BLR_ASSERT(StageReadyMeansRoom, stage_ready_q |-> stage_count_q != 2'd2)
   `BLR_ASSERT(
       OneReturnPerClient,
       bank_data_valid[0] && bank_data_valid[1] |-> bank_data_client[0] != bank_data_client[1])

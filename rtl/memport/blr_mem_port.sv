@@ -163,7 +163,6 @@ module blr_mem_port
   // the gate as well, so no beat is taken while the clock is stopped. The
   // payload of an empty AXI response stage is loaded without its valid and
   // is never read, so it may go stale while the gate is off.
-  logic [1:0] warm_q;
   logic       rsv_any;
   logic       unit_held;
   logic       request_in;
@@ -180,16 +179,6 @@ module blr_mem_port
     end
   end
 
-  // The clock runs in reset and for two cycles after it, so the queues and
-  // the AXI ready flags leave their reset values.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      warm_q <= '1;
-    end else begin
-      warm_q <= {warm_q[0], 1'b0};
-    end
-  end
-
   assign unit_held = wbb_busy || rd_busy || wr_busy;
   assign request_in  = match_valid_i || mem_rd_i.valid || rsv_any || wbb_fill_valid_i ||
                        wbb_copy_valid_i;
@@ -197,10 +186,15 @@ module blr_mem_port
   assign pulse_held  = err_o[ErrRead].valid || err_o[ErrWrite].valid || evt_mem_read_o ||
                        evt_mem_write_o || bw_rd_valid_o || bw_wr_valid_o;
 
-  assign busy_o = unit_held || request_in || response_in || pulse_held || warm_q[1];
+  assign busy_o = unit_held || request_in || response_in || pulse_held;
 
-  blr_clock_gate u_clock_gate (
+  // The gate runs for two cycles after reset, so the queues and the AXI
+  // ready flags leave their reset values
+  blr_clock_gate_warm #(
+      .WARM_CYCLES(2)
+  ) u_clock_gate (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .enable_i (busy_o),
       .test_en_i(1'b0),
       .clk_o    (gated_clk)

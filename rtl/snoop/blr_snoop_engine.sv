@@ -42,33 +42,26 @@ module blr_snoop_engine
   // The payload of an empty response register is loaded without its valid
   // and is never read, so it may go stale while the gate is off.
   logic       gated_clk;
-  logic [1:0] warm_q;
   logic       issue_held;
   logic       collect_held;
   logic       request_in;
   logic       response_in;
   logic       output_held;
 
-  // The clock runs in reset and for two cycles after it, so the queues
-  // leave their reset values.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      warm_q <= '1;
-    end else begin
-      warm_q <= {warm_q[0], 1'b0};
-    end
-  end
-
   assign request_in = snp_req_i.valid || trk_snp_valid_i;
   assign response_in = snp_rsp_i[0].valid || snp_rsp_i[1].valid || snp_dat_i.valid;
   assign output_held = snp_valid_o || free_snp_q_o || snp_done_o.valid || err_o.valid ||
                        evt_snp_sent_o;
 
-  assign busy_o = request_in || response_in || issue_held || collect_held || output_held ||
-                  warm_q[1];
+  assign busy_o = request_in || response_in || issue_held || collect_held || output_held;
 
-  blr_clock_gate u_clock_gate (
+  // The gate runs for two cycles after reset, so the queues leave their
+  // reset values
+  blr_clock_gate_warm #(
+      .WARM_CYCLES(2)
+  ) u_clock_gate (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .enable_i (busy_o),
       .test_en_i(1'b0),
       .clk_o    (gated_clk)
