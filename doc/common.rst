@@ -290,6 +290,14 @@ Port           Dir  Width  Meaning
 ``clk_o``      out  1      Gated clock
 =============  ===  =====  ===================================================
 
+``blr_clock_gate_warm`` adds ``rst_ni`` and holds the gate open in reset and
+for ``WARM_CYCLES`` cycles after it (2 by default, at least 1), so the flops
+behind the gate leave their reset values before ``enable_i`` takes over. It
+is one shift register of ``WARM_CYCLES`` flops, set in reset, ORed into the
+enable of a ``blr_clock_gate``. The snoop engine and the memory port use it.
+The tag pipeline's stage gates and the data array's bank gates use
+``blr_clock_gate`` directly.
+
 4 Reset synchronizer
 ====================
 
