@@ -42,16 +42,20 @@ module blr_dbuf_bank
 );
 
   localparam int unsigned RamW = LINE_W + GRANULES;
+  localparam int unsigned WriteRamW = LINE_BYTES + RamW;
 
   typedef logic [ROW_ID_W-1:0] line_row_t;
 
   // ===========================================================================
   // Fill state
   // ===========================================================================
-  // write_mask_q marks the bytes held in the write region. snoop_q marks a
-  // line whose fill region holds snoop data, which array and memory data
+  // The byte mask of the write region is stored in the write RAM beside its
+  // data. write_any_q and write_full_q say whether a line has some or all of
+  // its bytes there, which decides the regions a read enables. snoop_q marks
+  // a line whose fill region holds snoop data, which array and memory data
   // must not replace.
-  logic      [   LINES-1:0][LINE_BYTES-1:0] write_mask_q;
+  logic      [   LINES-1:0]                 write_any_q;
+  logic      [   LINES-1:0]                 write_full_q;
   logic      [   LINES-1:0]                 snoop_q;
   logic      [   LINES-1:0]                 line_cleared;
 
@@ -108,13 +112,16 @@ module blr_dbuf_bank
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        write_mask_q[line] <= '0;
+        write_any_q[line]  <= 1'b0;
+        write_full_q[line] <= 1'b0;
         snoop_q[line]      <= 1'b0;
       end else begin
         if (write_here) begin
-          write_mask_q[line] <= write_be_i;
+          write_any_q[line]  <= write_be_i != '0;
+          write_full_q[line] <= write_be_i == '1;
         end else if (clear_here) begin
-          write_mask_q[line] <= '0;
+          write_any_q[line]  <= 1'b0;
+          write_full_q[line] <= 1'b0;
         end
         if (snoop_here) begin
           snoop_q[line] <= 1'b1;
@@ -135,7 +142,8 @@ module blr_dbuf_bank
   logic      [  CLIENT_W-1:0] read_index;
   logic                       read_any;
   line_row_t                  read_row;
-  logic      [LINE_BYTES-1:0] read_mask;
+  logic                       read_any_bytes;
+  logic                       read_all_bytes;
 
   always_comb begin
     for (int unsigned client = 0; client < CLIENTS; client++) begin
@@ -163,25 +171,28 @@ module blr_dbuf_bank
 
   assign read_ready_o = read_grant;
   assign read_row = read_row_i[read_index];
-  assign read_mask = write_mask_q[read_row];
+  assign read_any_bytes = write_any_q[read_row];
+  assign read_all_bytes = write_full_q[read_row];
 
   // ===========================================================================
   // RAMs
   // ===========================================================================
   // Each region is read only when the line has bytes in it
-  logic            write_ram_read;
-  logic            write_ram_valid;
-  logic            fill_ram_valid;
-  logic            fill_ram_read;
-  logic [RamW-1:0] write_ram_data;
-  logic [RamW-1:0] fill_ram_data;
+  logic                  write_ram_read;
+  logic                  write_ram_valid;
+  logic                  fill_ram_valid;
+  logic                  fill_ram_read;
+  logic [ WriteRamW-1:0] write_ram_data;
+  logic [      RamW-1:0] fill_ram_data;
+  logic [LINE_BYTES-1:0] write_ram_mask;
 
-  assign write_ram_read = read_any && (read_mask != '0);
-  assign fill_ram_read  = read_any && (read_mask != '1);
+  assign write_ram_read = read_any && read_any_bytes;
+  assign fill_ram_read  = read_any && !read_all_bytes;
+  assign write_ram_mask = write_ram_data[RamW+:LINE_BYTES];
 
   blr_ram_1r1w #(
       .DEPTH(LINES),
-      .WIDTH(RamW)
+      .WIDTH(WriteRamW)
   ) u_write_ram (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -191,7 +202,7 @@ module blr_dbuf_bank
       .rdata_o (write_ram_data),
       .we_i    (write_valid_i),
       .waddr_i (write_row_i),
-      .wdata_i ({write_poison_i, write_data_i}),
+      .wdata_i ({write_be_i, write_poison_i, write_data_i}),
       .sleep_i (1'b0),
       .pgate_i (1'b0)
   );
@@ -216,9 +227,9 @@ module blr_dbuf_bank
   // ===========================================================================
   // Read pipeline
   // ===========================================================================
-  logic [1:0]                 stage_valid_q;
-  logic [1:0][  CLIENT_W-1:0] stage_client_q;
-  logic [1:0][LINE_BYTES-1:0] stage_mask_q;
+  logic [1:0]               stage_valid_q;
+  logic [1:0][CLIENT_W-1:0] stage_client_q;
+  logic [1:0]               stage_any_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -231,11 +242,11 @@ module blr_dbuf_bank
   always_ff @(posedge clk_i) begin
     if (read_any) begin
       stage_client_q[0] <= read_index;
-      stage_mask_q[0]   <= read_mask;
+      stage_any_q[0]    <= read_any_bytes;
     end
     if (stage_valid_q[0]) begin
       stage_client_q[1] <= stage_client_q[0];
-      stage_mask_q[1]   <= stage_mask_q[0];
+      stage_any_q[1]    <= stage_any_q[0];
     end
   end
 
@@ -246,7 +257,8 @@ module blr_dbuf_bank
   // it poisoned.
   logic [LINE_BYTES-1:0] merge_mask;
 
-  assign merge_mask = stage_mask_q[1];
+  // The write RAM was not read for a line without written bytes
+  assign merge_mask = stage_any_q[1] ? write_ram_mask : '0;
 
   for (genvar byte_index = 0; byte_index < LINE_BYTES; byte_index++) begin : g_byte
     assign data_o[byte_index*8+:8] = merge_mask[byte_index] ?
@@ -277,7 +289,7 @@ module blr_dbuf_bank
   `BLR_ASSERT_KNOWN(FillKnown, fill_valid_i)
   `BLR_ASSERT_KNOWN(ReadKnown, read_valid_i)
   `BLR_ASSERT(OneWriteFlitPerLine,
-              write_valid_i |-> write_mask_q[write_row_i] == '0 || line_cleared[write_row_i])
+              write_valid_i |-> !write_any_q[write_row_i] || line_cleared[write_row_i])
   `BLR_ASSERT(RowsInRange, write_valid_i |-> {1'b0, write_row_i} < (ROW_ID_W + 1)'(LINES))
   `BLR_ASSERT(FillSourceLegal, fill_any |-> fill_src != FILL_WRITE)
   `BLR_ASSERT(ReadSkipsWrittenRow, read_any && write_valid_i |-> read_row != write_row_i)
@@ -286,6 +298,7 @@ module blr_dbuf_bank
       RegionsReturn,
       data_valid_o |-> (write_ram_valid || merge_mask == '0) && (fill_ram_valid || merge_mask == '1))
   `BLR_ASSERT(NoStrayReturn, write_ram_valid || fill_ram_valid |-> data_valid_o)
+  `BLR_ASSERT(ReturnedMaskMatches, data_valid_o && stage_any_q[1] |-> write_ram_mask != '0)
   `BLR_COVER(FillDroppedBySnoop, fill_any && !fill_write)
   `BLR_COVER(PartialMerge, data_valid_o && merge_mask != '0 && merge_mask != '1)
   `BLR_COVER(ReadHeldByWrite, |(read_valid_i & ~read_request))
