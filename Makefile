@@ -11,8 +11,10 @@ CONFIGS    := 2048 256
 JOBS       ?= $(shell nproc)
 SYNTH_TOP  ?= blr_slice
 SYNTH_SETS ?= 2048
+PNR_TOP    ?= blr_egress
+PNR_SETS   ?= 256
 
-.PHONY: all lint test elab mutants drain-full synth model regs-check clean
+.PHONY: all lint test elab mutants drain-full synth pnr gate model regs-check clean
 
 all: lint test elab
 
@@ -56,6 +58,15 @@ mutants:
 # -----------------------------------------------------------------------------
 synth:
 	@bash syn/synth.sh $(SYNTH_TOP) $(SYNTH_SETS)
+
+# ASAP7 layout of one unit, timed at both corners (outside CI)
+pnr:
+	@bash syn/pnr.sh $(PNR_TOP) $(PNR_SETS)
+
+# Gate-level runs of the 256-set slice netlist (outside CI)
+GATE_TEST ?= smoke
+gate:
+	@bash syn/gate/gate.sh $(GATE_TEST)
 
 # -----------------------------------------------------------------------------
 # Protocol models (outside CI)

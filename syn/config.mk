@@ -1,7 +1,8 @@
 # =============================================================================
-# config.mk : OpenROAD flow settings for synthesis on ASAP7
+# config.mk : OpenROAD flow settings for ASAP7
 # =============================================================================
-# synth.sh sets SYN_TOP, SYN_NAME, SYN_FILES, SYN_SETS and SYN_ROOT.
+# synth.sh and pnr.sh set SYN_TOP, SYN_NAME, SYN_FILES, SYN_SETS and SYN_ROOT.
+# pnr.sh also sets SYN_PNR=1 and, for a reduced unit, SYN_PARAMS.
 
 export PLATFORM         = asap7
 export DESIGN_NAME      = $(SYN_TOP)
@@ -18,6 +19,7 @@ export SYNTH_HDL_FRONTEND      = slang
 export SYNTH_ARGS              = -noabc
 export SYNTH_HIERARCHICAL      = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 2000
+export VERILOG_TOP_PARAMS      = $(SYN_PARAMS)
 export ABC_CLOCK_PERIOD_IN_PS  = 2604
 export ADDER_MAP_FILE          =
 
@@ -41,3 +43,15 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Layout settings, unused by the synthesis step
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+
+# A unit is laid out flat. The utilization leaves room for the hold buffers of
+# the fast corner and for the reset and clock-gate trees.
+ifeq ($(SYN_PNR),1)
+export SYNTH_HIERARCHICAL     = 0
+export CORE_UTILIZATION      ?= 40
+export CORE_ASPECT_RATIO      = 1
+export CORE_MARGIN            = 2
+export PLACE_DENSITY_LB_ADDON = 0.20
+export TNS_END_PERCENT        = 100
+export SKIP_LAST_GASP         = 1
+endif

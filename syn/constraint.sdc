@@ -1,16 +1,23 @@
 # =============================================================================
-# constraint.sdc : slice clock and port timing, 384 MHz
+# constraint.sdc : slice and unit clock, port delays, 384 MHz
 # =============================================================================
 
 set clock_period 2604
-set io_fraction  0.2
+set clock_port   clk_i
 
-create_clock -name core_clock -period $clock_period [get_ports clk_i]
+# Port delays as fractions of the cycle
+set input_max_fraction  0.20
+set input_min_fraction  0.05
+set output_max_fraction 0.20
+set output_min_fraction -0.02
 
-# Ports are registered at both ends, so each side gets a fifth of the cycle
+create_clock -name core_clock -period $clock_period [get_ports $clock_port]
+
+# Every port faces a registered neighbour on the same clock. The late side
+# gets a fifth of the cycle. The early side is the neighbour's clock-to-output
+# at the fast corner on inputs, and the neighbour's hold need on outputs.
 set data_inputs [all_inputs -no_clocks]
-set_input_delay  [expr {$clock_period * $io_fraction}] -clock core_clock $data_inputs
-set_output_delay [expr {$clock_period * $io_fraction}] -clock core_clock [all_outputs]
-
-# The reset is synchronized inside the slice and is not buffered before placement
-set_false_path -from [get_ports rst_ni]
+set_input_delay  -max [expr {$clock_period * $input_max_fraction}] -clock core_clock $data_inputs
+set_input_delay  -min [expr {$clock_period * $input_min_fraction}] -clock core_clock $data_inputs
+set_output_delay -max [expr {$clock_period * $output_max_fraction}] -clock core_clock [all_outputs]
+set_output_delay -min [expr {$clock_period * $output_min_fraction}] -clock core_clock [all_outputs]

@@ -43,7 +43,7 @@ if [ "${SYN_REUSE:-0}" = 1 ] && [ -s "$results/1_2_yosys.v" ]; then
 elif ! make -C "$FLOW_HOME" --no-print-directory \
     DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
     SYN_TOP="$top" SYN_NAME="$name" SYN_SETS="$sets" SYN_ROOT="$root" SYN_FILES="$files" \
-    NUM_CORES="$(nproc)" \
+    NUM_CORES="${NUM_CORES:-4}" \
     "$results/1_2_yosys.v" >"$work/flow.log" 2>&1; then
   grep -E "ERROR|Error|error:" "$work/flow.log" | head -20
   tail -n 20 "$work/flow.log"

@@ -1,0 +1,74 @@
+#!/usr/bin/env bash
+# =============================================================================
+# pnr.sh : ASAP7 layout of one unit through the OpenROAD flow
+# =============================================================================
+# usage: pnr.sh TOP [SETS]   (default 256 sets)
+set -u
+top=${1:?usage: pnr.sh TOP [SETS]}
+sets=${2:-256}
+cd "$(dirname "$0")/.." || exit 1
+root=$(pwd)
+export TMPDIR=/tmp
+case "${TERM:-dumb}" in dumb) export TERM=xterm ;; esac
+
+# Units over 40,000 cells at 256 sets are laid out at reduced sizes of their
+# own parameters. The README lists each value.
+params=""
+suffix=""
+case "$top" in
+  *) ;;
+esac
+
+name=${top}_$sets$suffix
+work=$root/build/pnr/$name
+results=$work/results/asap7/$name/base
+mkdir -p "$work"
+
+if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
+  echo "FAIL pnr: FLOW_HOME does not point at the OpenROAD flow"
+  exit 1
+fi
+for tool in yosys openroad python3; do
+  command -v "$tool" >/dev/null || { echo "FAIL pnr: missing tool $tool"; exit 1; }
+done
+
+expand() {
+  while read -r entry rest; do
+    case "$entry" in
+      "" | "#"* | "//"*) ;;
+      -f) expand "$rest" ;;
+      *) echo "$root/$entry" ;;
+    esac
+  done <"$1"
+}
+files=$(expand rtl/blr_slice.f | tr '\n' ' ')
+
+flow=(make -C "$FLOW_HOME" --no-print-directory
+  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
+  SYN_TOP="$top" SYN_NAME="$name" SYN_SETS="$sets" SYN_ROOT="$root" SYN_FILES="$files"
+  SYN_PNR=1 SYN_PARAMS="$params" NUM_CORES="${NUM_CORES:-4}")
+
+# Layout to the final report
+echo "laying out $top at $sets sets in build/pnr/$name"
+if ! "${flow[@]}" finish >"$work/flow.log" 2>&1; then
+  grep -E "ERROR|Error" "$work/flow.log" | head -20
+  tail -n 20 "$work/flow.log"
+  echo "FAIL pnr: flow of $top"
+  exit 1
+fi
+
+# Timing per corner on the routed design with its parasitics
+# The platform already appends the macro libraries, so each file is read once
+libs_of() {
+  "${flow[@]}" "print-$1" 2>/dev/null | sed -n "s/^$1: //p" | tr ' ' '\n' | awk 'NF && !seen[$0]++' |
+    tr '\n' ' '
+}
+wc_libs=$(libs_of WC_LIB_FILES)
+bc_libs=$(libs_of BC_LIB_FILES)
+if [ -z "$wc_libs" ] || [ -z "$bc_libs" ]; then
+  echo "FAIL pnr: no liberty files per corner from the flow"
+  exit 1
+fi
+PNR_WC_LIBS="$wc_libs" PNR_BC_LIBS="$bc_libs" PNR_RESULTS="$results" \
+  openroad -no_init -no_splash -exit syn/pnr_sta.tcl >"$work/corners.rpt" 2>&1
+python3 syn/pnr_report.py build/pnr "$name"

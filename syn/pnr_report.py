@@ -1,0 +1,131 @@
+#!/usr/bin/env python3
+# =============================================================================
+# pnr_report.py : per-unit layout results from the flow's reports
+# =============================================================================
+"""usage: pnr_report.py PNR_DIR [NAME ...]
+
+Reads corners.rpt (written by pnr_sta.tcl) and the detailed-route DRC report
+of each layout under PNR_DIR and prints one row per unit. Exits 1 when a
+report or a section is missing or a line cannot be parsed, or when a unit
+misses routing, DRC or timing."""
+
+import pathlib
+import re
+import sys
+
+CORNERS = ("WC", "BC")
+DELAYS = ("max", "min")
+SLACK_ROW = re.compile(r"^(.+?)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+\((MET|VIOLATED)\)\s*$")
+AREA_ROW = re.compile(r"^Design area ([\d.]+) \S+ ([\d.]+)% utilization\.$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def sections(text):
+    found = {}
+    name = None
+    for line in text.splitlines():
+        if line.startswith("== "):
+            name = line[3:].strip()
+            found[name] = []
+        elif name is not None:
+            found[name].append(line)
+    return found
+
+
+def slacks(lines, what):
+    values = []
+    for line in lines:
+        match = SLACK_ROW.match(line.strip())
+        if match:
+            values.append(float(match.group(4)))
+    if not values and not any("No paths found" in line for line in lines):
+        raise ReportError(f"no slack rows in {what}")
+    return values
+
+
+def unit(work, name):
+    corners = work / "corners.rpt"
+    drc = work / "reports" / "asap7" / name / "base" / "5_route_drc.rpt"
+    route = work / "logs" / "asap7" / name / "base" / "5_2_route.log"
+    for path in (corners, drc, route):
+        if not path.is_file():
+            raise ReportError(f"missing {path.name}")
+    text = corners.read_text()
+    if "Error" in text or "ERROR" in text:
+        raise ReportError("OpenSTA reported an error in corners.rpt")
+    found = sections(text)
+    row = {"name": name}
+    for corner in CORNERS:
+        for delay in DELAYS:
+            for kind in ("Worst", "Violating"):
+                if f"{kind} {corner} {delay}" not in found:
+                    raise ReportError(f"no section {kind} {corner} {delay}")
+            worst = slacks(found[f"Worst {corner} {delay}"], f"Worst {corner} {delay}")
+            failing = slacks(found[f"Violating {corner} {delay}"], f"Violating {corner} {delay}") \
+                if found[f"Violating {corner} {delay}"] else []
+            row[f"{corner}_{delay}_wns"] = min(worst) if worst else 0.0
+            row[f"{corner}_{delay}_tns"] = sum(v for v in failing if v < 0)
+    design = found.get("Design")
+    if design is None or "End" not in found:
+        raise ReportError("no section Design or End")
+    values = {}
+    for line in design:
+        parts = line.split()
+        if len(parts) == 2 and parts[0] in ("cells", "macros", "unrouted_nets"):
+            values[parts[0]] = int(parts[1])
+        match = AREA_ROW.match(line.strip())
+        if match:
+            values["area"] = float(match.group(1))
+            values["util"] = float(match.group(2))
+    for key in ("cells", "macros", "unrouted_nets", "area", "util"):
+        if key not in values:
+            raise ReportError(f"no {key} in section Design")
+    row.update(values)
+    # The router's last count and the DRC report must agree
+    listed = sum(1 for line in drc.read_text().splitlines() if line.startswith("violation type"))
+    log = route.read_text()
+    counts = re.findall(r"Number of violations = (\d+)\.", log)
+    if not counts or "Complete detail routing." not in log:
+        raise ReportError("detailed routing did not report its end")
+    if int(counts[-1]) != listed:
+        raise ReportError(f"router counts {counts[-1]} violations, DRC report lists {listed}")
+    row["drc"] = listed
+    return row
+
+
+def main():
+    if len(sys.argv) < 2:
+        print(__doc__)
+        return 1
+    root = pathlib.Path(sys.argv[1])
+    names = sys.argv[2:] or sorted(p.name for p in root.iterdir() if p.is_dir())
+    if not names:
+        print(f"FAIL pnr report: no layouts under {root}")
+        return 1
+    header = ("unit", "cells", "macros", "area_um2", "util%", "WC_setup_wns", "WC_setup_tns",
+              "WC_hold_wns", "WC_hold_tns", "BC_setup_wns", "BC_setup_tns", "BC_hold_wns",
+              "BC_hold_tns", "drc", "unrouted", "result")
+    print(" ".join(f"{h:>12}" for h in header))
+    status = 0
+    for name in names:
+        try:
+            row = unit(root / name, name)
+        except ReportError as error:
+            print(f"{name:>12} FAIL report: {error}")
+            status = 1
+            continue
+        slack = [row[f"{c}_{d}_{k}"] for c in CORNERS for d in DELAYS for k in ("wns", "tns")]
+        passed = row["drc"] == 0 and row["unrouted_nets"] == 0 and min(slack) >= 0
+        status |= 0 if passed else 1
+        cells = [name, row["cells"], row["macros"], f"{row['area']:.0f}", f"{row['util']:.0f}"]
+        cells += [f"{v:.0f}" for v in slack] + [row["drc"], row["unrouted_nets"],
+                                               "PASS" if passed else "FAIL"]
+        print(" ".join(f"{str(c):>12}" for c in cells))
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
