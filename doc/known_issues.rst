@@ -76,9 +76,11 @@ caches scaled in proportion.
        maintenance engine and Retry changes were merged, gave WNS -240 ps, TNS
        -4,169 ps and 40 failing endpoints, all from the skid buffer's read
        pointer to the data buffer's write and fill RAM read enables. The
-       next step is to register the data buffer write request. The fast
-       corner and the timing after placement are not measured, because
-       ``make pnr`` does not exist.
+       data buffer now registers its DAT-in writes in a two-slot stage. The
+       ``make synth`` run on that RTL did not finish in the time available,
+       so the slice's timing on it is not measured. After routing, only the
+       egress, the power controller and the maintenance engine have been
+       laid out and timed (``make pnr``, both corners, all met).
    * - CI within ten minutes
      - Missed: a full ``.ci/run`` on a clean clone with a cold compiler cache
        took 1,787 s on 8 cores (lint 67 s, elab 57 s, test 749 s, mutants
@@ -98,8 +100,17 @@ caches scaled in proportion.
 
    * - Feature
      - State
-   * - Coverage and formal targets, ``make pnr``
+   * - Coverage and formal targets
      - Not written.
+   * - Layout of the units other than the egress, the power controller and
+       the maintenance engine
+     - Not run (``make pnr``). The units above 40,000 cells have no reduced
+       parameter values chosen yet.
+   * - Gate-level runs (``make gate``)
+     - Written but not completed: the 256-set synthesis they need did not
+       finish. The reset testbench was tried on the power controller's
+       netlist only, and the four-slice Verilator build with the netlist has
+       not been tried.
 
 4 Weaknesses
 ============
@@ -120,9 +131,16 @@ caches scaled in proportion.
    * - The Murphi protocol model runs three requests per start state.
      - Bigger runs exceed five minutes; Bolster-LLC Protocol Models lists
        what is left out.
-   * - Static timing runs on the netlist before placement only.
+   * - The slice is timed on the netlist before placement only.
      - Nets that cross a kept module boundary are not buffered, wires have no
        delay, and recovery and removal on the reset tree are not checked.
+       Only three small units have been timed after routing.
+   * - The data buffer's DAT-in stage was run only in ``top_smoke``,
+       ``dir_energy`` and ``dir_dr16``.
+     - The rest of ``make test``, including the 256-set tests that measure
+       the clock gates (``pwr_bank_idle``) and the random tests, was not rerun
+       on it. A write now reaches the data buffer's RAM one cycle or more
+       after the ingress reports it, and reads of its line wait for it.
    * - An AXI write error loses the line's data (DR-8).
      - The data has left the WBB when the error arrives. It is logged as fatal
        and raises the interrupt.
@@ -254,7 +272,9 @@ caches scaled in proportion.
        combinational from other units.
      - They include the P1 match, the P5 requests, the tracker table's
        snoop request and the AXI response valids. Their timing into the
-       clock-gate cells was not measured, because ``make synth`` was not run.
+       clock-gate cells was not measured, because the ``make synth`` run on
+       this RTL did not finish. A registered enable would need the units
+       that drive these inputs to announce them a cycle early.
    * - Mutant row M24 (memory port) is proved equivalent, not killed.
      - The proof starts registers without a reset at zero in both copies and
        reads the out-of-range select as a warning (limits in
@@ -322,7 +342,7 @@ caches scaled in proportion.
    * - The drain logic's area and timing are not measured.
      - P4 gains two 16-entry prefix counts and a 16 by 16 rank compare, and
        the WBB compares 18 reservation lanes with its 16 entries in P5
-       (``make synth`` has not been run on it).
+       (the ``make synth`` run on it did not finish).
    * - The tag pipeline's own write-bandwidth pulse leaves out drain lines.
      - ``bw_wr_valid_o`` carries one line per pass. The slice charges
        ``PART_BW_WR`` from the memory port's launches, which count every

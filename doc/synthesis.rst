@@ -1,5 +1,5 @@
 .. =============================================================================
-   synthesis.rst : ASAP7 synthesis and slow-corner timing
+   synthesis.rst : ASAP7 synthesis, layout and gate-level runs
    =============================================================================
 
 ==================================
@@ -11,8 +11,11 @@ Bolster-LLC Synthesis and Timing
 
 ``make synth`` synthesizes the slice, or one unit of it, for ASAP7 with the
 synthesis step of the OpenROAD flow and then times the netlist with OpenSTA.
-The flow itself is not part of the repository. ``syn/synth.sh`` points it at
-``syn/config.mk`` and writes every output to ``build/synth/<top>_<sets>``.
+``make pnr`` lays out one unit through the whole flow (section 7), and
+``make gate`` simulates the synthesized slice (section 8). The flow itself is
+not part of the repository. ``syn/synth.sh`` points it at ``syn/config.mk``
+and writes every output to ``build/synth/<top>_<sets>``. It runs the flow
+with four cores unless ``NUM_CORES`` says otherwise.
 
 Yosys reads the whole file list ``rtl/blr_slice.f`` through ``read_slang`` with
 ``SYNTHESIS`` and ``BLR_NO_SVA`` defined, so the RAM wrappers take their macro
@@ -54,14 +57,37 @@ The settings that differ from the flow's defaults are listed below.
 2 Timing constraints
 ====================
 
-``syn/constraint.sdc`` defines one clock of 2,604 ps (384 MHz) on ``clk_i``.
-Every other input and every output gets a fifth of the cycle as external
-delay, and ``rst_ni`` is a false path. ``syn/sta.tcl`` reads the slow-corner
-libraries of the standard cells and the macros, and reports setup checks on
-data pins only. Recovery and removal checks on the asynchronous reset pins are
-switched off, because the reset tree is not buffered before placement. The
+``syn/constraint.sdc`` serves synthesis and layout alike. It defines one
+clock of 2,604 ps (384 MHz) on ``clk_i`` and gives every other port,
+``rst_ni`` included, a late and an early external delay as a fraction of the
+cycle. Every port of a unit faces a registered neighbour on the same clock.
+The SDC has no timing exception.
+
+.. list-table:: Port delays
+   :header-rows: 1
+   :widths: 25 15 15 45
+
+   * - Ports
+     - Maximum
+     - Minimum
+     - Basis
+   * - Inputs
+     - 521 ps
+     - 130 ps
+     - A fifth of the cycle late, the neighbour's clock-to-output at the
+       fast corner early
+   * - Outputs
+     - 521 ps
+     - -52 ps
+     - A fifth of the cycle late, and 52 ps of hold at the neighbour
+
+``syn/sta.tcl`` times the synthesized netlist with the slow-corner libraries
+of the standard cells and the macros, and reports setup checks on data pins
+only. Recovery and removal checks on the asynchronous reset pins are switched
+off before placement, because the reset tree is not buffered until then. The
 netlist has no placement and no wire load, so the figures are optimistic by
-the wire delay and the buffering that layout adds.
+the wire delay and the buffering that layout adds. ``make pnr`` times both
+corners with every check on, recovery and removal included.
 
 3 Reports
 =========
@@ -97,6 +123,18 @@ rerun alone.
 
 4 Results
 =========
+
+The data buffer now takes the DAT-in writes into a two-slot registered stage
+(``blr_dbuf``), so the RAM write and read enables and the ready returned to
+the ingress start at flops, and a read of a line whose data still waits in
+the stage is held back. This removes the path of the second run below from
+the skid buffer's read pointer to the RAM enables. The ``make synth`` run on
+this RTL did not finish within the time available (Yosys was still mapping
+the memory port after 85 minutes on the shared machine), so the change is
+not timed, and the prefix counts and rank compare in P4, the WBB's
+reservation lanes in P5 and the enables of the snoop-engine and
+memory-port clock gates are not measured either. The figures below are those
+of the earlier RTL.
 
 The figures below were measured by ``make synth`` on the 2,048-set slice and with
 ``SYNTH_TOP=blr_tracker_table`` and ``SYNTH_TOP=blr_tag_pipe`` on those units alone. The cells of every
@@ -197,3 +235,153 @@ No storage was moved, because none of it is both searched by no CAM and large
 enough to leave flops. Meeting the 40,000-cell budget needs less logic, mainly in
 the hazard CAM and chains (two 42-bit compares per node for 112 nodes, the 112-way
 hand-off arbiter and the next-pointer muxes) and in the 96 entries.
+
+6 Storage of the large units
+============================
+
+The five units above 40,000 cells in the slice (tracker table, data array,
+memory port, tag pipeline and data buffer) were read for storage in flops
+that could sit behind a RAM wrapper and for logic repeated per entry that
+could be shared. The tracker table is covered in section 5. The one change
+made is in the data buffer. The rest is listed below with the reason it
+stays.
+
+The data buffer kept a 64-bit byte mask per line in flops (7,168 flops for
+its 112 lines), read through a 56-way mux in each bank. The mask is written
+only with the line's write data, so it now sits in the write RAM beside that
+data, and each line keeps two flops that say whether it holds some or all of
+its bytes there. Those two flops decide which regions a read enables, as the
+mask did, and the mask read from the RAM steers the merge two cycles later.
+The write RAM grows from 520 to 584 bits, one more ``fakeregfile_64x64``
+column per bank. The cell count after the change was not measured, because
+the ``make synth`` run of the slice did not finish (section 4).
+
+.. list-table:: Storage left in flops
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Storage
+     - Reason
+   * - Data buffer DAT-in stage (two slots of 593 bits)
+     - Added to register the write request (section 4). Both slots are
+       compared with the three read IDs in every cycle.
+   * - Data array return FIFOs (three entries per bank)
+     - About 1,800 bits per bank (a 576-bit code word and its command per
+       entry), under the 4,096 bits below which the wrapper builds flops
+       anyway.
+   * - Data array write data register (576 bits)
+     - One register, not an array.
+   * - Memory port read slots (64)
+     - The home ID of a slot is read through an index, but 64 by 7 bits is
+       far under the 4,096-bit limit. The wait ID of every slot is compared
+       with each write response.
+   * - WBB entry state (16 entries)
+     - Matched against the P1 address and the reservation and drain lanes
+       in every cycle. The line data is already in macros.
+   * - Tag pipeline stage registers
+     - Each stage holds one pass (a 16-way row of tag and SF entries),
+       which is pipeline state, not an array.
+
+The per-entry logic of the units other than the data buffer is in files
+owned by other designers and was not changed here. The largest candidates
+are the tracker table's per-node hazard compares (section 5) and the WBB's
+lane-by-entry reservation compare, which a narrower allocation (fewer lanes
+per pass) would shrink.
+
+7 Layout
+========
+
+``make pnr PNR_TOP=<unit>`` lays one unit out through the whole OpenROAD
+flow, from synthesis to the final report, at 256 sets, so the snoop filter
+has 4K entries. ``syn/pnr.sh`` uses the same ``syn/config.mk`` and
+``syn/constraint.sdc`` as synthesis and sets ``SYN_PNR=1``, which selects the
+settings below. Every output goes to ``build/pnr/<unit>_256``. Only one layout
+should run at a time, with four cores.
+
+.. list-table:: Layout settings
+   :header-rows: 1
+   :widths: 32 20 48
+
+   * - Variable
+     - Value
+     - Reason
+   * - ``SYNTH_HIERARCHICAL``
+     - 0
+     - A unit is placed flat
+   * - ``CORE_UTILIZATION``, ``CORE_ASPECT_RATIO``, ``CORE_MARGIN``
+     - 40, 1, 2
+     - Room for the hold buffers of the fast corner and the reset and
+       clock-gate trees
+   * - ``PLACE_DENSITY_LB_ADDON``
+     - 0.20
+     - Spreads the cells beyond the minimum density to ease routing
+   * - ``TNS_END_PERCENT``
+     - 100
+     - Repair works on every failing endpoint, not the worst ones only
+   * - ``SKIP_LAST_GASP``
+     - 1
+     - Saves run time on units that meet timing before it
+   * - ``CORNERS``
+     - ``WC BC``
+     - Setup and hold are timed and repaired at both corners
+
+A unit that exceeds 40,000 cells at 256 sets is laid out at reduced values of
+its own parameters, passed through ``VERILOG_TOP_PARAMS`` by ``syn/pnr.sh``,
+or as its sub-modules. The README lists each such unit with its values.
+
+After the flow, ``syn/pnr_sta.tcl`` reads the routed database with its
+parasitics into OpenROAD, defines the two corners, and writes
+``corners.rpt``. It holds the worst setup and hold slack and every violating
+endpoint per corner, the cell count without fill, tap and decap cells, the
+number of signal nets with two or more pins and no wire, and the design area.
+``syn/pnr_report.py`` then prints one row per unit from ``corners.rpt``, the
+router's log and the detailed-route DRC report. It fails on a missing report
+or section, on a router count that differs from the DRC report, and on a unit
+that does not pass.
+
+A unit passes when every net is routed, the DRC report is empty, and the
+setup and hold slack are zero or better at both corners.
+
+8 Gate-level simulation
+=======================
+
+``make gate`` runs the synthesized 256-set slice, taken from
+``build/synth/blr_slice_256`` or synthesized there first. It is not part of
+CI. ``syn/gate/netlist.py`` prefixes every module of the netlist with
+``gl_``, so that it compiles beside the RTL, and writes the reset testbench.
+The RAM macros are simulated by the behavioural models of
+``dv/unit/common/tb_macro_models.sv``, which follow the liberty pin timing and
+scramble the read data in every cycle without a read. The standard cells are
+the ASAP7 RVT models of the flow's ``verilog/stdcell`` folder and its
+``empty.v``.
+
+The two runs are listed below. Each passes only when it prints ``TEST
+PASSED``.
+
+.. list-table:: Gate-level runs
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Run
+     - Contents
+   * - Reset from X
+     - Icarus Verilog simulates the netlist alone from X with every input at
+       zero (``pmu_state_i`` at ON). The asynchronous reset is held for
+       eight cycles and released. In every cycle from the reset pulse to
+       400 cycles after its release, each control output must be 0 or 1:
+       the REQ, RSP-in and DAT-in credits, the SNP, RSP and DAT-out valids,
+       the AXI AW, W and AR valids and B and R readies, ``apb_pready_o``,
+       ``irq_o`` and the three PMU outputs.
+   * - Four-slice test
+     - The four-slice testbench runs one test (``GATE_TEST``, default
+       ``smoke``) in Verilator with slice 0 replaced by the netlist and
+       slices 1 to 3 in RTL. The testbench and a slice selector are derived
+       at build time from ``dv/tb/blr_tb_top.sv`` and the slice's port list.
+       The slice-internal probes are bound to the RTL slices only.
+
+Neither run has completed on this release, because the 256-set synthesis that
+feeds them did not finish in time. The reset testbench, its generator and the
+Icarus set-up were tried on the power controller's netlist alone, with its
+outputs in place of the slice's control outputs: every output was known after
+the reset pulse, and the same run without the reset pulse failed with 5,305
+unknown values. The Verilator build with the netlist has not been tried.

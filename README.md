@@ -75,10 +75,12 @@ make lint elab test mutants
 | `make drain-full` | The drain test `pwr_drain` on the full-size four-slice build, which prints the drain figures (about ten minutes, outside CI) |
 | `make model` | The Murphi protocol and pipeline models with rumur (outside CI) |
 | `make synth` | ASAP7 synthesis of the slice through the OpenROAD flow's synthesis step, cells per unit and OpenSTA setup timing at 384 MHz at the slow corner (outside CI); `SYNTH_TOP` selects one unit |
+| `make pnr` | ASAP7 layout of one unit at 256 sets through the whole OpenROAD flow, timed at the slow and fast corners, with one result row from `syn/pnr_report.py` (outside CI); `PNR_TOP` selects the unit |
+| `make gate` | The synthesized 256-set slice from X in Icarus with a check of every control output after reset, and one four-slice test with slice 0 as the netlist in Verilator (outside CI); `GATE_TEST` selects the test |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys for the mutant
 equivalence proofs, rumur (installed by `make model` from Debian's packages), and
-for `make synth` the OpenROAD flow in `$FLOW_HOME` with OpenSTA. `.ci/run` installs
+for `make synth`, `make pnr` and `make gate` the OpenROAD flow in `$FLOW_HOME` with OpenSTA and Icarus Verilog. `.ci/run` installs
 ccache from Debian when it is missing and prints the time of each stage.
 
 ## Layout
@@ -124,7 +126,8 @@ otherwise.
 | Drain of 8 dirty ways, 256-set form: 2,048 lines within 6,000 cycles, hits at half their unloaded rate | 4,559 cycles, ratio 0.518, met | `make test` (`pwr_drain`) |
 | Drain of 8 dirty ways at full size (the target measurement): 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | 36,272 cycles, 48 writes in flight, ratio 0.516, met (the earlier one-line drain pass gave 36,179 cycles and 0.502) | `make drain-full` (`pwr_drain`, 2,048 sets) |
 | Protocol and pipeline models, every old rule failing on its own property | pass (not rerun on this release) | `make model` |
-| 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | missed after two attempts: WNS -240 ps, TNS -4,169 ps, 40 endpoints, all from the DAT-in skid buffer into the data buffer (first run: -706 ps, 1,516 endpoints) | `make synth` |
+| 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | not measured on this RTL: the data buffer now registers its DAT-in writes, and the run on it did not finish; the RTL before it gave WNS -240 ps, TNS -4,169 ps, 40 endpoints, all from the DAT-in skid buffer into the data buffer | `make synth` |
+| Egress, power controller and maintenance engine laid out at 256 sets: routed, no DRC violation, setup and hold met at both corners | pass | `make pnr` (section Physical design) |
 | Tracker table under 40,000 cells | missed: 136,709 cells in the slice, 135,558 alone | `make synth`, `make synth SYNTH_TOP=blr_tracker_table` |
 
 `doc/known_issues.rst` lists every failing test, open target, missing feature and
@@ -135,7 +138,8 @@ known weakness.
 The table below gives the cells of each unit in the hierarchical synthesis of the
 2,048-set slice by `make synth` (ASAP7, slow corner). It was run before the main-path
 fixes of this release were merged (snoop engine rewrite, poison logging, bandwidth
-counters, register writes), so the units they touch may have moved since. The units that synthesis did
+counters, register writes), so the units they touch may have moved since. The data buffer's figures predate its DAT-in stage
+and the move of its byte masks into the write RAM. The units that synthesis did
 not keep as modules (egress, snoop issue, power controller, maintenance engine and
 the unit top levels) are counted in the slice's own logic.
 
@@ -178,3 +182,26 @@ the tag pipeline have no failing endpoint, and the tag pipeline alone
 (`make synth SYNTH_TOP=blr_tag_pipe`) has 836 ps of slack. Before placement the nets
 that cross a kept module boundary are not buffered, and on the worst path five of
 them carry slews of 640 to 1,490 ps. `doc/synthesis.rst` describes the flow.
+
+## Physical design
+
+The table below gives the layouts run by `make pnr PNR_TOP=<unit>` at 256 sets
+(4K-entry SF), as printed by `syn/pnr_report.py`. Slack is in ps after
+routing, with parasitics, at the slow (WC) and fast (BC) corners. A unit
+passes when every net is routed, there is no DRC violation, and setup and
+hold slack are zero or better at both corners.
+
+| Unit | Cells | Area (µm²) | Utilization | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | DRC | Unrouted | Result |
+| --- | ---: | ---: | ---: | --- | --- | --- | --- | ---: | ---: | --- |
+| Egress (`blr_egress`) | 5,290 | 618 | 55 % | 1,295 / 0 | 10 / 0 | 1,444 / 0 | 28 / 0 | 0 | 0 | pass |
+| Power controller (`blr_power_ctrl`) | 388 | 47 | 49 % | 1,730 / 0 | 45 / 0 | 1,927 / 0 | 37 / 0 | 0 | 0 | pass |
+| Maintenance engine (`blr_maint`) | 2,652 | 354 | 47 % | 1,171 / 0 | 10 / 0 | 1,392 / 0 | 22 / 0 | 0 | 0 | pass |
+
+The other units have not been laid out on this release. About 30,000 cells
+route in an hour on the shared build machine, so each of the larger units
+takes hours. The tracker table, data array, memory port, tag pipeline and
+data buffer exceed 40,000 cells at 2,048 sets and are expected to exceed it
+at 256 sets as well. They must be laid out at reduced values of their own
+parameters or as their sub-modules, and no such values have been chosen yet.
+The tracker table has no size parameter of its own, so it would be laid out
+as its sub-modules.
