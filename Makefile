@@ -13,6 +13,7 @@ SYNTH_TOP  ?= blr_slice
 SYNTH_SETS ?= 2048
 PNR_TOP    ?= blr_egress
 PNR_SETS   ?= 256
+PNR_PARAMS ?=
 
 .PHONY: all lint test elab mutants drain-full synth pnr gate model regs-check clean
 
@@ -61,7 +62,7 @@ synth:
 
 # ASAP7 layout of one unit, timed at both corners (outside CI)
 pnr:
-	@bash syn/pnr.sh $(PNR_TOP) $(PNR_SETS)
+	@PNR_PARAMS="$(PNR_PARAMS)" bash syn/pnr.sh $(PNR_TOP) $(PNR_SETS)
 
 # Gate-level runs of the 256-set slice netlist (outside CI)
 GATE_TEST ?= smoke

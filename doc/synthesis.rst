@@ -327,7 +327,10 @@ should run at a time, with four cores.
 
 A unit that exceeds 40,000 cells at 256 sets is laid out at reduced values of
 its own parameters, passed through ``VERILOG_TOP_PARAMS`` by ``syn/pnr.sh``,
-or as its sub-modules. The README lists each such unit with its values.
+or as its sub-modules. The values are given as name and value pairs in
+``PNR_PARAMS`` (for example ``make pnr PNR_TOP=blr_data_array
+PNR_PARAMS="QUEUE_DEPTH 4"``), and the README lists each such unit with
+its values.
 
 After the flow, ``syn/pnr_sta.tcl`` reads the routed database with its
 parasitics into OpenROAD, defines the two corners, and writes

@@ -11,15 +11,13 @@ root=$(pwd)
 export TMPDIR=/tmp
 case "${TERM:-dumb}" in dumb) export TERM=xterm ;; esac
 
-# Units over 40,000 cells at 256 sets are laid out at reduced sizes of their
-# own parameters. The README lists each value.
-params=""
-suffix=""
-case "$top" in
-  *) ;;
-esac
+# A unit over 40,000 cells at 256 sets is laid out at reduced values of its
+# own parameters, given as name value pairs in PNR_PARAMS (for example
+# "QUEUE_DEPTH 4"), which also name the run.
+params=${PNR_PARAMS:-}
+suffix=$(echo "$params" | tr -s ' ' '_')
 
-name=${top}_$sets$suffix
+name=${top}_$sets${suffix:+_$suffix}
 work=$root/build/pnr/$name
 results=$work/results/asap7/$name/base
 mkdir -p "$work"
