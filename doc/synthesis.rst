@@ -133,8 +133,34 @@ this RTL did not finish within the time available (Yosys was still mapping
 the memory port after 85 minutes on the shared machine), so the change is
 not timed, and the prefix counts and rank compare in P4, the WBB's
 reservation lanes in P5 and the enables of the snoop-engine and
-memory-port clock gates are not measured either. The figures below are those
-of the earlier RTL.
+memory-port clock gates are not measured either.
+
+The data buffer was synthesized alone before and after its changes (``make
+synth SYNTH_TOP=blr_dbuf`` on this RTL and on the RTL before the change). Its inputs then carry the fifth of the cycle that the SDC gives
+them, which stands in for the path through the ingress. Before, the DAT-in
+write request ran from the input into the RAM read enables of both regions
+with 100 ps to spare. After, the request ends at the stage's flops, and the
+worst path runs from the egress read ID through the stage's ID compare into
+the write RAM's read enable, with 426 ps to spare.
+
+.. list-table:: Data buffer alone at 2,604 ps, slow corner, before placement
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Before
+     - After
+   * - Cells, flops, macros
+     - 61,831, 9,650, 36
+     - 26,518, 3,771, 38
+   * - Worst slack
+     - +100 ps
+     - +426 ps
+   * - Worst path family
+     - ``dat_wr_i`` to the fill RAM's read flop
+     - ``egress_rd_id_i`` to the write RAM's read enable
+
+The slice figures below are those of the earlier RTL.
 
 The figures below were measured by ``make synth`` on the 2,048-set slice and with
 ``SYNTH_TOP=blr_tracker_table`` and ``SYNTH_TOP=blr_tag_pipe`` on those units alone. The cells of every
@@ -253,8 +279,10 @@ data, and each line keeps two flops that say whether it holds some or all of
 its bytes there. Those two flops decide which regions a read enables, as the
 mask did, and the mask read from the RAM steers the merge two cycles later.
 The write RAM grows from 520 to 584 bits, one more ``fakeregfile_64x64``
-column per bank. The cell count after the change was not measured, because
-the ``make synth`` run of the slice did not finish (section 4).
+column per bank. Synthesized alone, the data buffer went from 61,831 cells and
+9,650 flops to 26,518 cells and 3,771 flops with this change and the DAT-in
+stage together (section 4). The slice run that would give the other units'
+counts on this RTL did not finish, and those units were not changed here.
 
 .. list-table:: Storage left in flops
    :header-rows: 1

@@ -127,6 +127,7 @@ otherwise.
 | Drain of 8 dirty ways at full size (the target measurement): 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | 36,272 cycles, 48 writes in flight, ratio 0.516, met (the earlier one-line drain pass gave 36,179 cycles and 0.502) | `make drain-full` (`pwr_drain`, 2,048 sets) |
 | Protocol and pipeline models, every old rule failing on its own property | pass (not rerun on this release) | `make model` |
 | 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | not measured on this RTL: the data buffer now registers its DAT-in writes, and the run on it did not finish; the RTL before it gave WNS -240 ps, TNS -4,169 ps, 40 endpoints, all from the DAT-in skid buffer into the data buffer | `make synth` |
+| Data buffer alone at 2,604 ps, slow corner, before placement, after its DAT-in stage and the byte masks' move into the write RAM | +426 ps worst slack (was +100 ps), 26,518 cells and 3,771 flops (were 61,831 and 9,650) | `make synth SYNTH_TOP=blr_dbuf` |
 | Egress, power controller and maintenance engine laid out at 256 sets: routed, no DRC violation, setup and hold met at both corners | pass | `make pnr` (section Physical design) |
 | Tracker table under 40,000 cells | missed: 136,709 cells in the slice, 135,558 alone | `make synth`, `make synth SYNTH_TOP=blr_tracker_table` |
 
