@@ -160,6 +160,13 @@ the write RAM's read enable, with 426 ps to spare.
      - ``dat_wr_i`` to the fill RAM's read flop
      - ``egress_rd_id_i`` to the write RAM's read enable
 
+The ingress alone on this RTL (``make synth SYNTH_TOP=blr_ingress``, 37,980
+cells) has a worst slack of +299 ps, in the REQ queue's Retry logic from the
+tracker table's free count. Its DAT-in queue, which now sees a registered
+ready from the data buffer, has its worst endpoint at +1,234 ps. These unit
+runs do not see the wires and buffers between units, which layout adds, so
+they bound the slice's figure from above only.
+
 The slice figures below are those of the earlier RTL.
 
 The figures below were measured by ``make synth`` on the 2,048-set slice and with
