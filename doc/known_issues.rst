@@ -79,8 +79,9 @@ caches scaled in proportion.
        data buffer now registers its DAT-in writes in a two-slot stage. The
        ``make synth`` run on that RTL did not finish in the time available,
        so the slice's timing on it is not measured. After routing, only the
-       egress, the power controller and the maintenance engine have been
-       laid out and timed (``make pnr``, both corners, all met).
+       egress, the power controller, the maintenance engine and the snoop
+       issue queues have been laid out and timed (``make pnr``, both
+       corners, all met).
    * - CI within ten minutes
      - Missed: a full ``.ci/run`` on a clean clone with a cold compiler cache
        took 1,787 s on 8 cores (lint 67 s, elab 57 s, test 749 s, mutants
@@ -102,8 +103,8 @@ caches scaled in proportion.
      - State
    * - Coverage and formal targets
      - Not written.
-   * - Layout of the units other than the egress, the power controller and
-       the maintenance engine
+   * - Layout of the units other than the egress, the power controller, the
+       maintenance engine and the snoop issue queues
      - Not run (``make pnr``). The units above 40,000 cells have no reduced
        parameter values chosen yet.
    * - Gate-level runs (``make gate``)
@@ -134,7 +135,7 @@ caches scaled in proportion.
    * - The slice is timed on the netlist before placement only.
      - Nets that cross a kept module boundary are not buffered, wires have no
        delay, and recovery and removal on the reset tree are not checked.
-       Only three small units have been timed after routing.
+       Only four small units have been timed after routing.
    * - The data buffer's DAT-in stage was run only in ``top_smoke``,
        ``dir_energy`` and ``dir_dr16``.
      - The rest of ``make test``, including the 256-set tests that measure

@@ -128,7 +128,7 @@ otherwise.
 | Protocol and pipeline models, every old rule failing on its own property | pass (not rerun on this release) | `make model` |
 | 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | not measured on this RTL: the data buffer now registers its DAT-in writes, and the run on it did not finish; the RTL before it gave WNS -240 ps, TNS -4,169 ps, 40 endpoints, all from the DAT-in skid buffer into the data buffer | `make synth` |
 | Data buffer alone at 2,604 ps, slow corner, before placement, after its DAT-in stage and the byte masks' move into the write RAM | +426 ps worst slack (was +100 ps), 26,518 cells and 3,771 flops (were 61,831 and 9,650) | `make synth SYNTH_TOP=blr_dbuf` |
-| Egress, power controller and maintenance engine laid out at 256 sets: routed, no DRC violation, setup and hold met at both corners | pass | `make pnr` (section Physical design) |
+| Egress, power controller, maintenance engine and snoop issue queues laid out at 256 sets: routed, no DRC violation, setup and hold met at both corners | pass | `make pnr` (section Physical design) |
 | Tracker table under 40,000 cells | missed: 136,709 cells in the slice, 135,558 alone | `make synth`, `make synth SYNTH_TOP=blr_tracker_table` |
 
 `doc/known_issues.rst` lists every failing test, open target, missing feature and
@@ -197,6 +197,7 @@ hold slack are zero or better at both corners.
 | Egress (`blr_egress`) | 5,290 | 618 | 55 % | 1,295 / 0 | 10 / 0 | 1,444 / 0 | 28 / 0 | 0 | 0 | pass |
 | Power controller (`blr_power_ctrl`) | 388 | 47 | 49 % | 1,730 / 0 | 45 / 0 | 1,927 / 0 | 37 / 0 | 0 | 0 | pass |
 | Maintenance engine (`blr_maint`) | 2,652 | 354 | 47 % | 1,171 / 0 | 10 / 0 | 1,392 / 0 | 22 / 0 | 0 | 0 | pass |
+| Snoop issue queues (`blr_snoop_issue`) | 4,299 | 620 | 43 % | 1,339 / 0 | 14 / 0 | 1,496 / 0 | 39 / 0 | 0 | 0 | pass |
 
 The other units have not been laid out on this release. About 30,000 cells
 route in an hour on the shared build machine, so each of the larger units
