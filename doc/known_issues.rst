@@ -272,10 +272,13 @@ caches scaled in proportion.
    * - The enables of the snoop-engine and memory-port clock gates are
        combinational from other units.
      - They include the P1 match, the P5 requests, the tracker table's
-       snoop request and the AXI response valids. Their timing into the
-       clock-gate cells was not measured, because the ``make synth`` run on
-       this RTL did not finish. A registered enable would need the units
-       that drive these inputs to announce them a cycle early.
+       snoop request and the AXI response valids. In the snoop engine alone
+       (``make synth SYNTH_TOP=blr_snoop_engine``) the enable meets the
+       clock-gate cell's setup with 1,753 ps to spare before placement. The
+       memory port's enable and both enables in the slice, with the other
+       units' logic in front of them, were not timed. A registered enable
+       would need the units that drive these inputs to announce them a cycle
+       early.
    * - Mutant row M24 (memory port) is proved equivalent, not killed.
      - The proof starts registers without a reset at zero in both copies and
        reads the out-of-range select as a warning (limits in

@@ -167,6 +167,13 @@ ready from the data buffer, has its worst endpoint at +1,234 ps. These unit
 runs do not see the wires and buffers between units, which layout adds, so
 they bound the slice's figure from above only.
 
+The snoop engine alone on this RTL (``make synth SYNTH_TOP=blr_snoop_engine``,
+35,407 cells) has a worst slack of +1,317 ps. Its clock-gate enable, which
+stays combinational from the inputs and the engine's flops, meets the
+``ICGx1`` setup of 52 ps with 1,753 ps to spare. The worst enable path starts
+at a pending flop of the collection table and passes 15 cells. The enable of
+the memory port's gate was not timed.
+
 The slice figures below are those of the earlier RTL.
 
 The figures below were measured by ``make synth`` on the 2,048-set slice and with
