@@ -11,6 +11,9 @@ CONFIGS    := 2048 256
 JOBS       ?= $(shell nproc)
 SYNTH_TOP  ?= blr_slice
 SYNTH_SETS ?= 2048
+PNR_TOP    ?= blr_egress
+PNR_SETS   ?= 256
+PNR_PARAMS ?=
 
 # The tests run on builds instrumented for coverage, so that make coverage and
 # the mutant rows reuse the builds and the compiler cache of make test.
@@ -19,7 +22,7 @@ SIM_COVERAGE ?= 1
 export SIM_COVERAGE
 SIM_ROOT   := $(if $(filter 1,$(SIM_COVERAGE)),build/simcov,build/sim)
 
-.PHONY: all lint test coverage elab formal mutants drain-full synth model regs-check clean
+.PHONY: all lint test coverage elab formal mutants drain-full synth pnr gate model regs-check clean
 
 all: lint test elab
 
@@ -68,6 +71,15 @@ mutants:
 # -----------------------------------------------------------------------------
 synth:
 	@bash syn/synth.sh $(SYNTH_TOP) $(SYNTH_SETS)
+
+# ASAP7 layout of one unit, timed at both corners (outside CI)
+pnr:
+	@PNR_PARAMS="$(PNR_PARAMS)" bash syn/pnr.sh $(PNR_TOP) $(PNR_SETS)
+
+# Gate-level runs of the 256-set slice netlist (outside CI)
+GATE_TEST ?= smoke
+gate:
+	@bash syn/gate/gate.sh $(GATE_TEST)
 
 # -----------------------------------------------------------------------------
 # Protocol models (outside CI)
