@@ -145,6 +145,39 @@ caches scaled in proportion.
        these checks cannot run together with backdoor error injection.
    * - The energy proxy counts one enable per logical data macro.
      - The RAM wrapper spreads a 576-bit row over several physical macros.
+   * - The home model checks that each snoop goes to a cluster of its
+       grant record, but not that every cluster of the record is snooped.
+     - A holder that the home fails to snoop is found only when its stale
+       data or a second writer shows up in the data, single-writer or
+       presence checks.
+   * - The home model allows a BI snoop to a cluster whose WriteBack or
+       Evict was applied, or whose SnpStash was declined, after the line's
+       last grant.
+     - The ports do not show whether the BI was created before the pass
+       that removed the cluster, so a BI created after it that still snoops
+       the cluster is missed. The next ReadShared grant of the line
+       would then show the stale presence.
+   * - The home model matches a WriteUnique's or StashWrite's snoops by home
+       ID from its arrival on, with no end.
+     - If its Comp waits in the outbound queue until the tracker has been
+       reused by a later request for the same line that snoops, the later
+       snoops are checked against the record ahead of the write, and a flag
+       can be false. Found by reasoning, and not seen in a run.
+   * - The home model takes node IDs 0 to 15 as clusters 0 to 15, the reset
+       value of ``NODE_MAP``, and knows nothing of SF double-bit errors.
+     - A test that remaps ``NODE_MAP`` under traffic or injects an SF
+       double-bit error on a live entry would get false grant and snoop
+       flags. No test does either.
+   * - After an AXI write error, a read may return either the lost value or
+       the older memory value, for the rest of the test.
+     - Both stay candidates until later writes make them equal, because a
+       cluster can still hold the lost value while a miss returns memory's.
+       A read of the wrong one of the two is not caught.
+   * - The skipped-read bound and the home model's settled check run only at
+       a final check.
+     - Tests that end without ``final_check`` (the power and scrub tests
+       that compare their own rows) do not apply them, though the grant and
+       snoop checks run in every test.
    * - A resend without a PCrdGrant, a flit sent without a credit, and a
        ``NODE_MAP`` write under traffic are not detected.
      - These are requester or software rule violations with undefined

@@ -130,7 +130,12 @@ The scoreboard and agents check the items below.
        same line from the same home is still in the mesh.
    * - Snoop target
      - SnpShared and SnpUnique reach only a cluster that has held the line
-       since reset or has a request outstanding for it.
+       since reset or has a request outstanding for it. The home model of
+       section 2.1 makes the stricter check.
+   * - Grant prediction
+     - Section 2.1.
+   * - Skipped reads
+     - Section 2.2.
    * - Link
      - No outbound flit without a credit, no credit return in reset, no more
        credits returned than slots.
@@ -148,9 +153,145 @@ The scoreboard and agents check the items below.
        PMU answers exclusive and held while the request is high, outbound
        ``src_id`` equal to the strap.
 
-The model does not predict the SF contents, the choice of victims, or which
-snoops are sent. Those are checked only through their effect on the items
-above, and through the partition and stash checks below.
+The model does not predict the choice of victims. It checks that every snoop
+goes to a cluster that may hold the line (section 2.1), but not that every
+such cluster is snooped. A missed holder is found only through the data and
+single-writer checks above and the presence check below.
+
+2.1 Grant and snoop model
+-------------------------
+
+``blr_home_model`` watches the fabric ports of every slice and keeps, for each
+line, the record of clusters whose grant has not ended since the line was last
+invalidated. A grant adds the cluster, and a WriteBack, an Evict or a SnpUnique
+to it ends its grant. The SF presence is kept by the same rules (Bolster-LLC
+Slice Interface Specification, section 5.4), and clusters drop clean lines
+without telling the home, so the record over-approximates the holders exactly
+as the SF does. The effect of each request on the record is given below.
+
+.. list-table:: Record update per request
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Request
+     - Record after it
+   * - ReadShared
+     - Requester added
+   * - ReadUnique, CleanUnique (Comp or CompData)
+     - Requester only
+   * - WriteBack, Evict
+     - Requester removed
+   * - WriteUnique, StashWrite declined or without SnpStash
+     - Empty
+   * - StashWrite pulled
+     - Target only
+   * - SnpUnique of any transaction, including a BI
+     - Target removed
+
+Requests are applied in the line's coherence order, which is their order of
+acceptance on REQ in (section 5.2), and not in the order in which their
+answers leave the slice. Every request seen on ``req_valid_i`` joins its
+line's queue. A RetryAck or an NDERR Comp takes it out again, and the head of
+the queue is applied once its answer has been seen. The Comp of an Evict,
+WriteUnique or StashWrite needs no reply, so it can leave after the answer to
+a later request on another channel. The check of that later request then waits
+until the Comp has been seen. A StashWrite is applied after its stash
+CompData, or once a later request for the line has been answered, because the
+home answers no later request before the StashWrite retires.
+
+A snoop is matched to the request whose home ID it carries, from the
+request's arrival on REQ in to its answer. A snoop with a home ID of 96 or
+more is a BI, as is one with a lower home ID that matches no request (a BI held
+by a reserved tracker). A BI snoop is placed ahead of the first request whose
+CompData, CleanUnique Comp, stash CompData or CompDBIDResp was seen after it,
+because those need a reply before the request retires. A BI snoop seen after
+a StashWrite's SnpStash is behind the StashWrite. The checks are listed
+below.
+
+.. list-table:: Home model checks
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Check
+     - Rule
+   * - ReadShared grant
+     - S when the record ahead of the request holds a cluster other than the
+       requester, else E.
+   * - CleanUnique answer
+     - Comp when the requester is in the record, CompData otherwise.
+   * - Request snoops
+     - Every SnpShared and SnpUnique of a request goes to a cluster in the
+       record ahead of it, and never to the requester. A snoop that crosses
+       the cluster's own WriteBack or Evict is legal exactly when the
+       snooping request was accepted first.
+   * - BI snoops
+     - Every BI snoop goes to a cluster in the record, or to one of two
+       clusters that the SF may still hold since the line's last grant. One
+       is a cluster whose WriteBack or Evict was applied, because a BI is
+       placed ahead of a WriteBack or Evict whose pass is not done (section
+       5.8). The other is the target of a declined SnpStash, because the
+       StashWrite's first pass makes the target present until its second
+       pass, and a BI created in between carries it (section 5.6).
+   * - Settled
+     - At every final check, each request seen on REQ in has been answered
+       and applied.
+
+The model prints ``MODEL grants``, with the counts of grants, CleanUniques and
+snoops checked and of the flags raised, at every final check.
+
+The ReadShared grant, request snoop and skipped-read checks were shown to
+fail on a scratch copy of the testbench with deliberate test bugs, selected by
+a plusarg that exists only in that copy. The CleanUnique, BI snoop and settled
+checks have not been shown to fail this way. The deliberate test bugs and what
+they gave on ``top_random`` (seed 7) are listed below.
+
+.. list-table:: Deliberate test bugs in the home model
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Deliberate test bug
+     - Result
+   * - The ReadShared prediction inverted (``+plant=grant``)
+     - Grant flags from cycle 417 on, test failed
+   * - Every grant recorded for the next cluster up (``+plant=snoop``)
+     - Snoop flags from cycle 451 on (a ReadShared's SnpShared, then a
+       WriteUnique's SnpUnique), test failed
+   * - A lost memory write makes its line unknown (``+plant=skip``, on
+       ``top_random_err``, seed 4)
+     - 6 reads skipped against the bound of zero, test failed at its final
+       check
+
+2.2 Skipped reads
+-----------------
+
+A read is compared with every candidate value of its line, each with any
+prefix of the line's pending writes applied. The specification gives three
+reasons for which the last write of a line is not a single known value, and
+the model resolves each of them.
+
+.. list-table:: Reasons for an unknown golden value
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Reason
+     - Candidates kept
+   * - WriteUnique or StashWrite not yet ordered (section 5.2)
+     - The golden value with any prefix of the pending writes, as above
+   * - Reset of the whole domain (section 12.2)
+     - The memory's contents, which replace the golden value
+   * - AXI write error (section 11)
+     - The memory's contents before the lost write, which a later miss
+       returns, next to the golden value that a holder may still have. A
+       later write or store is applied to both until they are equal.
+
+A read is skipped only when a line has more than eight candidate values. No
+reason of the specification leaves a read without a candidate, so the bound is
+zero skipped reads per test, and every skipped read fails the test at its final
+check. The count is printed as ``MODEL reads checked``. Tests that end without
+a final check apply neither the bound nor the settled check.
+
+2.3 Partition and stash scoreboards
+-----------------------------------
 
 The partition and stash tests add two scoreboards, ``blr_quota_sb`` and
 ``blr_stash_sb``. Both read the tag, SF and data rows through a shadow that

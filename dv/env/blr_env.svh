@@ -66,6 +66,7 @@ class blr_env;
       for (int s = 0; s < cfg.slices; s++) mem[s].drive();
       #6;
       mesh.sample();
+      for (int s = 0; s < cfg.slices; s++) sb.home.observe(s, vif[s]);
       for (int s = 0; s < cfg.slices; s++) mem[s].sample();
       if (!in_reset) begin
         for (int c = 0; c < CLUSTERS; c++) cl[c].step();
@@ -205,6 +206,7 @@ class blr_env;
 
     if (!read_back) begin
       $display("final check: holders compared, read-back skipped, %0d reads checked", sb.reads_checked);
+      sb.finish();
       return;
     end
     forever begin
@@ -224,6 +226,7 @@ class blr_env;
     wait_quiet();
     $display("final check: %0d lines read back, %0d reads checked, %0d writes committed, %0d stores, %0d unknown",
              lines.size(), sb.reads_checked, sb.writes_committed, sb.stores, sb.skipped_unknown);
+    sb.finish();
   endtask
 
   // ===========================================================================

@@ -12,6 +12,8 @@ class blr_wr_rec;
   int                    stash_cluster = -1;
 endclass
 
+`include "blr_home_model.svh"
+
 // What a cluster holds, as the scoreboard sees it
 virtual class blr_cache_view;
   pure virtual function line_state_e state_of(line_addr_t la);
@@ -27,9 +29,14 @@ class blr_scoreboard;
     bit                  unknown;
   } gold_t;
 
+  localparam int unsigned MAX_ALTS     = 8;
+  localparam longint      SKIPPED_BOUND = 0;
+
   blr_tb_cfg           cfg;
+  blr_home_model       home;
   blr_cache_view       views[CLUSTERS];
   gold_t               gold[line_addr_t];
+  gold_t               alts[line_addr_t][$];
   blr_wr_rec           pend[line_addr_t][$];
 
   // Statistics
@@ -39,6 +46,8 @@ class blr_scoreboard;
   longint              skipped_unknown;
   longint              stores_before_write;
   longint              wbb_forwards;
+  longint              lost_writes;
+  longint              alt_reads;
 
   // AXI traffic per line, for the write-back-buffer forwarding count
   longint              axi_read_at[line_addr_t];
@@ -46,8 +55,13 @@ class blr_scoreboard;
   logic [LINE_W-1:0]   axi_write_open[line_addr_t];
   logic [LINE_W-1:0]   axi_write_last[line_addr_t];
 
+  // Memory contents as the successful writes left them
+  logic [LINE_W-1:0]   mem_line[line_addr_t];
+  bit                  write_lost[line_addr_t];
+
   function new(blr_tb_cfg cfg);
     this.cfg = cfg;
+    home     = new(cfg);
   endfunction
 
   // ===========================================================================
@@ -82,20 +96,26 @@ class blr_scoreboard;
   // ===========================================================================
   function void check_read(line_addr_t la, logic [LINE_W-1:0] data, logic [GRANULES-1:0] poison,
                            string who);
+    gold_t bases[$];
     gold_t cand;
     int    n;
-    cand = get(la);
-    if (cand.unknown) begin
+    bases.push_back(get(la));
+    if (bases[0].unknown) begin
       skipped_unknown++;
       return;
     end
     reads_checked++;
+    if (alts.exists(la)) foreach (alts[la][a]) bases.push_back(alts[la][a]);
     n = pend.exists(la) ? pend[la].size() : 0;
-    for (int k = 0; k <= n; k++) begin
-      if (k > 0) cand = apply(cand, pend[la][k-1]);
-      if (same(cand, data, poison)) begin
-        if (k > 0) commit_upto(la, k);
-        return;
+    foreach (bases[b]) begin
+      cand = bases[b];
+      for (int k = 0; k <= n; k++) begin
+        if (k > 0) cand = apply(cand, pend[la][k-1]);
+        if (same(cand, data, poison)) begin
+          if (k > 0) commit_upto(la, k);
+          if (b > 0) alt_reads++;
+          return;
+        end
       end
     end
     report_mismatch(la, data, poison, who, n);
@@ -125,9 +145,11 @@ class blr_scoreboard;
     for (int i = 0; i < k; i++) begin
       blr_wr_rec w = pend[la].pop_front();
       gold[la] = apply(gold[la], w);
+      if (alts.exists(la)) foreach (alts[la][a]) alts[la][a] = apply(alts[la][a], w);
       w.committed = 1;
       writes_committed++;
     end
+    merge_alts(la);
   endfunction
 
   // Comp received: the write and every write ahead of it are in the line
@@ -153,17 +175,50 @@ class blr_scoreboard;
     if (pend.exists(la) && pend[la].size() != 0) stores_before_write++;
     gold[la].data[64*gran+:64] = value;
     gold[la].maybe_poison[gran] = 1'b0;
+    if (alts.exists(la))
+      foreach (alts[la][a]) begin
+        alts[la][a].data[64*gran+:64] = value;
+        alts[la][a].maybe_poison[gran] = 1'b0;
+      end
+    merge_alts(la);
     stores++;
   endfunction
 
+  // A write that memory answered with an error is lost, and a later miss
+  // returns what memory held before it. The line may still be held with the
+  // lost data, so both values stay candidates, each with the writes after it.
   function void mark_unknown(line_addr_t la);
+    gold_t old;
     void'(get(la));
-    gold[la].unknown = 1'b1;
+    write_lost[la] = 1'b1;
+    lost_writes++;
+    old.data         = mem_line.exists(la) ? mem_line[la] : init_line(la);
+    old.maybe_poison = gold[la].maybe_poison;
+    old.unknown      = 1'b0;
+    alts[la].push_back(old);
+    merge_alts(la);
+    if (alts[la].size() > MAX_ALTS) gold[la].unknown = 1'b1;
+  endfunction
+
+  function void merge_alts(line_addr_t la);
+    gold_t keep[$];
+    if (!alts.exists(la)) return;
+    foreach (alts[la][a]) begin
+      bit dup = alts[la][a].data === gold[la].data;
+      foreach (keep[k]) if (keep[k].data === alts[la][a].data) dup = 1'b1;
+      if (dup) begin
+        gold[la].maybe_poison |= alts[la][a].maybe_poison;
+        foreach (keep[k]) if (keep[k].data === alts[la][a].data) keep[k].maybe_poison |= alts[la][a].maybe_poison;
+      end else keep.push_back(alts[la][a]);
+    end
+    if (keep.size() == 0) alts.delete(la);
+    else alts[la] = keep;
   endfunction
 
   function void note_mem_poison(line_addr_t la, logic [GRANULES-1:0] mask);
     void'(get(la));
     gold[la].maybe_poison |= mask;
+    if (alts.exists(la)) foreach (alts[la][a]) alts[la][a].maybe_poison |= mask;
   endfunction
 
   // ===========================================================================
@@ -205,6 +260,8 @@ class blr_scoreboard;
 
   function void note_axi_write_done(line_addr_t la);
     if (!axi_write_open.exists(la)) return;
+    if (write_lost.exists(la)) write_lost.delete(la);
+    else mem_line[la] = axi_write_open[la];
     axi_write_last[la]    = axi_write_open[la];
     axi_write_done_at[la] = tb_cycle;
     axi_write_open.delete(la);
@@ -224,12 +281,27 @@ class blr_scoreboard;
   // Reset of the whole domain: memory holds the truth from here on
   // ===========================================================================
   function void resync(line_addr_t la, logic [LINE_W-1:0] data, logic [GRANULES-1:0] poison);
-    gold[la] = '{data: data, maybe_poison: poison, unknown: 1'b0};
+    gold[la]     = '{data: data, maybe_poison: poison, unknown: 1'b0};
+    mem_line[la] = data;
+    alts.delete(la);
   endfunction
 
   function void clear_pending();
     pend.delete();
     axi_write_open.delete();
+    write_lost.delete();
+    home.reset();
+  endfunction
+
+  // ===========================================================================
+  // Quiescent point: the home model settles and skipped reads are bounded
+  // ===========================================================================
+  function void finish();
+    home.settle();
+    $display("MODEL reads checked %0d, skipped %0d (bound %0d), lost memory writes %0d, reads matching the older value %0d",
+             reads_checked, skipped_unknown, SKIPPED_BOUND, lost_writes, alt_reads);
+    if (skipped_unknown > SKIPPED_BOUND)
+      tb_error($sformatf("%0d reads skipped for an unknown golden value, bound %0d", skipped_unknown, SKIPPED_BOUND));
   endfunction
 
 endclass
