@@ -124,7 +124,10 @@ The ingress (``blr_ingress``) has the following ports.
 
 Each lane returns one credit pulse per buffer slot, at most one per cycle, once reset
 has ended and ``init_done_i`` is high. After that it returns one credit for each flit
-that leaves its queue. The slot counts are listed below.
+that leaves its queue. A REQ flit leaves its slot only when it is decided at the head
+(allocated, answered with RetryAck or completed with an error), so the head register
+is one of the ``REQ_SLOTS`` slots and a held head keeps its credit. The slot counts
+are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -134,7 +137,7 @@ that leaves its queue. The slot counts are listed below.
      - Storage
    * - REQ
      - ``REQ_SLOTS`` (16)
-     - Flop FIFO
+     - Flop FIFO and the head register
    * - RSP, per lane
      - ``RSP_IN_SLOTS`` (8)
      - Flop FIFO
@@ -196,7 +199,10 @@ of the following holds:
 * a request of the eviction class or a resend (AllowRetry clear) is queued behind it.
 
 The third case keeps the eviction class and resends moving, because the four reserved
-trackers and a tracker held for a resend can never serve a waiting normal head. The
+trackers and a tracker held for a resend can never serve a waiting normal head. It is
+read from a registered flag. A count of the eviction requests and resends in the queue
+is updated as flits enter and leave it, and the flag is registered from the next count,
+so it matches the queue in every cycle and no slot is decoded on the head's path. The
 shared count means that once ``RETRY_WAIT`` cycles have passed with no new request
 allocated, every failing head is answered in its first cycle, as it would be with no
 wait. An illegal request (section 2.3) is completed as soon as it reaches the head and

@@ -47,6 +47,7 @@ Node ID                        6 bits
 Requester TxnID                8 bits
 Partitions                     32 (PartID 5 bits)
 REQ in slots                   16
+Retry wait (``RETRY_WAIT``)    32 failed cycles
 RSP in slots                   8 per lane, 2 lanes
 DAT in slots                   8
 AXI outstanding                64 reads, 48 writes

@@ -54,11 +54,15 @@ tracker table only when its Retry policy allows an allocation.
      - From the tracker table: a pass waits for a BI-overflow tracker. While high, no
        PCrdGrant is issued and no new request is admitted.
 
-The Retry policy lives in the ingress: a normal request with AllowRetry set is admitted
-when ``free_cnt - held_cnt > RSVD_TRACKERS``, an eviction-class request when
-``free_cnt - held_cnt > 0``. Otherwise it gets RetryAck and one owed credit is counted
-for its node and class. A PCrdGrant is issued, round robin over owed nodes, only when
-the same test passes for its class; it increments ``held_cnt``. A resend (AllowRetry
+The Retry policy lives in the ingress (Bolster-LLC Ingress, Egress and Registers,
+section 2.4). A new request with AllowRetry set is admitted when a tracker of its class
+remains after every owed credit of that class and every held credit has one. Otherwise
+it waits at the head of the REQ queue and gets RetryAck, with one owed credit counted
+for its node and class, once ``RETRY_WAIT`` failed cycles have passed, while
+``trk_wait`` is high or while an eviction request or a resend is queued behind it. A
+PCrdGrant is issued, round robin over owed nodes, when ``free_cnt - held_cnt`` passes
+the class test (above ``RSVD_TRACKERS`` for the normal class, above zero for the
+eviction class), and it increments ``held_cnt``. A resend (AllowRetry
 clear) is admitted from the held count and decrements it. The tracker table allocates a
 BI-overflow tracker only when ``free_cnt - held_cnt > 0``.
 

@@ -44,6 +44,8 @@ module blr_ingress_req
   localparam int unsigned GRANT_COUNT_W = $clog2(GRANT_DEPTH + 1);
   localparam int unsigned HEAD_RSP_DEPTH = 4;
   localparam int unsigned HEAD_RSP_COUNT_W = $clog2(HEAD_RSP_DEPTH + 1);
+  localparam int unsigned WAIT_W = $clog2(RETRY_WAIT + 1);
+  localparam logic [WAIT_W-1:0] WAIT_FULL = WAIT_W'(RETRY_WAIT);
 
   // Syndrome of ERR_BAD_REQ: reason in [7:6], source node in [5:0]
   typedef enum logic [1:0] {
@@ -68,6 +70,11 @@ module blr_ingress_req
   req_flit_t                          queue_flit;
   logic                               queue_pop;
   logic        [   QUEUE_COUNT_W-1:0] queue_count;
+  logic                               arrive_urgent;
+  logic                               leave_urgent;
+  logic        [   QUEUE_COUNT_W-1:0] urgent_cnt_d;
+  logic        [   QUEUE_COUNT_W-1:0] urgent_cnt_q;
+  logic                               urgent_behind_q;
 
   logic                               src_is_cluster;
   logic        [       CLUSTER_W-1:0] src_cluster;
@@ -83,6 +90,10 @@ module blr_ingress_req
   bad_req_e                           head_reason_q;
   logic                               head_done;
   logic                               resend;
+  logic                               head_fail;
+  logic                               answer_now;
+  logic        [          WAIT_W-1:0] wait_d;
+  logic        [          WAIT_W-1:0] wait_q;
 
   action_e                            action;
   logic                               offered_q;
@@ -134,7 +145,7 @@ module blr_ingress_req
       .rst_ni     (rst_ni),
       .init_done_i(init_done_i),
       .arrive_i   (req_valid_i),
-      .dequeue_i  (queue_pop),
+      .dequeue_i  (head_done),
       .accept_o   (accept),
       .credit_o   (req_crd_o)
   );
@@ -153,6 +164,25 @@ module blr_ingress_req
       .out_data_o (queue_flit),
       .count_o    (queue_count)
   );
+
+  // Eviction requests and resends queued behind the head
+  // The count follows the FIFO contents, so the flag registered from it is
+  // exact in every cycle and keeps the slot decode off the head's path.
+  assign arrive_urgent = accept &&
+      (req_flit_i.opcode inside {REQ_WRITE_BACK, REQ_EVICT} || !req_flit_i.allow_retry);
+  assign leave_urgent = queue_pop && (queue_class == CLASS_EVICTION || !queue_flit.allow_retry);
+  assign urgent_cnt_d = urgent_cnt_q + QUEUE_COUNT_W'(arrive_urgent) -
+      QUEUE_COUNT_W'(leave_urgent);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      urgent_cnt_q    <= '0;
+      urgent_behind_q <= 1'b0;
+    end else begin
+      urgent_cnt_q    <= urgent_cnt_d;
+      urgent_behind_q <= urgent_cnt_d != '0;
+    end
+  end
 
   // ===========================================================================
   // Classification
@@ -214,13 +244,43 @@ module blr_ingress_req
   // tracker under the same test as a new request.
   assign resend = !head_q.flit.allow_retry;
 
+  // A new request that fails its test waits at the head. It is answered once
+  // the shared count has run out, while a pass waits for a BI tracker, or
+  // while an eviction request or a resend is queued behind it.
+  assign answer_now = wait_q == WAIT_FULL || trk_wait_i || urgent_behind_q;
+
   always_comb begin
     if (!head_legal_q) begin
       action = ACT_ERROR;
     end else if (resend) begin
       action = (has_credit || admit[head_q.cls]) ? ACT_ALLOC : ACT_WAIT;
+    end else if (admit[head_q.cls]) begin
+      action = ACT_ALLOC;
     end else begin
-      action = admit[head_q.cls] ? ACT_ALLOC : ACT_RETRY;
+      action = answer_now ? ACT_RETRY : ACT_WAIT;
+    end
+  end
+
+  // Wait count, shared by successive heads
+  // Only the allocation of a new request clears it, so after RETRY_WAIT
+  // failed cycles every failing head is answered in its first cycle.
+  assign head_fail = head_valid_q && run_i && !offered_q && head_legal_q && !resend &&
+      !admit[head_q.cls];
+
+  always_comb begin
+    wait_d = wait_q;
+    if (alloc_fire && !resend) begin
+      wait_d = '0;
+    end else if (head_fail && wait_q != WAIT_FULL) begin
+      wait_d = wait_q + WAIT_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      wait_q <= wait_d;
     end
   end
 
@@ -420,6 +480,24 @@ module blr_ingress_req
   `BLR_COVER(ResendAllocated_C, alloc_fire && alloc_req_o.held)
   `BLR_COVER(OfferWaits_C, offered_q)
   `BLR_ASSERT(WaitNewIsOffered_A, !wait_new_q || (offered_q && !alloc_req_o.held))
+
+  // Retry wait
+  `BLR_ASSERT(RetryHasCause_A, !retry || wait_q == WAIT_FULL || trk_wait_i || urgent_behind_q)
+  `BLR_ASSERT(RetryOnlyFailed_A, !retry || head_fail)
+  `BLR_ASSERT(HeldHeadStays_A,
+              head_valid_q && !offered_q && action == ACT_WAIT |=> head_valid_q && $stable(head_q.flit))
+  `BLR_ASSERT(HeadKeepsSlot_A, 32'(queue_count) + 32'(head_valid_q) <= REQ_SLOTS)
+  `BLR_ASSERT(WaitClearsOnAlloc_A, alloc_fire && !resend |=> wait_q == '0)
+  `BLR_ASSERT(WaitBounded_A, wait_q <= WAIT_FULL)
+  `BLR_ASSERT(IllegalNeverHeld_A, head_valid_q && !head_legal_q && run_i && !offered_q
+                                  |-> head_rsp_want)
+  `BLR_ASSERT(UrgentWithinQueue_A, urgent_cnt_q <= queue_count)
+  `BLR_ASSERT(UrgentFlag_A, urgent_behind_q == (urgent_cnt_q != '0))
+  `BLR_COVER(HeadHeld_C, head_fail && !answer_now)
+  `BLR_COVER(RetryAfterWait_C, retry && wait_q == WAIT_FULL && !trk_wait_i && !urgent_behind_q)
+  `BLR_COVER(RetryForBehind_C, retry && wait_q != WAIT_FULL && urgent_behind_q)
+  `BLR_COVER(RetryForTrkWait_C, retry && wait_q != WAIT_FULL && trk_wait_i)
+  `BLR_COVER(HeldHeadAdmitted_C, alloc_fire && !resend && wait_q != '0)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

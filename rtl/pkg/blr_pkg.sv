@@ -49,6 +49,7 @@ package blr_pkg;
   localparam int unsigned TRACKERS      = 96;
   localparam int unsigned TRK_W         = 7;
   localparam int unsigned RSVD_TRACKERS = 4;
+  localparam int unsigned RETRY_WAIT    = 32;
   localparam int unsigned BI_ENTRIES    = 16;
   localparam int unsigned BI_W          = 4;
   localparam int unsigned HOME_IDS      = TRACKERS + BI_ENTRIES;
