@@ -407,8 +407,10 @@ working the cases below through Bolster-LLC requirements, the specification and
 the written change, cycle by cycle. Only the documents were read (Bolster-LLC
 Slice Interface Specification, sections 5 and 13, Bolster-LLC Ingress, Egress
 and Registers, section 2.4, Bolster-LLC Slice Microarchitecture, sections 5 to
-7, and Bolster-LLC Tracker Table). No RTL, testbench or model was read or run,
-and none of the tests named below has been written yet. Unless a case says
+7, and Bolster-LLC Tracker Table). No RTL, testbench or model was read or run
+in the review. The tests of RW-1, RW-2, RW-3, RW-5 and RW-7 were written with
+the RTL afterwards and run in ``make test``. The other tests named below are
+still to be written (Bolster-LLC Known Issues). Unless a case says
 otherwise, 92 normal trackers are busy, the four reserved trackers are free, no
 credit is held and no tracker retires during the case (every busy tracker waits
 for memory data under a long programmed memory latency). The findings, and the
@@ -436,8 +438,8 @@ the specification.
      - A failing head gets RetryAck at once while a WriteBack or an Evict is
        queued behind it (an OR over the class bits of the 16 flop slots).
      - ``dir_retry_wait_evict_behind_head`` (WriteBack at slots 2 and 16,
-       admission on a reserved tracker within 16 cycles expected; not yet
-       written)
+       admission on a reserved tracker within 16 cycles expected; ``make
+       test``)
    * - RW-2
      - Five trackers are free and one of them is held for a resend of node A
        (``held_cnt`` 1, nothing owed). A new ReadShared of node B at the head
@@ -450,7 +452,7 @@ the specification.
      - A failing head gets RetryAck at once while a resend (``allow_retry``
        clear) is queued behind it, because a held tracker never serves it.
      - ``dir_retry_wait_resend_behind_head`` (resend allocated within two
-       cycles of the head's first failure expected; not yet written)
+       cycles of the head's first failure expected; ``make test``)
    * - RW-3
      - The queue holds 16 new normal requests and a WriteBack and a resend
        wait at the mesh stop with no REQ credit, where the rules of RW-1 and
@@ -466,7 +468,7 @@ the specification.
        head is answered in its first cycle, so the case above ends with 15
        RetryAcks in cycles 32 to 46.
      - ``dir_retry_wait_stalled_queue`` (RetryAck times and credit returns
-       checked; not yet written)
+       checked; ``make test``)
    * - RW-4
      - The I/O agent sends WriteUnique W1 and then W2 for line X. W1 fails
        for 32 cycles and gets RetryAck, a tracker frees in that cycle and W2
@@ -490,7 +492,7 @@ the specification.
        never held or retried.
      - ``dir_retry_wait_bad_req`` (Comp with ``RESP_NDERR``, no RetryAck and
        no PCrdGrant expected, also with the request behind a waiting head;
-       not yet written)
+       ``make test``)
    * - RW-6
      - Three trackers are free, ten normal credits and no eviction credit are
        owed, and a WriteBack is at the head. Its test (3 - 0 above zero)
@@ -507,7 +509,7 @@ the specification.
      - Low
      - The row now refers to the held request of section 5.7, which takes a
        freed tracker after a waiting BI pass and owed credits.
-     - ``dir_retry_wait_stalled_queue`` (not yet written)
+     - ``dir_retry_wait_stalled_queue`` (``make test``)
    * - RW-8
      - No cycle of waits through the REQ queue. A ReadUnique snoops cluster C
        while C's WriteBack for the line waits behind the head. C answers with

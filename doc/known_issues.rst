@@ -125,6 +125,39 @@ caches scaled in proportion.
 
    * - Weakness
      - Reason or consequence
+   * - The Retry wait review names tests that are not written:
+       ``dir_retry_wait_order_io`` (RW-4), ``dir_retry_wait_evict_claim``
+       (RW-6), ``dir_retry_wait_writeback_snoop`` (RW-8),
+       ``dir_retry_wait_trk_wait`` (RW-9), ``dir_retry_wait_owed`` (RW-10),
+       ``dir_retry_wait_scrub_repair`` (RW-11), ``dir_retry_wait_credits``
+       (RW-12), ``dir_retry_wait_reset`` (RW-13) and ``dir_retry_wait_pmu``
+       (RW-14).
+     - The wait with ``trk_wait`` high, the eviction claim, reset and power
+       requests in mid-wait are checked only by the ingress assertions
+       (``RetryHasCause_A``, ``WaitClearsOnAlloc_A``, ``HeadKeepsSlot_A``)
+       in whatever traffic the other tests make. The credit count is checked
+       by ``dir_retry_wait_stalled_queue`` only while its first head waits.
+   * - The four ``dir_retry_wait_*`` tests were not run on the RTL before the
+       wait was built.
+     - The build of that RTL was stopped for time. Each test checks that a
+       new request failing alone at the head gets no RetryAck for
+       ``RETRY_WAIT`` cycles, which the earlier RTL answered in the cycle
+       after it reached the head, so they are expected to fail there. This
+       was reasoned, not run.
+   * - The ``dir_retry_wait_*`` tests allow the ingress 8 cycles from a
+       head's decision to its flit at the ingress output, and run on the
+       256-set build.
+     - Within the slot-16 case of RW-1 the WriteBack may take up to
+       ``REQ_SLOTS`` + 8 cycles from arrival to admission, not the 16 of
+       the review, and in RW-2 the resend arrives a few cycles after the new
+       head, so the test checks its admission within 4 cycles of its arrival
+       rather than of the head's first failure. The specification gives no
+       cycle figure for either.
+   * - An illegal WriteBack or Evict (from a node that is not a cluster)
+       behind a waiting head answers that head at once.
+     - The flag that releases the head is set by the opcode and
+       ``allow_retry`` of each queued flit, before the source is looked up.
+       Such a request is itself completed with an error at the head.
    * - A poisoned granule with two further bit flips can decode as a
        corrected single-bit error and lose its poison.
      - The poison pattern inverts seven check bits; about half of the double

@@ -10,3 +10,4 @@ dv/env/blr_tag_shadow.sv
 dv/env/blr_power_probe.sv
 dv/tests/blr_perf_probe.sv
 dv/tests/blr_perf_entry_probe.sv
+dv/tests/blr_retry_probe.sv

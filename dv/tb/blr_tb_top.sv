@@ -215,6 +215,24 @@ module blr_tb_top;
     .bi_free_i         (u_tracker_table.bi_entry_free)
   );
 
+  // Admission events of the Retry wait tests
+  bind blr_ingress_req blr_retry_probe u_tb_retry_probe (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .req_valid_i   (req_valid_i),
+    .req_flit_i    (req_flit_i),
+    .req_crd_o     (req_crd_o),
+    .alloc_valid_o (alloc_valid_o),
+    .alloc_req_o   (alloc_req_o),
+    .alloc_ready_i (alloc_ready_i),
+    .rsp_valid_o   (rsp_valid_o),
+    .rsp_flit_o    (rsp_flit_o),
+    .rsp_ready_i   (rsp_ready_i),
+    .free_cnt_i    (free_cnt_i),
+    .held_cnt_o    (held_cnt_o),
+    .trk_wait_i    (trk_wait_i)
+  );
+
   bind blr_tracker_entry blr_perf_entry_probe u_tb_perf_probe (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),

@@ -9,6 +9,7 @@ package blr_test_pkg;
 
   `include "blr_test_base.svh"
   `include "blr_tests_directed.svh"
+  `include "blr_tests_retry_wait.svh"
   `include "blr_tests_perf.svh"
   `include "blr_tests_random.svh"
   `include "blr_tests_maint_bringup.svh"
@@ -38,6 +39,14 @@ package blr_test_pkg;
       "write_unique":   begin blr_test_write_unique t = new(); return t; end
       "stash":          begin blr_test_stash        t = new(); return t; end
       "retry":          begin blr_test_retry        t = new(); return t; end
+      "retry_wait_evict_behind_head":
+        begin blr_test_retry_wait_evict_behind_head t = new(); return t; end
+      "retry_wait_resend_behind_head":
+        begin blr_test_retry_wait_resend_behind_head t = new(); return t; end
+      "retry_wait_stalled_queue":
+        begin blr_test_retry_wait_stalled_queue t = new(); return t; end
+      "retry_wait_bad_req":
+        begin blr_test_retry_wait_bad_req t = new(); return t; end
       "errors":         begin blr_test_errors       t = new(); return t; end
       "apb":            begin blr_test_apb          t = new(); return t; end
       "pmu":            begin blr_test_pmu          t = new(); return t; end

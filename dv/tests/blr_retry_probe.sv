@@ -1,0 +1,66 @@
+// =============================================================================
+// blr_retry_probe.sv : REQ admission events for the Retry wait tests
+// =============================================================================
+
+// Bound into every blr_ingress_req of the four-slice testbench. Logs only
+// while blr_test_pkg::rw_on is set.
+module blr_retry_probe
+  import blr_pkg::*;
+(
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   req_valid_i,
+    input req_flit_t              req_flit_i,
+    input logic                   req_crd_o,
+    input logic                   alloc_valid_o,
+    input alloc_req_t             alloc_req_o,
+    input logic                   alloc_ready_i,
+    input logic                   rsp_valid_o,
+    input rsp_flit_t              rsp_flit_o,
+    input logic                   rsp_ready_i,
+    input logic       [TRK_W-1:0] free_cnt_i,
+    input logic       [TRK_W-1:0] held_cnt_o,
+    input logic                   trk_wait_i
+);
+
+  int slice = -1;
+
+  initial begin
+    string path = $sformatf("%m");
+    for (int i = 0; i + 9 < path.len(); i++)
+      if (path.substr(i, i + 7) == "g_slice[") slice = path.getc(i + 8) - "0";
+  end
+
+  // ===========================================================================
+  // Event log
+  // ===========================================================================
+  always @(posedge clk_i) begin
+    if (slice >= 0 && rst_ni === 1'b1) begin
+      int unsigned s;
+      s = unsigned'(slice);
+      blr_test_pkg::rw_free[s] = int'(free_cnt_i);
+      blr_test_pkg::rw_held[s] = int'(held_cnt_o);
+      if (blr_test_pkg::rw_on) begin
+        if (req_valid_i)
+          blr_test_pkg::rw_log[s].push_back('{blr_tb_pkg::tb_cycle, blr_test_pkg::RW_ARRIVE,
+              req_flit_i.src_id, req_flit_i.txn_id, req_flit_i.addr, req_flit_i.opcode,
+              req_flit_i.allow_retry, RESP_OK, int'(free_cnt_i)});
+        if (alloc_valid_o && alloc_ready_i)
+          blr_test_pkg::rw_log[s].push_back('{blr_tb_pkg::tb_cycle, blr_test_pkg::RW_ALLOC,
+              alloc_req_o.flit.src_id, alloc_req_o.flit.txn_id, alloc_req_o.flit.addr,
+              alloc_req_o.flit.opcode, alloc_req_o.flit.allow_retry, RESP_OK, int'(free_cnt_i)});
+        if (rsp_valid_o && rsp_ready_i)
+          blr_test_pkg::rw_log[s].push_back('{blr_tb_pkg::tb_cycle,
+              rsp_flit_o.opcode == RSP_RETRY_ACK ? blr_test_pkg::RW_RETRY :
+              rsp_flit_o.opcode == RSP_PCRD_GRANT ? blr_test_pkg::RW_GRANT : blr_test_pkg::RW_COMP,
+              rsp_flit_o.tgt_id, rsp_flit_o.txn_id, '0, '0, 1'b0, rsp_flit_o.resp_err,
+              int'(free_cnt_i)});
+        if (req_crd_o)
+          blr_test_pkg::rw_log[s].push_back('{blr_tb_pkg::tb_cycle, blr_test_pkg::RW_CREDIT, '0,
+              '0, '0, '0, 1'b0, RESP_OK, int'(free_cnt_i)});
+        if (trk_wait_i) blr_test_pkg::rw_trk_wait[s]++;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,398 @@
+// =============================================================================
+// blr_tests_retry_wait.svh : Retry wait of a new request at the REQ head
+// =============================================================================
+
+// =============================================================================
+// Admission event log, filled by blr_retry_probe
+// =============================================================================
+localparam int RW_ARRIVE = 0;
+localparam int RW_ALLOC  = 1;
+localparam int RW_RETRY  = 2;
+localparam int RW_GRANT  = 3;
+localparam int RW_COMP   = 4;
+localparam int RW_CREDIT = 5;
+
+typedef struct {
+  longint            cycle;
+  int                kind;
+  logic [NODE_W-1:0] node;
+  logic [TXN_W-1:0]  txn;
+  line_addr_t        addr;
+  logic [3:0]        op;
+  bit                allow_retry;
+  logic [1:0]        err;
+  int                free;
+} rw_event_t;
+
+bit        rw_on = 1'b0;
+rw_event_t rw_log[4][$];
+int        rw_free[4];
+int        rw_held[4];
+longint    rw_trk_wait[4];
+
+// =============================================================================
+// Common setup and log queries
+// =============================================================================
+// Every test works on slice 0 with 92 normal trackers kept busy by reads that
+// wait RD_LONG cycles for memory. The mesh runs without jitter or stalls, so
+// flits reach the slice in the order they were sent.
+class blr_test_retry_wait_base extends blr_test;
+  localparam int unsigned RD_LONG = 3000;
+  localparam int unsigned RD_SHORT = 40;
+  localparam int unsigned FILL = TRACKERS - RSVD_TRACKERS;
+
+  // The wait of the specification, kept apart from the design's package value
+  localparam int unsigned RETRY_WAIT = 32;
+
+  // Cycles from a head's decision to its response at the ingress output
+  localparam int unsigned RSP_SLACK = 8;
+
+  virtual function void configure(blr_tb_cfg cfg);
+    cfg.c_sets     = 64;
+    cfg.c_ways     = 8;
+    cfg.c_max_out  = 64;
+    cfg.rd_lat     = RD_SHORT;
+    cfg.mem_jitter = 0;
+    cfg.lat        = 8;
+    cfg.jitter     = 0;
+    cfg.bp_pm      = 0;
+  endfunction
+
+  // Reads from clusters 4 to 15 that hold n trackers of slice 0, with
+  // already_busy trackers taken before
+  task fill(int unsigned n, int unsigned base = 1000, int unsigned already_busy = 0);
+    longint t0 = tb_cycle;
+    cfg.rd_lat = RD_LONG;
+    rw_log[0].delete();
+    rw_on = 1'b1;
+    for (int i = 0; i < n; i++) load(4 + i % 12, line_of(0, base + i), 0);
+    while (count(RW_ALLOC) < n) begin
+      env.cycles(1);
+      if (tb_cycle - t0 > 2000) begin
+        tb_error($sformatf("setup: %0d of %0d fill reads allocated", count(RW_ALLOC), n));
+        return;
+      end
+    end
+    env.cycles(16);
+    check(count(RW_RETRY) == 0, "setup: a fill read got RetryAck");
+    check(rw_free[0] == TRACKERS - n - already_busy,
+          $sformatf("setup: %0d free trackers after the fill, expected %0d", rw_free[0],
+                    TRACKERS - n - already_busy));
+    rw_log[0].delete();
+  endtask
+
+  function int unsigned count(int kind);
+    int unsigned n = 0;
+    foreach (rw_log[0][i]) if (rw_log[0][i].kind == kind) n++;
+    return n;
+  endfunction
+
+  // Arrival of the request for a line (first try or resend), -1 if none
+  function int find_arrival(line_addr_t la, bit allow_retry);
+    foreach (rw_log[0][i])
+      if (rw_log[0][i].kind == RW_ARRIVE && rw_log[0][i].addr == la &&
+          rw_log[0][i].allow_retry == allow_retry) return i;
+    return -1;
+  endfunction
+
+  task wait_arrival(line_addr_t la, bit allow_retry, output int idx, input int unsigned limit = 500);
+    longint t0 = tb_cycle;
+    idx = find_arrival(la, allow_retry);
+    while (idx < 0) begin
+      env.cycles(1);
+      idx = find_arrival(la, allow_retry);
+      if (tb_cycle - t0 > limit) begin
+        tb_error($sformatf("request for 0x%011h never reached slice 0", la));
+        return;
+      end
+    end
+  endtask
+
+  // First response of a kind to the request logged at index a, -1 if none.
+  // A PCrdGrant carries no TxnID, so only its node is compared.
+  function longint rsp_cycle(int a, int kind);
+    if (a < 0) return -1;
+    for (int i = a + 1; i < rw_log[0].size(); i++)
+      if (rw_log[0][i].kind == kind && rw_log[0][i].node == rw_log[0][a].node &&
+          (kind == RW_GRANT || rw_log[0][i].txn == rw_log[0][a].txn)) return rw_log[0][i].cycle;
+    return -1;
+  endfunction
+
+  function longint alloc_cycle(int a);
+    if (a < 0) return -1;
+    for (int i = a + 1; i < rw_log[0].size(); i++)
+      if (rw_log[0][i].kind == RW_ALLOC && rw_log[0][i].addr == rw_log[0][a].addr &&
+          rw_log[0][i].allow_retry == rw_log[0][a].allow_retry) return rw_log[0][i].cycle;
+    return -1;
+  endfunction
+
+  // A lone new request that fails: answered after RETRY_WAIT failed cycles
+  function void expect_held(int a, string what);
+    longint r;
+    if (a < 0) return;
+    r = rsp_cycle(a, RW_RETRY);
+    if (r < 0) tb_error($sformatf("%s: no RetryAck", what));
+    else if (r < rw_log[0][a].cycle + RETRY_WAIT)
+      tb_error($sformatf("%s: RetryAck %0d cycles after arrival, before the wait of %0d ran out",
+                         what, r - rw_log[0][a].cycle, RETRY_WAIT));
+    else if (r > rw_log[0][a].cycle + RETRY_WAIT + RSP_SLACK)
+      tb_error($sformatf("%s: RetryAck %0d cycles after arrival, later than the wait of %0d",
+                         what, r - rw_log[0][a].cycle, RETRY_WAIT));
+  endfunction
+
+  task drain();
+    rw_on = 1'b0;
+    check(rw_trk_wait[0] == 0, "trk_wait rose, which no case here provokes");
+    cfg.rd_lat = RD_SHORT;
+    env.wait_quiet();
+    env.final_check();
+  endtask
+endclass
+
+// =============================================================================
+// Eviction request behind a waiting head
+// =============================================================================
+class blr_test_retry_wait_evict_behind_head extends blr_test_retry_wait_base;
+  virtual task body();
+    line_addr_t wb[2];
+    line_addr_t lone = line_of(0, 3000);
+    line_addr_t head = line_of(0, 3001);
+    line_addr_t news[$];
+    int         a_lone, a_head, a_wb0, a_first, a_wb1;
+    longint     r, al;
+    start();
+    wb[0] = line_of(0, 2000);
+    wb[1] = line_of(0, 2001);
+    store(1, wb[0]);
+    store(2, wb[1]);
+    fill(FILL);
+
+    // A lone new request waits out the count
+    load(0, lone, 0);
+    wait_arrival(lone, 1, a_lone);
+    env.cycles(RETRY_WAIT + RSP_SLACK + 4);
+    expect_held(a_lone, "lone new request");
+
+    // WriteBack in slot 2: admitted on a reserved tracker, which clears the count
+    load(3, head, 0);
+    env.cl[1].evict_line(wb[0]);
+    wait_arrival(wb[0], 1, a_wb0);
+    env.cycles(RSP_SLACK + 4);
+    a_head = find_arrival(head, 1);
+    check(rsp_cycle(a_head, RW_RETRY) >= 0, "head with a WriteBack in slot 2 got no RetryAck");
+    al = alloc_cycle(a_wb0);
+    if (al < 0) tb_error("WriteBack in slot 2 not admitted");
+    else check(al <= rw_log[0][a_wb0].cycle + 2 + RSP_SLACK,
+               $sformatf("WriteBack in slot 2 admitted %0d cycles after arrival", al - rw_log[0][a_wb0].cycle));
+
+    // WriteBack in slot 16 behind fifteen new requests
+    for (int i = 0; i < REQ_SLOTS - 1; i++) news.push_back(line_of(0, 3100 + i));
+    foreach (news[i]) load(4 + i % 12, news[i], 0);
+    env.cl[2].evict_line(wb[1]);
+    wait_arrival(wb[1], 1, a_wb1);
+    env.cycles(REQ_SLOTS + RSP_SLACK + 4);
+    a_first = find_arrival(news[0], 1);
+    r = rsp_cycle(a_first, RW_RETRY);
+    if (r < 0) tb_error("first head ahead of the slot-16 WriteBack got no RetryAck");
+    else check(r > rw_log[0][a_wb1].cycle,
+               $sformatf("first head answered %0d cycles after arrival, before the WriteBack was queued behind it",
+                         r - rw_log[0][a_first].cycle));
+    al = alloc_cycle(a_wb1);
+    if (al < 0) tb_error("WriteBack in slot 16 not admitted");
+    else check(al <= rw_log[0][a_wb1].cycle + REQ_SLOTS + RSP_SLACK,
+               $sformatf("WriteBack in slot 16 admitted %0d cycles after arrival", al - rw_log[0][a_wb1].cycle));
+    foreach (news[i])
+      check(rsp_cycle(find_arrival(news[i], 1), RW_RETRY) >= 0,
+            $sformatf("new request %0d ahead of the WriteBack got no RetryAck", i));
+    drain();
+  endtask
+endclass
+
+// =============================================================================
+// Resend behind a waiting head
+// =============================================================================
+// One fill read uses a short memory latency, so exactly one tracker frees
+// during the case and goes to the owed credit as a PCrdGrant.
+class blr_test_retry_wait_resend_behind_head extends blr_test_retry_wait_base;
+  virtual task body();
+    line_addr_t timer = line_of(0, 999);
+    line_addr_t wb = line_of(0, 2000);
+    line_addr_t first = line_of(0, 3000);
+    line_addr_t head = line_of(0, 3001);
+    int         a_first, a_head, a_resend, a_wb;
+    longint     reads0, t0, r, al, grant_at = -1;
+    start();
+    store(1, wb);
+
+    cfg.rd_lat = 400;
+    reads0 = env.mem[0].reads;
+    load(4, timer, 0);
+    t0 = tb_cycle;
+    while (env.mem[0].reads == reads0 && tb_cycle - t0 < 500) env.cycles(1);
+    check(env.mem[0].reads > reads0, "setup: the short read never reached memory");
+    fill(FILL - 1, 1000, 1);
+
+    // First request retried at once by the WriteBack behind it. Its admission
+    // clears the wait count.
+    load(0, first, 0);
+    env.cl[1].evict_line(wb);
+    wait_arrival(wb, 1, a_wb);
+    env.cycles(RSP_SLACK + 4);
+    a_first = find_arrival(first, 1);
+    check(rsp_cycle(a_first, RW_RETRY) >= 0, "first request got no RetryAck with a WriteBack behind it");
+    check(alloc_cycle(a_wb) >= 0, "WriteBack not admitted");
+
+    // The short read retires and its tracker is granted to the first request
+    t0 = tb_cycle;
+    while (grant_at < 0 && tb_cycle - t0 < 2000) begin
+      env.cycles(1);
+      grant_at = rsp_cycle(a_first, RW_GRANT);
+    end
+    if (grant_at < 0) begin
+      tb_error("no PCrdGrant for the first request");
+      drain();
+      return;
+    end
+    check(rw_held[0] == 1, $sformatf("%0d trackers held after the grant, expected 1", rw_held[0]));
+    check(rw_free[0] == RSVD_TRACKERS + 1,
+          $sformatf("%0d free trackers after the grant, expected %0d", rw_free[0], RSVD_TRACKERS + 1));
+
+    // A new request reaches the head just before the resend. With one of five
+    // free trackers held it fails, and the resend queued behind frees it.
+    env.cycles(cfg.lat - 4);
+    load(2, head, 0);
+    wait_arrival(first, 0, a_resend);
+    env.cycles(RSP_SLACK + 4);
+    a_head = find_arrival(head, 1);
+    check(a_head >= 0 && a_head < a_resend, "setup: the new request did not arrive ahead of the resend");
+    r = rsp_cycle(a_head, RW_RETRY);
+    if (r < 0) tb_error("head with a resend behind it got no RetryAck");
+    else check(r > rw_log[0][a_resend].cycle,
+               $sformatf("head answered %0d cycles after arrival, before the resend was queued behind it",
+                         r - rw_log[0][a_head].cycle));
+    al = alloc_cycle(a_resend);
+    if (al < 0) tb_error("resend not admitted");
+    else check(al <= rw_log[0][a_resend].cycle + 4,
+               $sformatf("resend admitted %0d cycles after arrival", al - rw_log[0][a_resend].cycle));
+    drain();
+  endtask
+endclass
+
+// =============================================================================
+// Full REQ queue with flits waiting at the mesh stop
+// =============================================================================
+class blr_test_retry_wait_stalled_queue extends blr_test_retry_wait_base;
+  virtual task body();
+    line_addr_t wb = line_of(0, 2000);
+    line_addr_t late = line_of(0, 3200);
+    line_addr_t news[$];
+    int         a[$];
+    int         a_wb, a_late;
+    longint     r, prev, first_r, last_arrival;
+    start();
+    store(1, wb);
+    fill(FILL);
+
+    // Sixteen new requests fill the queue. A WriteBack and one more new
+    // request wait at the mesh stop with no REQ credit.
+    for (int i = 0; i < REQ_SLOTS; i++) news.push_back(line_of(0, 3100 + i));
+    foreach (news[i]) load(4 + i % 12, news[i], 0);
+    env.cl[1].evict_line(wb);
+    load(3, late, 0);
+    env.cycles(cfg.lat + REQ_SLOTS + RETRY_WAIT + REQ_SLOTS + 3 * RSP_SLACK);
+
+    foreach (news[i]) a.push_back(find_arrival(news[i], 1));
+    foreach (a[i]) if (a[i] < 0) tb_error($sformatf("new request %0d never arrived", i));
+    if (tb_errors != 0) begin
+      drain();
+      return;
+    end
+    last_arrival = rw_log[0][a[REQ_SLOTS-1]].cycle;
+
+    // The first head waits out the count, and no credit leaves meanwhile
+    expect_held(a[0], "first of sixteen queued requests");
+    first_r = rsp_cycle(a[0], RW_RETRY);
+    foreach (rw_log[0][i])
+      if (rw_log[0][i].kind == RW_CREDIT && rw_log[0][i].cycle > last_arrival &&
+          rw_log[0][i].cycle < first_r)
+        tb_error($sformatf("REQ credit returned in cycle %0d while the head was held", rw_log[0][i].cycle));
+
+    // With the count run out every later head is answered in its first cycle
+    prev = first_r;
+    for (int i = 1; i < REQ_SLOTS; i++) begin
+      r = rsp_cycle(a[i], RW_RETRY);
+      if (r < 0) tb_error($sformatf("queued request %0d got no RetryAck", i));
+      else begin
+        check(r <= prev + 2, $sformatf("queued request %0d answered %0d cycles after the one before",
+                                       i, r - prev));
+        prev = r;
+      end
+    end
+
+    // The flits held at the mesh stop enter only once slots free
+    a_wb = find_arrival(wb, 1);
+    a_late = find_arrival(late, 1);
+    if (a_wb < 0 || a_late < 0) tb_error("WriteBack or late request never arrived");
+    else begin
+      check(rw_log[0][a_wb].cycle > first_r, "WriteBack entered before a slot was freed");
+      check(alloc_cycle(a_wb) >= 0, "WriteBack not admitted");
+      r = rsp_cycle(a_late, RW_RETRY);
+      check(r >= 0 && r <= prev + REQ_SLOTS + RSP_SLACK,
+            "late request not answered at once after the count ran out");
+    end
+    drain();
+  endtask
+endclass
+
+// =============================================================================
+// Illegal request while no tracker is free
+// =============================================================================
+class blr_test_retry_wait_bad_req extends blr_test_retry_wait_base;
+  virtual function void configure(blr_tb_cfg cfg);
+    super.configure(cfg);
+    cfg.allow_protocol_errors = 1;
+  endfunction
+
+  virtual task body();
+    line_addr_t bad0 = line_of(0, 3000);
+    line_addr_t head = line_of(0, 3001);
+    line_addr_t bad1 = line_of(0, 3002);
+    int         a_bad0, a_head, a_bad1;
+    longint     c, r;
+    start();
+    fill(FILL);
+
+    // Alone at the head: completed at once
+    env.io.issue_illegal(4'(REQ_READ_SHARED), bad0);
+    wait_arrival(bad0, 1, a_bad0);
+    env.cycles(RSP_SLACK + 4);
+    c = rsp_cycle(a_bad0, RW_COMP);
+    if (c < 0) tb_error("illegal request not completed");
+    else check(c <= rw_log[0][a_bad0].cycle + 2 + RSP_SLACK,
+               $sformatf("illegal request completed %0d cycles after arrival", c - rw_log[0][a_bad0].cycle));
+
+    // Behind a waiting new request: the head waits out the count, and the
+    // illegal request is completed as soon as it reaches the head
+    load(0, head, 0);
+    env.io.issue_illegal(4'(REQ_READ_SHARED), bad1);
+    wait_arrival(bad1, 1, a_bad1);
+    a_head = find_arrival(head, 1);
+    env.cycles(RETRY_WAIT + 2 * RSP_SLACK);
+    expect_held(a_head, "new request with an illegal one behind it");
+    r = rsp_cycle(a_head, RW_RETRY);
+    c = rsp_cycle(a_bad1, RW_COMP);
+    if (c < 0) tb_error("illegal request behind the head not completed");
+    else if (r >= 0) check(c <= r + 2, $sformatf("illegal request completed %0d cycles after the head", c - r));
+
+    // Never retried and never granted
+    foreach (rw_log[0][i])
+      if (rw_log[0][i].node == NODE_W'(cfg.io_node) &&
+          rw_log[0][i].kind inside {RW_RETRY, RW_GRANT})
+        tb_error($sformatf("%s to the I/O agent in cycle %0d",
+                           rw_log[0][i].kind == RW_RETRY ? "RetryAck" : "PCrdGrant", rw_log[0][i].cycle));
+    foreach (rw_log[0][i])
+      if (rw_log[0][i].kind == RW_COMP && rw_log[0][i].node == NODE_W'(cfg.io_node))
+        check(rw_log[0][i].err == 2'(RESP_NDERR), "error Comp without RESP_NDERR");
+    drain();
+  endtask
+endclass
