@@ -20,16 +20,9 @@ suite. Each keeps its checks unchanged.
    * - Test
      - Reason
    * - ``top_miss_rate``, ``top_miss_rate_slots24``
-     - The streaming miss target is missed (section 2). The slice is at
-       fault: the tracker table's admission is the stage that limits.
-   * - ``top_random_s8``
-     - The check that a RetryAck was counted fails. In the storm phase the
-       storm slice holds at most about 70 of its 96 trackers and never closes
-       admission, so no request is retried. Since passes on one set may run
-       two or three cycles apart, the storm's same-set passes no longer keep
-       trackers waiting for replays. Triaged as a stimulus that no longer
-       reaches Retry on this seed, not as a fault of the slice. The old RTL
-       was not rerun to confirm that it did reach Retry.
+     - The streaming miss target is missed (section 2), also with the Retry
+       wait. The slice is at fault: the tracker table's admission is the
+       stage that limits.
 
 2 Targets not met or not measured
 =================================
@@ -46,7 +39,19 @@ caches scaled in proportion.
    * - Target
      - State
    * - At least 0.5 lines per cycle of streaming misses per slice
-     - Missed: 0.481 with silently dropping clusters (``top_miss_rate``),
+     - Missed with the Retry wait at the REQ head: 0.479
+       (``top_miss_rate``) and 0.480 with 24 mesh-stop slots
+       (``top_miss_rate_slots24``), both from ``make test``. The figures
+       of the admission stage did not move. RetryAck and PCrdGrant still
+       run at 0.48 per cycle per slice, credits are owed in every cycle,
+       the normal class is closed in 28 % to 30 % of cycles, 15.4 to 15.8
+       trackers are held for resends and 75 are busy, while the pick is
+       used in 0.61 of cycles. Resends arrive at 0.48 per cycle, so a
+       failing head nearly always has a resend queued behind it and is
+       answered at once, which keeps the stream in Retry. Which of the three
+       conditions answered each head was not counted, so this is inferred
+       from the rates, and ``RETRY_WAIT`` was not tuned. Before the wait:
+       0.481 with silently dropping clusters (``top_miss_rate``),
        0.481 with 24 mesh-stop slots (``top_miss_rate_slots24``) and 0.481
        with Evict notices (``top_miss_rate_evict``, a figure), all from
        ``make test``. The tracker table's admission limits. Over the window

@@ -709,7 +709,11 @@ The two backpressure tests therefore run their storm with memory reads of
 the count check is unchanged. With it, seed 2 gave 78.3 trackers on average,
 the normal class closed in 62 % of the storm's cycles and 472 RetryAcks in
 the storm at 40 % stalls (``top_random_bp400``), and 83.0, 68 % and 517 at
-25 % (``top_random_bp``). Clusters send Evict for
+25 % (``top_random_bp``). ``top_random_s8`` (seed 8, no stalls) runs its
+storm the same way, because with the normal memory its storm slice held about
+70 trackers and sent no RetryAck. With the Retry wait it gave 83.2 trackers on
+average, the normal class closed in 73 % of the storm's cycles and 477
+RetryAcks in the storm. Clusters send Evict for
 20 % of their clean drops (all of them in ``top_random_evict``), and the memory
 answers 2 % of reads and 0.3 % of writes with an error (4 % and 0.8 %
 in ``top_random_err``). ``STORE_BEFORE_WRITE`` (section 2) is printed but not

@@ -20,6 +20,7 @@ class blr_test_random extends blr_test;
     cfg.evict_pm  = 200;
     cfg.rerr_pm   = 20;
     cfg.berr_pm   = 3;
+    void'($value$plusargs("storm_rd_lat=%d", storm_rd_lat));
   endfunction
 
   // ===========================================================================
@@ -131,7 +132,6 @@ class blr_test_random_bp extends blr_test_random;
     cfg.jitter     = 12;
     cfg.ready_pm   = 400;
     cfg.mem_jitter = 80;
-    void'($value$plusargs("storm_rd_lat=%d", storm_rd_lat));
   endfunction
 endclass
 

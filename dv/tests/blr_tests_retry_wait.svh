@@ -299,7 +299,7 @@ class blr_test_retry_wait_stalled_queue extends blr_test_retry_wait_base;
     foreach (news[i]) load(4 + i % 12, news[i], 0);
     env.cl[1].evict_line(wb);
     load(3, late, 0);
-    env.cycles(cfg.lat + REQ_SLOTS + RETRY_WAIT + REQ_SLOTS + 3 * RSP_SLACK);
+    env.cycles(cfg.lat + REQ_SLOTS + 2 * RETRY_WAIT + REQ_SLOTS + 3 * RSP_SLACK);
 
     foreach (news[i]) a.push_back(find_arrival(news[i], 1));
     foreach (a[i]) if (a[i] < 0) tb_error($sformatf("new request %0d never arrived", i));
@@ -329,16 +329,23 @@ class blr_test_retry_wait_stalled_queue extends blr_test_retry_wait_base;
       end
     end
 
-    // The flits held at the mesh stop enter only once slots free
+    // The flits held at the mesh stop enter only once slots free. The
+    // WriteBack's admission clears the count, so the new request behind it
+    // waits again.
     a_wb = find_arrival(wb, 1);
     a_late = find_arrival(late, 1);
     if (a_wb < 0 || a_late < 0) tb_error("WriteBack or late request never arrived");
     else begin
+      longint al = alloc_cycle(a_wb);
       check(rw_log[0][a_wb].cycle > first_r, "WriteBack entered before a slot was freed");
-      check(alloc_cycle(a_wb) >= 0, "WriteBack not admitted");
-      r = rsp_cycle(a_late, RW_RETRY);
-      check(r >= 0 && r <= prev + REQ_SLOTS + RSP_SLACK,
-            "late request not answered at once after the count ran out");
+      if (al < 0) tb_error("WriteBack not admitted");
+      else begin
+        r = rsp_cycle(a_late, RW_RETRY);
+        if (r < 0) tb_error("late request got no RetryAck");
+        else if (r < al + RETRY_WAIT || r > al + RETRY_WAIT + RSP_SLACK)
+          tb_error($sformatf("late request answered %0d cycles after the WriteBack's admission, expected %0d to %0d",
+                             r - al, RETRY_WAIT, RETRY_WAIT + RSP_SLACK));
+      end
     end
     drain();
   endtask

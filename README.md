@@ -105,17 +105,18 @@ otherwise.
 | --- | --- | --- |
 | Lint and elaboration at 2,048 and 256 sets | clean | `make lint`, `make elab` |
 | Common library, tracker table, tag pipeline, data array, power controller and maintenance engine unit tests | pass | `make test` |
-| Top-level directed flows (every request type, Retry, errors, APB map, reset, DR-1, DR-3, DR-6, DR-15, DR-16, DR-17, SR-3), full size | pass | `make test` |
-| `top_smoke` (full size) and nine random tests with backpressure (40 % mesh stalls in one), Evict notices, errors, reset and a second hash, every request type, Retry, BI, WBB forwarding and AXI error counted nonzero | pass, except `top_random_s8`, whose storm no longer uses up the trackers, so it sends no RetryAck (`doc/known_issues.rst`); with the same-set forward only `top_random`, `top_random_s8`, `top_random_err` and `top_part_random_1` were rerun | `make test` |
+| Top-level directed flows (every request type, Retry, errors, APB map, reset, DR-1, DR-3, DR-6, DR-15, DR-16, DR-17, SR-3), full size | pass; with the Retry wait none was rerun at full size, and `dir_retry` passed on the 256-set build | `make test` |
+| Retry wait at the REQ head: an eviction request, a resend or an illegal request behind a waiting head, a stalled REQ queue (256 sets) | pass | `make test` (`dir_retry_wait_*`) |
+| `top_smoke` (full size) and nine random tests with backpressure (40 % mesh stalls in one), Evict notices, errors, reset and a second hash, every request type, Retry, BI, WBB forwarding and AXI error counted nonzero | pass; `top_random_s8` now slows the storm's memory reads to 1,500 cycles, as the backpressure tests do, and reaches 490 RetryAcks; with the Retry wait only `top_random`, `top_random_s8`, `top_random_bp`, `top_random_bp400`, `top_random_err` and `top_part_random_1` were rerun, and `top_smoke` was not | `make test` |
 | Partition and stash tests with the quota and stash scoreboards, mask and quota changes under traffic | pass | `make test` |
 | Power transitions, RETENTION, OFF abort, way gating with drain, PMU random sequences, maintenance operations (`top_maint_bringup`, `maint_ops`), a maintenance command held through RETENTION and OFF (`pwr_maint_held`), ECC injection, WBB full with memory writes held (`dir_wbb_full`) | pass | `make test` |
 | Patrol scrub: a flipped data bit found, logged and repaired, then writes racing the scrub (256 sets) | pass; seeds 2 to 4 also pass when run by hand | `make test` (`maint_scrub`) |
 | Scrub at the top level: a double-bit error logged and kept poisoned, tag and SF single-bit errors corrected, the walk order, random traffic with injected flips, gated ways with the scrub on | pass | `make test` (`scrub_ue`, `scrub_tag_sf`, `scrub_walk`, `scrub_random`, `scrub_gated`) |
 | Scrub walk unit tests: every line read once per lap, job passes and scrub sharing the pick, pick blocked, scrub off | pass | `make test` (`maint_unit_scrub_*`) |
 | One line every `SCRUB_INTVL` cycles with nothing else in the way, interval 40 | 40 cycles pick to pick, met in the unit testbench | `make test` (`maint_unit_scrub_rate`) |
-| Read hits per cycle per slice, target 0.85 | 0.995, met | `make test` (`top_hit_rate`) |
-| Same with the second hash | 0.995, met; bank balance 0.93 to 0.97 | `make test` (`top_hit_rate_hash1`) |
-| Streaming miss lines per cycle per slice, 100-cycle memory, target 0.5 | 0.481, missed, also 0.481 with 24 mesh-stop slots; the tracker table's admission limits (every request is retried once and about 15 trackers wait for resends), while the pipeline pick is used in 0.60 of cycles | `make test` (`top_miss_rate`, `top_miss_rate_slots24`) |
+| Read hits per cycle per slice, target 0.85 | 0.995, met, with the Retry wait | `make test` (`top_hit_rate`) |
+| Same with the second hash | 0.999, met, with the Retry wait; bank balance 0.88 to 0.97 | `make test` (`top_hit_rate_hash1`) |
+| Streaming miss lines per cycle per slice, 100-cycle memory, target 0.5 | 0.479 with the Retry wait (0.481 before it), missed, 0.480 with 24 mesh-stop slots; the tracker table's admission still limits (every request is retried once and about 15 trackers wait for resends), while the pipeline pick is used in 0.61 of cycles | `make test` (`top_miss_rate`, `top_miss_rate_slots24`) |
 | Same with Evict notices (figures only) | 0.463 hits, 0.481 misses | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
 | A read hit enables one data macro, a miss none before its fill (full size) | 1 and 0, met | `make test` (`dir_energy`) |
 | Data-bank clock enables off at 20 % load, target 0.70 | 0.834 or more, met | `make test` (`pwr_bank_idle`) |
