@@ -20,16 +20,9 @@ suite. Each keeps its checks unchanged.
    * - Test
      - Reason
    * - ``top_miss_rate``, ``top_miss_rate_slots24``
-     - The streaming miss target is missed (section 2). The slice is at
-       fault: the tracker table's admission is the stage that limits.
-   * - ``top_random_s8``
-     - The check that a RetryAck was counted fails. In the storm phase the
-       storm slice holds at most about 70 of its 96 trackers and never closes
-       admission, so no request is retried. Since passes on one set may run
-       two or three cycles apart, the storm's same-set passes no longer keep
-       trackers waiting for replays. Triaged as a stimulus that no longer
-       reaches Retry on this seed, not as a fault of the slice. The old RTL
-       was not rerun to confirm that it did reach Retry.
+     - The streaming miss target is missed (section 2), also with the Retry
+       wait. The slice is at fault: the tracker table's admission is the
+       stage that limits.
 
 2 Targets not met or not measured
 =================================
@@ -46,7 +39,19 @@ caches scaled in proportion.
    * - Target
      - State
    * - At least 0.5 lines per cycle of streaming misses per slice
-     - Missed: 0.481 with silently dropping clusters (``top_miss_rate``),
+     - Missed with the Retry wait at the REQ head: 0.479
+       (``top_miss_rate``) and 0.480 with 24 mesh-stop slots
+       (``top_miss_rate_slots24``), both from ``make test``. The figures
+       of the admission stage did not move. RetryAck and PCrdGrant still
+       run at 0.48 per cycle per slice, credits are owed in every cycle,
+       the normal class is closed in 28 % to 30 % of cycles, 15.4 to 15.8
+       trackers are held for resends and 75 are busy, while the pick is
+       used in 0.61 of cycles. Resends arrive at 0.48 per cycle, so a
+       failing head nearly always has a resend queued behind it and is
+       answered at once, which keeps the stream in Retry. Which of the three
+       conditions answered each head was not counted, so this is inferred
+       from the rates, and ``RETRY_WAIT`` was not tuned. Before the wait:
+       0.481 with silently dropping clusters (``top_miss_rate``),
        0.481 with 24 mesh-stop slots (``top_miss_rate_slots24``) and 0.481
        with Evict notices (``top_miss_rate_evict``, a figure), all from
        ``make test``. The tracker table's admission limits. Over the window
@@ -186,6 +191,39 @@ caches scaled in proportion.
        a test that stops without ``$finish`` writes no data file, which
        fails ``make coverage``. ``domain_reset`` counts from the second
        reset, because every test starts with one.
+   * - The Retry wait review names tests that are not written:
+       ``dir_retry_wait_order_io`` (RW-4), ``dir_retry_wait_evict_claim``
+       (RW-6), ``dir_retry_wait_writeback_snoop`` (RW-8),
+       ``dir_retry_wait_trk_wait`` (RW-9), ``dir_retry_wait_owed`` (RW-10),
+       ``dir_retry_wait_scrub_repair`` (RW-11), ``dir_retry_wait_credits``
+       (RW-12), ``dir_retry_wait_reset`` (RW-13) and ``dir_retry_wait_pmu``
+       (RW-14).
+     - The wait with ``trk_wait`` high, the eviction claim, reset and power
+       requests in mid-wait are checked only by the ingress assertions
+       (``RetryHasCause_A``, ``WaitClearsOnAlloc_A``, ``HeadKeepsSlot_A``)
+       in whatever traffic the other tests make. The credit count is checked
+       by ``dir_retry_wait_stalled_queue`` only while its first head waits.
+   * - The four ``dir_retry_wait_*`` tests were not run on the RTL before the
+       wait was built.
+     - The build of that RTL was stopped for time. Each test checks that a
+       new request failing alone at the head gets no RetryAck for
+       ``RETRY_WAIT`` cycles, which the earlier RTL answered in the cycle
+       after it reached the head, so they are expected to fail there. This
+       was reasoned, not run.
+   * - The ``dir_retry_wait_*`` tests allow the ingress 8 cycles from a
+       head's decision to its flit at the ingress output, and run on the
+       256-set build.
+     - Within the slot-16 case of RW-1 the WriteBack may take up to
+       ``REQ_SLOTS`` + 8 cycles from arrival to admission, not the 16 of
+       the review, and in RW-2 the resend arrives a few cycles after the new
+       head, so the test checks its admission within 4 cycles of its arrival
+       rather than of the head's first failure. The specification gives no
+       cycle figure for either.
+   * - An illegal WriteBack or Evict (from a node that is not a cluster)
+       behind a waiting head answers that head at once.
+     - The flag that releases the head is set by the opcode and
+       ``allow_retry`` of each queued flit, before the source is looked up.
+       Such a request is itself completed with an error at the head.
    * - A poisoned granule with two further bit flips can decode as a
        corrected single-bit error and lose its poison.
      - The poison pattern inverts seven check bits; about half of the double
