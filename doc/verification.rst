@@ -1568,8 +1568,10 @@ The harnesses assume the following of each unit's neighbours.
        when its pair holds one. ``free_cnt_i`` is at most ``TRACKERS``.
    * - ``blr_ingress_retry``, trackers freed
      - In addition, trackers are freed fast enough that ``free_cnt_i`` exceeds
-       ``held_cnt_o`` plus ``RSVD_TRACKERS`` in every cycle, ``trk_wait_i`` is
-       low, ``run_i`` is high and the egress takes every PCrdGrant at once.
+       ``held_cnt_o`` plus ``RSVD_TRACKERS``, plus one while ``wait_new_i``
+       shows a new request held back by the tracker table, in every cycle,
+       ``trk_wait_i`` is low, ``run_i`` is high and the egress takes every
+       PCrdGrant at once. In the other proof ``wait_new_i`` is free.
    * - ``blr_tracker_chain``
      - A request joins in a free tracker and a BI in a free node, with two
        different IDs when both arrive in one cycle. Only active nodes are done.

@@ -12,6 +12,7 @@ module blr_ingress_retry_formal
     input logic                   run_i,
     input logic       [TRK_W-1:0] free_cnt_i,
     input logic                   trk_wait_i,
+    input logic                   wait_new_i,
     input logic      [NODE_W-1:0] head_node_i,
     input req_class_e             head_class_i,
     input logic                   retry_i,
@@ -91,12 +92,13 @@ module blr_ingress_retry_formal
   end
 
   // Trackers are freed so that more than RSVD_TRACKERS remain beyond the held
-  // credits, nothing waits for a BI tracker, and the egress takes every grant.
+  // credits and a new request held back by the tracker table, nothing waits
+  // for a BI tracker, and the egress takes every grant.
   if (TRACKERS_FREED) begin : g_freed
     always_comb begin
       if (rst_ni) begin
         assume (run_i && !trk_wait_i && grant_ready_i);
-        assume (32'(free_cnt_i) > 32'(held_cnt) + RSVD_TRACKERS);
+        assume (32'(free_cnt_i) > 32'(held_cnt) + RSVD_TRACKERS + 32'(wait_new_i));
       end
     end
 
@@ -121,6 +123,7 @@ module blr_ingress_retry_formal
       .run_i        (run_i),
       .free_cnt_i   (free_cnt_i),
       .trk_wait_i   (trk_wait_i),
+      .wait_new_i   (wait_new_i),
       .head_node_i  (head_node_i),
       .head_class_i (head_class_i),
       .retry_i      (retry_i),
