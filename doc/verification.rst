@@ -941,7 +941,12 @@ the storm at 40 % stalls (``top_random_bp400``), and 83.0, 68 % and 517 at
 storm the same way, because with the normal memory its storm slice held about
 70 trackers and sent no RetryAck. With the Retry wait it gave 83.2 trackers on
 average, the normal class closed in 73 % of the storm's cycles and 477
-RetryAcks in the storm. Clusters send Evict for
+RetryAcks in the storm. With the Retry wait, ``top_random`` (seed 7),
+``top_random_s9`` and ``top_random_evict`` also sent no RetryAck with the
+normal memory, because a new request that finds no tracker now waits at the
+REQ head and the storm never kept the trackers taken for ``RETRY_WAIT``
+cycles. They run their storm with 1,500-cycle reads as well, and gave 524,
+498 and 372 RetryAcks, with the count check unchanged. Clusters send Evict for
 20 % of their clean drops (all of them in ``top_random_evict``), and the memory
 answers 2 % of reads and 0.3 % of writes with an error (4 % and 0.8 %
 in ``top_random_err``). ``STORE_BEFORE_WRITE`` (section 2) is printed but not
