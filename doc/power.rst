@@ -406,9 +406,6 @@ window and while gated (Bolster-LLC Common Block Library, section 2.3).
        pass entered it
    * - ``GateOnForChannel``
      - Memory port: the gate is on while AR, AW or W is valid
-   * - ``ReadDataOutstanding``, ``WriteResponseOutstanding``
-     - Memory port: an R or B beat arrives only while a read slot or write
-       tracker is in use
    * - ``core_clock_off_units_quiet``
      - Top level: the snoop engine and the memory port are not busy while the
        core clock is off

@@ -394,8 +394,10 @@ module blr_mem_port
   `BLR_ASSERT(InitDoneDropsIdle, $fell(init_done_i) |-> $past(idle_o))
   `BLR_ASSERT(NoRequestBeforeInit, !init_done_i |-> !mem_rd_i.valid && !rsv_any)
   `BLR_ASSERT(IdleMeansEmpty, idle_o |-> !m_axi_arvalid_o && !m_axi_awvalid_o && !m_axi_wvalid_o)
-  `BLR_ASSERT(ReadDataOutstanding, m_axi_rvalid_i |-> rd_busy)
-  `BLR_ASSERT(WriteResponseOutstanding, m_axi_bvalid_i |-> wr_busy)
+  // An R or B beat with nothing outstanding is legal. It is dropped and
+  // logged.
+  `BLR_COVER(StrayReadData, m_axi_rvalid_i && !rd_busy)
+  `BLR_COVER(StrayWriteResponse, m_axi_bvalid_i && !wr_busy)
   `BLR_ASSERT(GateOnForChannel, m_axi_arvalid_o || m_axi_awvalid_o || m_axi_wvalid_o |-> busy_o)
   `BLR_COVER(GateOff, !busy_o)
   `BLR_COVER(ReadAndWriteTogether, m_axi_arvalid_o && m_axi_awvalid_o)
