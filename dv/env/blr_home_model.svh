@@ -88,6 +88,15 @@ class blr_home_model;
     return lines[la];
   endfunction
 
+  // An uncorrectable SF error drops the line's entry, so the home grants as
+  // if no cluster held it. The record of the line's holders ends with it.
+  function void forget_holders(line_addr_t la);
+    blr_home_line l = line_of(la);
+    l.held  = '0;
+    l.grace = '0;
+    l.note("holders forgotten after an SF double error");
+  endfunction
+
   function logic [CLUSTERS-1:0] bit_of(int c);
     logic [CLUSTERS-1:0] b = '0;
     if (c >= 0 && c < CLUSTERS) b[c] = 1'b1;

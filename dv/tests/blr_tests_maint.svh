@@ -311,6 +311,7 @@ class blr_test_ecc extends blr_test_ecc_base;
     env.cl[12].evict_line(a);
     clear_logs(3);
     flip_row(3, RAM_SF, set_t'(141), SF_CW, 0, 2);
+    env.sb.home.forget_holders(a);
     load(13, a);
     expect_log(3, 1, ERR_SF_UE, "SF double error");
 
