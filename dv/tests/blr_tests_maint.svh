@@ -12,6 +12,8 @@ class blr_test_maint_ops extends blr_test_power;
     cfg.c_ways = 4;
   endfunction
 
+  line_addr_t bg_pool[$];
+
   // Background traffic on clusters 8 to 15 and the I/O agent, away from set avoid
   function void background(set_t avoid);
     line_addr_t la = 42'h6_0000;
@@ -26,6 +28,7 @@ class blr_test_maint_ops extends blr_test_power;
     end
     env.io.pool   = pool;
     env.io.active = 1;
+    bg_pool       = pool;
   endfunction
 
   task automatic dirty(int unsigned c, line_addr_t la);
@@ -143,9 +146,11 @@ class blr_test_maint_ops extends blr_test_power;
     expect_maint_busy(0, "full flush");
     maint_wait(0, "full flush", cyc);
     foreach (p7[i]) wait_written(p7[i], wr_before[p7[i]] + 1);
+    // A background line can come back to any cluster through a StashWrite of
+    // the I/O agent once the walk has passed its set.
     for (int c = 4; c < 8; c++)
       foreach (env.cl[c].st[la])
-        if (cfg.slice_of(la) == 0)
+        if (cfg.slice_of(la) == 0 && !(la inside {bg_pool}))
           tb_error($sformatf("cluster %0d still holds 0x%011h after the full flush", c, la));
     foreach (p7[i]) begin
       check(writes(p7[i]) == wr_before[p7[i]] + 1, $sformatf("dirty line 0x%011h not written by the full flush",
