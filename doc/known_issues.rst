@@ -170,6 +170,21 @@ caches scaled in proportion.
 
    * - Weakness
      - Reason or consequence
+   * - The full-flush check of ``maint_ops`` leaves out the lines of the
+       background traffic.
+     - The I/O agent can stash a background line into any cluster, also
+       into clusters 4 to 7 after the walk has passed the line's set, so such
+       a line may rightly be held when operation 4 ends. A background line
+       that the flush failed to back-invalidate in those clusters would
+       therefore not be caught by this check. The check was written for
+       every line of slice 0 and failed on this release's RTL, in timing
+       only, with a stashed background line.
+   * - After an uncorrectable SF error the home model forgets the holders of
+       the line that the ``ecc`` test names.
+     - The slice then grants as if no cluster held the line, which the
+       specification allows because the error is fatal. The model is told of
+       the one line that the test damages, so an SF double error elsewhere in
+       a test would still raise a false grant flag.
    * - The line and branch figures of ``make coverage`` leave much of the
        RTL out.
      - Verilator puts line points only on procedural statements, so
