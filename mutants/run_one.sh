@@ -11,7 +11,7 @@ start=$(date +%s)
 copy=build/mutants/$id
 rm -rf "$copy"
 mkdir -p "$copy"
-cp -r rtl dv "$copy/"
+cp -r rtl dv formal "$copy/"
 
 if ! python3 mutants/apply.py "$id" "$copy"; then
   echo "GONE $id (line changed since the draw)"
