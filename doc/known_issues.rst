@@ -30,6 +30,26 @@ suite. Each keeps its checks unchanged.
        trackers waiting for replays. Triaged as a stimulus that no longer
        reaches Retry on this seed, not as a fault of the slice. The old RTL
        was not rerun to confirm that it did reach Retry.
+   * - ``dir_bad_snp_dat``
+     - A SnpRespData for home ID 50 with no snoop outstanding is dropped and
+       its credit returned, but it is logged as ``ERR_BAD_RSP``. Section 11 of
+       the Slice Interface Specification gives ``ERR_BAD_DAT`` for a DAT flit
+       whose home ID is not live, while Bolster-LLC Snoop Engine, Data Array
+       and Data Buffer, section 2.3, has the snoop engine report every dropped
+       answer, data included, as ``ERR_BAD_RSP``. The slice follows the datasheet and is at fault
+       against the specification.
+   * - ``dir_axi_bad_id_idle``
+     - An R or B beat while no read slot or write tracker is in use stops the
+       simulation on assertion ``ReadDataOutstanding`` or
+       ``WriteResponseOutstanding`` of the memory port (Bolster-LLC Power
+       Controller and Array Sleep, section 4). The specification
+       accepts, drops and logs such a beat as ``ERR_AXI_BAD_ID`` (sections 11
+       and 12.1), which is also what the slice does when the assertions are
+       made non-fatal (``+verilator+error+limit+100``, run by hand). The test
+       stops before ``$finish``, so it writes no coverage data, which
+       ``dv/coverage/known_shortfalls.txt`` lists. ``dir_axi_bad_id`` sends
+       its stray beats while a transfer of another ID is outstanding, which
+       the assertions allow.
 
 2 Targets not met or not measured
 =================================

@@ -31,7 +31,7 @@ The components are listed below.
        between mesh stops, so SNP, RSP and DAT are delivered in no order
        between channels. Each slice has its own mesh stop (section 1.1).
        Delivery, injection and credit returns stall at random (``+bp``, per
-       mille).
+       mille). A test can stop the SNP credit returns of one slice.
    * - Cluster agents (``blr_cluster``, 16)
      - Node IDs 0 to 15. Each keeps a set-associative MESI cache of configurable
        size and follows the requester rules of the specification (section 6):
@@ -47,6 +47,7 @@ The components are listed below.
      - Programmable read and write latency with jitter, random ready
        backpressure, out-of-order R and B, RRESP and BRESP error injection and
        RUSER poison per granule. A write whose BRESP is an error is not stored.
+       A test can queue stray R and B beats on IDs with nothing outstanding.
    * - APB agent, PMU agent
      - APB reads and writes with the expected PSLVERR, at most one wait state.
        The PMU agent runs the four-phase handshake.
@@ -396,6 +397,48 @@ listed below.
        slice. The gated way groups must see no enable over the mix and over a
        quiet window of one walk bound, and the ungated groups must see
        enables in that window, where only the scrub reads.
+   * - ``dir_bad_flits``
+     - RSP and DAT flits sent straight into slice 0's mesh stop: CompAck for
+       home ID 120, SnpResp for 125, an RSP with opcode 2, WriteData for 100,
+       SnpRespData for 117, a DAT flit with opcode 3, CompAck for idle tracker
+       10, SnpResp for home ID 40 with no snoop, WriteData for idle tracker 20,
+       and a SnpResp from cluster 2 for a live snoop of cluster 1. Each must
+       be logged alone in log 2 with its type, count 1, zero address and
+       location and ``IRQ_STATUS[2]``, and must raise ``EVT_CNT[8]`` by one.
+       Every inbound credit must come back, the snooped read must end with
+       both clusters in S, and later traffic must leave the log empty.
+   * - ``dir_bad_snp_dat``
+     - A SnpRespData for home ID 50 with no snoop outstanding, which section
+       11 of the specification logs as ``ERR_BAD_DAT``. Checks as in
+       ``dir_bad_flits``.
+   * - ``dir_axi_bad_id``
+     - With a read held 3,000 cycles at the memory, one R beat on each of the
+       other 63 IDs; then, with allocation off and B responses held, one B
+       beat on each ID but the held write's. Each group must log
+       ``ERR_AXI_BAD_ID`` with its count, no address and the overflow bit, and
+       count in ``EVT_CNT[8]``. The held read and write must then complete,
+       and memory reads and writes after the strays must complete with the
+       right data.
+   * - ``dir_axi_bad_id_idle``
+     - As ``dir_axi_bad_id`` with nothing outstanding: one R and one B beat
+       alone, then one on every ID, as after a reset of the slice alone.
+   * - ``dir_err_count_saturate``
+     - 66,535 CompAck flits for home ID 127 on both RSP lanes between two
+       clears of log 2. The count must read 1,000 after the first 1,000 and
+       65,535 at the end, ``EVT_CNT[8]`` must rise by every flit, and after a
+       clear three more flits must read 3.
+   * - ``dir_snp_queue_full``
+     - Cluster 1 holds 32 lines of slice 0 in M and the mesh stop stops
+       returning SNP credits. Cluster 0 reads all 32. Exactly as many SNP
+       flits as the slice held credits (8) may leave, ``EVT_CNT[2]`` must
+       agree, and the other 24 reads must still wait 400 cycles later. Once
+       the credits return, every read must finish with both clusters in S.
+   * - ``dir_scrub_offer``
+     - One data bit flipped in each of 48 lines of slice 0, the scrub on at
+       an interval of 8, and all 16 clusters cycling reads over the lines, so
+       scrub repairs meet a full REQ queue. Every flipped row must read back
+       as before the flip within one walk bound, and at least 48 corrected
+       errors must be logged.
 
 The review cases are covered as listed below.
 
@@ -1472,7 +1515,10 @@ whole, and every cover point hit. ``make coverage`` fails below either figure,
 on a missed cover point, when a listed test left no data file, or when a
 data file has a line that it cannot read. A miss passes only when
 ``dv/coverage/known_shortfalls.txt`` lists it with its measured figure and
-reason, and Bolster-LLC Known Issues names it. Lines left out of the figures
+reason, and Bolster-LLC Known Issues names it. A listed test that stops on
+an RTL assertion before ``$finish`` writes no data file. It passes only when
+the same file lists it as ``data:`` with the test's name, and its coverage is
+then not counted. Lines left out of the figures
 are listed in ``dv/coverage/exclusions.txt``, each with its reason. Only
 constant functions that are evaluated at elaboration are left out. Code that
 no test reaches stays in the figures and is listed in section 10.2.

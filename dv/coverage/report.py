@@ -198,10 +198,16 @@ def main():
              if l.strip() and not l.lstrip().startswith("#")]
     if not tests:
         raise CoverageError(f"no tests in {args.tests}")
+    shortfalls = read_shortfalls(args.shortfalls)
     for test in tests:
         path = os.path.join(args.data_dir, f"{test}.dat")
         if not os.path.isfile(path) or os.path.getsize(path) == 0:
-            failures.append(f"missing data file for {test}")
+            # A test that stops on an RTL assertion writes no data. It passes
+            # here only when listed, and its coverage is then not counted.
+            if f"data:{test}" in shortfalls:
+                known.append(f"no data file for {test} ({shortfalls[f'data:{test}']['reason']})")
+            else:
+                failures.append(f"missing data file for {test}")
         else:
             read_points(path)
     if failures:
@@ -212,7 +218,6 @@ def main():
 
     points = read_points(args.merged)
     exclusions = read_exclusions(args.exclusions)
-    shortfalls = read_shortfalls(args.shortfalls)
     lines, arms = figures(points, exclusions)
     if not lines or not arms:
         raise CoverageError("no RTL line or branch points in the merged data")

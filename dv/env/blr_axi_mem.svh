@@ -35,6 +35,13 @@ class blr_axi_mem;
   bit                    hold_writes;
   bit                    hold_aw;
 
+  // Stray R and B beats whose ID has nothing outstanding
+  logic [AXI_ID_W-1:0]   stray_rid[$];
+  logic [AXI_ID_W-1:0]   stray_bid[$];
+  bit                    r_stray;
+  bit                    b_stray;
+  longint                strays_taken;
+
   longint                reads;
   longint                writes;
   longint                read_errors;
@@ -58,6 +65,10 @@ class blr_axi_mem;
     foreach (wr_id_busy[i]) wr_id_busy[i] = 0;
     r_active = 0;
     b_active = 0;
+    stray_rid.delete();
+    stray_bid.delete();
+    r_stray  = 0;
+    b_stray  = 0;
   endfunction
 
   function bit busy();
@@ -99,6 +110,24 @@ class blr_axi_mem;
     vif.arready = chance(cfg.ready_pm);
     vif.awready = !hold_aw && chance(cfg.ready_pm);
     vif.wready  = !hold_aw && chance(cfg.ready_pm);
+
+    // Stray beats go ahead of the queued transfers
+    if (!r_active && stray_rid.size()) begin
+      r_cur.id = stray_rid.pop_front();
+      if (rd_id_busy[r_cur.id]) tb_error($sformatf("memory %0d: stray RID %0d is outstanding", slice, r_cur.id));
+      r_cur.data   = '0;
+      r_cur.poison = '0;
+      r_cur.resp   = 2'b00;
+      r_stray      = 1;
+      r_active     = 1;
+    end
+    if (!b_active && stray_bid.size()) begin
+      b_cur.id = stray_bid.pop_front();
+      if (wr_id_busy[b_cur.id]) tb_error($sformatf("memory %0d: stray BID %0d is outstanding", slice, b_cur.id));
+      b_cur.resp = 2'b00;
+      b_stray    = 1;
+      b_active   = 1;
+    end
 
     // Read data, any ready transfer in any order
     if (!r_active) begin
@@ -201,13 +230,21 @@ class blr_axi_mem;
       sb.note_axi_write(x.la, x.data);
     end
 
-    if (r_active && vif.rready === 1'b1) begin
+    if (r_active && r_stray && vif.rready === 1'b1) begin
+      r_active = 0;
+      r_stray  = 0;
+      strays_taken++;
+    end else if (r_active && vif.rready === 1'b1) begin
       r_active = 0;
       rd_id_busy[r_cur.id] = 0;
       line_done(r_cur.la);
       tb_last_progress = tb_cycle;
     end
-    if (b_active && vif.bready === 1'b1) begin
+    if (b_active && b_stray && vif.bready === 1'b1) begin
+      b_active = 0;
+      b_stray  = 0;
+      strays_taken++;
+    end else if (b_active && vif.bready === 1'b1) begin
       b_active = 0;
       wr_id_busy[b_cur.id] = 0;
       line_done(b_cur.la);

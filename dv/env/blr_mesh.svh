@@ -50,6 +50,7 @@ class blr_mesh;
   longint                 last_due[4][6];
 
   int                     since_reset;
+  bit                     hold_snp_crd[4];
 
   // Statistics and progress
   longint                 flits;
@@ -191,6 +192,7 @@ class blr_mesh;
   function logic give_credit(int unsigned s, int unsigned ch);
     // The slice leaves reset on the second edge after rst_ni rises
     if (since_reset < 2 || owed[s][ch] == 0 || stall()) return 1'b0;
+    if (ch == 0 && hold_snp_crd[s]) return 1'b0;
     owed[s][ch]--;
     held[s][ch]++;
     return 1'b1;

@@ -17,6 +17,7 @@ package blr_test_pkg;
   `include "blr_tests_power.svh"
   `include "blr_tests_maint.svh"
   `include "blr_tests_scrub.svh"
+  `include "blr_tests_cover.svh"
 
   // ===========================================================================
   // Test selection by name
@@ -82,6 +83,13 @@ package blr_test_pkg;
       "scrub_walk":      begin blr_test_scrub_walk      t = new(); return t; end
       "scrub_random":    begin blr_test_scrub_random    t = new(); return t; end
       "scrub_gated":     begin blr_test_scrub_gated     t = new(); return t; end
+      "bad_flits":       begin blr_test_bad_flits          t = new(); return t; end
+      "bad_snp_dat":     begin blr_test_bad_snp_dat        t = new(); return t; end
+      "axi_bad_id":      begin blr_test_axi_bad_id         t = new(); return t; end
+      "axi_bad_id_idle": begin blr_test_axi_bad_id_idle    t = new(); return t; end
+      "err_count_saturate": begin blr_test_err_count_saturate t = new(); return t; end
+      "snp_queue_full":  begin blr_test_snp_queue_full     t = new(); return t; end
+      "scrub_offer":     begin blr_test_scrub_offer        t = new(); return t; end
       default:          return null;
     endcase
   endfunction
