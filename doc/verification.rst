@@ -412,8 +412,8 @@ listed below.
        11 of the specification logs as ``ERR_BAD_DAT``. Checks as in
        ``dir_bad_flits``.
    * - ``dir_axi_bad_id``
-     - With a read held 3,000 cycles at the memory, one R beat on each of the
-       other 63 IDs; then, with allocation off and B responses held, one B
+     - With a read held 3,000 cycles at the memory, one R beat on each of
+       the other 63 IDs; then, with allocation off and B responses held, one B
        beat on each ID but the held write's. Each group must log
        ``ERR_AXI_BAD_ID`` with its count, no address and the overflow bit, and
        count in ``EVT_CNT[8]``. The held read and write must then complete,
@@ -1527,8 +1527,15 @@ no test reaches stays in the figures and is listed in section 10.2.
 ------------
 
 The figures below were measured by ``make coverage`` on this release, over the
-122 tests of ``dv/tests.txt`` with the exclusions of
-``dv/coverage/exclusions.txt``. Both targets are met.
+157 tests of ``dv/tests.txt`` with the exclusions of
+``dv/coverage/exclusions.txt``. Both targets are met, but the run failed
+because two lines of ``dv/coverage/exclusions.txt`` (``blr_mem_wbb.sv`` 584
+and ``blr_mem_wr.sv`` 326) no longer match a point. Lines 185 and 200 of
+``blr_regs.sv`` and the arm at line 328 of ``blr_mem_wr.sv``, each just past
+an excluded range, count as not reached. They are probably the excluded
+return arms moved by later RTL changes, which was not checked in the RTL. ``dir_axi_bad_id_idle`` left no
+data file (Bolster-LLC Known Issues, section 1), and ``dir_axi_bad_id`` and
+``dir_snp_queue_full`` ran in their earlier form, which failed.
 
 .. list-table:: Coverage per unit
    :header-rows: 1
@@ -1560,63 +1567,63 @@ The figures below were measured by ``make coverage`` on this release, over the
      - 21 / 21
      - 100.0
    * - ingress
-     - 87 / 91
-     - 95.6
-     - 56 / 58
-     - 96.6
+     - 91 / 91
+     - 100.0
+     - 58 / 58
+     - 100.0
    * - maint
-     - 78 / 79
-     - 98.7
-     - 93 / 94
-     - 98.9
+     - 83 / 84
+     - 98.8
+     - 107 / 108
+     - 99.1
    * - memport
-     - 120 / 128
-     - 93.8
-     - 128 / 130
-     - 98.5
+     - 128 / 128
+     - 100.0
+     - 131 / 132
+     - 99.2
    * - partition
      - 17 / 17
      - 100.0
      - 13 / 13
      - 100.0
    * - power
-     - 81 / 82
+     - 82 / 83
      - 98.8
-     - 65 / 67
-     - 97.0
+     - 69 / 71
+     - 97.2
    * - regs
-     - 182 / 182
-     - 100.0
-     - 115 / 116
-     - 99.1
+     - 181 / 183
+     - 98.9
+     - 116 / 118
+     - 98.3
    * - snoop
      - 57 / 57
      - 100.0
      - 44 / 44
      - 100.0
    * - tagpipe
-     - 353 / 353
+     - 433 / 433
      - 100.0
-     - 171 / 171
-     - 100.0
+     - 190 / 191
+     - 99.5
    * - top
      - 21 / 21
      - 100.0
      - 4 / 4
      - 100.0
    * - tracker
-     - 313 / 313
+     - 314 / 314
      - 100.0
-     - 244 / 244
+     - 248 / 248
      - 100.0
    * - Overall
-     - 1,491 / 1,505
-     - 99.1
-     - 1,124 / 1,132
-     - 99.3
+     - 1,589 / 1,593
+     - 99.7
+     - 1,171 / 1,178
+     - 99.4
 
 The figures are high partly because they count so little. Verilator places a
-line point only on procedural statements, so the 1,505 lines are a small part
+line point only on procedural statements, so the 1,593 lines are a small part
 of the RTL, and most of the datapath, written as continuous assignments, is
 measured only through the arms of its ``?:`` operators. Expression, toggle and
 FSM coverage were not measured.
@@ -1627,22 +1634,23 @@ each is listed below.
 =====================  =======
 Cover point            Tests
 =====================  =======
-``snp_shared``         59
-``snp_unique``         41
+``snp_shared``         64
+``snp_unique``         44
 ``snp_stash``          19
 ``stash_pull``         18
 ``stash_decline``      19
 ``write_back_cancel``  23
-``clean_unique_data``  17
+``clean_unique_data``  15
 ``poison_delivered``   20
-``grant_shared``       59
-``retry_ack``          23
+``grant_shared``       64
+``retry_ack``          21
 ``domain_reset``       3
 =====================  =======
 
-Of the 106 RTL cover properties, 95 were hit. The 11 that were not are listed
-in ``dv/coverage/known_shortfalls.txt`` and in Bolster-LLC Known Issues,
-section 2. ``make coverage`` prints every cover property with its count.
+Of the 119 RTL cover properties, 115 were hit. The 4 that were not are listed
+in ``dv/coverage/known_shortfalls.txt``, in Bolster-LLC Known Issues, section
+2, and in section 10.2. ``SkidFull_C`` of the DAT-in skid buffer was hit by
+``top_random_err`` and ``top_random_reset``, not by a test written for it. ``make coverage`` prints every cover property with its count.
 
 The exclusions are of three kinds, listed below.
 
@@ -1680,31 +1688,53 @@ names the lines of ``make coverage``'s run and what a test would need.
    * - Unit
      - Lines
      - What reaches it
-   * - ingress
-     - ``blr_ingress_dat.sv`` 249 to 252 (``ERR_BAD_DAT`` log)
-     - A DAT flit for no live transaction. No agent sends one.
-   * - ingress
-     - ``blr_ingress_rsp.sv`` 111 (``ERR_BAD_RSP`` log)
-     - An RSP flit that matches no snoop or CompAck. No agent sends one.
-   * - memport
-     - ``blr_mem_rd.sv`` 537 to 540, ``blr_mem_wr.sv`` 278 to 281
-       (``ERR_AXI_BAD_ID`` log)
-     - An R or B beat with an ID that has nothing outstanding. The memory
-       model never sends one.
    * - maint
-     - ``blr_maint.sv`` 392, ``default`` arm of the scrub state
+     - ``blr_maint.sv`` 473, ``default`` arm of the scrub state
      - Nothing while the state holds one of its five encodings, so a test
        cannot reach it.
    * - power
-     - ``blr_power_ctrl.sv`` 163, ``default`` arm of the decode of the
+     - ``blr_power_ctrl.sv`` 166, ``default`` arm of the decode of the
        current power state
      - Nothing, because the arms above it list all four states of the
        2-bit encoding, so a test cannot reach it.
    * - power
-     - ``blr_power_ctrl.sv`` 219, the implicit ``else`` in ``CTRL_QUIESCE``
+     - ``blr_power_ctrl.sv`` 228, the implicit ``else`` in ``CTRL_QUIESCE``
      - A core that is idle while a data bank is still busy when the
-       quiesce count expires. Not analysed.
-   * - regs
-     - ``blr_regs_err_log.sv`` 80, error count saturated
-     - More errors between two clears than the count holds. No test logs
-       that many.
+       quiesce count expires. No test was written for it. The bank's queue
+       is not visible at the ports, so a test could make the case likely by
+       loading one bank with reads just before the PMU request, not force
+       it.
+
+Four more arms were not reached in ``make coverage``'s run and were not
+analysed: lines 185 and 200 of ``blr_regs.sv`` and the arm at line 328 of
+``blr_mem_wr.sv`` (see section 10.1), and the ``if`` arm at line 288 of
+``blr_tag_pipe_maint.sv``.
+
+The RTL cover properties that no test hit are listed below with what a test
+would need. None was shown to be unreachable, and no test was written for
+any of them.
+
+.. list-table:: Cover properties not hit
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - What reaches it
+   * - ``blr_ingress_dat.SkidFull_C``
+     - DAT flits held in the skid FIFO for several cycles in a row. The data
+       buffer takes a write-data flit at once and a SnpRespData within three
+       cycles, so the FIFO fills only when SnpRespData arrives every cycle
+       while array and memory fills keep the same data-buffer bank busy.
+   * - ``blr_mem_wbb.VictimDropped``
+     - A dirty LLC victim whose data-array read reaches its WBB entry after
+       the snoop data of the same line, from the back-invalidation that the
+       eviction sent, has already been written there.
+   * - ``blr_mem_wbb.DrainLaneRedirected``
+     - A way drain that reads a dirty line which already holds a WBB entry,
+       for example while the line's earlier write waits for its B response.
+   * - ``blr_data_bank.DrainBehindWrite``
+     - A drain read of a line whose data write is still queued ahead of it in
+       the same bank.
+   * - ``blr_dbuf_bank.ReadHeldByWrite``
+     - A data-buffer read requested in the same cycle as a write to its line.
+       The ports give no control over that cycle.

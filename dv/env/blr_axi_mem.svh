@@ -41,6 +41,8 @@ class blr_axi_mem;
   bit                    r_stray;
   bit                    b_stray;
   longint                strays_taken;
+  longint                stray_since;
+  longint                stray_wait_max;
 
   longint                reads;
   longint                writes;
@@ -120,6 +122,7 @@ class blr_axi_mem;
       r_cur.resp   = 2'b00;
       r_stray      = 1;
       r_active     = 1;
+      stray_since  = tb_cycle;
     end
     if (!b_active && stray_bid.size()) begin
       b_cur.id = stray_bid.pop_front();
@@ -127,6 +130,7 @@ class blr_axi_mem;
       b_cur.resp = 2'b00;
       b_stray    = 1;
       b_active   = 1;
+      stray_since = tb_cycle;
     end
 
     // Read data, any ready transfer in any order
@@ -234,6 +238,8 @@ class blr_axi_mem;
       r_active = 0;
       r_stray  = 0;
       strays_taken++;
+      if (tb_cycle - stray_since > stray_wait_max) stray_wait_max = tb_cycle - stray_since;
+      tb_last_progress = tb_cycle;
     end else if (r_active && vif.rready === 1'b1) begin
       r_active = 0;
       rd_id_busy[r_cur.id] = 0;
@@ -244,6 +250,8 @@ class blr_axi_mem;
       b_active = 0;
       b_stray  = 0;
       strays_taken++;
+      if (tb_cycle - stray_since > stray_wait_max) stray_wait_max = tb_cycle - stray_since;
+      tb_last_progress = tb_cycle;
     end else if (b_active && vif.bready === 1'b1) begin
       b_active = 0;
       wr_id_busy[b_cur.id] = 0;

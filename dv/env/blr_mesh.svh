@@ -190,8 +190,9 @@ class blr_mesh;
   endfunction
 
   function logic give_credit(int unsigned s, int unsigned ch);
-    // The slice leaves reset on the second edge after rst_ni rises
-    if (since_reset < 2 || owed[s][ch] == 0 || stall()) return 1'b0;
+    // The slice leaves reset on the second edge after rst_ni rises, so the
+    // first credit it can count is the one sampled on the third
+    if (since_reset < 3 || owed[s][ch] == 0 || stall()) return 1'b0;
     if (ch == 0 && hold_snp_crd[s]) return 1'b0;
     owed[s][ch]--;
     held[s][ch]++;

@@ -63,16 +63,19 @@ virtual class blr_test_err_log extends blr_test;
   // The syndrome of ERR_BAD_RSP and ERR_BAD_DAT is not compared. The interface
   // specification gives 0 for errors other than ECC, the ingress datasheet the
   // home ID.
-  task expect_log(err_type_e t, int unsigned count, bit overflow, string what);
+  // With a transfer held at the memory the links never go quiet, so the
+  // caller then asks for a fixed wait instead.
+  task expect_log(err_type_e t, int unsigned count, bit overflow, string what, bit quiet = 1);
     logic [31:0] mask = (t == ERR_AXI_BAD_ID) ? 32'hFFFF_FFF3 : 32'hFFFF_00F3;
-    env.wait_quiet();
+    if (quiet) env.wait_quiet();
+    else env.cycles(64);
     env.cycles(16);
     env.apb[0].expect_read(ErrStatus, {16'(count), 8'h00, 4'(t), 2'b00, overflow, 1'b1}, mask);
     env.apb[0].expect_read(ErrAddrLo, 32'h0);
     env.apb[0].expect_read(ErrAddrHi, 32'h0);
     env.apb[0].expect_read(ErrLoc, 32'h0);
     env.apb[0].expect_read(IrqStatus, 32'h4, 32'h4);
-    $display("NOTE [%0d] %s: logged as %s", tb_cycle, what, t.name());
+    $display("NOTE [%0d] %s: log 2 checked for %s", tb_cycle, what, t.name());
   endtask
 
   task clear_log();
@@ -238,7 +241,10 @@ virtual class blr_test_axi_stray extends blr_test_err_log;
         stray(is_read, id);
         n++;
       end
-    expect_log(ERR_AXI_BAD_ID, n, n > 1, what);
+    $display("NOTE [%0d] %s: %0d beats, the slowest taken %0d cycles after its valid",
+             tb_cycle, what, n, env.mem[0].stray_wait_max);
+    env.mem[0].stray_wait_max = 0;
+    expect_log(ERR_AXI_BAD_ID, n, n > 1, what, 1'b0);
     expect_error_events(what);
     clear_log();
     mark_error_events();

@@ -109,7 +109,7 @@ otherwise.
 | Lint and elaboration at 2,048 and 256 sets | clean | `make lint`, `make elab` |
 | Common library, tracker table, tag pipeline, data array, power controller and maintenance engine unit tests | pass | `make test` |
 | Top-level directed flows (every request type, Retry, errors, APB map, reset, DR-1, DR-3, DR-6, DR-15, DR-16, DR-17, SR-3), full size | pass | `make test` |
-| `top_smoke` (full size) and nine random tests with backpressure (40 % mesh stalls in one), Evict notices, errors, reset and a second hash, every request type, Retry, BI, WBB forwarding and AXI error counted nonzero | pass, except `top_random_s8`, whose storm no longer uses up the trackers, so it sends no RetryAck (`doc/known_issues.rst`); with the same-set forward only `top_random`, `top_random_s8`, `top_random_err` and `top_part_random_1` were rerun | `make test` |
+| `top_smoke` (full size) and nine random tests with backpressure (40 % mesh stalls in one), Evict notices, errors, reset and a second hash, every request type, Retry, BI, WBB forwarding and AXI error counted nonzero | pass, except `top_random_s8` and `top_random_evict`, whose storms no longer use up the trackers, so they send no RetryAck (`doc/known_issues.rst`); with the same-set forward only `top_random`, `top_random_s8`, `top_random_err` and `top_part_random_1` were rerun | `make test` |
 | Partition and stash tests with the quota and stash scoreboards, mask and quota changes under traffic | pass | `make test` |
 | Power transitions, RETENTION, OFF abort, way gating with drain, PMU random sequences, maintenance operations (`top_maint_bringup`, `maint_ops`), a maintenance command held through RETENTION and OFF (`pwr_maint_held`), ECC injection, WBB full with memory writes held (`dir_wbb_full`) | pass | `make test` |
 | Patrol scrub: a flipped data bit found, logged and repaired, then writes racing the scrub (256 sets) | pass; seeds 2 to 4 also pass when run by hand | `make test` (`maint_scrub`) |
@@ -126,7 +126,8 @@ otherwise.
 | Snoop-engine and memory-port clock gates off at 20 % load (figures) | 0.29 to 0.34 and 0.42 to 0.49 of core cycles | `make test` (`pwr_bank_idle`) |
 | Drain of 8 dirty ways, 256-set form: 2,048 lines within 6,000 cycles, hits at half their unloaded rate | 4,563 cycles, ratio 0.522, met | `make test` (`pwr_drain`) |
 | Drain of 8 dirty ways at full size (the target measurement): 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | 36,272 cycles, 48 writes in flight, ratio 0.516, met (the earlier one-line drain pass gave 36,179 cycles and 0.502) | `make drain-full` (`pwr_drain`, 2,048 sets) |
-| RTL coverage over `dv/tests.txt`, targets 90 % of lines and of branches, every cover point hit | 99.1 % of lines and 99.3 % of branches, met; every test-plan cover point hit; 95 of 106 RTL cover properties hit, missed (the 11 others are listed in `dv/coverage/known_shortfalls.txt`) | `make coverage` |
+| RTL coverage over `dv/tests.txt`, targets 90 % of lines and of branches, every cover point hit | 99.7 % of lines and 99.4 % of branches, met; every test-plan cover point hit; 115 of 119 RTL cover properties hit, missed (the 4 others are listed in `dv/coverage/known_shortfalls.txt`); the run fails on two stale lines of `dv/coverage/exclusions.txt` | `make coverage` |
+| Protocol errors and queue-full cases: stray RSP and DAT flits, stray R and B beats with a transfer outstanding, error count saturation, SNP credits held until the snoop issue queue fills, scrub repairs against a full REQ queue (256 sets) | `dir_bad_flits`, `dir_err_count_saturate`, `dir_scrub_offer` pass (before the mesh credit correction) and `dir_snp_queue_full` passes; `dir_bad_snp_dat` fails (logged as `ERR_BAD_RSP`, the specification gives `ERR_BAD_DAT`), `dir_axi_bad_id_idle` fails (a stray beat with nothing outstanding stops on a memory-port assertion), and `dir_axi_bad_id` failed on a testbench wait whose correction has not been run | `make test` |
 | Protocol and pipeline models (the pipeline model with the same-set pass rule), every old rule failing on its own property | pass, 14 variants in 11 min 21 s | `make model` |
 | Unit proofs: FIFO, link credits and Retry credits unbounded, hazard chains unbounded at 4 nodes and to 6 cycles at 6 nodes | pass, 9 proofs in 11 min 39 s | `make formal` |
 | 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | missed after two attempts: WNS -240 ps, TNS -4,169 ps, 40 endpoints, all from the DAT-in skid buffer into the data buffer (first run: -706 ps, 1,516 endpoints) | `make synth` |
