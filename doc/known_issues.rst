@@ -22,6 +22,14 @@ suite. Each keeps its checks unchanged.
    * - ``top_miss_rate``, ``top_miss_rate_slots24``
      - The streaming miss target is missed (section 2). The slice is at
        fault: the tracker table's admission is the stage that limits.
+   * - ``dir_bad_snp_dat``
+     - A SnpRespData for home ID 50 with no snoop outstanding is dropped and
+       its credit returned, but it is logged as ``ERR_BAD_RSP``. Section 11 of
+       the Slice Interface Specification gives ``ERR_BAD_DAT`` for a DAT flit
+       whose home ID is not live, while Bolster-LLC Snoop Engine, Data Array
+       and Data Buffer, section 2.3, has the snoop engine report every dropped
+       answer, data included, as ``ERR_BAD_RSP``. The slice follows the datasheet and is at fault
+       against the specification.
 
 2 Targets not met or not measured
 =================================
@@ -135,12 +143,12 @@ caches scaled in proportion.
        unit row M32 beside it in 5 s. The whole mutant stage has not been run
        since the change, so its time is not known.
    * - Every RTL cover property hit
-     - Missed: 95 of 106 hit (``make coverage``). The 11 missed are listed
-       with their reasons in ``dv/coverage/known_shortfalls.txt``, so they do
-       not fail CI. Four need protocol errors that no agent or memory model
-       sends (a stray RSP flit or snoop response, an unknown RID or BID), and
-       the other seven were not analysed. Bolster-LLC Slice Verification,
-       section 10, gives the figures.
+     - Missed: 115 of 119 hit (``make coverage``). The 4 missed
+       (``DrainBehindWrite``, ``ReadHeldByWrite``, ``DrainLaneRedirected``,
+       ``VictimDropped``) are listed with their reasons in
+       ``dv/coverage/known_shortfalls.txt``, so they do not fail CI. No test
+       was written for them. Bolster-LLC Slice Verification, section 10,
+       gives the figures.
 
 3 Features not built
 ====================
@@ -296,6 +304,13 @@ caches scaled in proportion.
      - Tests that end without ``final_check`` (the power and scrub tests
        that compare their own rows) do not apply them, though the grant and
        snoop checks run in every test.
+   * - Every top-level result before ``dir_snp_queue_full`` was written ran
+       with 7 of the 8 outbound credits per channel.
+     - The mesh stop gave its first SNP, RSP and DAT credit on the clock edge
+       at which the slice leaves reset, which the slice does not count, so
+       one credit per channel was lost after every reset. The mesh now gives
+       it one cycle later. The throughput and power figures were not measured
+       again.
    * - A resend without a PCrdGrant, a flit sent without a credit, and a
        ``NODE_MAP`` write under traffic are not detected.
      - These are requester or software rule violations with undefined

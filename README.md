@@ -130,7 +130,8 @@ otherwise.
 | Snoop-engine and memory-port clock gates off at 20 % load (figures) | 0.29 to 0.34 and 0.42 to 0.49 of core cycles | `make test` (`pwr_bank_idle`) |
 | Drain of 8 dirty ways, 256-set form: 2,048 lines within 6,000 cycles, hits at half their unloaded rate | 4,563 cycles, ratio 0.522, met | `make test` (`pwr_drain`) |
 | Drain of 8 dirty ways at full size (the target measurement): 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | 36,272 cycles, 48 writes in flight, ratio 0.516, met (the earlier one-line drain pass gave 36,179 cycles and 0.502) | `make drain-full` (`pwr_drain`, 2,048 sets) |
-| RTL coverage over `dv/tests.txt`, targets 90 % of lines and of branches, every cover point hit | 99.1 % of lines and 99.3 % of branches, met; every test-plan cover point hit; 95 of 106 RTL cover properties hit, missed (the 11 others are listed in `dv/coverage/known_shortfalls.txt`) | `make coverage` |
+| RTL coverage over `dv/tests.txt`, targets 90 % of lines and of branches, every cover point hit | 99.7 % of lines and 99.4 % of branches, met; every test-plan cover point hit; 115 of 119 RTL cover properties hit, missed (the 4 others are listed in `dv/coverage/known_shortfalls.txt`); the run fails on two stale lines of `dv/coverage/exclusions.txt` | `make coverage` |
+| Protocol errors and queue-full cases: stray RSP and DAT flits, stray R and B beats with a transfer outstanding, error count saturation, SNP credits held until the snoop issue queue fills, scrub repairs against a full REQ queue (256 sets) | `dir_bad_flits`, `dir_err_count_saturate`, `dir_scrub_offer` pass (before the mesh credit correction) and `dir_snp_queue_full` passes; `dir_bad_snp_dat` fails (logged as `ERR_BAD_RSP`, the specification gives `ERR_BAD_DAT`), `dir_axi_bad_id_idle` fails (a stray beat with nothing outstanding stops on a memory-port assertion), and `dir_axi_bad_id` failed on a testbench wait whose correction has not been run | `make test` |
 | Protocol and pipeline models (the pipeline model with the same-set pass rule), every old rule failing on its own property | pass, 14 variants in 11 min 21 s | `make model` |
 | Unit proofs: FIFO, link credits and Retry credits unbounded, hazard chains unbounded at 4 nodes and to 6 cycles at 6 nodes | pass, 9 proofs in 11 min 39 s | `make formal` |
 | 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | not measured on this RTL: the data buffer now registers its DAT-in writes, and the run on it did not finish; the RTL before it gave WNS -240 ps, TNS -4,169 ps, 40 endpoints, all from the DAT-in skid buffer into the data buffer | `make synth` |
