@@ -411,7 +411,8 @@ Slice Interface Specification, sections 5 and 13, Bolster-LLC Ingress, Egress
 and Registers, section 2.4, Bolster-LLC Slice Microarchitecture, sections 5 to
 7, and Bolster-LLC Tracker Table). No RTL, testbench or model was read or run
 in the review. The tests of RW-1, RW-2, RW-3, RW-5 and RW-7 were written with
-the RTL afterwards and run in ``make test``. The other tests named below are
+the RTL afterwards, and those of RW-6, RW-10, RW-12, RW-13 and RW-14 later,
+all run in ``make test``. The other tests named below are
 still to be written (Bolster-LLC Known Issues). Unless a case says
 otherwise, 92 normal trackers are busy, the four reserved trackers are free, no
 credit is held and no tracker retires during the case (every busy tracker waits
@@ -503,7 +504,8 @@ the specification.
      - Low
      - The text names the claim of each class. A normal head waits for every
        owed credit, an eviction head only for owed eviction credits.
-     - ``dir_retry_wait_evict_claim`` (not yet written)
+     - ``dir_retry_wait_evict_claim`` (two WriteBacks with ten normal credits
+       owed, admitted within 10 cycles of arrival; ``make test``)
    * - RW-7
      - The collision table of the interface specification (section 13) still
        answers "All trackers busy" with RetryAck at once, so a testbench
@@ -543,7 +545,8 @@ the specification.
        the head is answered within the wait whatever the grants do.
      - None
      - No fault found.
-     - ``dir_retry_wait_owed`` (not yet written)
+     - ``dir_retry_wait_owed`` (two trackers free while a head waits with one
+       credit owed, admissions checked against the claims; ``make test``)
    * - RW-11
      - Scrub repair racing the head. With 91 normal trackers busy and five
        free, a head passes and a repair wins A0 in the same cycle. The head keeps its offer and
@@ -565,7 +568,7 @@ the specification.
      - None
      - No fault found.
      - ``dir_retry_wait_credits`` (credit count after the sweep, none while
-       waiting, one per decided head; not yet written)
+       waiting, one per decided head, 20 requests for 16 slots; ``make test``)
    * - RW-13
      - Reset in mid-wait and the first cycle after it. The queue, the held
        head and the wait count are control state and are reset, and the held
@@ -573,7 +576,7 @@ the specification.
        before the sweep ends, so the first request finds a count of zero.
      - None
      - No fault found.
-     - ``dir_retry_wait_reset`` (not yet written)
+     - ``dir_retry_wait_reset`` (``make test``)
    * - RW-14
      - RETENTION or OFF requested while a head waits. The held head is a
        queued inbound flit and ``busy_o`` of the ingress is high, so the slice
@@ -581,7 +584,8 @@ the specification.
        flush for OFF stops it as before.
      - None
      - No fault found.
-     - ``dir_retry_wait_pmu`` (not yet written)
+     - ``dir_retry_wait_pmu`` (RETENTION and OFF only; the fill trackers
+       are live too; ``make test``)
    * - RW-15
      - Budgets. At the miss target a tracker lives about 117 + 2 x 10 = 137
        cycles, so 0.5 x 137 = 69 trackers are busy. A held head takes no

@@ -192,17 +192,35 @@ caches scaled in proportion.
        fails ``make coverage``. ``domain_reset`` counts from the second
        reset, because every test starts with one.
    * - The Retry wait review names tests that are not written:
-       ``dir_retry_wait_order_io`` (RW-4), ``dir_retry_wait_evict_claim``
-       (RW-6), ``dir_retry_wait_writeback_snoop`` (RW-8),
-       ``dir_retry_wait_trk_wait`` (RW-9), ``dir_retry_wait_owed`` (RW-10),
-       ``dir_retry_wait_scrub_repair`` (RW-11), ``dir_retry_wait_credits``
-       (RW-12), ``dir_retry_wait_reset`` (RW-13) and ``dir_retry_wait_pmu``
-       (RW-14).
-     - The wait with ``trk_wait`` high, the eviction claim, reset and power
-       requests in mid-wait are checked only by the ingress assertions
-       (``RetryHasCause_A``, ``WaitClearsOnAlloc_A``, ``HeadKeepsSlot_A``)
-       in whatever traffic the other tests make. The credit count is checked
-       by ``dir_retry_wait_stalled_queue`` only while its first head waits.
+       ``dir_retry_wait_order_io`` (RW-4), ``dir_retry_wait_writeback_snoop``
+       (RW-8), ``dir_retry_wait_trk_wait`` (RW-9) and
+       ``dir_retry_wait_scrub_repair`` (RW-11).
+     - The wait with ``trk_wait`` high, a WriteBack snooped while queued and
+       a scrub repair racing the head are checked only by the ingress
+       assertions (``RetryHasCause_A``, ``WaitClearsOnAlloc_A``,
+       ``HeadKeepsSlot_A``) in whatever traffic the other tests make. No way
+       was found from the ports to start a pass that waits for a BI tracker
+       after a head has begun to wait. The 20th BI (16 entries and four
+       overflow trackers) is created by a pass a few cycles after its
+       request is admitted, which is before a later head reaches the queue.
+   * - ``dir_retry_wait_pmu`` cannot trace the denial to the held head.
+     - The 92 fill reads are live trackers, which alone make the slice not
+       idle. The test checks that RETENTION and OFF are denied while a head
+       waits and that the answer comes before the head's RetryAck.
+   * - The claim check of ``dir_retry_wait_owed`` and
+       ``dir_retry_wait_evict_claim`` rebuilds owed and granted credits from
+       the RetryAck and PCrdGrant flits at the ingress output.
+     - Those flits leave some cycles after the ingress decided them, so the
+       rebuilt claim can be lower than the design's for those cycles. The
+       check can then miss an admission made against a claim that had just
+       risen, but it cannot flag a correct one. A PCrdGrant carries its class,
+       which the probe does not log, so the rebuilt grant takes the class of
+       the node's owed normal credit first.
+   * - ``dir_retry_wait_owed`` relies on two reads of 900 cycles retiring
+       while its head waits.
+     - The head is sent 4 cycles before the reads are due at memory. If the
+       trackers free outside the head's wait, the test fails with a setup
+       error rather than passing without the case.
    * - The four ``dir_retry_wait_*`` tests were not run on the RTL before the
        wait was built.
      - The build of that RTL was stopped for time. Each test checks that a

@@ -397,6 +397,24 @@ listed below.
    * - ``dir_retry``
      - 192 reads to one slice at once: RetryAck, one PCrdGrant per RetryAck,
        WriteBacks behind the backlog.
+   * - ``dir_retry_wait_evict_claim``
+     - Two WriteBacks at the head with ten normal credits owed and three or
+       four trackers free, admitted at once under the eviction claim (RW-6).
+   * - ``dir_retry_wait_owed``
+     - One normal credit owed and two trackers freed while a new head waits.
+       The grant, the head's admission or RetryAck within the wait, and every
+       admission of a new request against the claims (RW-10).
+   * - ``dir_retry_wait_credits``
+     - 16 REQ credits after the sweep, none while the head waits, at most 16
+       flits in the slice with 20 sent, one credit per decided head, and all
+       16 back after the resends (RW-12).
+   * - ``dir_retry_wait_reset``
+     - Domain reset in the middle of a head's wait. No response after it,
+       16 credits, the first request admitted at once, and a full wait again
+       once the trackers are busy (RW-13).
+   * - ``dir_retry_wait_pmu``
+     - RETENTION and OFF requested while a head waits are denied before the
+       head's RetryAck, and the head still waits out the count (RW-14).
    * - ``dir_errors``
      - Bad opcode and ReadShared from the I/O node (``ERR_BAD_REQ``), poison
        in WriteData forwarded and logged (``ERR_POISON_IN``), BRESP error

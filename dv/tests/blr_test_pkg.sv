@@ -48,6 +48,16 @@ package blr_test_pkg;
         begin blr_test_retry_wait_stalled_queue t = new(); return t; end
       "retry_wait_bad_req":
         begin blr_test_retry_wait_bad_req t = new(); return t; end
+      "retry_wait_evict_claim":
+        begin blr_test_retry_wait_evict_claim t = new(); return t; end
+      "retry_wait_owed":
+        begin blr_test_retry_wait_owed t = new(); return t; end
+      "retry_wait_credits":
+        begin blr_test_retry_wait_credits t = new(); return t; end
+      "retry_wait_reset":
+        begin blr_test_retry_wait_reset t = new(); return t; end
+      "retry_wait_pmu":
+        begin blr_test_retry_wait_pmu t = new(); return t; end
       "errors":         begin blr_test_errors       t = new(); return t; end
       "apb":            begin blr_test_apb          t = new(); return t; end
       "pmu":            begin blr_test_pmu          t = new(); return t; end

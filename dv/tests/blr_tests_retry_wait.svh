@@ -403,3 +403,388 @@ class blr_test_retry_wait_bad_req extends blr_test_retry_wait_base;
     drain();
   endtask
 endclass
+
+// =============================================================================
+// Claim reference and timed reads
+// =============================================================================
+// Owed and granted credits are rebuilt from the log in the order of section 5.7
+// of the specification. A RetryAck and a PCrdGrant are logged at the egress,
+// some cycles after the ingress decided them, so the rebuilt claims can lag
+// the design's by those cycles. The lag only lowers a claim, so the check
+// below can miss a late violation but never flags a correct admission.
+class blr_test_retry_wait_claims extends blr_test_retry_wait_base;
+  int     owed[int][2];
+  int     held[int][2];
+  int     owed_total[2];
+  int     held_total;
+  longint trk_high[$];
+  bit     trk_watch;
+
+  function int class_of(logic [3:0] op);
+    return op inside {4'(REQ_WRITE_BACK), 4'(REQ_EVICT)};
+  endfunction
+
+  // Class of the request that a RetryAck answers
+  function int class_of_rsp(int r);
+    for (int i = r - 1; i >= 0; i--)
+      if (rw_log[0][i].kind == RW_ARRIVE && rw_log[0][i].node == rw_log[0][r].node &&
+          rw_log[0][i].txn == rw_log[0][r].txn) return class_of(rw_log[0][i].op);
+    return 0;
+  endfunction
+
+  // Walks the log and checks every admission of a new request against the
+  // claim of its class. Returns the number of new requests admitted while a
+  // credit was owed or held.
+  function int check_claims();
+    int under_claim = 0;
+    owed.delete();
+    held.delete();
+    owed_total = '{0, 0};
+    held_total = 0;
+    foreach (rw_log[0][i]) begin
+      rw_event_t e = rw_log[0][i];
+      int n = int'(e.node);
+      if (!owed.exists(n)) begin
+        owed[n] = '{0, 0};
+        held[n] = '{0, 0};
+      end
+      case (e.kind)
+        RW_RETRY: begin
+          int k = class_of_rsp(i);
+          owed[n][k]++;
+          owed_total[k]++;
+        end
+        RW_GRANT: begin
+          int k = owed[n][0] > 0 ? 0 : 1;
+          if (owed[n][k] == 0) tb_error($sformatf("PCrdGrant to node %0d in cycle %0d with no credit owed", n, e.cycle));
+          else begin
+            owed[n][k]--;
+            owed_total[k]--;
+            held[n][k]++;
+            held_total++;
+          end
+        end
+        RW_ALLOC: begin
+          int k = class_of(e.op);
+          if (!e.allow_retry) begin
+            if (held[n][k] == 0) tb_error($sformatf("resend of node %0d admitted in cycle %0d with no grant", n, e.cycle));
+            else begin
+              held[n][k]--;
+              held_total--;
+            end
+          end else begin
+            int claim = held_total + (k == 0 ? owed_total[0] + owed_total[1] : owed_total[1]);
+            int need  = k == 0 ? RSVD_TRACKERS : 0;
+            if (held_total + owed_total[0] + owed_total[1] > 0) under_claim++;
+            if (e.free - claim <= need)
+              tb_error($sformatf("new %s request of node %0d admitted in cycle %0d with %0d free and a claim of %0d",
+                                 k ? "eviction" : "normal", n, e.cycle, e.free, claim));
+          end
+        end
+        default: ;
+      endcase
+    end
+    return under_claim;
+  endfunction
+
+  // n reads of slice 0 that memory answers after lat cycles. Returns the
+  // cycle in which the last of them is due.
+  task timed_reads(int unsigned n, int unsigned lat, int unsigned base, output longint due);
+    longint reads0 = env.mem[0].reads;
+    longint t0 = tb_cycle;
+    cfg.rd_lat = lat;
+    for (int i = 0; i < n; i++) load(4 + i % 12, line_of(0, base + i), 0);
+    while (env.mem[0].reads < reads0 + n && tb_cycle - t0 < 500) env.cycles(1);
+    check(env.mem[0].reads == reads0 + n, "setup: the timed reads never reached memory");
+    due = 0;
+    foreach (env.mem[0].rd_pend[i])
+      if (env.mem[0].rd_pend[i].due > due) due = env.mem[0].rd_pend[i].due;
+  endtask
+
+  // Records every cycle in which trk_wait is high
+  task watch_trk_wait();
+    longint last = rw_trk_wait[0];
+    trk_watch = 1;
+    fork
+      while (trk_watch) begin
+        env.cycles(1);
+        if (rw_trk_wait[0] != last) trk_high.push_back(tb_cycle);
+        last = rw_trk_wait[0];
+      end
+    join_none
+  endtask
+
+  function bit trk_high_at(longint c);
+    foreach (trk_high[i]) if (trk_high[i] == c) return 1;
+    return 0;
+  endfunction
+endclass
+
+// =============================================================================
+// Eviction head under its own class claim
+// =============================================================================
+class blr_test_retry_wait_evict_claim extends blr_test_retry_wait_claims;
+  virtual task body();
+    line_addr_t wb[2];
+    line_addr_t news[$];
+    int         a_wb[2];
+    int         a_first;
+    longint     al;
+    start();
+    wb[0] = line_of(0, 2000);
+    wb[1] = line_of(0, 2001);
+    store(1, wb[0]);
+    store(2, wb[1]);
+    fill(FILL);
+
+    // Ten normal credits owed: the first head waits out the count, the rest
+    // are answered at once
+    for (int i = 0; i < 10; i++) news.push_back(line_of(0, 3100 + i));
+    foreach (news[i]) load(4 + i % 12, news[i], 0);
+    a_first = -1;
+    wait_arrival(news[9], 1, a_first);
+    env.cycles(RETRY_WAIT + 10 + 2 * RSP_SLACK);
+    foreach (news[i])
+      check(rsp_cycle(find_arrival(news[i], 1), RW_RETRY) >= 0,
+            $sformatf("setup: new request %0d got no RetryAck", i));
+    check(count(RW_GRANT) == 0, "PCrdGrant sent with no tracker freed");
+
+    // Two WriteBacks back to back: the second finds three trackers free
+    env.cl[1].evict_line(wb[0]);
+    env.cl[2].evict_line(wb[1]);
+    wait_arrival(wb[1], 1, a_wb[1]);
+    a_wb[0] = find_arrival(wb[0], 1);
+    env.cycles(RSP_SLACK + 4);
+    foreach (a_wb[i]) begin
+      al = alloc_cycle(a_wb[i]);
+      check(rsp_cycle(a_wb[i], RW_RETRY) < 0, $sformatf("WriteBack %0d got RetryAck", i));
+      if (al < 0) tb_error($sformatf("WriteBack %0d not admitted with ten normal credits owed", i));
+      else check(al <= rw_log[0][a_wb[i]].cycle + 2 + RSP_SLACK,
+                 $sformatf("WriteBack %0d admitted %0d cycles after arrival", i, al - rw_log[0][a_wb[i]].cycle));
+    end
+    check(check_claims() >= 2, "the WriteBacks were not admitted while normal credits were owed");
+    foreach (rw_log[0][i])
+      if (rw_log[0][i].kind == RW_ALLOC && rw_log[0][i].addr == wb[1])
+        check(rw_log[0][i].free <= RSVD_TRACKERS - 1,
+              $sformatf("setup: second WriteBack admitted with %0d trackers free", rw_log[0][i].free));
+    drain();
+  endtask
+endclass
+
+// =============================================================================
+// Owed credits and grants while a head waits
+// =============================================================================
+// Two reads with a shorter memory latency retire close together while a new
+// head waits, with one normal credit owed.
+class blr_test_retry_wait_owed extends blr_test_retry_wait_claims;
+  virtual task body();
+    line_addr_t wb = line_of(0, 2000);
+    line_addr_t first = line_of(0, 3000);
+    line_addr_t head = line_of(0, 3001);
+    int         a_first, a_head, a_wb, a_resend;
+    longint     due, r, al, g, decided;
+    start();
+    store(2, wb);
+    timed_reads(2, 900, 990, due);
+    fill(FILL - 2, 1000, 2);
+
+    // One normal credit owed to cluster 1
+    load(1, first, 0);
+    wait_arrival(first, 1, a_first);
+    env.cycles(RETRY_WAIT + RSP_SLACK + 4);
+    expect_held(a_first, "first request");
+
+    // A WriteBack clears the count, then the head arrives shortly before the
+    // timed reads retire
+    env.cl[2].evict_line(wb);
+    wait_arrival(wb, 1, a_wb);
+    env.cycles(RSP_SLACK + 4);
+    check(alloc_cycle(a_wb) >= 0, "WriteBack not admitted");
+    while (tb_cycle < due - 4) env.cycles(1);
+    load(3, head, 0);
+    wait_arrival(head, 1, a_head);
+    env.cycles(RETRY_WAIT + 2 * RSP_SLACK);
+
+    // Head answered within the wait, either way
+    r  = rsp_cycle(a_head, RW_RETRY);
+    al = alloc_cycle(a_head);
+    check((r >= 0) != (al >= 0), "head neither admitted nor retried, or both");
+    decided = r >= 0 ? r : al;
+    if (decided >= 0)
+      check(decided <= rw_log[0][a_head].cycle + RETRY_WAIT + RSP_SLACK,
+            $sformatf("head decided %0d cycles after arrival", decided - rw_log[0][a_head].cycle));
+
+    // The owed credit is granted, its resend admitted, and the grant came
+    // while the head waited
+    g = rsp_cycle(a_first, RW_GRANT);
+    if (g < 0) tb_error("owed credit of the first request never granted while the head waited");
+    else begin
+      check(g >= rw_log[0][a_head].cycle && g <= decided + RSP_SLACK,
+            $sformatf("setup: grant in cycle %0d, head waited from %0d to %0d", g, rw_log[0][a_head].cycle, decided));
+      wait_arrival(first, 0, a_resend);
+      env.cycles(RSP_SLACK);
+      check(alloc_cycle(a_resend) >= 0, "resend of the first request not admitted");
+    end
+    if (check_claims() == 0 && al >= 0) tb_error("setup: head admitted with no credit owed or held");
+    $display("owed: head arrived %0d, grant %0d, head %s in %0d", rw_log[0][a_head].cycle, g,
+             al >= 0 ? "admitted" : "retried", decided);
+    drain();
+  endtask
+endclass
+
+// =============================================================================
+// REQ credits around a held head
+// =============================================================================
+class blr_test_retry_wait_credits extends blr_test_retry_wait_claims;
+  virtual task body();
+    line_addr_t news[$];
+    int         a_first;
+    int         inside_slice, peak;
+    longint     r, last_arrival;
+    int unsigned n_news = REQ_SLOTS + 4;
+    start();
+    env.cycles(64);
+    check(env.mesh.crd_req[0] == REQ_SLOTS,
+          $sformatf("%0d REQ credits at the mesh stop after the sweep, expected %0d", env.mesh.crd_req[0], REQ_SLOTS));
+    fill(FILL);
+    check(env.mesh.crd_req[0] == REQ_SLOTS, "setup: REQ credits not all back after the fill");
+
+    // Twenty new requests, four more than the slots
+    for (int i = 0; i < n_news; i++) news.push_back(line_of(0, 3100 + i));
+    foreach (news[i]) load(4 + i % 12, news[i], 0);
+    wait_arrival(news[0], 1, a_first);
+    env.cycles(RETRY_WAIT + n_news + 2 * cfg.lat + 4 * RSP_SLACK);
+
+    // No credit while the first head waits
+    r = rsp_cycle(a_first, RW_RETRY);
+    if (r < 0) tb_error("first head got no RetryAck");
+    else
+      foreach (rw_log[0][i])
+        if (rw_log[0][i].kind == RW_CREDIT && rw_log[0][i].cycle < r - RSP_SLACK)
+          tb_error($sformatf("REQ credit returned in cycle %0d while the head was held", rw_log[0][i].cycle));
+    expect_held(a_first, "first head");
+
+    // Never more than the slots held in the slice
+    inside_slice = 0;
+    peak = 0;
+    foreach (rw_log[0][i]) begin
+      if (rw_log[0][i].kind == RW_ARRIVE) inside_slice++;
+      if (rw_log[0][i].kind == RW_CREDIT) inside_slice--;
+      if (inside_slice > peak) peak = inside_slice;
+      if (inside_slice > int'(REQ_SLOTS))
+        tb_error($sformatf("%0d REQ flits in the slice in cycle %0d", inside_slice, rw_log[0][i].cycle));
+    end
+    check(peak == REQ_SLOTS, $sformatf("setup: at most %0d REQ flits queued, the case needs %0d", peak, REQ_SLOTS));
+
+    // One credit per decided head, and every credit back at the mesh stop
+    check(count(RW_ARRIVE) == n_news, $sformatf("%0d of %0d requests arrived", count(RW_ARRIVE), n_news));
+    check(count(RW_RETRY) == n_news, $sformatf("%0d RetryAcks for %0d requests", count(RW_RETRY), n_news));
+    check(count(RW_CREDIT) == n_news, $sformatf("%0d REQ credits returned for %0d decided heads", count(RW_CREDIT), n_news));
+    check(env.mesh.crd_req[0] == REQ_SLOTS,
+          $sformatf("%0d REQ credits at the mesh stop after the wait, expected %0d", env.mesh.crd_req[0], REQ_SLOTS));
+
+    // Resends after the fill retires, then the count is whole again
+    rw_on = 1'b0;
+    check(rw_trk_wait[0] == 0, "trk_wait rose, which no case here provokes");
+    cfg.rd_lat = RD_SHORT;
+    env.wait_quiet();
+    env.cycles(16);
+    check(env.mesh.crd_req[0] == REQ_SLOTS,
+          $sformatf("%0d REQ credits at the mesh stop after the resends, expected %0d", env.mesh.crd_req[0], REQ_SLOTS));
+    env.final_check();
+  endtask
+endclass
+
+// =============================================================================
+// Domain reset while a head waits
+// =============================================================================
+class blr_test_retry_wait_reset extends blr_test_retry_wait_claims;
+  virtual task body();
+    line_addr_t head = line_of(0, 3000);
+    line_addr_t after = line_of(0, 3001);
+    line_addr_t second = line_of(0, 3002);
+    int         a_head, a_after, a_second;
+    longint     al, t_reset, resets0;
+    start();
+    fill(FILL);
+
+    // Reset in the middle of the head's wait
+    load(0, head, 0);
+    wait_arrival(head, 1, a_head);
+    env.cycles(RETRY_WAIT / 2);
+    check(rsp_cycle(a_head, RW_RETRY) < 0 && alloc_cycle(a_head) < 0, "setup: head decided before the reset");
+    t_reset = tb_cycle;
+    resets0 = env.reset_count;
+    env.reset_domain(3);
+    check(env.reset_count == resets0 + 1, "setup: no reset");
+    env.wait_ready();
+    env.cycles(32);
+    foreach (rw_log[0][i])
+      if (rw_log[0][i].cycle > t_reset && rw_log[0][i].kind inside {RW_RETRY, RW_GRANT, RW_COMP})
+        tb_error($sformatf("response in cycle %0d after the reset", rw_log[0][i].cycle));
+    check(env.mesh.crd_req[0] == REQ_SLOTS,
+          $sformatf("%0d REQ credits after the reset, expected %0d", env.mesh.crd_req[0], REQ_SLOTS));
+
+    // First access after reset: every tracker free, admitted at once
+    rw_log[0].delete();
+    cfg.rd_lat = RD_SHORT;
+    load(1, after, 0);
+    wait_arrival(after, 1, a_after);
+    env.cycles(RSP_SLACK + 4);
+    al = alloc_cycle(a_after);
+    check(rsp_cycle(a_after, RW_RETRY) < 0, "first request after the reset got RetryAck");
+    if (al < 0) tb_error("first request after the reset not admitted");
+    else check(al <= rw_log[0][a_after].cycle + 2 + RSP_SLACK,
+               $sformatf("first request after the reset admitted %0d cycles after arrival", al - rw_log[0][a_after].cycle));
+    wait_line(1, after);
+
+    // A full wait again once the trackers are busy
+    fill(FILL, 4000);
+    load(2, second, 0);
+    wait_arrival(second, 1, a_second);
+    env.cycles(RETRY_WAIT + RSP_SLACK + 4);
+    expect_held(a_second, "first held head after the reset");
+    drain();
+  endtask
+endclass
+
+// =============================================================================
+// Power request while a head waits
+// =============================================================================
+// The fill trackers are live as well, so the denial cannot be traced to the
+// held head alone.
+class blr_test_retry_wait_pmu extends blr_test_retry_wait_claims;
+  task request_during_wait(line_addr_t la, int unsigned c, pwr_state_e to);
+    int     a;
+    bit     ok;
+    longint answered, r;
+    load(c, la, 0);
+    wait_arrival(la, 1, a);
+    env.pmu[0].request_checked(to, PMU_DENY, ok);
+    answered = tb_cycle;
+    check(!ok, $sformatf("%s accepted while a head waits", to.name()));
+    env.cycles(RETRY_WAIT + RSP_SLACK + 4);
+    expect_held(a, $sformatf("head during the %s request", to.name()));
+    r = rsp_cycle(a, RW_RETRY);
+    check(r < 0 || answered <= r,
+          $sformatf("setup: %s answered in cycle %0d, after the head's RetryAck in %0d", to.name(), answered, r));
+  endtask
+
+  virtual task body();
+    line_addr_t wb = line_of(0, 2000);
+    int         a_wb;
+    start();
+    store(1, wb);
+    fill(FILL);
+    request_during_wait(line_of(0, 3000), 0, PWR_RETENTION);
+
+    // A WriteBack clears the count before the second head
+    env.cl[1].evict_line(wb);
+    wait_arrival(wb, 1, a_wb);
+    env.cycles(RSP_SLACK + 4);
+    check(alloc_cycle(a_wb) >= 0, "WriteBack not admitted");
+    request_during_wait(line_of(0, 3001), 2, PWR_OFF);
+    check(env.pmu[0].state == PWR_ON, "power state left ON");
+    drain();
+  endtask
+endclass
