@@ -237,12 +237,18 @@ class blr_scoreboard;
                          la, when, unique_n, shared_n));
   endfunction
 
+  // A holder may keep either value of a line whose memory write was lost.
   function void check_holders(line_addr_t la, string when);
     gold_t g = get(la);
+    bit    held_ok;
     if (g.unknown) return;
     for (int c = 0; c < CLUSTERS; c++) begin
       if (views[c].state_of(la) == ST_I) continue;
-      if (!same(g, views[c].data_of(la), views[c].poison_of(la)))
+      held_ok = same(g, views[c].data_of(la), views[c].poison_of(la));
+      if (!held_ok && alts.exists(la))
+        foreach (alts[la][a])
+          if (same(alts[la][a], views[c].data_of(la), views[c].poison_of(la))) held_ok = 1'b1;
+      if (!held_ok)
         tb_error($sformatf("cluster %0d holds stale data for 0x%011h %s", c, la, when));
     end
   endfunction
