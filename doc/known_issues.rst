@@ -30,6 +30,20 @@ suite. Each keeps its checks unchanged.
        and Data Buffer, section 2.3, has the snoop engine report every dropped
        answer, data included, as ``ERR_BAD_RSP``. The slice follows the datasheet and is at fault
        against the specification.
+   * - ``top_part_random_3``, ``scrub_random``
+     - Both passed before the mesh's first outbound credit was corrected and
+       fail after it. The home model finds no StashWrite in the line's order
+       for a stash CompData (cycles 990 and 1109), after which its queue for
+       that line stops and the end check reports requests never answered.
+       The flows of the two lines were not traced, so whether the model's
+       rule for retiring a StashWrite or the slice is at fault is not
+       decided. The data, single-writer and presence checks of the same runs
+       raised nothing.
+   * - ``dir_scrub_offer``
+     - Lines loaded before the test flips their data are not found in the
+       LLC when read through the RAM backdoor. The test was written against
+       the tag shadow rebuilt from the write ports, which the backdoor reads
+       replaced in this release, and it passed there. Not traced further.
 
 2 Targets not met or not measured
 =================================
