@@ -115,54 +115,29 @@ caches scaled in proportion.
        egress, the power controller, the maintenance engine and the snoop
        issue queues have been laid out and timed (``make pnr``, both
        corners, all met).
-   * - CI within ten minutes
-     - Missed. Before the coverage stage was added, a full ``.ci/run`` on a
-       clean clone with a cold compiler cache took 1,787 s on 8 cores (lint
-       67 s, elab 57 s, test 749 s, mutants 914 s). Each four-slice model
-       takes about 2.4 CPU minutes to verilate and 14.7 to compile at -O1,
-       and each mutant row whose catching test runs on the four-slice
-       testbench rebuilds one (eight rows: M04, M08, M20, M21, M24, M25, M30
-       and M31). Verilator emits the slice's logic once per slice instance,
-       and those four copies are 121 MB of the 175 MB of C++. ``.ci/run`` now
-       runs lint, elab, test, coverage and mutants, prints each stage's time
-       and the total against an aim of 1,800 s, and stops any stage that
-       would pass 7,200 s, which fails it. The whole of it has not been run
-       since, so no total is given. The parts measured are listed in the
-       next row.
-   * - CI stages after the coverage change (parts measured)
-     - Measured with the runner of ``make test`` on a shared 8-core machine
-       at a load of 15 to 24, with ``BUILD_JOBS=2``, three builds and three
-       tests at a time, so the times are longer than on a machine of its
-       own. The two instrumented
-       four-slice models took 2,236 s (full size) and 2,355 s (256 sets),
-       of which verilation took 293 s and 312 s (about 120 s of CPU each).
-       They hold 199 MB and 247 MB of C++. After a change to the testbench
-       package alone, they were rebuilt in 230 s and 236 s, of which
-       verilation took 201 s and 209 s and the rest came mostly from the
-       compiler cache. The 122 tests then ran in
-       1,202 s and, on a second run, 1,009 s, and ``make coverage`` merged
-       and reported their data in 4 to 7 s. Coverage instrumentation slows the simulation by 2.1 to 2.3
-       times (``tagpipe_random_s1`` and ``tagpipe_random_tight_s1`` run by
-       hand on both builds: 6.9 s and
-       6.7 s of CPU plain, 14.5 s and 15.4 s instrumented), and it does not
-       change the cycle-counted figures (``top_hit_rate`` gave 0.984, the
-       figure of the plain build).
-       Hierarchical verilation of ``blr_slice`` stops with an error, because
-       the probe bound into every ``blr_ram_sp`` reads ``blr_tb_top.clk``
-       from outside the slice. A copy of the tree with one mutant row (M03)
-       recompiled 3 of the 39 objects of the tag pipeline testbench and took
-       the rest from the compiler cache. After those builds,
-       ``bash mutants/run.sh M31 M32`` ran the four-slice row M31 (killed by
-       ``dir_wbb_full`` on an instrumented 256-set copy) in 142 s, with the
-       unit row M32 beside it in 5 s. The whole mutant stage has not been run
-       since the change, so its time is not known.
+   * - CI within half an hour (lint, elab, test, coverage, formal and
+       mutants on 8 cores)
+     - Missed. The last full ``.ci/run`` on a clean clone of this release,
+       made before its last test corrections, with the compiler cache warm from earlier builds of the same files and
+       other jobs on the machine, took 2,231 s: lint 67 s, elab 52 s, test
+       1,318 s (the two four-slice builds took 854 s of it), coverage 6 s,
+       formal 95 s and mutants 693 s. An earlier run of the same stages under
+       a load of about 15 took 3,386 s. A run with a cold compiler cache was
+       not made on this release; the instrumented four-slice builds alone
+       took 2,236 s and 2,355 s cold on the loaded machine, so a cold run is
+       expected to stay well inside the 120-minute limit but not near the
+       half-hour aim. Each four-slice model is verilated and compiled once
+       per slice instance's logic, and the eight four-slice mutant rows each
+       rebuild one.
    * - Every RTL cover property hit
-     - Missed: 115 of 119 hit (``make coverage``). The 4 missed
-       (``DrainBehindWrite``, ``ReadHeldByWrite``, ``DrainLaneRedirected``,
-       ``VictimDropped``) are listed with their reasons in
-       ``dv/coverage/known_shortfalls.txt``, so they do not fail CI. No test
-       was written for them. Bolster-LLC Slice Verification, section 10,
-       gives the figures.
+     - Missed (``make coverage``). Six are not hit: ``DrainBehindWrite``,
+       ``ReadHeldByWrite``, ``DrainLaneRedirected`` and ``VictimDropped``, for
+       which no test was written, ``SkidFull_C``, which no test hits since the
+       mesh's outbound credit was corrected, and ``RetryForTrkWait_C``, whose
+       test is not written. They are listed with their reasons in
+       ``dv/coverage/known_shortfalls.txt``, so they do not fail CI. The line
+       and branch targets are met: 99.9 % and 99.7 % on the run above.
+       Bolster-LLC Slice Verification, section 10, gives the figures.
 
 3 Features not built
 ====================
