@@ -124,10 +124,10 @@ otherwise.
 | Snoop-engine and memory-port clock gates off at 20 % load (figures) | 0.31 to 0.32 and 0.41 to 0.49 of core cycles | `make test` (`pwr_bank_idle`) |
 | Drain of 8 dirty ways, 256-set form: 2,048 lines within 6,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | 4,562 cycles, 48 writes, ratio 0.534, met | `make test` (`pwr_drain`) |
 | Drain of 8 dirty ways at full size (the target measurement): 16,384 lines within 48,000 cycles | 36,272 cycles, 48 writes in flight, ratio 0.516, met on the RTL before this release's changes; not rerun | `make drain-full` (`pwr_drain`, 2,048 sets) |
-| RTL coverage over `dv/tests.txt`, targets 90 % of lines and of branches, every cover point hit | 99.7 % of lines and 99.4 % of branches, met; every test-plan cover point hit; the RTL cover properties not hit are listed in `dv/coverage/known_shortfalls.txt` | `make coverage` |
+| RTL coverage over `dv/tests.txt`, targets 90 % of lines and of branches, every cover point hit | 99.9 % of lines and 99.7 % of branches, met; every test-plan cover point hit; six RTL cover properties not hit, listed in `dv/coverage/known_shortfalls.txt` | `make coverage` |
 | Protocol and pipeline models (the pipeline model with the same-set pass rule), every old rule failing on its own property | pass, 14 variants | `make model` |
 | Unit proofs: FIFO, link credits and Retry credits unbounded, Retry grant within a bound, hazard chains unbounded at 4 nodes and to 6 cycles at 6 nodes | pass, 9 proofs | `make formal` |
-| Mutant rows, each applied to a copy and run against its test | see `doc/verification.rst` | `make mutants` |
+| Mutant rows, each applied to a copy and run against its test | 40 rows: 33 killed, M01, M13, M16 and M24 proved equivalent, M04 and M27 waived, M05 gone | `make mutants` |
 | 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | not measured on this RTL: two runs did not finish; the RTL before the data buffer's DAT-in stage gave WNS -240 ps, 40 endpoints | `make synth` |
 | Data buffer alone at 2,604 ps, slow corner, before placement | +426 ps worst slack, 26,518 cells and 3,771 flops (were +100 ps, 61,831 and 9,650) | `make synth SYNTH_TOP=blr_dbuf` |
 | Units laid out at 256 sets: egress, power controller, array sleep, maintenance engine, snoop issue queues: routed, no DRC violation, setup and hold met at both corners | pass; no other unit laid out | `make pnr` (section Physical design) |
