@@ -43,8 +43,8 @@ What is built and connected at the top level (`rtl/top/blr_slice.sv`):
 
 | Unit | Built |
 | --- | --- |
-| Ingress | Credited REQ, RSP (two lanes) and DAT queues; classification; Retry, owed credits, PCrdGrant and held trackers; error completion |
-| Tracker table | 96 trackers for all seven request types and the scrub repair, 16-entry BI table, hazard CAM with same-line chains, busy-way CAM, pick arbiter, payload RAM |
+| Ingress | Credited REQ, RSP (two lanes) and DAT queues; classification; Retry after a bounded wait at the REQ head, owed credits, PCrdGrant and held trackers; error completion |
+| Tracker table | 96 trackers for all seven request types and the scrub repair, 16-entry BI table, hazard CAM with same-line chains, busy-way CAM, pick arbiter that skips the set picked the cycle before, payload RAM |
 | Tag pipeline | P0 to P5 over four banks of tag and snoop-filter macros, SECDED, partition-aware SRRIP, SF victim and BI creation, reservation and replay, rows and reserved ways forwarded to a pass two or three cycles behind on the same set, stage clock gates |
 | Snoop engine | One SNP flit per target cluster, response collection per home ID, clock gate |
 | Data array | Four banks of way-group macros, in-order queues, SECDED (72,64) with poison, light sleep, bank clock gates |
