@@ -32,13 +32,22 @@ suite. Each keeps its checks unchanged.
        against the specification.
    * - ``top_part_random_3``, ``scrub_random``
      - Both passed before the mesh's first outbound credit was corrected and
-       fail after it. The home model finds no StashWrite in the line's order
-       for a stash CompData (cycles 990 and 1109), after which its queue for
-       that line stops and the end check reports requests never answered.
-       The flows of the two lines were not traced, so whether the model's
-       rule for retiring a StashWrite or the slice is at fault is not
-       decided. The data, single-writer and presence checks of the same runs
-       raised nothing.
+       fail after it, when the home model finds a stash CompData whose
+       StashWrite is no longer in the line's order (cycles 990 and 1109). The
+       first was traced from the model's record of line 0x650a37 in slice 1:
+       a StashWrite accepted at cycle 530 made its pass and sent SnpStash at
+       717, a ReadShared from cluster 1 accepted at 583, behind it on the
+       same line, got CompData with grant E at 767, a BI snooped cluster 1 at
+       840, and the stash CompData to the pulling target left at 990. By the
+       Slice Interface Specification, sections 5.6 and 13, the StashWrite
+       stays the line's active transaction until its CompAck, so the
+       ReadShared was served too early and without a snoop of the target that
+       the StashWrite's pass had recorded. The slice is suspected of a fault
+       in the line's order. Its cause was not found. Had cluster 1 written
+       the line before the BI, the stash data sent at 990 would have been
+       stale, so this is a possible data corruption. The data, single-writer
+       and presence checks of these runs raised nothing. ``scrub_random``
+       was not traced.
    * - ``dir_scrub_offer``
      - Lines loaded before the test flips their data are not found in the
        LLC when read through the RAM backdoor. The test was written against

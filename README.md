@@ -111,7 +111,7 @@ otherwise.
 | Lint and elaboration at 2,048 and 256 sets | clean | `make lint`, `make elab` |
 | Unit tests: common library, tracker table (with the set-aware pick and the repair and PCrdGrant count), tag pipeline (with 18 same-set forwarding tests written from the specification), data array, power controller, maintenance engine | pass | `make test` |
 | Top-level directed flows at full size: every request type, Retry, errors, APB map, reset, DR-1, DR-3, DR-6, DR-15, DR-16, DR-17, SR-3, `top_smoke` | pass | `make test` |
-| Random tests with backpressure, Evict notices, errors, reset and a second hash, with the home model's grant and snoop checks, the quota and stash scoreboards read through the RAM backdoor, and the partition monitors | pass, except `top_part_random_3` and `scrub_random`, where the home model finds a stash CompData with no StashWrite since the mesh's outbound credit was corrected (`doc/known_issues.rst`) | `make test` |
+| Random tests with backpressure, Evict notices, errors, reset and a second hash, with the home model's grant and snoop checks, the quota and stash scoreboards read through the RAM backdoor, and the partition monitors | pass, except `top_part_random_3` and `scrub_random`: since the mesh's outbound credit was corrected, the slice is seen serving a ReadShared queued behind a StashWrite before the stash pull, a suspected ordering fault (`doc/known_issues.rst`) | `make test` |
 | Maintenance and scrub meeting OFF, WAYS_REDUCED and Retry, a stash decline behind a BI, operation 4 under background traffic | pass; `pwr_maint_off_flush`, `maint_flush_done_mem` and `scrub_off_pending` fail on the RTL before their fixes | `make test` |
 | Retry wait at the REQ head (`dir_retry_wait_*`, nine tests), protocol errors and queue-full cases (`dir_bad_flits`, `dir_axi_bad_id`, `dir_axi_bad_id_idle`, `dir_err_count_saturate`, `dir_snp_queue_full`) | pass, except `dir_bad_snp_dat` (a stray SnpRespData is logged as `ERR_BAD_RSP`, the specification gives `ERR_BAD_DAT`) and `dir_scrub_offer` (`doc/known_issues.rst`) | `make test` |
 | Power transitions, RETENTION, OFF, way gating with drain, PMU random sequences, maintenance operations, ECC injection, patrol scrub and its repair | pass | `make test` |
