@@ -182,8 +182,8 @@ class blr_home_model;
         end
       if (lines.exists(la)) lines[la].note($sformatf("stash CompData to node %0d home ID %0d", f.tgt_id, f.dbid));
       if (!found)
-        tb_error($sformatf("home model: stash CompData from slice %0d home ID %0d for 0x%011h matches no StashWrite",
-                           s, f.dbid, la));
+        tb_error($sformatf("home model: stash CompData from slice %0d home ID %0d for 0x%011h matches no StashWrite%s",
+                           s, f.dbid, la, lines.exists(la) ? lines[la].history() : ""));
       process(la);
       return;
     end
