@@ -126,18 +126,18 @@ caches scaled in proportion.
        corners, all met).
    * - CI within half an hour (lint, elab, test, coverage, formal and
        mutants on 8 cores)
-     - Missed. The last full ``.ci/run`` on a clean clone of this release,
-       made before its last test corrections, with the compiler cache warm from earlier builds of the same files and
-       other jobs on the machine, took 2,231 s: lint 67 s, elab 52 s, test
-       1,318 s (the two four-slice builds took 854 s of it), coverage 6 s,
-       formal 95 s and mutants 693 s. An earlier run of the same stages under
-       a load of about 15 took 3,386 s. A run with a cold compiler cache was
-       not made on this release; the instrumented four-slice builds alone
-       took 2,236 s and 2,355 s cold on the loaded machine, so a cold run is
-       expected to stay well inside the 120-minute limit but not near the
-       half-hour aim. Each four-slice model is verilated and compiled once
-       per slice instance's logic, and the eight four-slice mutant rows each
-       rebuild one.
+     - Missed. A full ``.ci/run`` on a clean clone of this release (before
+       two commits that changed only documents and a testbench message),
+       with the compiler cache warm from earlier builds of the same files,
+       passed in 1,966 s: lint 78 s, elab 59 s, test 1,034 s, coverage 12 s,
+       formal 140 s and mutants 643 s. An earlier run of the same stages
+       under a load of about 15 took 3,386 s. A run with a cold compiler
+       cache was not made on this release. The instrumented four-slice builds
+       alone took 2,236 s and 2,355 s cold on the loaded machine, so a cold
+       run is expected to stay well inside the 120-minute limit but not near
+       the half-hour aim. Each four-slice model is compiled with one copy of
+       the slice's logic per instance, and the eight four-slice mutant rows
+       each rebuild one.
    * - Every RTL cover property hit
      - Missed (``make coverage``). Six are not hit: ``DrainBehindWrite``,
        ``ReadHeldByWrite``, ``DrainLaneRedirected`` and ``VictimDropped``, for
