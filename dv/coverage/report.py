@@ -295,7 +295,7 @@ def main():
         else:
             failures.append(f"cover property {module}.{name} missed")
 
-    # Uncovered lines and arms for the designers
+    # Uncovered lines and arms
     if args.uncovered:
         by_file = collections.defaultdict(lambda: [set(), []])
         for (file, line), hit in lines.items():
