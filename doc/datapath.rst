@@ -158,8 +158,9 @@ The ports of ``blr_snoop_engine`` are listed below. The parameter
      - Completion pulse.
    * - ``err_o``
      - out
-     - ``err_report_t``
-     - ``ERR_BAD_RSP`` report (section 2.3).
+     - ``err_report_t [SNP_ERR_PORTS]``
+     - Error report per answer port: RSP lanes 0 and 1, then data (section
+       2.3).
    * - ``evt_snp_sent_o``
      - out
      - 1
@@ -174,13 +175,16 @@ The ports of ``blr_snoop_engine`` are listed below. The parameter
 
 A request whose target vector is zero completes at once and sends no flit.
 A home ID must not get a new request before its completion pulse. An answer is
-dropped and reported as ``ERR_BAD_RSP`` when its source is not a mapped
-cluster, its home ID is 112 or more, or its cluster is not pending for the ID
-(nothing pending, a cluster that was not snooped, or a second answer from the
-same cluster). A SnpResp with ``pull`` set for a request that is not a
-SnpStash is counted as an answer and also reported. One report leaves per
-cycle. If several answers are dropped in one cycle, the lowest port (RSP lane
-0, lane 1, then data) is reported.
+dropped and reported when its source is not a mapped cluster, its home ID is
+112 or more, or its cluster is not pending for the ID (nothing pending, a
+cluster that was not snooped, or a second answer from the same cluster). A
+dropped SnpResp is reported as ``ERR_BAD_RSP`` and a dropped SnpRespData as
+``ERR_BAD_DAT``, the types that section 11 of the Slice Interface
+Specification gives for an RSP or DAT flit whose home ID is not live or does
+not expect it. A SnpResp with ``pull`` set for a request that is not a
+SnpStash is counted as an answer and also reported as ``ERR_BAD_RSP``. Each
+answer port has its own report, one cycle after the answer is registered, so
+answers dropped in the same cycle are all logged and counted.
 
 The fields of the report are used as follows.
 
@@ -191,7 +195,7 @@ The fields of the report are used as follows.
    * - Field
      - Content
    * - ``etype``
-     - ``ERR_BAD_RSP``
+     - ``ERR_BAD_RSP`` on an RSP lane, ``ERR_BAD_DAT`` on the data port
    * - ``way``
      - Source cluster of the dropped answer
    * - ``syndrome``
@@ -220,9 +224,9 @@ while the gate is off.
      - A request in either queue, a home ID with a pending cluster or an
        unsent completion, or a registered answer
    * - Outputs
-     - ``snp_valid_o``, ``free_snp_q_o``, ``snp_done_o.valid``,
-       ``err_o.valid`` or ``evt_snp_sent_o``, each of which must fall at the
-       next edge
+     - ``snp_valid_o``, ``free_snp_q_o``, ``snp_done_o.valid``, the valid
+       of any ``err_o`` report or ``evt_snp_sent_o``, each of which must fall
+       at the next edge
    * - Reset
      - Reset and the two cycles after it
 

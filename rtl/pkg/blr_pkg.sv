@@ -500,6 +500,8 @@ package blr_pkg;
   // ===========================================================================
   // Snoop engine, data array and data buffer
   // ===========================================================================
+  localparam int unsigned SNP_ERR_PORTS = RSP_IN_LANES + 1;
+
   // Snoop answer from the ingress: SnpResp per RSP lane, or SnpRespData once
   // its data has been written to the buffer
   typedef struct packed {

@@ -23,12 +23,12 @@ module blr_snoop_collect
     /* verilator lint_on UNUSEDSIGNAL */
     // Results
     output snp_done_t                      snp_done_o,
-    output err_report_t                    err_o,
+    output err_report_t [SNP_ERR_PORTS-1:0] err_o,
     // A response is registered or a snoop is outstanding
     output logic                           held_o
 );
 
-  localparam int unsigned Ports = RSP_IN_LANES + 1;
+  localparam int unsigned Ports = SNP_ERR_PORTS;
   localparam int unsigned DataPort = RSP_IN_LANES;
 
   typedef logic [HOME_ID_W-1:0] home_id_t;
@@ -217,19 +217,19 @@ module blr_snoop_collect
   // ===========================================================================
   // Error report
   // ===========================================================================
-  // One report per cycle. The lowest flagged port is reported; its way field
-  // carries the source cluster and the syndrome the home ID.
-  err_report_t err_d;
-  err_report_t err_q;
+  // One report per port, so that answers dropped in the same cycle are all
+  // counted. The way field carries the source cluster, the syndrome the home ID.
+  err_report_t [Ports-1:0] err_d;
+  err_report_t [Ports-1:0] err_q;
 
   always_comb begin
     err_d = '0;
-    for (int port = Ports - 1; port >= 0; port--) begin
+    for (int unsigned port = 0; port < Ports; port++) begin
       if (bad[port] || bad_pull[port]) begin
-        err_d.valid    = 1'b1;
-        err_d.etype    = ERR_BAD_RSP;
-        err_d.way      = way_t'(rsp_q[port].src_cluster);
-        err_d.syndrome = 8'(rsp_q[port].id);
+        err_d[port].valid    = 1'b1;
+        err_d[port].etype    = (port == DataPort) ? ERR_BAD_DAT : ERR_BAD_RSP;
+        err_d[port].way      = way_t'(rsp_q[port].src_cluster);
+        err_d[port].syndrome = 8'(rsp_q[port].id);
       end
     end
   end
@@ -267,6 +267,8 @@ module blr_snoop_collect
   `BLR_COVER(TwoAnswersOneCycle, $countones(accept) >= 2)
   `BLR_COVER(ThreeFinishOneCycle, $countones(finish) >= 3)
   `BLR_COVER(BadResponse, |bad)
+  `BLR_COVER(BadDataAnswer, bad[DataPort])
+  `BLR_COVER(TwoBadOneCycle, $countones(bad) >= 2)
 
   for (genvar index = 0; index < 2; index++) begin : g_start_check
     `BLR_ASSERT(StartInRange,

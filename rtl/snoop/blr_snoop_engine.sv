@@ -29,7 +29,7 @@ module blr_snoop_engine
     input  snp_rsp_t                       snp_dat_i,
     output snp_done_t                      snp_done_o,
     // Errors and events
-    output err_report_t                    err_o,
+    output err_report_t [SNP_ERR_PORTS-1:0] err_o,
     output logic                           evt_snp_sent_o,
     // Clock gate enable
     output logic                           busy_o
@@ -47,10 +47,18 @@ module blr_snoop_engine
   logic       request_in;
   logic       response_in;
   logic       output_held;
+  logic       err_valid;
+
+  always_comb begin
+    err_valid = 1'b0;
+    for (int unsigned port = 0; port < SNP_ERR_PORTS; port++) begin
+      err_valid = err_valid || err_o[port].valid;
+    end
+  end
 
   assign request_in = snp_req_i.valid || trk_snp_valid_i;
   assign response_in = snp_rsp_i[0].valid || snp_rsp_i[1].valid || snp_dat_i.valid;
-  assign output_held = snp_valid_o || free_snp_q_o || snp_done_o.valid || err_o.valid ||
+  assign output_held = snp_valid_o || free_snp_q_o || snp_done_o.valid || err_valid ||
                        evt_snp_sent_o;
 
   assign busy_o = request_in || response_in || issue_held || collect_held || output_held;

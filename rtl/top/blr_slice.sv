@@ -115,7 +115,7 @@ module blr_slice
   localparam int unsigned ErrTracker = ErrIngress + ING_ERR_PORTS;
   localparam int unsigned ErrTagPipe = ErrTracker + TRK_ERR_PORTS;
   localparam int unsigned ErrSnoop   = ErrTagPipe + 2;
-  localparam int unsigned ErrData    = ErrSnoop + 1;
+  localparam int unsigned ErrData    = ErrSnoop + SNP_ERR_PORTS;
   localparam int unsigned ErrMemPort = ErrData + 1;
   localparam int unsigned ErrScrub   = ErrMemPort + MEM_ERR_PORTS;
   localparam int unsigned ErrPorts   = ErrScrub + 1;
@@ -769,7 +769,7 @@ module blr_slice
       .snp_rsp_i      (snp_rsp),
       .snp_dat_i      (snp_dat),
       .snp_done_o     (snp_done),
-      .err_o          (err_report[ErrSnoop]),
+      .err_o          (err_report[ErrSnoop+:SNP_ERR_PORTS]),
       .evt_snp_sent_o (evt_snp_sent),
       .busy_o         (snoop_busy)
   );
