@@ -493,10 +493,12 @@ class blr_test_scrub_offer extends blr_test;
 
     // One flipped bit per line, in a different granule and position
     foreach (x[i]) begin
-      int       w = llc_way_of(0, x[i]);
+      int       w;
       ram_row_t v;
+      arrays_read(env, 0, set_of(x[i]));
+      w = llc_way_of(0, x[i]);
       if (w < 0) begin
-        tb_error($sformatf("0x%011h is not in the LLC by the tag shadow", x[i]));
+        tb_error($sformatf("0x%011h is not in the LLC by the tag array", x[i]));
         continue;
       end
       ids.push_back(kit.data_ram(0, set_of(x[i]), w));
