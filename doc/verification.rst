@@ -1393,6 +1393,13 @@ Assertions and cover points are not drawn, and neither is a line whose text
 occurs more than once in its file, because a row whose line has moved is found
 by its text. ``--files`` limits a draw to the named files and line ranges.
 
+A row keeps the line text of its draw. When the line moves, only its line
+number and its catching test may be updated. When the line is rewritten, the
+row stays in the table and reports ``GONE``, and a new fault on the new text
+comes only from a later draw, as a new row. The table keeps at least 30 rows
+whose lines are present. With M39 back at the text of its draw, 38 of the 40
+rows have their line (M05 and M39 are gone), so no rows were drawn.
+
 8.2 Power controller and maintenance engine
 -------------------------------------------
 
@@ -1462,11 +1469,15 @@ section 3.2 pass.
    * - M39
      - A flush for OFF ends only while its settle count is not 0
      - ``maint_unit_ops_flush_s1``
-     - Killed
-     - No ``flush_done`` 15 cycles after every set was clean, no pass was in
-       flight and the tracker table was idle, in cycle 2,318, because the job
-       can end only in the three cycles after its walk. When the tracker
-       table is idle in those cycles, the flush can end with a BI live
+     - Gone
+     - While its line was in the file it was killed: no ``flush_done`` 15
+       cycles after every set was clean, no pass was in flight and the
+       tracker table was idle, in cycle 2,318, because the job can end only
+       in the three cycles after its walk. When the tracker table is idle in
+       those cycles, the flush can end with a BI live. The job end has since
+       been rewritten around the ``settled`` flag, and
+       ``bash mutants/run_one.sh M39 maint_unit_ops_flush_s1`` now reports
+       the row gone
    * - M40
      - The sweep never sets ``init_done``
      - ``maint_unit_ops_sweep``
@@ -1480,7 +1491,7 @@ M40 ran until a cycle limit of about 100,000 cycles. They now name the unit
 tests of section 3.2, which catch each of them by a testbench check within
 2,400 cycles, before any watchdog.
 ``MUTANT_JOBS=2 bash mutants/run.sh M32 M33 M34 M35 M36 M37 M38 M39 M40`` took
-27 s on a warm compiler cache and killed all nine rows. The first build of the
+27 s on a warm compiler cache and killed all nine rows. M39 has gone since. The first build of the
 maintenance unit testbench took 38 s with ``BUILD_JOBS=2``.
 The scrub tests of section 3 were run on two versions of the RTL. On the RTL
 without the patrol scrub, each fails on its first scrub check, as listed in
