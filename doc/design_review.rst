@@ -162,7 +162,9 @@ Microarchitecture. The findings are listed below.
      - At most one WBB entry per line, overwritten in place. A write whose old
        data has left waits for B. The address is matched from the
        reservation.
-     - ``dir_dr17`` (pass); the formal property is not written
+     - ``dir_dr17`` (pass); ``WbbOneEntryPerLine`` proved for every depth
+       at 2 WBB entries (``make formal``, ``mem_wbb_entries2``), not
+       decided at 3 or more entries
 
 2 Second review
 ===============

@@ -1555,11 +1555,11 @@ number of assertions than the proof's line in ``formal/run.sh`` expects, so that
 property dropped by the front end is caught.
 
 The FIFO and the inbound credit counter take their sizes as parameters. The node
-width of the Retry logic and the tracker and BI entry counts of the hazard chains
-are package constants, so ``blr_pkg`` takes the defines ``BLR_NODE_W``,
-``BLR_TRACKERS`` and ``BLR_BI_ENTRIES``. They default to the slice's values (6, 96
-and 16), and the slice is built without them. This is the only RTL change made for
-the proofs.
+width of the Retry logic, the tracker and BI entry counts of the hazard chains and
+the entry count of the WBB are package constants, so ``blr_pkg`` takes the defines
+``BLR_NODE_W``, ``BLR_TRACKERS``, ``BLR_BI_ENTRIES`` and ``BLR_WBB_ENTRIES``. They
+default to the slice's values (6, 96, 16 and 16), and the slice is built without
+them. This is the only RTL change made for the proofs.
 
 9.1 Properties
 --------------
@@ -1619,6 +1619,9 @@ proof of its unit.
        and every request ahead of a request precedes it along the links. They
        walk every chain, which is too slow for the full table in simulation,
        where the unit's own chain assertions stand in.
+   * - ``WbbOneEntryPerLine``
+     - No two allocated WBB entries hold one line address (DR-17 of
+       Bolster-LLC Design Review).
 
 9.2 Assumptions
 ---------------
@@ -1653,6 +1656,13 @@ The harnesses assume the following of each unit's neighbours.
      - A request joins in a free tracker and a BI in a free node, with two
        different IDs when both arrive in one cycle. Only active nodes are done.
        Two line addresses stand for every line.
+   * - ``blr_mem_wbb``
+     - No two valid lanes (the two P5 lanes and the 16 drain lanes) carry one
+       line in a cycle, and no two valid lanes end on one entry
+       (``wbb_rsv_idx_o``, ``wbb_drain_idx_o``). The unit asserts both in
+       simulation (``LaneLinesDiffer``, ``LaneEntriesDiffer``). Every other
+       input is free, including the copy, fill, forward and B ports, and line
+       addresses keep their full width.
 
 9.3 Results
 -----------
@@ -1720,6 +1730,13 @@ wall-clock on the shared build machine.
      - Pass
      - 22
      - ``Chain...``, tracker unit tests
+   * - ``mem_wbb_entries2``
+     - ``blr_mem_wbb``, 2 entries, 18 lanes, full line address
+     - smtbmc yices
+     - k-induction, 2
+     - Pass
+     - 65
+     - ``WbbOneEntryPerLine``, top level (not run yet)
 
 The whole run took 11 min 39 s (``make formal``) while the build machine carried a
 load of about 22 on its eight cores. At five nodes the chain proof with PDR ran past
@@ -1727,13 +1744,26 @@ a 300 s limit, and at six nodes it was stopped after about three minutes in its
 fourth frame. A bounded run at six nodes had not finished its seventh cycle after
 three more minutes, so the bound is 6.
 
+The WBB proof was added later, and ``make formal`` was then run once with
+``FORMAL_JOBS=2`` while the machine carried a load of about 22. The
+``mem_wbb_entries2`` time above is from that run. The other proofs gave the
+same results as in the table except ``ingress_retry_nodes4`` and
+``ingress_retry_nodes4_freed``, which reached the 900 s limit, so that run
+failed. Without its same-line assumption the WBB proof fails in its fourth
+cycle, because two lanes that carry one line take two entries, which shows
+that the property can fail. The WBB's entry count is the only size reduced.
+At 3 entries the induction step with yices had not finished after 5 minutes,
+and at 4 entries it had not finished after 10 minutes. PDR at 4 entries spent
+8 minutes in its fourth frame, and a bounded check at 4 entries with bitwuzla
+had not finished its fourth cycle after 4 minutes. Those runs were stopped.
+
 9.4 Checkers in simulation
 --------------------------
 
 The checkers are bound by the file lists of existing tests, so they run in those
 tests with no change to the testbenches. ``blr_fifo_check`` is bound in
-``dv/unit/common/fifo.f`` and ``dv/top.f``. The credit and Retry checkers are bound
-in ``dv/top.f``, which ``dv/top256.f`` includes. ``blr_tracker_chain_check`` is bound
+``dv/unit/common/fifo.f`` and ``dv/top.f``. The credit, Retry and WBB checkers are
+bound in ``dv/top.f``, which ``dv/top256.f`` includes. ``blr_tracker_chain_check`` is bound
 in ``dv/unit/tracker/tracker_tb.f`` only, because it compares every pair of the 112
 nodes in every cycle. The tests run with the checkers for this release are listed
 below.
@@ -1756,7 +1786,9 @@ below.
      - FIFO, credit and Retry checkers in four slices
 
 The checkers now run in every top-level test, but only ``dir_retry`` was run with
-them for this release. Their cost in simulation time was not measured.
+them for this release. ``blr_mem_wbb_check`` has been elaborated with the 256-set
+top-level testbench by Verilator's lint pass only, and no test has run with it
+yet. Their cost in simulation time was not measured.
 
 9.5 Limits
 ----------
@@ -1776,14 +1808,16 @@ The proofs leave the following open.
    stated on the Retry unit, because a grant carries a credit and no line. Write
    permission comes from the pass of the line's active transaction, for which
    ``ChainOneActive`` is the part proved here.
-4. The WBB's one entry per line (``OneEntryPerLine`` of ``blr_mem_wbb``), tracker
-   allocation (``blr_tracker_alloc``) and the BI table and its overflow slots
-   (``blr_tracker_bi_table``) are not proved, so that trackers, BI entries and WBB
+4. The WBB's one entry per line (``WbbOneEntryPerLine``) is proved for every
+   depth only at 2 entries, and not at 3 or more (section 9.3). It rests on the
+   lane rules that the harness assumes, which are checked only by the unit's
+   own assertions in simulation. That no WBB entry is lost is not proved.
+5. Tracker allocation (``blr_tracker_alloc``) and the BI table and its overflow
+   slots (``blr_tracker_bi_table``) are not proved, so that trackers and BI
    entries are never lost or duplicated rests on their own assertions in
-   simulation. The WBB's size is a package constant without an override, and no
-   harness states the rules of these units' neighbours.
-5. The FIFO's ready and valid rules are proved, and no other handshake is.
-=======
+   simulation, and no harness states the rules of these units' neighbours.
+6. The FIFO's ready and valid rules are proved, and no other handshake is.
+
 10 Coverage
 ===========
 

@@ -16,4 +16,5 @@ formal/blr_fifo_check.sv
 formal/blr_ingress_credit_check.sv
 formal/blr_egress_credit_check.sv
 formal/blr_ingress_retry_check.sv
+formal/blr_mem_wbb_check.sv
 dv/tests/blr_retry_probe.sv

@@ -28,6 +28,7 @@ proofs=(
   "ingress_retry    nodes4_freed  7"
   "tracker_chain    nodes4        8"
   "tracker_chain    nodes6_bmc    3"
+  "mem_wbb          entries2      1"
 )
 
 status=0

@@ -6,8 +6,8 @@
 `define BLR_SETS 2048
 `endif
 
-// Smaller node and home ID counts for unit proofs only. The slice is built
-// with the defaults.
+// Smaller node, home ID and WBB entry counts for unit proofs only. The slice
+// is built with the defaults.
 `ifndef BLR_NODE_W
 `define BLR_NODE_W 6
 `endif
@@ -16,6 +16,9 @@
 `endif
 `ifndef BLR_BI_ENTRIES
 `define BLR_BI_ENTRIES 16
+`endif
+`ifndef BLR_WBB_ENTRIES
+`define BLR_WBB_ENTRIES 16
 `endif
 
 package blr_pkg;
@@ -86,8 +89,8 @@ package blr_pkg;
   localparam int unsigned AXI_USER_W    = GRANULES;
   localparam int unsigned AXI_RD_TRK    = 64;
   localparam int unsigned AXI_WR_TRK    = 48;
-  localparam int unsigned WBB_ENTRIES   = 16;
-  localparam int unsigned WBB_W         = 4;
+  localparam int unsigned WBB_ENTRIES   = `BLR_WBB_ENTRIES;
+  localparam int unsigned WBB_W         = $clog2(WBB_ENTRIES);
 
   // ===========================================================================
   // Register port
