@@ -623,9 +623,12 @@ listed below.
    * - ``dir_scrub_offer``
      - One data bit flipped in each of 48 lines of slice 0, the scrub on at
        an interval of 8, and all 16 clusters cycling reads over the lines, so
-       scrub repairs meet a full REQ queue. Every flipped row must read back
-       as before the flip within one walk bound, and at least 48 corrected
-       errors must be logged.
+       scrub repairs meet a full REQ queue. Each line's way is taken from its
+       set's tag row, read through the RAM backdoor before the flip. Every
+       flipped row must read back as before the flip within one walk bound,
+       and at least 48 corrected errors must be logged. That the REQ queue
+       was full is not checked, and the passing run on this release's RTL
+       had no RetryAck.
 
 The review cases are covered as listed below.
 
