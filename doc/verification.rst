@@ -1752,7 +1752,8 @@ The WBB proof was added later, and ``make formal`` was then run once with
 ``mem_wbb_entries2`` time above is from that run. The other proofs gave the
 same results as in the table except ``ingress_retry_nodes4`` and
 ``ingress_retry_nodes4_freed``, which reached the 900 s limit, so that run
-failed. Without its same-line assumption the WBB proof fails in its fourth
+failed. Run again alone with ``bash formal/run.sh ingress_retry`` at the same
+load, they passed in 592 s and 573 s. Without its same-line assumption the WBB proof fails in its fourth
 cycle, because two lanes that carry one line take two entries, which shows
 that the property can fail. The WBB's entry count is the only size reduced.
 At 3 entries the induction step with yices had not finished after 5 minutes,
