@@ -623,9 +623,12 @@ listed below.
    * - ``dir_scrub_offer``
      - One data bit flipped in each of 48 lines of slice 0, the scrub on at
        an interval of 8, and all 16 clusters cycling reads over the lines, so
-       scrub repairs meet a full REQ queue. Every flipped row must read back
-       as before the flip within one walk bound, and at least 48 corrected
-       errors must be logged.
+       scrub repairs meet a full REQ queue. Each line's way is taken from its
+       set's tag row, read through the RAM backdoor before the flip. Every
+       flipped row must read back as before the flip within one walk bound,
+       and at least 48 corrected errors must be logged. That the REQ queue
+       was full is not checked, and the passing run on this release's RTL
+       had no RetryAck.
 
 The review cases are covered as listed below.
 
@@ -1393,6 +1396,13 @@ Assertions and cover points are not drawn, and neither is a line whose text
 occurs more than once in its file, because a row whose line has moved is found
 by its text. ``--files`` limits a draw to the named files and line ranges.
 
+A row keeps the line text of its draw. When the line moves, only its line
+number and its catching test may be updated. When the line is rewritten, the
+row stays in the table and reports ``GONE``, and a new fault on the new text
+comes only from a later draw, as a new row. The table keeps at least 30 rows
+whose lines are present. With M39 back at the text of its draw, 38 of the 40
+rows have their line (M05 and M39 are gone), so no rows were drawn.
+
 8.2 Power controller and maintenance engine
 -------------------------------------------
 
@@ -1462,11 +1472,15 @@ section 3.2 pass.
    * - M39
      - A flush for OFF ends only while its settle count is not 0
      - ``maint_unit_ops_flush_s1``
-     - Killed
-     - No ``flush_done`` 15 cycles after every set was clean, no pass was in
-       flight and the tracker table was idle, in cycle 2,318, because the job
-       can end only in the three cycles after its walk. When the tracker
-       table is idle in those cycles, the flush can end with a BI live
+     - Gone
+     - While its line was in the file it was killed: no ``flush_done`` 15
+       cycles after every set was clean, no pass was in flight and the
+       tracker table was idle, in cycle 2,318, because the job can end only
+       in the three cycles after its walk. When the tracker table is idle in
+       those cycles, the flush can end with a BI live. The job end has since
+       been rewritten around the ``settled`` flag, and
+       ``bash mutants/run_one.sh M39 maint_unit_ops_flush_s1`` now reports
+       the row gone
    * - M40
      - The sweep never sets ``init_done``
      - ``maint_unit_ops_sweep``
@@ -1480,7 +1494,7 @@ M40 ran until a cycle limit of about 100,000 cycles. They now name the unit
 tests of section 3.2, which catch each of them by a testbench check within
 2,400 cycles, before any watchdog.
 ``MUTANT_JOBS=2 bash mutants/run.sh M32 M33 M34 M35 M36 M37 M38 M39 M40`` took
-27 s on a warm compiler cache and killed all nine rows. The first build of the
+27 s on a warm compiler cache and killed all nine rows. M39 has gone since. The first build of the
 maintenance unit testbench took 38 s with ``BUILD_JOBS=2``.
 The scrub tests of section 3 were run on two versions of the RTL. On the RTL
 without the patrol scrub, each fails on its first scrub check, as listed in
@@ -1544,11 +1558,11 @@ number of assertions than the proof's line in ``formal/run.sh`` expects, so that
 property dropped by the front end is caught.
 
 The FIFO and the inbound credit counter take their sizes as parameters. The node
-width of the Retry logic and the tracker and BI entry counts of the hazard chains
-are package constants, so ``blr_pkg`` takes the defines ``BLR_NODE_W``,
-``BLR_TRACKERS`` and ``BLR_BI_ENTRIES``. They default to the slice's values (6, 96
-and 16), and the slice is built without them. This is the only RTL change made for
-the proofs.
+width of the Retry logic, the tracker and BI entry counts of the hazard chains and
+the entry count of the WBB are package constants, so ``blr_pkg`` takes the defines
+``BLR_NODE_W``, ``BLR_TRACKERS``, ``BLR_BI_ENTRIES`` and ``BLR_WBB_ENTRIES``. They
+default to the slice's values (6, 96, 16 and 16), and the slice is built without
+them. This is the only RTL change made for the proofs.
 
 9.1 Properties
 --------------
@@ -1608,6 +1622,9 @@ proof of its unit.
        and every request ahead of a request precedes it along the links. They
        walk every chain, which is too slow for the full table in simulation,
        where the unit's own chain assertions stand in.
+   * - ``WbbOneEntryPerLine``
+     - No two allocated WBB entries hold one line address (DR-17 of
+       Bolster-LLC Design Review).
 
 9.2 Assumptions
 ---------------
@@ -1642,6 +1659,13 @@ The harnesses assume the following of each unit's neighbours.
      - A request joins in a free tracker and a BI in a free node, with two
        different IDs when both arrive in one cycle. Only active nodes are done.
        Two line addresses stand for every line.
+   * - ``blr_mem_wbb``
+     - No two valid lanes (the two P5 lanes and the 16 drain lanes) carry one
+       line in a cycle, and no two valid lanes end on one entry
+       (``wbb_rsv_idx_o``, ``wbb_drain_idx_o``). The unit asserts both in
+       simulation (``LaneLinesDiffer``, ``LaneEntriesDiffer``). Every other
+       input is free, including the copy, fill, forward and B ports, and line
+       addresses keep their full width.
 
 9.3 Results
 -----------
@@ -1709,6 +1733,13 @@ wall-clock on the shared build machine.
      - Pass
      - 22
      - ``Chain...``, tracker unit tests
+   * - ``mem_wbb_entries2``
+     - ``blr_mem_wbb``, 2 entries, 18 lanes, full line address
+     - smtbmc yices
+     - k-induction, 2
+     - Pass
+     - 65
+     - ``WbbOneEntryPerLine``, top level (not run yet)
 
 The whole run took 11 min 39 s (``make formal``) while the build machine carried a
 load of about 22 on its eight cores. At five nodes the chain proof with PDR ran past
@@ -1716,13 +1747,27 @@ a 300 s limit, and at six nodes it was stopped after about three minutes in its
 fourth frame. A bounded run at six nodes had not finished its seventh cycle after
 three more minutes, so the bound is 6.
 
+The WBB proof was added later, and ``make formal`` was then run once with
+``FORMAL_JOBS=2`` while the machine carried a load of about 22. The
+``mem_wbb_entries2`` time above is from that run. The other proofs gave the
+same results as in the table except ``ingress_retry_nodes4`` and
+``ingress_retry_nodes4_freed``, which reached the 900 s limit, so that run
+failed. Run again alone with ``bash formal/run.sh ingress_retry`` at the same
+load, they passed in 592 s and 573 s. Without its same-line assumption the WBB proof fails in its fourth
+cycle, because two lanes that carry one line take two entries, which shows
+that the property can fail. The WBB's entry count is the only size reduced.
+At 3 entries the induction step with yices had not finished after 5 minutes,
+and at 4 entries it had not finished after 10 minutes. PDR at 4 entries spent
+8 minutes in its fourth frame, and a bounded check at 4 entries with bitwuzla
+had not finished its fourth cycle after 4 minutes. Those runs were stopped.
+
 9.4 Checkers in simulation
 --------------------------
 
 The checkers are bound by the file lists of existing tests, so they run in those
 tests with no change to the testbenches. ``blr_fifo_check`` is bound in
-``dv/unit/common/fifo.f`` and ``dv/top.f``. The credit and Retry checkers are bound
-in ``dv/top.f``, which ``dv/top256.f`` includes. ``blr_tracker_chain_check`` is bound
+``dv/unit/common/fifo.f`` and ``dv/top.f``. The credit, Retry and WBB checkers are
+bound in ``dv/top.f``, which ``dv/top256.f`` includes. ``blr_tracker_chain_check`` is bound
 in ``dv/unit/tracker/tracker_tb.f`` only, because it compares every pair of the 112
 nodes in every cycle. The tests run with the checkers for this release are listed
 below.
@@ -1745,7 +1790,9 @@ below.
      - FIFO, credit and Retry checkers in four slices
 
 The checkers now run in every top-level test, but only ``dir_retry`` was run with
-them for this release. Their cost in simulation time was not measured.
+them for this release. ``blr_mem_wbb_check`` has been elaborated with the 256-set
+top-level testbench by Verilator's lint pass only, and no test has run with it
+yet. Their cost in simulation time was not measured.
 
 9.5 Limits
 ----------
@@ -1765,14 +1812,16 @@ The proofs leave the following open.
    stated on the Retry unit, because a grant carries a credit and no line. Write
    permission comes from the pass of the line's active transaction, for which
    ``ChainOneActive`` is the part proved here.
-4. The WBB's one entry per line (``OneEntryPerLine`` of ``blr_mem_wbb``), tracker
-   allocation (``blr_tracker_alloc``) and the BI table and its overflow slots
-   (``blr_tracker_bi_table``) are not proved, so that trackers, BI entries and WBB
+4. The WBB's one entry per line (``WbbOneEntryPerLine``) is proved for every
+   depth only at 2 entries, and not at 3 or more (section 9.3). It rests on the
+   lane rules that the harness assumes, which are checked only by the unit's
+   own assertions in simulation. That no WBB entry is lost is not proved.
+5. Tracker allocation (``blr_tracker_alloc``) and the BI table and its overflow
+   slots (``blr_tracker_bi_table``) are not proved, so that trackers and BI
    entries are never lost or duplicated rests on their own assertions in
-   simulation. The WBB's size is a package constant without an override, and no
-   harness states the rules of these units' neighbours.
-5. The FIFO's ready and valid rules are proved, and no other handshake is.
-=======
+   simulation, and no harness states the rules of these units' neighbours.
+6. The FIFO's ready and valid rules are proved, and no other handshake is.
+
 10 Coverage
 ===========
 
