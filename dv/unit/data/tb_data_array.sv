@@ -12,6 +12,7 @@ module tb_data_array;
   localparam int unsigned MixedCycles = 8000;
   localparam int unsigned DrainLimit = 2000;
   localparam int unsigned ErrorLines = 48;
+  localparam int unsigned DrainCases = 96;
   localparam int unsigned MinAllReturning = 1000;
   localparam int unsigned Ids = 1 << HOME_ID_W;
   localparam int unsigned WbbIds = 1 << WBB_W;
@@ -34,7 +35,9 @@ module tb_data_array;
   logic        [PASS_BANK_CMDS-1:0] pass_cmd_valid;
   bank_t                            pass_cmd_bank;
   bank_cmd_t   [PASS_BANK_CMDS-1:0] pass_cmd;
+  bank_drain_t                      pass_drain;
   logic        [         BANKS-1:0] bankq_free;
+  logic        [         BANKS-1:0] bank_drain_free;
   logic        [         BANKS-1:0] wr_cmd_valid;
   bank_cmd_t   [         BANKS-1:0] wr_cmd;
   logic        [         BANKS-1:0] wr_cmd_ready;
@@ -53,6 +56,7 @@ module tb_data_array;
   id_pulse_t   [         BANKS-1:0] rd_done;
   id_pulse_t   [         BANKS-1:0] wr_done;
   err_report_t                      err;
+  scrub_check_t                     check;
   logic        [  SLEEP_IDLE_W-1:0] sleep_idle;
   logic        [         BANKS-1:0] bank_wake;
   logic        [    WAY_GROUPS-1:0] group_gate;
@@ -65,7 +69,9 @@ module tb_data_array;
       .pass_cmd_valid_i    (pass_cmd_valid),
       .pass_cmd_bank_i     (pass_cmd_bank),
       .pass_cmd_i          (pass_cmd),
+      .pass_drain_i        (pass_drain),
       .bankq_free_o        (bankq_free),
+      .bank_drain_free_o   (bank_drain_free),
       .wr_cmd_valid_i      (wr_cmd_valid),
       .wr_cmd_i            (wr_cmd),
       .wr_cmd_ready_o      (wr_cmd_ready),
@@ -84,6 +90,7 @@ module tb_data_array;
       .rd_done_o           (rd_done),
       .wr_done_o           (wr_done),
       .err_o               (err),
+      .check_o             (check),
       .sleep_idle_i        (sleep_idle),
       .bank_wake_i         (bank_wake),
       .group_gate_i        (group_gate),
@@ -142,6 +149,16 @@ module tb_data_array;
   logic [BANKS-1:0] write_taken;
   bank_t           next_bank;
 
+  // Drain command waiting for its bank, and the WBB entries of the drain
+  // reads of each bank in the order they must return
+  logic             drain_req;
+  bank_t            drain_req_bank;
+  bank_cmd_t        drain_req_cmd;
+  bank_drain_t      drain_req_regs;
+  logic [BANKS-1:0] drain_free_seen;
+  int unsigned      drain_order [BANKS][$];
+  logic             drain_entry [WbbIds];
+
   // Phase controls
   logic            writes_on;
   logic            reads_on;
@@ -160,6 +177,9 @@ module tb_data_array;
   int unsigned     all_returning;
   int unsigned     wait_q        [BANKS];
   int unsigned     wait_max;
+  int unsigned     lines_drain;
+  int unsigned     drains_behind;
+  int unsigned     drains_beside;
 
   function automatic int unsigned loc_of(bank_t bank, row_t row, way_t way);
     return {bank, row, way};
@@ -306,6 +326,7 @@ module tb_data_array;
     end
 
     // Error report
+    if (check.valid) fail("check outcome without a check read");
     if (err.valid) begin
       int unsigned key;
       key = (int'(err.set) << 8) | (int'(err.way) << 4) | int'(err.etype);
@@ -398,6 +419,16 @@ module tb_data_array;
         if (!pass_cmd_valid[1]) free_wbb.push_back(int'(pass_cmd[1].wbb_idx));
       end
     end
+
+    // Drain command in slot 0, once its bank queue and drain register are free
+    pass_drain = '0;
+    if (drain_req && !found && free_seen[drain_req_bank] && drain_free_seen[drain_req_bank]) begin
+      pass_cmd_bank     = drain_req_bank;
+      pass_cmd_valid[0] = 1'b1;
+      pass_cmd[0]       = drain_req_cmd;
+      pass_drain        = drain_req_regs;
+      drain_req         = 1'b0;
+    end
   endtask
 
   // A written location of the phase's pool in one bank, or all ones
@@ -416,7 +447,16 @@ module tb_data_array;
 
     // Queue order within a bank: P5 slot 0, P5 slot 1, then the write
     for (int slot = 0; slot < PASS_BANK_CMDS; slot++) begin
-      if (pass_cmd_valid[slot]) begin
+      if (pass_cmd_valid[slot] && pass_cmd[slot].op == BANK_READ_DRAIN) begin
+        for (int w = 0; w < WAYS; w++) begin
+          if (pass_drain.ways[w]) begin
+            loc = loc_of(pass_cmd_bank, pass_cmd[slot].row, way_t'(w));
+            expect_read(loc, BANK_READ_WBB, int'(pass_drain.idx[w]));
+            drain_order[pass_cmd_bank].push_back(int'(pass_drain.idx[w]));
+            drain_entry[pass_drain.idx[w]] = 1'b1;
+          end
+        end
+      end else if (pass_cmd_valid[slot]) begin
         loc = loc_of(pass_cmd_bank, pass_cmd[slot].row, pass_cmd[slot].way);
         expect_read(loc, pass_cmd[slot].op,
                     pass_cmd[slot].op == BANK_READ_WBB ? int'(pass_cmd[slot].wbb_idx) :
@@ -466,12 +506,29 @@ module tb_data_array;
         fail($sformatf("line for WBB entry %0d, which has no read outstanding", id));
       end else begin
         check_line("WBB", id, wbb_expect[id], wbb_fill.data, wbb_fill.poison);
+        if (drain_entry[id]) check_drain_order(id);
         wbb_expect.delete(id);
         free_wbb.push_back(id);
         lines_wbb++;
       end
     end
   endtask
+
+  // A drain command reads its ways lowest first (section 3.2), and a bank
+  // returns its lines in queue order
+  function automatic void check_drain_order(int unsigned id);
+    logic found;
+    found = 1'b0;
+    for (int b = 0; b < BANKS && !found; b++) begin
+      if (drain_order[b].size() > 0 && drain_order[b][0] == id) begin
+        void'(drain_order[b].pop_front());
+        found = 1'b1;
+      end
+    end
+    if (!found) fail($sformatf("drain line for WBB entry %0d returned out of way order", id));
+    drain_entry[id] = 1'b0;
+    lines_drain++;
+  endfunction
 
   function automatic void check_line(string where, int unsigned tag, expect_t expected,
                                      logic [LINE_W-1:0] data, logic [GRANULES-1:0] poison);
@@ -508,6 +565,7 @@ module tb_data_array;
     drive_inputs();
     #1;
     free_seen = bankq_free;
+    drain_free_seen = bank_drain_free;
     check_return_wait();
     take_handshakes();
     @(negedge clk);
@@ -515,7 +573,7 @@ module tb_data_array;
   endtask
 
   function automatic logic idle();
-    return read_expect.size() == 0 && wbb_expect.size() == 0 && (wr_cmd_valid & ~write_taken) == '0 &&
+    return !drain_req && read_expect.size() == 0 && wbb_expect.size() == 0 && (wr_cmd_valid & ~write_taken) == '0 &&
            data_due.size() == 0 && rd_done_due.size() == 0 && wr_done_due.size() == 0 &&
            free_ids.size() == Ids && free_wbb.size() == WbbIds;
   endfunction
@@ -535,6 +593,61 @@ module tb_data_array;
       if (report_expect[key] != 0)
         fail($sformatf("%s: %0d reports missing for key %0h", phase, report_expect[key], key));
     report_expect.delete();
+  endtask
+
+  // ===========================================================================
+  // Drain behind a write
+  // ===========================================================================
+  // A write to one way of a drain command enters the bank queue in the same
+  // cycle as the drain (the drain goes first and reads the old line) or one
+  // to three cycles before it (the drain must read the new line)
+  task automatic drain_case(int unsigned lead, row_t row);
+    bank_t       bank;
+    way_t        target;
+    int unsigned id;
+    int unsigned waited;
+    logic        ahead;
+    bank_drain_t regs;
+
+    bank   = bank_t'($urandom_range(BANKS - 1));
+    target = way_t'($urandom_range(WAYS - 1));
+    regs   = '0;
+    regs.ways[target] = 1'b1;
+    repeat ($urandom_range(3)) regs.ways[$urandom_range(WAYS - 1)] = 1'b1;
+    for (int w = 0; w < WAYS; w++)
+      if (regs.ways[w]) regs.idx[w] = WBB_W'(pick(free_wbb));
+
+    id               = pick(free_ids);
+    write_data[id]   = random_line();
+    write_poison[id] = ($urandom_range(3) == 0) ? GRANULES'(1 << $urandom_range(GRANULES - 1)) : '0;
+    write_loc[id]    = loc_of(bank, row, target);
+    wr_cmd_valid[bank] = 1'b1;
+    wr_cmd[bank]       = '{op: BANK_WRITE, row: row, way: target, id: HOME_ID_W'(id), wbb_idx: '0,
+                           quiet: 1'b0};
+
+    drain_req_bank = bank;
+    drain_req_cmd  = '{op: BANK_READ_DRAIN, row: row, way: target, id: '0, wbb_idx: '0, quiet: 1'b0};
+    drain_req_regs = regs;
+    waited         = 0;
+    if (lead > 0) begin
+      while (!write_queued[id]) begin
+        step();
+        if (++waited > DrainLimit) $fatal(1, "drain case: write not taken");
+      end
+      repeat (lead - 1) step();
+    end
+    drain_req = 1'b1;
+    while (drain_req) begin
+      ahead = write_queued[id];
+      step();
+      if (++waited > DrainLimit) $fatal(1, "drain case: drain command not taken");
+    end
+
+    // The model takes the write into the line when the queue takes it, so a
+    // drain taken after that cycle expects the new line
+    if (ahead) drains_behind++;
+    else drains_beside++;
+    drain("drain");
   endtask
 
   // ===========================================================================
@@ -566,6 +679,12 @@ module tb_data_array;
     poisoned_lines     = 0;
     all_returning      = 0;
     wait_max           = 0;
+    lines_drain        = 0;
+    drains_behind      = 0;
+    drains_beside      = 0;
+    drain_req          = 1'b0;
+    drain_free_seen    = '0;
+    foreach (drain_entry[idx]) drain_entry[idx] = 1'b0;
     foreach (wait_q[b]) wait_q[b] = 0;
     for (int id = 0; id < Ids; id++) begin
       free_ids.push_back(id);
@@ -578,6 +697,7 @@ module tb_data_array;
     pass_cmd_valid     = '0;
     pass_cmd_bank      = '0;
     pass_cmd           = '0;
+    pass_drain         = '0;
     wr_cmd_valid       = '0;
     wr_cmd             = '0;
     dbuf_rd_ready      = 1'b0;
@@ -673,6 +793,19 @@ module tb_data_array;
       if (cycle % 1000 == 0) read_percent = $urandom_range(5, 90);
     end
     drain("mixed");
+
+    // Drain commands behind writes to one of their ways, with the buffer read
+    // of the write taken at once or held at random
+    sleep_idle = '0;
+    for (int n = 0; n < DrainCases; n++) begin
+      full_ready = n % 2 == 0;
+      drain_case(n % 4, row_t'(n % 5 * 37));
+    end
+    $display("drain: %0d commands behind a write to their way, %0d beside it, %0d lines", drains_behind,
+             drains_beside, lines_drain);
+    if (drains_behind == 0 || drains_beside == 0)
+      fail("the drain phase queued no drain behind a write or none beside it");
+
     $display("total: %0d buffer lines, %0d WBB lines, %0d writes, %0d cycles", lines_dbuf, lines_wbb,
              writes_done, cycle);
 
