@@ -51,6 +51,7 @@ class blr_mesh;
 
   int                     since_reset;
   bit                     hold_snp_crd[4];
+  bit                     hold_dati[4];
 
   // Statistics and progress
   longint                 flits;
@@ -174,7 +175,8 @@ class blr_mesh;
 
       // Data
       v.dati_valid = 1'b0;
-      if (dati_q[s].size() && dati_q[s][0].due <= tb_cycle && crd_dati[s] > 0 && !stall()) begin
+      if (!hold_dati[s] && dati_q[s].size() && dati_q[s][0].due <= tb_cycle && crd_dati[s] > 0 &&
+          !stall()) begin
         v.dati_flit  = dati_q[s][0].f;
         v.dati_valid = 1'b1;
         crd_dati[s]--;

@@ -20,6 +20,7 @@ package blr_test_pkg;
   `include "blr_tests_scrub.svh"
   `include "blr_tests_power_maint.svh"
   `include "blr_tests_cover.svh"
+  `include "blr_tests_cover_points.svh"
 
   // ===========================================================================
   // Test selection by name
@@ -70,6 +71,9 @@ package blr_test_pkg;
       "dr16":           begin blr_test_dr16         t = new(); return t; end
       "dr17":           begin blr_test_dr17         t = new(); return t; end
       "wbb_full":       begin blr_test_wbb_full     t = new(); return t; end
+      "victim_after_bi": begin blr_test_victim_after_bi t = new(); return t; end
+      "drain_wbb_line": begin blr_test_drain_wbb_line t = new(); return t; end
+      "dat_burst":      begin blr_test_dat_burst    t = new(); return t; end
       "sr3":            begin blr_test_sr3          t = new(); return t; end
       "hit_rate":       begin blr_test_hit_rate     t = new(); return t; end
       "miss_rate":      begin blr_test_miss_rate    t = new(); return t; end
