@@ -243,7 +243,8 @@ Before its RTL, the change that lets passes on one set follow two or three
 cycles apart was reviewed by working the cases below through Bolster-LLC
 requirements, the specification and the written change, cycle by cycle. Only
 the documents were read. No RTL, testbench or model was read or run, and none
-of the tests named below has been written yet. In every case pass A is picked
+of the tests named below had been written at the time. The row of SS-8 has
+since been given the test that covers it. In every case pass A is picked
 in cycle 0, so it writes its rows and makes its reservations in cycle 5, and
 pass B on the same set is picked in cycle 2 (P3 in cycle 5, taking A's P5) or
 cycle 3 (P3 in cycle 6, taking the copy held for one more cycle). The
@@ -359,7 +360,9 @@ findings, and the cases found sound, are listed below.
        Y's way busy (``to_llc``) and Y's entry gone.
      - None
      - No fault found for requests. The stash-clear pass is SS-1.
-     - ``tagpipe_fwd_bi`` (not yet written); ``tracker_bi_place`` for the
+     - ``tagpipe_fwd_bi`` (request for Y and a miss on another line picked
+       one, two and three cycles behind the pass that makes Y's BI, the miss
+       kept out of the way that the BI reserves); ``tracker_bi_place`` for the
        placement (not run in this review)
    * - SS-9
      - Case 5, maintenance, drain and scrub passes 2 or 3 behind a request see

@@ -738,7 +738,7 @@ must build.
      - ``pipeline_old_no_removed_replay``
      - A miss whose SF victim is Y, with a request for Y picked two and three
        cycles behind it. Check that the request replays and runs after the BI.
-     - ``tagpipe_fwd_bi`` (not yet written)
+     - ``tagpipe_fwd_bi``
    * - SS-2
      - ``pipeline_old_no_victim_replay``
      - A miss whose LLC victim is the dirty line Y, with a read of Y picked two

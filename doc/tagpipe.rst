@@ -753,7 +753,9 @@ checks the kill at one cycle.
    * - ``tagpipe_fwd_bi``
      - A full SF set, a hit that makes its entry the youngest, then a miss whose SF
        victim must be another entry, and a request for the SF victim of a miss, which
-       must replay.
+       must replay. Then a miss behind a miss whose BI reserves the LLC way of a line
+       held unique, which must allocate outside that way and the way of the miss
+       ahead.
    * - ``tagpipe_fwd_stash_clear_bi``
      - Stash-clear passes for the SF victim of a miss and for the entry that a full
        flush pass frees, which must replay.

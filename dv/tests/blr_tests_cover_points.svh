@@ -277,6 +277,9 @@ class blr_test_dat_burst extends blr_test_power;
       foreach (hit[i]) wait_line(8 + i % 8, hit[i]);
       env.wait_quiet();
       foreach (held[i]) expect_state(0, held[i], ST_S, "M holder after a ReadShared");
+
+      // Room in cluster 0 for the next round's lines
+      foreach (held[i]) evict(0, held[i]);
     end
     env.final_check();
   endtask

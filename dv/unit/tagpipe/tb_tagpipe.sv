@@ -1949,11 +1949,20 @@ module tb_tagpipe;
     end
   endtask
 
-  // An SF eviction behind a hit that made its entry the youngest, then a
-  // request for the SF victim's line behind the pass that creates the BI
+  // LLC way of a valid line in the reference model, or -1
+  function automatic int llc_way_of(int s, line_addr_t addr);
+    foreach (model.sets[s].tag[w])
+      if (model.sets[s].tag[w].valid && model.sets[s].tag[w].tag == tag_of(addr)) return w;
+    return -1;
+  endfunction
+
+  // An SF eviction behind a hit that made its entry the youngest, a request
+  // for the SF victim's line behind the pass that creates the BI, and a miss
+  // behind a BI that reserves its line's LLC way
   task automatic test_fwd_bi();
     for (int d = 1; d <= 3; d++) begin
       int s, a, b;
+      int y_way;
       line_addr_t y;
       s = pool_sets[d-1];
       for (int i = 0; i < WAYS; i++) begin
@@ -1988,6 +1997,26 @@ module tb_tagpipe;
       b = push(PASS_REQ, y, REQ_READ_SHARED, from_cluster(7, 0));
       settle(12);
       require(done(b), "request for the SF victim runs again");
+
+      settle(40);
+      y     = sf_victim_line(s);
+      y_way = llc_way_of(s, y);
+      a = push(PASS_REQ, line(s, 24), REQ_READ_SHARED, from_cluster(5, 0));
+      push_gap(d - 1);
+      b = push(PASS_REQ, line(s, 25), REQ_READ_SHARED, from_cluster(2, 0));
+      settle(12);
+      require(done(a) && observed[a].bi.valid && observed[a].bi.addr == y && observed[a].bi.to_llc &&
+              y_way >= 0, "BI for a resident line held unique reserves its LLC way");
+      require_apart(a, b, d, "miss behind the BI");
+      if (d == 1) require_killed(b, "miss behind the BI");
+      else begin
+        require_forwarded(b, d, "miss behind the BI");
+        require(done(b) && observed[b].result.way_rsv && !observed[b].result.llc_hit &&
+                int'(observed[b].result.way) != y_way &&
+                observed[b].result.way != observed[a].result.way,
+                "miss allocates outside the BI's way and the way of the miss ahead");
+      end
+      settle(30);
     end
   endtask
 
