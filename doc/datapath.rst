@@ -636,6 +636,7 @@ The following limits are known.
      - Further answers dropped in the same cycle are not reported.
    * - Data error reports carry no line address.
      - The data array holds no tags.
-   * - The snoop engine and the data buffer have no testbench of their own.
-     - They are to be covered by the top-level tests. The data array has its
-       own (``dv/unit/data``).
+   * - The snoop engine has no testbench of its own.
+     - It is to be covered by the top-level tests. The data array
+       (``dv/unit/data``) and the data buffer (``dv/unit/dbuf``) have their
+       own.

@@ -377,8 +377,10 @@ until then.
 =====================
 
 Both units pass Verilator ``-Wall`` lint and slang at 2,048 and 256 sets, and the
-Yosys elaboration check at both sizes. The memory port has no testbench of its own and
-is tested through the slice by the four-slice tests (``make test``), ``dir_dr17`` and
-``dir_wbb_full`` among them. The maintenance engine has two unit testbenches in
+Yosys elaboration check at both sizes. The memory port is tested through the slice by
+the four-slice tests (``make test``), ``dir_dr17`` and ``dir_wbb_full`` among them. Its
+own testbench in ``dv/unit/memport`` tests only the joins of rules 2 and 7 (a BI lane
+for the line of an LLC victim) and of a drain lane for a line whose data waits in the
+WBB, with rules 3 and 7 for the data that memory receives. The maintenance engine has two unit testbenches in
 ``dv/unit/maint`` (Bolster-LLC Slice Verification, section 3.2, and Bolster-LLC Tag
 Pipeline and Partitions, section 9.5).

@@ -932,6 +932,55 @@ and passed. ``pwr_maint_held`` is listed in Bolster-LLC Known Issues, section
 slice is entering RETENTION or OFF is not tested, because the testbench cannot
 place it inside the entry.
 
+3.4 Datapath unit tests
+-----------------------
+
+The data array, the data buffer and the memory port are also tested alone, each
+against a model written from its datasheet (Bolster-LLC Snoop Engine, Data Array
+and Data Buffer, sections 3 and 4, and Bolster-LLC Memory Port and Maintenance
+Engine, section 3). The tests are listed below.
+
+.. list-table:: Datapath unit tests
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and checks
+   * - ``data_array_s1`` to ``_s3``
+     - The phases of the data array testbench, ending with 96 drain commands
+       that each read one to four ways of a row. A write to one of the ways
+       enters the same bank in the cycle of the drain command or one to three
+       cycles before it, so the drain waits behind the write. Every drained
+       line must reach its WBB entry with the data that the model holds when
+       the queue takes the drain (the old line beside the write, the new one
+       behind it), in way order.
+   * - ``dbuf_s1``, ``dbuf_s2``
+     - A memory fill of all 112 lines, then 20,000 cycles of random clears,
+       writes on the three write ports and reads on the three read ports over
+       six lines, and 20,000 over all lines, then 64 reads requested in the
+       cycle of a write to their line on every pair of ports. Every read must
+       return the merge of section 4.2 of the writes taken before it, exactly
+       two cycles after its handshake. Each DAT write must get one done pulse,
+       in order, with its home ID and source, and a waiting fill-region write
+       must be taken within three cycles. A line is cleared only after the
+       done pulse of its last DAT write, as in the slice.
+   * - ``dbuf_strict``
+     - The same with the port timing of section 4.3 checked as written: the
+       DAT done pulse in the cycle after the handshake, ``FILL_WRITE`` taken
+       at once, no read taken while a write to its line is requested, and one
+       fill-region write per bank and cycle. It fails, because the DAT-in
+       stage delays the done pulse by up to six cycles and takes a DAT write
+       and a fill of the same bank in one cycle (Bolster-LLC Known Issues).
+   * - ``memport_wbb_s1``, ``_s2``
+     - 48 rounds in which lane 0 reserves an entry for a dirty LLC victim and
+       lane 1 reserves the same line for a BI one to three cycles later. The
+       BI lane must get the victim's entry, and memory must end with the BI's
+       line, whether its copy reaches the entry before or after the victim
+       line. Then 48 rounds with memory writes held, in which a drain lane
+       names a line whose victim line waits unsent in its entry. The lane must
+       get that entry, and exactly one memory write must carry the drained
+       line.
+
 4 Cover points
 ==============
 

@@ -1998,7 +1998,13 @@ module tb_tagpipe;
       settle(12);
       require(done(b), "request for the SF victim runs again");
 
-      settle(40);
+      // A set of sixteen lines each held unique, whose SF victim is the line
+      // in way 0, so the BI of the miss ahead reserves that way
+      s = pool_sets[d + 2];
+      for (int i = 0; i < WAYS; i++) begin
+        void'(push(PASS_REQ, line(s, i), REQ_READ_SHARED, from_cluster(i % 8, 0)));
+        settle(12);
+      end
       y     = sf_victim_line(s);
       y_way = llc_way_of(s, y);
       a = push(PASS_REQ, line(s, 24), REQ_READ_SHARED, from_cluster(5, 0));
