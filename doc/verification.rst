@@ -2060,31 +2060,44 @@ analysed: lines 185 and 200 of ``blr_regs.sv`` and the arm at line 328 of
 ``blr_mem_wr.sv`` (see section 10.1), and the ``if`` arm at line 288 of
 ``blr_tag_pipe_maint.sv``.
 
-The RTL cover properties that no test hit are listed below with what a test
-would need. None was shown to be unreachable, and no test was written for
-any of them.
+The RTL cover properties that no test hit in that run are listed below with
+what a test would need. None was shown to be unreachable. The tests in the
+last column were written for them afterwards. Each was run alone on a coverage
+build (``SIM_COVERAGE=1``) and the property read from its data file with
+``verilator_coverage``. ``make coverage`` has not been rerun with them.
 
 .. list-table:: Cover properties not hit
    :header-rows: 1
-   :widths: 30 70
+   :widths: 24 46 30
 
    * - Property
      - What reaches it
+     - Test written since
    * - ``blr_ingress_dat.SkidFull_C``
      - DAT flits held in the skid FIFO for several cycles in a row. The data
        buffer takes a write-data flit at once and a SnpRespData within three
        cycles, so the FIFO fills only when SnpRespData arrives every cycle
        while array and memory fills keep the same data-buffer bank busy.
+     - ``dir_dat_burst``, not hit. Its first run failed on a testbench
+       fault (the snoop data was released before any memory data returned),
+       and the fixed test has not been run.
    * - ``blr_mem_wbb.VictimDropped``
      - A dirty LLC victim whose data-array read reaches its WBB entry after
        the snoop data of the same line, from the back-invalidation that the
        eviction sent, has already been written there.
+     - ``memport_wbb_s1`` and ``_s2``, hit (22 and 23 times).
+       ``dir_victim_after_bi`` passes its data checks but did not hit it in
+       32 rounds, so the victim's array read still arrives before the BI's
+       snoop data through the slice's ports.
    * - ``blr_mem_wbb.DrainLaneRedirected``
      - A way drain that reads a dirty line which already holds a WBB entry,
        for example while the line's earlier write waits for its B response.
+     - DRAIN_RESULT
    * - ``blr_data_bank.DrainBehindWrite``
      - A drain read of a line whose data write is still queued ahead of it in
        the same bank.
+     - ``data_array_s1`` to ``_s3``, hit (10 to 14 times per seed).
    * - ``blr_dbuf_bank.ReadHeldByWrite``
      - A data-buffer read requested in the same cycle as a write to its line.
-       The ports give no control over that cycle.
+       The slice's ports give no control over that cycle.
+     - ``dbuf_s1``, hit (6,020 times).

@@ -252,20 +252,25 @@ class blr_test_dat_burst extends blr_test_power;
 
       // Misses that return together, then the snooped reads with their data
       // held in the mesh
+      // The memory takes its latency when it accepts the read address, so
+      // the long latency stays set until every miss has been accepted
       keep = cfg.rd_lat;
       cfg.rd_lat = MissLatency;
       for (int i = 0; i < Misses; i++) begin
         miss.push_back(line_of(Slice, 6000 + 100 * r + i));
         load(8 + i % 8, miss[i], 0);
       end
-      cfg.rd_lat = keep;
       env.mesh.hold_dati[Slice] = 1;
       for (int i = 0; i < Snooped; i++) load(1 + i % 7, held[i], 0);
+      t0 = tb_cycle;
+      while (env.mem[Slice].rd_pend.size() < Misses && tb_cycle - t0 < ReturnLimit) env.cycles(1);
+      cfg.rd_lat = keep;
+      check(env.mem[Slice].rd_pend.size() >= Misses,
+            $sformatf("round %0d: only %0d memory reads outstanding", r, env.mem[Slice].rd_pend.size()));
 
       // Release the snoop data with the first memory data
-      t0 = tb_cycle;
-      while (!env.mem[Slice].r_active && tb_cycle - t0 < ReturnLimit) env.cycles(1);
-      check(env.mem[Slice].r_active, $sformatf("round %0d: no memory data returned", r));
+      while (env.mem[Slice].rd_pend.size() >= Misses && tb_cycle - t0 < ReturnLimit) env.cycles(1);
+      check(env.mem[Slice].rd_pend.size() < Misses, $sformatf("round %0d: no memory data returned", r));
       check(env.mesh.dati_q[Slice].size() >= DAT_IN_SLOTS,
             $sformatf("round %0d: only %0d snoop data flits held", r, env.mesh.dati_q[Slice].size()));
       env.cycles(r % 3);
