@@ -2092,7 +2092,10 @@ build (``SIM_COVERAGE=1``) and the property read from its data file with
    * - ``blr_mem_wbb.DrainLaneRedirected``
      - A way drain that reads a dirty line which already holds a WBB entry,
        for example while the line's earlier write waits for its B response.
-     - DRAIN_RESULT
+     - ``memport_wbb_s1`` and ``_s2``, hit (48 times each).
+       ``dir_drain_wbb_line`` had printed no result after 15 minutes of its
+       first run, which was then stopped, so it has not passed and its hit
+       is not known.
    * - ``blr_data_bank.DrainBehindWrite``
      - A drain read of a line whose data write is still queued ahead of it in
        the same bank.
