@@ -935,6 +935,55 @@ and passed. ``pwr_maint_held`` is listed in Bolster-LLC Known Issues, section
 slice is entering RETENTION or OFF is not tested, because the testbench cannot
 place it inside the entry.
 
+3.4 Datapath unit tests
+-----------------------
+
+The data array, the data buffer and the memory port are also tested alone, each
+against a model written from its datasheet (Bolster-LLC Snoop Engine, Data Array
+and Data Buffer, sections 3 and 4, and Bolster-LLC Memory Port and Maintenance
+Engine, section 3). The tests are listed below.
+
+.. list-table:: Datapath unit tests
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and checks
+   * - ``data_array_s1`` to ``_s3``
+     - The phases of the data array testbench, ending with 96 drain commands
+       that each read one to four ways of a row. A write to one of the ways
+       enters the same bank in the cycle of the drain command or one to three
+       cycles before it, so the drain waits behind the write. Every drained
+       line must reach its WBB entry with the data that the model holds when
+       the queue takes the drain (the old line beside the write, the new one
+       behind it), in way order.
+   * - ``dbuf_s1``, ``dbuf_s2``
+     - A memory fill of all 112 lines, then 20,000 cycles of random clears,
+       writes on the three write ports and reads on the three read ports over
+       six lines, and 20,000 over all lines, then 64 reads requested in the
+       cycle of a write to their line on every pair of ports. Every read must
+       return the merge of section 4.2 of the writes taken before it, exactly
+       two cycles after its handshake. Each DAT write must get one done pulse,
+       in order, with its home ID and source, and a waiting fill-region write
+       must be taken within three cycles. A line is cleared only after the
+       done pulse of its last DAT write, as in the slice.
+   * - ``dbuf_strict``
+     - The same with the port timing of section 4.3 checked as written: the
+       DAT done pulse in the cycle after the handshake, ``FILL_WRITE`` taken
+       at once, no read taken while a write to its line is requested, and one
+       fill-region write per bank and cycle. It fails, because the DAT-in
+       stage delays the done pulse by up to six cycles and takes a DAT write
+       and a fill of the same bank in one cycle (Bolster-LLC Known Issues).
+   * - ``memport_wbb_s1``, ``_s2``
+     - 48 rounds in which lane 0 reserves an entry for a dirty LLC victim and
+       lane 1 reserves the same line for a BI one to three cycles later. The
+       BI lane must get the victim's entry, and memory must end with the BI's
+       line, whether its copy reaches the entry before or after the victim
+       line. Then 48 rounds with memory writes held, in which a drain lane
+       names a line whose victim line waits unsent in its entry. The lane must
+       get that entry, and exactly one memory write must carry the drained
+       line.
+
 4 Cover points
 ==============
 
@@ -2060,31 +2109,47 @@ analysed: lines 185 and 200 of ``blr_regs.sv`` and the arm at line 328 of
 ``blr_mem_wr.sv`` (see section 10.1), and the ``if`` arm at line 288 of
 ``blr_tag_pipe_maint.sv``.
 
-The RTL cover properties that no test hit are listed below with what a test
-would need. None was shown to be unreachable, and no test was written for
-any of them.
+The RTL cover properties that no test hit in that run are listed below with
+what a test would need. None was shown to be unreachable. The tests in the
+last column were written for them afterwards. Each was run alone on a coverage
+build (``SIM_COVERAGE=1``) and the property read from its data file with
+``verilator_coverage``. ``make coverage`` has not been rerun with them.
 
 .. list-table:: Cover properties not hit
    :header-rows: 1
-   :widths: 30 70
+   :widths: 24 46 30
 
    * - Property
      - What reaches it
+     - Test written since
    * - ``blr_ingress_dat.SkidFull_C``
      - DAT flits held in the skid FIFO for several cycles in a row. The data
        buffer takes a write-data flit at once and a SnpRespData within three
        cycles, so the FIFO fills only when SnpRespData arrives every cycle
        while array and memory fills keep the same data-buffer bank busy.
+     - ``dir_dat_burst``, not hit. Its first run failed on a testbench
+       fault (the snoop data was released before any memory data returned),
+       and the fixed test has not been run.
    * - ``blr_mem_wbb.VictimDropped``
      - A dirty LLC victim whose data-array read reaches its WBB entry after
        the snoop data of the same line, from the back-invalidation that the
        eviction sent, has already been written there.
+     - ``memport_wbb_s1`` and ``_s2``, hit (22 and 23 times).
+       ``dir_victim_after_bi`` passes its data checks but did not hit it in
+       32 rounds, so the victim's array read still arrives before the BI's
+       snoop data through the slice's ports.
    * - ``blr_mem_wbb.DrainLaneRedirected``
      - A way drain that reads a dirty line which already holds a WBB entry,
        for example while the line's earlier write waits for its B response.
+     - ``memport_wbb_s1`` and ``_s2``, hit (48 times each).
+       ``dir_drain_wbb_line`` had printed no result after 15 minutes of its
+       first run, which was then stopped, so it has not passed and its hit
+       is not known.
    * - ``blr_data_bank.DrainBehindWrite``
      - A drain read of a line whose data write is still queued ahead of it in
        the same bank.
+     - ``data_array_s1`` to ``_s3``, hit (10 to 14 times per seed).
    * - ``blr_dbuf_bank.ReadHeldByWrite``
      - A data-buffer read requested in the same cycle as a write to its line.
-       The ports give no control over that cycle.
+       The slice's ports give no control over that cycle.
+     - ``dbuf_s1``, hit (6,020 times).
