@@ -51,6 +51,7 @@ class blr_mesh;
 
   int                     since_reset;
   bit                     hold_snp_crd[4];
+  bit                     hold_snp_to[64];
 
   // Statistics and progress
   longint                 flits;
@@ -256,8 +257,12 @@ class blr_mesh;
     for (int s = 0; s < cfg.slices; s++) begin
       for (int n = 0; n < 2; n++) begin
         if (snp_q[s].size() && snp_q[s][0].due <= tb_cycle && !stall()) begin
-          snp_flit_t f = snp_q[s].pop_front().f;
-          node_of(f.tgt_id, "SNP").on_snp(s, f);
+          int i = next_snp(s);
+          if (i >= 0) begin
+            snp_flit_t f = snp_q[s][i].f;
+            snp_q[s].delete(i);
+            node_of(f.tgt_id, "SNP").on_snp(s, f);
+          end
         end
         if (rsp_q[s].size() && rsp_q[s][0].due <= tb_cycle && !stall()) begin
           rsp_flit_t f = rsp_q[s].pop_front().f;
@@ -269,6 +274,17 @@ class blr_mesh;
         end
       end
     end
+  endfunction
+
+  // Snoops to a held node wait in the mesh while those to other nodes pass
+  // them. The stall draw above is made as before, so seeds keep their
+  // traffic when no node is held.
+  function int next_snp(int unsigned s);
+    foreach (snp_q[s][i]) begin
+      if (snp_q[s][i].due > tb_cycle) return -1;
+      if (!hold_snp_to[snp_q[s][i].f.tgt_id]) return i;
+    end
+    return -1;
   endfunction
 
   function void take(int unsigned s, int unsigned ch, string name);
