@@ -449,3 +449,123 @@ class blr_test_stash_clear_behind_bi extends blr_test_part;
   endtask
 
 endclass
+
+// =============================================================================
+// Read queued behind a StashWrite whose pull comes late
+// =============================================================================
+// Line Y sits in way 0 of a full SF set and is the SF victim. A StashWrite of
+// Y goes to a target with room for it, and the mesh holds every snoop to the
+// target, so the SnpStash waits and the StashWrite stays the line's active
+// transaction. The reader's ReadShared of Y is queued behind it, and a read of
+// a seventeenth line of the set then evicts Y's SF entry, so a BI of Y joins
+// the line between the two. The reader stores as soon as it holds the line.
+class blr_test_stash_order extends blr_test_part;
+
+  localparam int unsigned Target = 4;
+  localparam int unsigned Reader = 1;
+  localparam int unsigned Holder = 0;
+  localparam int unsigned Filler = 12;
+  localparam int unsigned Checker = 6;
+  localparam int unsigned Rounds = 8;
+  localparam int unsigned Hold = 400;
+
+  virtual function void configure(blr_tb_cfg cfg);
+    super.configure(cfg);
+    cfg.evict_pm = 0;
+  endfunction
+
+  function bit stash_in_mesh(int unsigned s, line_addr_t la);
+    foreach (env.mesh.snp_stop[s][i])
+      if (env.mesh.snp_stop[s][i].f.opcode == SNP_STASH && env.mesh.snp_stop[s][i].f.addr == la) return 1;
+    foreach (env.mesh.snp_q[s][i])
+      if (env.mesh.snp_q[s][i].f.opcode == SNP_STASH && env.mesh.snp_q[s][i].f.addr == la) return 1;
+    return 0;
+  endfunction
+
+  virtual task body();
+    line_addr_t  q[$];
+    line_addr_t  held[$];
+    int unsigned s = 1;
+    int unsigned bi_rounds = 0;
+    int unsigned early = 0;
+    start_part();
+    for (int i = 0; i < Rounds; i++) begin
+      line_addr_t y;
+      longint     pulls0;
+      longint     bi0;
+      longint     t0;
+      longint     served_at = -1;
+      longint     stored_at = -1;
+      lines_in_set(s, set_t'(80 + 2 * i), WAYS + 1, q);
+      y = q[0];
+
+      // Y first in the SF set, then fifteen more lines, each hit again
+      load(Holder, y);
+      for (int k = 1; k < WAYS; k++) load(8 + k % 8, q[k]);
+      for (int k = 1; k < WAYS; k++) load(2 + k % 2, q[k]);
+
+      // The target keeps a free way in its set for Y
+      held.delete();
+      if (env.cl[Target].slots.exists(env.cl[Target].cset(y))) held = env.cl[Target].slots[env.cl[Target].cset(y)];
+      foreach (held[n]) evict(Target, held[n]);
+      env.wait_quiet();
+      check(env.cl[Target].slot_count(y) < cfg.c_ways,
+            $sformatf("round %0d: the target has no room for the stash", i));
+
+      // StashWrite of Y, its SnpStash held in the mesh
+      pulls0 = env.cl[Target].pulls_done;
+      bi0    = env.cl[Target].snoops_seen[SNP_UNIQUE];
+      env.mesh.hold_snp_to[Target] = 1'b1;
+      io_write(y, '1, Target, 0);
+      t0 = tb_cycle;
+      while (!stash_in_mesh(s, y) && tb_cycle - t0 < 5000) env.cycles(1);
+      check(stash_in_mesh(s, y), $sformatf("round %0d: no SnpStash for 0x%011h", i, y));
+
+      // The reader's ReadShared behind the StashWrite, then the read that
+      // evicts Y's SF entry
+      load(Reader, y, 0);
+      env.cycles(20 + 4 * i);
+      load(Filler, q[WAYS], 0);
+
+      // The reader stores as soon as it holds the line
+      for (int t = 0; t < Hold; t++) begin
+        env.cycles(1);
+        tb_last_progress = tb_cycle;
+        if (served_at < 0 && env.cl[Reader].state_of(y) != ST_I) begin
+          served_at = tb_cycle;
+          if (env.cl[Reader].state_of(y) == ST_E) begin
+            store(Reader, y);
+            stored_at = tb_cycle;
+          end
+        end
+      end
+      env.mesh.hold_snp_to[Target] = 1'b0;
+      wait_line(Reader, y);
+      wait_line(Filler, q[WAYS]);
+      io_wait(y);
+      env.wait_quiet();
+      if (stored_at < 0) store(Reader, y);
+      env.wait_quiet();
+
+      // A read waits for the StashWrite ahead of it, which waits for its pull
+      if (served_at >= 0) early++;
+      check(served_at < 0,
+            $sformatf("round %0d: the reader got 0x%011h at %0d while the SnpStash ahead of it was held",
+                      i, y, served_at));
+      check(env.cl[Target].pulls_done == pulls0 + 1,
+            $sformatf("round %0d: the target made %0d pulls", i, env.cl[Target].pulls_done - pulls0));
+      if (env.cl[Target].snoops_seen[SNP_UNIQUE] != bi0) bi_rounds++;
+
+      // The line reads back with the reader's store, from a cluster that held nothing
+      load(Checker, y);
+      check(env.cl[Checker].cdata.exists(y) && env.cl[Checker].cdata[y] === env.sb.get(y).data,
+            $sformatf("round %0d: the line read after the stash is not the golden data", i));
+      quiet_check($sformatf("after round %0d", i));
+    end
+    $display("COVER stash_order_bi_rounds %0d of %0d", bi_rounds, Rounds);
+    $display("COVER stash_order_early_reads %0d of %0d", early, Rounds);
+    check(bi_rounds != 0, "no round had a BI of the stashed line snoop the target");
+    end_checks();
+  endtask
+
+endclass
