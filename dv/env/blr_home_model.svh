@@ -112,6 +112,7 @@ class blr_home_model;
     if (v.rsp_valid === 1'b1) on_rsp(s, v.rsp_flit);
     if (v.dato_valid === 1'b1) on_dato(s, v.dato_flit);
     if (v.req_valid === 1'b1) on_req(s, v.req_flit);
+    for (int n = 0; n < RSP_IN_LANES; n++) if (v.rspi_valid[n] === 1'b1) on_rspi(s, v.rspi_flit[n]);
   endfunction
 
   function void on_req(int unsigned s, req_flit_t f);
@@ -201,6 +202,18 @@ class blr_home_model;
     e.t_sync   = tb_cycle;
     open.delete(k);
     process(e.la);
+  endfunction
+
+  // A declined SnpStash gets no stash CompData, and its home ID can next
+  // serve a request of the target whose TxnID equals that ID. Its CompData
+  // then also has txn_id equal to dbid, so the SnpStash is forgotten here
+  // to keep that CompData from being taken for stash data.
+  function void on_rspi(int unsigned s, rspi_flit_t f);
+    int unsigned k = key(s, f.src_id, int'(f.txn_id));
+    if (f.opcode != RSPI_SNP_RESP || f.pull || !stash_line.exists(k)) return;
+    if (lines.exists(stash_line[k]))
+      lines[stash_line[k]].note($sformatf("SnpStash declined by node %0d home ID %0d", f.src_id, f.txn_id));
+    stash_line.delete(k);
   endfunction
 
   function void on_snp(int unsigned s, snp_flit_t f);
