@@ -85,6 +85,7 @@ package blr_test_pkg;
       "sf_evict_owner_wb":         begin blr_test_sf_evict_owner_wb t = new(); return t; end
       "stash_clear_behind_bi":     begin blr_test_stash_clear_behind_bi t = new(); return t; end
       "stash_order":               begin blr_test_stash_order t = new(); return t; end
+      "stash_decline_txn_reuse":   begin blr_test_stash_decline_txn_reuse t = new(); return t; end
       "pwr_transitions": begin blr_test_pwr_transitions t = new(); return t; end
       "pwr_random":      begin blr_test_pwr_random      t = new(); return t; end
       "pwr_retention":   begin blr_test_pwr_retention   t = new(); return t; end

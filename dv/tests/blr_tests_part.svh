@@ -569,3 +569,102 @@ class blr_test_stash_order extends blr_test_part;
   endtask
 
 endclass
+
+// =============================================================================
+// Declined SnpStash, then a read of the target served by the same home ID
+// =============================================================================
+// The target's cache set for Y is full, so it declines the SnpStash and the
+// StashWrite retires after its second pass. The target's next read of
+// another line of the slice is given the TxnID equal to the StashWrite's home
+// ID, and on the idle slice it takes the same tracker, so its CompData has
+// txn_id equal to dbid like a stash CompData. A ReadShared of Y from another
+// cluster is answered first. Every model must take it as the read's CompData.
+class blr_test_stash_decline_txn_reuse extends blr_test_part;
+
+  localparam int unsigned Target = 5;
+  localparam int unsigned Other = 9;
+  localparam int unsigned Rounds = 4;
+
+  virtual function void configure(blr_tb_cfg cfg);
+    super.configure(cfg);
+    cfg.evict_pm = 0;
+  endfunction
+
+  function int stash_home(int unsigned s, line_addr_t la);
+    foreach (env.mesh.snp_stop[s][i])
+      if (env.mesh.snp_stop[s][i].f.opcode == SNP_STASH && env.mesh.snp_stop[s][i].f.addr == la)
+        return int'(env.mesh.snp_stop[s][i].f.txn_id);
+    foreach (env.mesh.snp_q[s][i])
+      if (env.mesh.snp_q[s][i].f.opcode == SNP_STASH && env.mesh.snp_q[s][i].f.addr == la)
+        return int'(env.mesh.snp_q[s][i].f.txn_id);
+    return -1;
+  endfunction
+
+  function bit reply_seen(int unsigned s, int h);
+    foreach (env.mesh.dato_stop[s][i])
+      if (env.mesh.dato_stop[s][i].f.tgt_id == Target && int'(env.mesh.dato_stop[s][i].f.dbid) == h
+          && int'(env.mesh.dato_stop[s][i].f.txn_id) == h) return 1;
+    return 0;
+  endfunction
+
+  virtual task body();
+    line_addr_t fill[$];
+    int unsigned s = 2;
+    int unsigned hits = 0;
+    start_part();
+    for (int i = 0; i < Rounds; i++) begin
+      line_addr_t y = line_of(s, 1300 + 4 * i);
+      line_addr_t z = line_of(s, 1302 + 4 * i);
+      longint     declines0 = env.cl[Target].declines;
+      longint     t0;
+      int         h = -1;
+      bit         seen = 0;
+
+      // The target's cache set for Y is full
+      fill.delete();
+      for (int n = 0; fill.size() < cfg.c_ways; n++) begin
+        line_addr_t x = line_of((s + 1) % 4, 9500 + 64 * i + n);
+        if (env.cl[Target].cset(x) == env.cl[Target].cset(y) && env.cl[Target].state_of(x) == ST_I)
+          fill.push_back(x);
+      end
+      foreach (fill[k]) load(Target, fill[k]);
+      env.wait_quiet();
+
+      // StashWrite of Y, declined
+      io_write(y, '1, Target, 0);
+      t0 = tb_cycle;
+      while (h < 0 && tb_cycle - t0 < 5000) begin
+        env.cycles(1);
+        h = stash_home(s, y);
+      end
+      check(h >= 0, $sformatf("round %0d: no SnpStash for 0x%011h", i, y));
+      io_wait(y);
+      load(Other, y);
+      env.wait_quiet();
+      check(env.cl[Target].declines == declines0 + 1,
+            $sformatf("round %0d: the target declined %0d times", i, env.cl[Target].declines - declines0));
+
+      // The target's read of Z with TxnID h
+      foreach (env.cl[Target].free_txn[k])
+        if (int'(env.cl[Target].free_txn[k]) == h) begin
+          env.cl[Target].free_txn.delete(k);
+          break;
+        end
+      env.cl[Target].free_txn.push_front(h);
+      load(Target, z, 0);
+      t0 = tb_cycle;
+      while (env.cl[Target].by_line.exists(z) && tb_cycle - t0 < 5000) begin
+        env.cycles(1);
+        seen |= reply_seen(s, h);
+      end
+      if (seen) hits++;
+      check(env.cl[Target].state_of(z) != ST_I && env.cl[Target].cdata[z] === env.sb.get(z).data,
+            $sformatf("round %0d: the target's read of 0x%011h did not return its data", i, z));
+      quiet_check($sformatf("after round %0d", i));
+    end
+    $display("COVER stash_decline_txn_reuse_rounds %0d of %0d", hits, Rounds);
+    check(hits != 0, "no round had the target's read answered with txn_id equal to dbid");
+    end_checks();
+  endtask
+
+endclass
