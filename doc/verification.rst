@@ -206,8 +206,17 @@ more is a BI, as is one with a lower home ID that matches no request (a BI held
 by a reserved tracker). A BI snoop is placed ahead of the first request whose
 CompData, CleanUnique Comp, stash CompData or CompDBIDResp was seen after it,
 because those need a reply before the request retires. A BI snoop seen after
-a StashWrite's SnpStash is behind the StashWrite. The checks are listed
-below.
+a StashWrite's SnpStash is behind the StashWrite.
+
+A CompData is taken for stash data when its ``txn_id`` equals its ``dbid``
+and a SnpStash from that home ID to the CompData's target is still open. A
+SnpResp on RSP in from the target with ``pull`` clear closes the SnpStash.
+This is needed because a declined StashWrite retires after its second pass,
+and its home ID can then serve the target's own request whose TxnID happens
+to equal it, so that the read's CompData looks like stash data. Before this
+rule the model kept the declined SnpStash open and flagged such a CompData
+as matching no StashWrite (``top_part_random_3`` and ``scrub_random``). The
+checks are listed below.
 
 .. list-table:: Home model checks
    :header-rows: 1
@@ -532,6 +541,24 @@ listed below.
        read back with the stashed data, the stash and presence checks run
        every fourth round, and at least one round must have a BI snoop the
        declined target.
+   * - ``dir_stash_order``
+     - Line Y in way 0 of a full SF set, a StashWrite of Y to a target with
+       room for it, and every snoop to the target held in the mesh for 400
+       cycles, so the pull comes late. Another cluster's ReadShared of Y is
+       queued behind the StashWrite, and a read of a seventeenth line of the
+       set then evicts Y's SF entry, placing a BI between the two. The reader
+       stores as soon as it holds Y. Eight rounds. The reader must not hold Y
+       while the SnpStash is held, the target must pull, the line must read
+       back with the golden data, and at least one round must have the BI
+       snoop the target.
+   * - ``dir_stash_decline_txn_reuse``
+     - A StashWrite to a target whose cache set is full, so it declines, a
+       ReadShared of the line from another cluster, then a read by the target
+       of another line of the slice with a TxnID equal to the StashWrite's
+       home ID. On the idle slice that read takes the same tracker, so its
+       CompData has ``txn_id`` equal to ``dbid``. Four rounds. At least one
+       round must see that CompData, and the home model must take it as the
+       read's.
    * - ``top_part_random_1`` to ``_3``
      - Random traffic as in ``top_random`` with more StashWrites, while
        ``PART_MASK``, ``PART_QUOTA`` and ``STASH_PART`` are reprogrammed on
