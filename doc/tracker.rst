@@ -283,6 +283,14 @@ order, even after the tracker has retired.
        miss, nothing
      - The write, or the pass after a miss
 
+A StashWrite stays the active transaction of its line from its first pass until
+it retires, so a request queued behind it is picked only after the target's CompAck
+or after the second pass of a decline. A declined StashWrite frees its home ID at
+that retirement, and the ID can then serve any request, including one of the
+declined target whose TxnID equals it. That read's CompData then has ``txn_id``
+equal to ``dbid``, and a port monitor tells it from stash data only by the target's
+SnpResp, whose ``pull`` bit was clear.
+
 The scrub repair opcode (``REQ_SCRUB_FIX``, 7) is internal to the slice and is not a
 fabric opcode, so the ingress rejects a REQ flit that carries it as an unknown opcode.
 A scrub repair sends no flit of any kind. Its buffer line is cleared in A1, filled by
