@@ -140,7 +140,11 @@ mask and quota flags by partition.
 ----------------
 
 The ports of ``blr_tag_pipe`` are listed below. All run on ``clk_i`` with the
-active-low asynchronous reset ``rst_ni``. P5 outputs are pulses.
+active-low asynchronous reset ``rst_ni``. P5 outputs are pulses. While its valid
+is low, an output reads as zero, except for the bank command and bank, the WBB
+indices and ``reuse`` flags of the reservation and drain lanes, and the home ID of
+``bi_create_o``, which may hold the values of an earlier pass. Every reader
+qualifies these fields with their valid.
 
 .. list-table:: blr_tag_pipe ports
    :header-rows: 1
@@ -347,6 +351,13 @@ delta: it counts the ways evicted in the P4 pass's partition (n) and the insert 
 it (i, 0 or 1), and takes the partition as at quota when the slack is at least n - i.
 That threshold lies between -1 and 16, so the clamp to -2 .. 16 (``QUOTA_SLACK_W`` = 6
 bits) never changes the answer.
+
+The correction is prepared one cycle early to keep it off the decision's critical
+path. When a pass enters P5, the ways it evicts in the partition of the pass entering
+P4, and whether it inserts into that partition, are registered. In P4 the pipeline
+counts those ways and makes the LLC victim choice for both candidate sets (the
+partition's mask and its own lines) in parallel, and the quota test selects one of the
+two at the end. The outcome is the same as with the test made first.
 
 The memory port drives the bandwidth pulses. A read pulse follows each AXI read
 address handshake, with the partition that the read's P5 request carried, so a read

@@ -162,13 +162,25 @@ module blr_tag_pipe
   // The completed pass two cycles ahead is in P5, and the one three cycles
   // ahead is in the hold. Both match at once only if those two passes were
   // one cycle apart on the set, which the P1 kill prevents.
-  effect_t out;
+  // The P5 flags leave reset flops that are cleared while P5 is empty, and
+  // the payload that only a flag qualifies skips the P5 valid. The other
+  // payload reads as zero while P5 is empty. This keeps p5_valid_q off the
+  // paths through the resource offers back into P4.
+  localparam effect_t EffectFlags = effect_flags();
+  localparam effect_t EffectQualified = effect_qualified();
+  localparam effect_t EffectGated = ~(EffectFlags | EffectQualified);
+
+  effect_t out, p5_flags_q;
   logic fwd_near, fwd_far, fwd_any;
   fwd_t fwd_near_data, fwd;
   logic hold_match_q;
   fwd_t hold_q;
 
-  assign out           = p5_valid_q ? p5_effect_q : '0;
+  always_comb begin
+    out = (p5_effect_q & EffectQualified) | p5_flags_q;
+    if (p5_valid_q) out = out | (p5_effect_q & EffectGated);
+  end
+
   assign fwd_near      = p3_valid_q && out.complete && (p5_q.set == p3_q.set);
   assign fwd_far       = p3_valid_q && hold_match_q;
   assign fwd_any       = fwd_near || fwd_far;
@@ -214,10 +226,8 @@ module blr_tag_pipe
   // P4: decision
   // ===========================================================================
   effect_t p4_effect;
-  held_t held;
+  quota_delta_t quota_delta_d, quota_delta_q;
 
-  // Outputs and the P4 quota correction see nothing while P5 is empty.
-  assign held          = out.held;
   assign part_lookup_o = p4_ctx_q.part;
 
   blr_tag_pipe_decide u_decide (
@@ -240,9 +250,26 @@ module blr_tag_pipe
       .wbb_free_i       (wbb_free_i),
       .bi_free_i        (bi_free_i),
       .bi_free_idx_i    (bi_free_idx_i),
-      .held_i           (held),
+      .quota_delta_i    (quota_delta_q),
       .effect_o         (p4_effect)
   );
+
+  // The occupancy delta that the pass entering P5 makes in the partition of
+  // the pass entering P4 is registered here, so the P4 quota test starts at
+  // a flop. The delta is zero for a pass that does not complete.
+  always_comb begin
+    quota_delta_d.inc = p4_effect.held.occ_inc &&
+                        (p4_effect.held.occ_inc_part == p3_ctx_q.part);
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      quota_delta_d.dec[w] = p4_effect.held.occ_dec[w] &&
+                             (p4_effect.held.occ_dec_part[w] == p3_ctx_q.part);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) quota_delta_q <= '0;
+    else quota_delta_q <= quota_delta_d;
+  end
 
   // ===========================================================================
   // Pipeline flops
@@ -297,6 +324,11 @@ module blr_tag_pipe
   always_ff @(posedge stage_clk[3]) begin
     p5_q        <= p4_q;
     p5_effect_q <= p4_effect;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) p5_flags_q <= '0;
+    else p5_flags_q <= p4_valid_q ? (p4_effect & EffectFlags) : '0;
   end
 
   // ===========================================================================
@@ -627,6 +659,19 @@ module blr_tag_pipe
   `BLR_ASSERT(a_stage_clock_p4, !p4_valid_q || $past(stage_load[2]))
   `BLR_ASSERT(a_stage_clock_p5, !p5_valid_q || $past(stage_load[3]))
   `BLR_ASSERT(a_complete_flag, out.complete == (p5_valid_q && !out.result.replay))
+
+  // The registered quota delta is the P5 pass's delta in the P4 pass's partition
+  quota_delta_t quota_delta_check;
+
+  always_comb begin
+    quota_delta_check.inc = out.held.occ_inc && (out.held.occ_inc_part == p4_ctx_q.part);
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      quota_delta_check.dec[w] = out.held.occ_dec[w] &&
+                                 (out.held.occ_dec_part[w] == p4_ctx_q.part);
+    end
+  end
+
+  `BLR_ASSERT(a_quota_delta, !p4_valid_q || (quota_delta_q == quota_delta_check))
 
   // Row stamps. Every completed pass that writes an array stamps the set
   // with its pick number. A pass takes the stamp of the row it reads in P1,

@@ -36,8 +36,8 @@ module blr_tag_pipe_decide
     input logic                     bi_free_i,
     input logic [    HOME_ID_W-1:0] bi_free_idx_i,
 
-    // Occupancy delta of the pass in P5, zero when P5 is empty
-    input held_t held_i,
+    // Delta of the pass in P5 in this pass's partition, zero when P5 is empty
+    input quota_delta_t quota_delta_i,
 
     output effect_t effect_o
 );
@@ -49,21 +49,21 @@ module blr_tag_pipe_decide
   logic replay, complete;
 
   blr_tag_pipe_request u_request (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .valid_i     (valid_i),
-      .complete_i  (complete),
-      .pass_i      (pass_i),
-      .ctx_i       (ctx_i),
-      .lookup_i    (lookup_i),
-      .alloc_en_i  (alloc_en_i),
-      .stash_en_i  (stash_en_i),
-      .gated_ways_i(gated_ways_i),
-      .drain_ways_i(drain_ways_i),
-      .part_mask_i (part_mask_i),
-      .part_slack_i(part_slack_i),
-      .held_i      (held_i),
-      .request_o   (req)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (valid_i),
+      .complete_i   (complete),
+      .pass_i       (pass_i),
+      .ctx_i        (ctx_i),
+      .lookup_i     (lookup_i),
+      .alloc_en_i   (alloc_en_i),
+      .stash_en_i   (stash_en_i),
+      .gated_ways_i (gated_ways_i),
+      .drain_ways_i (drain_ways_i),
+      .part_mask_i  (part_mask_i),
+      .part_slack_i (part_slack_i),
+      .quota_delta_i(quota_delta_i),
+      .request_o    (req)
   );
 
   // ===========================================================================

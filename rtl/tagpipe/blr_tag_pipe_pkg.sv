@@ -59,14 +59,21 @@ package blr_tag_pipe_pkg;
     logic                  removed;
   } fwd_t;
 
-  // Occupancy delta of the pass in P5, which the quota slack does not show
-  // yet. occ_dec_part holds the PartID of every way, evicted or not.
+  // Occupancy delta of a completed pass. occ_dec_part holds the PartID of
+  // every way, evicted or not.
   typedef struct packed {
     logic                        occ_inc;
     logic [PART_W-1:0]           occ_inc_part;
     way_vec_t                    occ_dec;
     logic [WAYS-1:0][PART_W-1:0] occ_dec_part;
   } held_t;
+
+  // Part of the P5 pass's delta that falls in the partition of the pass in
+  // P4, which the quota slack does not show yet
+  typedef struct packed {
+    logic     inc;
+    way_vec_t dec;
+  } quota_delta_t;
 
   // Request side of the P4 decision
   typedef struct packed {
@@ -176,6 +183,57 @@ package blr_tag_pipe_pkg;
     err_report_t               sf_report;
     scrub_line_t               scrub;
   } effect_t;
+
+  // ===========================================================================
+  // Effect field classes
+  // ===========================================================================
+  // Flags of an effect: valid bits, write enables, pulses and the pass result
+  function automatic effect_t effect_flags();
+    effect_t mask;
+    mask                  = '0;
+    mask.complete         = 1'b1;
+    mask.result           = '1;
+    mask.tag_we           = 1'b1;
+    mask.sf_we            = 1'b1;
+    mask.bank_valid       = 1'b1;
+    mask.drain.ways       = '1;
+    mask.snp.valid        = 1'b1;
+    mask.mem_rd.valid     = 1'b1;
+    for (int unsigned lane = 0; lane < WBB_LANES; lane++) mask.wbb_rsv[lane].valid = 1'b1;
+    mask.bi.valid         = 1'b1;
+    mask.held.occ_inc     = 1'b1;
+    mask.held.occ_dec     = '1;
+    mask.bw_rd            = 1'b1;
+    mask.bw_wr            = 1'b1;
+    mask.rd_hit           = 1'b1;
+    mask.rd_miss          = 1'b1;
+    mask.wr_hit           = 1'b1;
+    mask.wr_miss          = 1'b1;
+    mask.evict            = 1'b1;
+    mask.tag_report.valid = 1'b1;
+    mask.sf_report.valid  = 1'b1;
+    mask.scrub.valid      = 1'b1;
+    return mask;
+  endfunction
+
+  // Payload that every reader qualifies with a flag, so it may keep the
+  // value of an earlier pass while P5 is empty
+  function automatic effect_t effect_qualified();
+    effect_t mask;
+    mask           = '0;
+    mask.tag_row   = '1;
+    mask.sf_row    = '1;
+    mask.drain_tag = '1;
+    mask.bank      = '1;
+    mask.bank_cmd  = '1;
+    mask.drain.idx = '1;
+    for (int unsigned lane = 0; lane < WBB_LANES; lane++) begin
+      mask.wbb_rsv[lane].reuse = 1'b1;
+      mask.wbb_rsv[lane].idx   = '1;
+    end
+    mask.bi.id     = '1;
+    return mask;
+  endfunction
 
   // ===========================================================================
   // Row selects

@@ -31,8 +31,8 @@ module blr_tag_pipe_request
     input way_vec_t                        part_mask_i,
     input logic signed [QUOTA_SLACK_W-1:0] part_slack_i,
 
-    // Occupancy delta of the pass in P5, zero when P5 is empty
-    input held_t held_i,
+    // Delta of the pass in P5 in this pass's partition, zero when P5 is empty
+    input quota_delta_t quota_delta_i,
 
     output request_t request_o
 );
@@ -249,17 +249,15 @@ module blr_tag_pipe_request
   localparam int unsigned DecW = $clog2(WAYS + 1);
 
   logic inc_here, at_quota;
-  way_vec_t dec_here;
   logic [DecW-1:0] dec_count;
   logic signed [QUOTA_SLACK_W:0] dec_signed, inc_signed, quota_need;
 
-  assign inc_here = held_i.occ_inc && (held_i.occ_inc_part == ctx_i.part);
+  assign inc_here = quota_delta_i.inc;
 
   always_comb begin
     dec_count = '0;
     for (int unsigned w = 0; w < WAYS; w++) begin
-      dec_here[w] = held_i.occ_dec[w] && (held_i.occ_dec_part[w] == ctx_i.part);
-      dec_count   = dec_count + DecW'(dec_here[w]);
+      dec_count = dec_count + DecW'(quota_delta_i.dec[w]);
     end
   end
 
@@ -271,7 +269,14 @@ module blr_tag_pipe_request
   // ===========================================================================
   // Victim choice
   // ===========================================================================
-  way_vec_t base, cand, llc_invalid, victim;
+  // The choice is made for both candidate sets, the partition's mask and its
+  // own lines, and the quota test selects one at the end, so that test stays
+  // off the path through the SRRIP pick.
+  way_vec_t llc_invalid, excluded, cand, victim;
+  way_vec_t [1:0] cand_by, victim_by;
+  way_t [1:0] victim_way_by;
+  logic [1:0] found_by, aged_by;
+  logic [1:0][1:0] age_by;
   logic [WAYS-1:0][1:0] llc_rrpv;
   logic found, aged;
   logic [1:0] age;
@@ -287,21 +292,31 @@ module blr_tag_pipe_request
     end
   end
 
-  assign base = at_quota ? lookup_i.own : part_mask_i;
-  assign cand = base & ~gated_ways_i & ~drain_ways_i & ~ctx_i.busy & ~y_llc;
+  assign excluded   = gated_ways_i | drain_ways_i | ctx_i.busy | y_llc;
+  assign cand_by[0] = part_mask_i & ~excluded;
+  assign cand_by[1] = lookup_i.own & ~excluded;
 
-  blr_tag_rrip_pick u_llc_pick (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .cand_i   (cand),
-      .invalid_i(llc_invalid),
-      .rrpv_i   (llc_rrpv),
-      .found_o  (found),
-      .way_o    (victim),
-      .index_o  (victim_way),
-      .aged_o   (aged),
-      .age_o    (age)
-  );
+  for (genvar side = 0; side < 2; side++) begin : g_llc_pick
+    blr_tag_rrip_pick u_llc_pick (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .cand_i   (cand_by[side]),
+        .invalid_i(llc_invalid),
+        .rrpv_i   (llc_rrpv),
+        .found_o  (found_by[side]),
+        .way_o    (victim_by[side]),
+        .index_o  (victim_way_by[side]),
+        .aged_o   (aged_by[side]),
+        .age_o    (age_by[side])
+    );
+  end
+
+  assign cand       = cand_by[at_quota];
+  assign victim     = victim_by[at_quota];
+  assign victim_way = victim_way_by[at_quota];
+  assign found      = found_by[at_quota];
+  assign aged       = aged_by[at_quota];
+  assign age        = age_by[at_quota];
 
   assign victim_entry = tag_entry_at(victim, lookup_i.tag);
   assign alloc        = miss && alloc_en_i && found;
