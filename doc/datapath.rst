@@ -281,14 +281,6 @@ every bank it serves. While both destination registers are free, a bank with a
 line in its return buffer therefore waits at most three cycles, one for each
 other bank.
 
-A write at a queue head asks the data buffer for its line through a
-registered request, which is sent in the cycle after the write reaches the
-head and is held until the buffer accepts it. The request register holds one
-bank at a time, round robin over the banks with a write at the head. A bank
-whose request is accepted in a cycle is not chosen again in that cycle, so one
-bank starts a write at most every second cycle, while writes of different
-banks can start in consecutive cycles.
-
 A write leaves the queue head in the cycle the data buffer accepts its read
 request (cycle T). The line arrives in cycle T+2, is encoded, and is written to
 the macro in cycle T+3. No read of that bank is issued in cycle T+2, and a read
@@ -387,8 +379,8 @@ the bank queue and return buffer depths.
    * - ``dbuf_rd_valid_o`` / ``dbuf_rd_ready_i``
      - out / in
      - valid/ready
-     - Data buffer read for the write at a bank head, from a register. The
-       request stays unchanged until it is accepted.
+     - Data buffer read for the write at a bank head. The request stays
+       unchanged until it is accepted.
    * - ``dbuf_rd_id_o``
      - out
      - ``HOME_ID_W``

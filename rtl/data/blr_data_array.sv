@@ -120,58 +120,49 @@ module blr_data_array
   // ===========================================================================
   // Buffer read for writes
   // ===========================================================================
-  // One write starts per cycle. The request to the buffer leaves a register
-  // and is held until the buffer accepts it, so it reaches the buffer one
-  // cycle after the write reaches its queue head. The bank of a request
-  // accepted in this cycle pops only at the end of it, so it is left out of
-  // the next choice.
-  logic  [    BANKS-1:0] write_grant;
-  logic  [   BANK_W-1:0] write_grant_index;
-  logic                  write_grant_valid;
-  logic  [    BANKS-1:0] write_choice;
-  logic                  write_load;
-  logic                  request_valid_q;
-  bank_t                 request_bank_q;
-  logic  [    BANKS-1:0] request_onehot_q;
-  logic  [HOME_ID_W-1:0] request_id_q;
-  bank_t                 write_bank;
-  logic                  write_start;
-
-  assign write_choice = bank_write_request & ~request_onehot_q;
-  assign write_load   = !request_valid_q || dbuf_rd_ready_i;
+  // One write starts per cycle. A request that is not taken keeps its bank
+  // until the buffer accepts it, so the request stays stable.
+  logic  [ BANKS-1:0] write_grant;
+  logic  [BANK_W-1:0] write_grant_index;
+  logic               write_grant_valid;
+  logic               write_lock_q;
+  bank_t              write_lock_bank_q;
+  logic  [ BANKS-1:0] write_lock_onehot_q;
+  bank_t              write_bank;
+  logic  [ BANKS-1:0] write_bank_onehot;
+  logic               write_start;
 
   blr_rr_arb #(
       .N(BANKS)
   ) u_write_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (write_choice),
-      .advance_i    (write_load),
+      .req_i        (bank_write_request),
+      .advance_i    (write_start),
       .grant_o      (write_grant),
       .grant_index_o(write_grant_index),
       .grant_valid_o(write_grant_valid)
   );
 
-  // request_onehot_q is zero while no request is held
+  assign write_bank        = write_lock_q ? write_lock_bank_q : write_grant_index;
+  assign write_bank_onehot = write_lock_q ? write_lock_onehot_q : write_grant;
+  assign dbuf_rd_valid_o   = write_lock_q || write_grant_valid;
+  assign dbuf_rd_id_o      = bank_head[write_bank].id;
+  assign write_start       = dbuf_rd_valid_o && dbuf_rd_ready_i;
+
+  assign bank_write_start  = write_bank_onehot & {BANKS{write_start}};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      request_valid_q  <= 1'b0;
-      request_bank_q   <= '0;
-      request_onehot_q <= '0;
-      request_id_q     <= '0;
-    end else if (write_load) begin
-      request_valid_q  <= write_grant_valid;
-      request_bank_q   <= write_grant_index;
-      request_onehot_q <= write_grant;
-      request_id_q     <= bank_head[write_grant_index].id;
+      write_lock_q        <= 1'b0;
+      write_lock_bank_q   <= '0;
+      write_lock_onehot_q <= '0;
+    end else begin
+      write_lock_q        <= dbuf_rd_valid_o && !dbuf_rd_ready_i;
+      write_lock_bank_q   <= write_bank;
+      write_lock_onehot_q <= write_bank_onehot;
     end
   end
-
-  assign write_bank       = request_bank_q;
-  assign dbuf_rd_valid_o  = request_valid_q;
-  assign dbuf_rd_id_o     = request_id_q;
-  assign write_start      = request_valid_q && dbuf_rd_ready_i;
-  assign bank_write_start = request_onehot_q & {BANKS{write_start}};
 
   // ===========================================================================
   // Write pipeline
@@ -462,10 +453,7 @@ module blr_data_array
                            (wbb_fill_o))
   `BLR_ASSERT(BufferDataOnTime, write_stage2_valid_q |-> dbuf_rd_data_valid_i)
   `BLR_ASSERT(NoStrayBufferData, dbuf_rd_data_valid_i |-> write_stage2_valid_q)
-  `BLR_ASSERT(RequestedBankStillAsks,
-              request_valid_q |-> bank_write_request[request_bank_q] &&
-                                  bank_head[request_bank_q].id == request_id_q)
-  `BLR_ASSERT(RequestOnehot, request_onehot_q == (request_valid_q ? BANKS'(1) << request_bank_q : '0))
+  `BLR_ASSERT(LockedBankStillAsks, write_lock_q |-> bank_write_request[write_lock_bank_q])
   `BLR_ASSERT(CheckNotBlocked, return_valid && return_to_check |-> !return_blocked)
   `BLR_ASSERT(CheckOneOutcome, check_q.valid |-> !(check_q.corrected && check_q.uncorrectable))
   `BLR_ASSERT(CheckSilent, check_q.valid |-> !err_q.valid)
