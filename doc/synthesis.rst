@@ -124,6 +124,57 @@ rerun alone.
 4 Results
 =========
 
+``make synth`` on the RTL before the tag pipeline change below (2,048 sets)
+missed the clock by 287 ps (TNS -20,977 ps, 428 violating endpoints). Its worst
+family ran from ``p5_valid_q`` to ``p5_effect_q`` in the tag pipeline (427
+endpoints), followed by the data array's bank-queue read pointer into the data
+buffer's fill RAM read flop (-37 ps). The slice has not been timed on this RTL
+yet, so no slice figure is given for it.
+
+The tag pipeline no longer counts the P5 pass's evictions in the P4 pass's partition
+from the P5 flops. The per-way partition match is registered as the pass enters P5,
+and the LLC victim is chosen for both candidate sets, with the quota test selecting
+one at the end (Bolster-LLC Tag Pipeline and Partitions, section 2.2). The P5 flags
+leave reset flops of their own, so ``p5_valid_q`` now gates only payload that no
+resource offer depends on. Before, its buffer chain alone took about 430 ps of the
+worst path.
+
+The data array path is not fixed. Sending the data buffer read request from a
+register was tried and withdrawn, because the extra cycle at the queue head lowered
+``top_miss_rate`` from 0.483 to 0.478 lines per cycle per slice, and ``top_random``
+and ``top_random_err`` failed with it on the 256-set four-slice build while they pass
+without it. A request that is registered from the next cycle's queue heads would keep
+the write latency, and has not been built.
+
+The tag pipeline was synthesized alone before and after (``make synth
+SYNTH_TOP=blr_tag_pipe``). Its inputs carry the fifth of the cycle that the SDC gives
+them, which stands in for the paths through the other units, so the resource offers
+(``wbb_free_i`` and the others) start at 521 ps.
+
+.. list-table:: Tag pipeline alone at 2,604 ps, slow corner, before placement
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Before
+     - After
+   * - Cells, flops, macros
+     - 113,569, 12,937, 56
+     - 108,804, 12,954, 56
+   * - Worst slack
+     - +314 ps
+     - +373 ps
+   * - Worst path family
+     - ``p5_valid_q`` to ``p5_effect_q``
+     - ``wbb_free_i`` to ``p5_flags_q``
+   * - ``p4_q`` to ``p5_effect_q``
+     - +555 ps
+     - +566 ps
+
+After the change the worst paths in P4 start at ``wbb_free_i`` and run through the
+drain pass's prefix count of free WBB entries (about 850 ps of XNOR stages) into the
+effect. No path from ``p5_valid_q`` is among the worst families of the unit.
+
 The data buffer now takes the DAT-in writes into a two-slot registered stage
 (``blr_dbuf``), so the RAM write and read enables and the ready returned to
 the ingress start at flops, and a read of a line whose data still waits in
