@@ -46,9 +46,52 @@ flow=(make -C "$FLOW_HOME" --no-print-directory
   SYN_TOP="$top" SYN_NAME="$name" SYN_SETS="$sets" SYN_ROOT="$root" SYN_FILES="$files"
   SYN_PNR=1 SYN_PARAMS="$params" NUM_CORES="${NUM_CORES:-4}")
 
-# Layout to the final report
+# Synthesis
 echo "laying out $top at $sets sets in build/pnr/$name"
-if ! "${flow[@]}" finish >"$work/flow.log" 2>&1; then
+if ! "${flow[@]}" synth >"$work/flow.log" 2>&1; then
+  grep -E "ERROR|Error" "$work/flow.log" | head -20
+  tail -n 20 "$work/flow.log"
+  echo "FAIL pnr: synthesis of $top"
+  exit 1
+fi
+
+# Die size for the pin count
+# The pin placer needs about one position per 0.1 um of die edge (two tracks
+# of M4 or M5). A unit with many ports, such as the registers, would not fit
+# its pins on a die sized for 40 % utilization, so the utilization is lowered
+# until the pins fill at most 70 % of the edge.
+if ! util=$(python3 - "$results/1_2_yosys.v" "$work/reports/asap7/$name/base/synth_stat.txt" \
+    "$top" <<'PY'
+import re
+import sys
+
+netlist, stat, top = sys.argv[1:]
+text = open(netlist).read()
+start = re.search(rf"^module {re.escape(top)}\(", text, re.M)
+if not start:
+    sys.exit(f"no module {top} in the netlist")
+body = text[start.start():text.index("endmodule", start.start())]
+pins = 0
+for high, low in re.findall(r"^\s*(?:input|output)\s+(?:\[(\d+):(\d+)\]\s+)?\S+\s*;", body, re.M):
+    pins += abs(int(high) - int(low)) + 1 if high else 1
+area = re.search(rf"Chip area for module '\\{re.escape(top)}': ([\d.]+)", open(stat).read())
+if not pins or not area:
+    sys.exit("no pin count or cell area")
+side = max(pins / 7.0 / 4.0 - 2 * 2, 1.0)
+util = min(40.0, 100.0 * float(area.group(1)) / (side * side))
+print(f"{util:.1f} {pins}")
+PY
+); then
+  echo "FAIL pnr: no pin count or cell area after synthesis"
+  exit 1
+fi
+pins=${util#* }
+util=${util% *}
+echo "$pins pins, core utilization $util %"
+flow+=(CORE_UTILIZATION="$util")
+
+# Layout to the final report
+if ! "${flow[@]}" finish >>"$work/flow.log" 2>&1; then
   grep -E "ERROR|Error" "$work/flow.log" | head -20
   tail -n 20 "$work/flow.log"
   echo "FAIL pnr: flow of $top"
