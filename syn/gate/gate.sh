@@ -3,7 +3,7 @@
 # gate.sh : gate-level runs of the synthesized 256-set slice
 # =============================================================================
 # usage: gate.sh [TEST]   (default smoke)
-set -u
+set -u -o pipefail
 test=${1:-smoke}
 cd "$(dirname "$0")/../.." || exit 1
 root=$(pwd)
@@ -11,15 +11,19 @@ out=build/gate
 mkdir -p "$out"
 export TMPDIR=/tmp
 netlist=build/synth/blr_slice_256/results/asap7/blr_slice_256/base/1_2_yosys.v
-cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 
 for tool in iverilog vvp verilator python3; do
   command -v "$tool" >/dev/null || { echo "FAIL gate: missing tool $tool"; exit 1; }
 done
-if [ ! -d "$cells" ]; then
+if [ -z "${FLOW_HOME:-}" ] || [ ! -d "$cells" ]; then
   echo "FAIL gate: no ASAP7 cell models in the flow"
   exit 1
 fi
+for file in dv/tb/blr_tb_top.sv dv/top.f rtl/top/blr_slice.sv dv/unit/common/tb_macro_models.sv \
+    "$cells/empty.v"; do
+  [ -s "$file" ] || { echo "FAIL gate: missing $file"; exit 1; }
+done
 
 # ============================================================================
 # Netlist
@@ -34,7 +38,7 @@ if [ ! -s "$netlist" ]; then
   exit 1
 fi
 python3 syn/gate/netlist.py "$netlist" "$out/blr_slice_gl.v" "$out/tb_gate_reset.v" || exit 1
-models=$(ls "$cells"/*RVT*.v "$cells"/empty.v)
+models=$(ls "$cells"/*RVT*.v "$cells"/empty.v) || { echo "FAIL gate: no RVT cell models"; exit 1; }
 status=0
 
 # ============================================================================
@@ -61,8 +65,8 @@ fi
 # the slice's port list, so they follow both.
 sed 's/^    blr_slice u_slice ($/    blr_slice_select #(.GATE(s == 0)) u_slice (/' \
   dv/tb/blr_tb_top.sv >"$out/blr_tb_top.sv"
-if ! grep -q "blr_slice_select" "$out/blr_tb_top.sv"; then
-  echo "FAIL gate: slice instance not found in dv/tb/blr_tb_top.sv"
+if [ "$(grep -c "blr_slice_select" "$out/blr_tb_top.sv")" != 1 ]; then
+  echo "FAIL gate: no single slice instance in dv/tb/blr_tb_top.sv"
   exit 1
 fi
 awk '
@@ -89,6 +93,10 @@ SV
   echo "dv/unit/common/tb_macro_models.sv"
   for m in $models; do echo "$m"; done
 } >"$out/gate.f"
+if ! grep -qx "$out/blr_tb_top.sv" "$out/gate.f" || ! grep -q "^module blr_slice_select" "$out/blr_slice_select.sv"; then
+  echo "FAIL gate: testbench or slice selector not derived"
+  exit 1
+fi
 
 echo "gate: four-slice $test with slice 0 as the netlist (Verilator)"
 if VFLAGS="-Wno-UNOPTFLAT -Wno-MULTIDRIVEN ${VFLAGS:-}" bash dv/scripts/build_sim.sh gate "$out/gate.f" blr_tb_top; then
