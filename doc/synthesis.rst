@@ -337,8 +337,8 @@ per pass) would shrink.
 flow, from synthesis to the final report, at 256 sets, so the snoop filter
 has 4K entries. ``syn/pnr.sh`` uses the same ``syn/config.mk`` and
 ``syn/constraint.sdc`` as synthesis and sets ``SYN_PNR=1``, which selects the
-settings below. Every output goes to ``build/pnr/<unit>_256``. Only one layout
-should run at a time, with four cores.
+settings below. Every output goes to ``build/pnr/<unit>_256``. The layouts
+below were run two at a time, each with ``NUM_CORES=3``.
 
 .. list-table:: Layout settings
    :header-rows: 1
@@ -351,9 +351,9 @@ should run at a time, with four cores.
      - 0
      - A unit is placed flat
    * - ``CORE_UTILIZATION``, ``CORE_ASPECT_RATIO``, ``CORE_MARGIN``
-     - 40, 1, 2
+     - 40 at most, 1, 2
      - Room for the hold buffers of the fast corner and the reset and
-       clock-gate trees
+       clock-gate trees, lowered for the pins as described below
    * - ``PLACE_DENSITY_LB_ADDON``
      - 0.20
      - Spreads the cells beyond the minimum density to ease routing
@@ -366,6 +366,13 @@ should run at a time, with four cores.
    * - ``CORNERS``
      - ``WC BC``
      - Setup and hold are timed and repaired at both corners
+
+The pin placer puts the ports on M4 and M5 at two tracks apart, which gives
+about ten positions per micrometre of die edge. A unit with many ports does
+not fit them on a die sized for 40 % utilization (the registers have 4,565
+port bits), so ``syn/pnr.sh`` synthesizes first, counts the top level's port
+bits and lowers ``CORE_UTILIZATION`` until they fill at most 70 % of the
+edge. The chosen figure is printed with the pin count.
 
 A unit that exceeds 40,000 cells at 256 sets is laid out at reduced values of
 its own parameters, passed through ``VERILOG_TOP_PARAMS`` by ``syn/pnr.sh``,
