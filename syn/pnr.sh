@@ -56,10 +56,11 @@ if ! "${flow[@]}" synth >"$work/flow.log" 2>&1; then
 fi
 
 # Die size for the pin count
-# The pin placer needs about one position per 0.1 um of die edge (two tracks
-# of M4 or M5). A unit with many ports, such as the registers, would not fit
-# its pins on a die sized for 40 % utilization, so the utilization is lowered
-# until the pins fill at most 70 % of the edge.
+# The pin placer finds about ten positions per micrometre of die edge (two
+# tracks of M4 or M5). A unit with many ports, such as the registers, would
+# not fit its pins on a die sized for 40 % utilization, so the utilization is
+# lowered until the pins fill about 90 % of the edge. A larger die is avoided,
+# because the detailed router's memory grows with the die area.
 if ! util=$(python3 - "$results/1_2_yosys.v" "$work/reports/asap7/$name/base/synth_stat.txt" \
     "$top" <<'PY'
 import re
@@ -77,7 +78,7 @@ for high, low in re.findall(r"^\s*(?:input|output)\s+(?:\[(\d+):(\d+)\]\s+)?\S+\
 area = re.search(rf"Chip area for module '\\{re.escape(top)}': ([\d.]+)", open(stat).read())
 if not pins or not area:
     sys.exit("no pin count or cell area")
-side = max(pins / 7.0 / 4.0 - 2 * 2, 1.0)
+side = max(pins / 9.0 / 4.0 - 2 * 2, 1.0)
 util = min(40.0, 100.0 * float(area.group(1)) / (side * side))
 print(f"{util:.1f} {pins}")
 PY
