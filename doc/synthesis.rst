@@ -373,9 +373,9 @@ not fit them on a die sized for 40 % utilization (the registers have 4,565
 port bits), so ``syn/pnr.sh`` synthesizes first, counts the top level's port
 bits and lowers ``CORE_UTILIZATION`` until they fill about 90 % of the edge.
 The chosen figure is printed with the pin count. The die is kept no larger
-than that, because the detailed router's memory grows with the die area. The
-registers on a die sized for 70 % of the edge (8.9 % utilization, 163 um a
-side) reached 9.9 GB in detailed routing.
+than that, because the detailed router's memory grows with the die area. In
+``make pnr PNR_TOP=blr_regs`` with the pins at 70 % of the edge (8.9 %
+utilization, 163 um a side), the detailed router reached 9.9 GB.
 
 A unit that exceeds 40,000 cells at 256 sets is laid out at reduced values of
 its own parameters, passed through ``VERILOG_TOP_PARAMS`` by ``syn/pnr.sh``,
