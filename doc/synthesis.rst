@@ -395,7 +395,37 @@ or section, on a router count that differs from the DRC report, and on a unit
 that does not pass.
 
 A unit passes when every net is routed, the DRC report is empty, and the
-setup and hold slack are zero or better at both corners.
+setup and hold slack are zero or better at both corners. A unit is given at
+most two attempts.
+
+No unit has a complete layout on this release. The runs of ``make pnr`` on
+the RTL of this release are listed below.
+
+.. list-table:: Layout runs at 256 sets
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Unit
+     - Cells after synthesis
+     - Outcome
+   * - Registers (``blr_regs``)
+     - 16,742
+     - Missed after two attempts. The first stopped in pin placement, because
+       4,565 port bits do not fit on a die sized for 40 % utilization. The
+       second, on a die sized for the pins (8.9 %), was killed by the
+       machine's out-of-memory handler in the first pass of detailed routing
+       at 9.9 GB, with no violation in the tenth of the design routed so far.
+       The port count limits this unit, and a third run with the current die
+       rule (14.9 %) was not made.
+   * - Partition unit (``blr_partition``)
+     - 32,185
+     - Detailed routing had not finished when this section was written.
+   * - Snoop engine (``blr_snoop_engine``)
+     - 36,523
+     - Placement had not finished when this section was written.
+
+The data buffer, the ingress and the units above 40,000 cells (tracker table,
+data array, memory port and tag pipeline) have not been laid out.
 
 8 Gate-level simulation
 =======================
