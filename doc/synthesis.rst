@@ -419,10 +419,12 @@ the RTL of this release are listed below.
        rule (14.9 %) was not made.
    * - Partition unit (``blr_partition``)
      - 32,185
-     - Detailed routing had not finished when this section was written.
+     - In detailed routing at the end of the working period, with 3,051
+       violations left after 70 % of the first pass. No result yet.
    * - Snoop engine (``blr_snoop_engine``)
      - 36,523
-     - Placement had not finished when this section was written.
+     - In placement at the end of the working period (453 port bits, 40 %
+       utilization). No result yet.
 
 The data buffer, the ingress and the units above 40,000 cells (tracker table,
 data array, memory port and tag pipeline) have not been laid out.
@@ -438,7 +440,10 @@ The RAM macros are simulated by the behavioural models of
 ``dv/unit/common/tb_macro_models.sv``, which follow the liberty pin timing and
 scramble the read data in every cycle without a read. The standard cells are
 the ASAP7 RVT models of the flow's ``verilog/stdcell`` folder and its
-``empty.v``.
+``empty.v`` in both simulators. Verilator 5.052 reads their UDP tables and
+the delayed nets of their timing checks. Icarus prints a "sorry" line for
+each ``ifnone`` with an edge-sensitive path in the sequential models and
+goes on, which is expected.
 
 The two runs are listed below. Each passes only when it prints ``TEST
 PASSED``.
@@ -464,9 +469,19 @@ PASSED``.
        at build time from ``dv/tb/blr_tb_top.sv`` and the slice's port list.
        The slice-internal probes are bound to the RTL slices only.
 
-Neither run has completed on this release, because the 256-set synthesis that
-feeds them did not finish in time. The reset testbench, its generator and the
-Icarus set-up were tried on the power controller's netlist alone, with its
-outputs in place of the slice's control outputs: every output was known after
-the reset pulse, and the same run without the reset pulse failed with 5,305
-unknown values. The Verilator build with the netlist has not been tried.
+Neither run has completed on this release. The 256-set synthesis that feeds
+them (``make synth SYNTH_SETS=256``) was stopped after two and a half hours on
+the shared machine. ABC was then mapping the snoop engine's collection
+table, and the logic of the tag pipeline and the tracker table was still to
+come. ``make gate`` should therefore be started with three hours or more to
+spare, or on a netlist that is already there.
+
+The parts of the runs that could be tried without the slice netlist were
+tried. The reset testbench, its generator and the Icarus set-up were run on
+the power controller's netlist alone, with its outputs in place of the
+slice's control outputs: every output was known after the reset pulse, and
+the same run without the reset pulse failed with 5,305 unknown values. The
+derived four-slice testbench and slice selector pass a Verilator lint with a
+stand-in for the netlist that has the slice's ports. The Verilator build
+with the netlist has not been tried, so its run time and memory are not
+known.
