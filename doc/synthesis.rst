@@ -419,8 +419,9 @@ the RTL of this release are listed below.
        rule (14.9 %) was not made.
    * - Partition unit (``blr_partition``)
      - 32,185
-     - In detailed routing at the end of the working period, with 3,051
-       violations left after 70 % of the first pass. No result yet.
+     - In detailed routing at the end of the working period. The first
+       pass ended with 8,230 violations, and the second had begun. No
+       result yet.
    * - Snoop engine (``blr_snoop_engine``)
      - 36,523
      - In placement at the end of the working period (453 port bits, 40 %
@@ -471,9 +472,8 @@ PASSED``.
 
 Neither run has completed on this release. The 256-set synthesis that feeds
 them (``make synth SYNTH_SETS=256``) was stopped after two and a half hours on
-the shared machine. ABC was then mapping the snoop engine's collection
-table, and the logic of the tag pipeline and the tracker table was still to
-come. ``make gate`` should therefore be started with three hours or more to
+the shared machine, while ABC was mapping the tracker table's hazard chains
+(``blr_tracker_chain``). ``make gate`` should therefore be started with three hours or more to
 spare, or on a netlist that is already there.
 
 The parts of the runs that could be tried without the slice netlist were
