@@ -388,8 +388,8 @@ per pass) would shrink.
 flow, from synthesis to the final report, at 256 sets, so the snoop filter
 has 4K entries. ``syn/pnr.sh`` uses the same ``syn/config.mk`` and
 ``syn/constraint.sdc`` as synthesis and sets ``SYN_PNR=1``, which selects the
-settings below. Every output goes to ``build/pnr/<unit>_256``. Only one layout
-should run at a time, with four cores.
+settings below. Every output goes to ``build/pnr/<unit>_256``. The layouts
+below were run two at a time, each with ``NUM_CORES=3``.
 
 .. list-table:: Layout settings
    :header-rows: 1
@@ -402,9 +402,9 @@ should run at a time, with four cores.
      - 0
      - A unit is placed flat
    * - ``CORE_UTILIZATION``, ``CORE_ASPECT_RATIO``, ``CORE_MARGIN``
-     - 40, 1, 2
+     - 40 at most, 1, 2
      - Room for the hold buffers of the fast corner and the reset and
-       clock-gate trees
+       clock-gate trees, lowered for the pins as described below
    * - ``PLACE_DENSITY_LB_ADDON``
      - 0.20
      - Spreads the cells beyond the minimum density to ease routing
@@ -417,6 +417,16 @@ should run at a time, with four cores.
    * - ``CORNERS``
      - ``WC BC``
      - Setup and hold are timed and repaired at both corners
+
+The pin placer puts the ports on M4 and M5 at two tracks apart, which gives
+about ten positions per micrometre of die edge. A unit with many ports does
+not fit them on a die sized for 40 % utilization (the registers have 4,565
+port bits), so ``syn/pnr.sh`` synthesizes first, counts the top level's port
+bits and lowers ``CORE_UTILIZATION`` until they fill about 90 % of the edge.
+The chosen figure is printed with the pin count. The die is kept no larger
+than that, because the detailed router's memory grows with the die area. In
+``make pnr PNR_TOP=blr_regs`` with the pins at 70 % of the edge (8.9 %
+utilization, 163 um a side), the detailed router reached 9.9 GB.
 
 A unit that exceeds 40,000 cells at 256 sets is laid out at reduced values of
 its own parameters, passed through ``VERILOG_TOP_PARAMS`` by ``syn/pnr.sh``,
@@ -436,7 +446,40 @@ or section, on a router count that differs from the DRC report, and on a unit
 that does not pass.
 
 A unit passes when every net is routed, the DRC report is empty, and the
-setup and hold slack are zero or better at both corners.
+setup and hold slack are zero or better at both corners. A unit is given at
+most two attempts.
+
+No unit has a complete layout on this release. The runs of ``make pnr`` on
+the RTL of this release are listed below.
+
+.. list-table:: Layout runs at 256 sets
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Unit
+     - Cells after synthesis
+     - Outcome
+   * - Registers (``blr_regs``)
+     - 16,742
+     - Missed after two attempts. The first stopped in pin placement, because
+       4,565 port bits do not fit on a die sized for 40 % utilization. The
+       second, on a die sized for the pins (8.9 %), was killed by the
+       machine's out-of-memory handler in the first pass of detailed routing
+       at 9.9 GB, with no violation in the tenth of the design routed so far.
+       The port count limits this unit, and a third run with the current die
+       rule (14.9 %) was not made.
+   * - Partition unit (``blr_partition``)
+     - 32,185
+     - In detailed routing at the end of the working period. The first
+       pass ended with 8,230 violations, and the second had begun. No
+       result yet.
+   * - Snoop engine (``blr_snoop_engine``)
+     - 36,523
+     - In placement at the end of the working period (453 port bits, 40 %
+       utilization). No result yet.
+
+The data buffer, the ingress and the units above 40,000 cells (tracker table,
+data array, memory port and tag pipeline) have not been laid out.
 
 8 Gate-level simulation
 =======================
@@ -449,7 +492,10 @@ The RAM macros are simulated by the behavioural models of
 ``dv/unit/common/tb_macro_models.sv``, which follow the liberty pin timing and
 scramble the read data in every cycle without a read. The standard cells are
 the ASAP7 RVT models of the flow's ``verilog/stdcell`` folder and its
-``empty.v``.
+``empty.v`` in both simulators. Verilator 5.052 reads their UDP tables and
+the delayed nets of their timing checks. Icarus prints a "sorry" line for
+each ``ifnone`` with an edge-sensitive path in the sequential models and
+goes on, which is expected.
 
 The two runs are listed below. Each passes only when it prints ``TEST
 PASSED``.
@@ -475,9 +521,18 @@ PASSED``.
        at build time from ``dv/tb/blr_tb_top.sv`` and the slice's port list.
        The slice-internal probes are bound to the RTL slices only.
 
-Neither run has completed on this release, because the 256-set synthesis that
-feeds them did not finish in time. The reset testbench, its generator and the
-Icarus set-up were tried on the power controller's netlist alone, with its
-outputs in place of the slice's control outputs: every output was known after
-the reset pulse, and the same run without the reset pulse failed with 5,305
-unknown values. The Verilator build with the netlist has not been tried.
+Neither run has completed on this release. The 256-set synthesis that feeds
+them (``make synth SYNTH_SETS=256``) was stopped after two and a half hours on
+the shared machine, while ABC was mapping the tracker table's hazard chains
+(``blr_tracker_chain``). ``make gate`` should therefore be started with three hours or more to
+spare, or on a netlist that is already there.
+
+The parts of the runs that could be tried without the slice netlist were
+tried. The reset testbench, its generator and the Icarus set-up were run on
+the power controller's netlist alone, with its outputs in place of the
+slice's control outputs: every output was known after the reset pulse, and
+the same run without the reset pulse failed with 5,305 unknown values. The
+derived four-slice testbench and slice selector pass a Verilator lint with a
+stand-in for the netlist that has the slice's ports. The Verilator build
+with the netlist has not been tried, so its run time and memory are not
+known.
