@@ -603,3 +603,261 @@ the specification.
      - No fault found. The figures are design figures, not measured.
      - ``top_miss_rate``, ``top_hit_rate`` (``make test``, not run in this
        review)
+
+5 Admission review
+==================
+
+Before its RTL, the change that splits the REQ queue into a new lane for normal
+first sends and a priority lane for eviction requests and resends, with a
+Retry wait per head, was reviewed by working the cases below through
+Bolster-LLC requirements, the specification and the written change, cycle by
+cycle. Only the documents were read (Bolster-LLC Slice Interface
+Specification, Bolster-LLC Ingress, Egress and Registers, Bolster-LLC Slice
+Microarchitecture and Bolster-LLC Tracker Table). No RTL, testbench or model
+was read or run in the review, and the tests named below as new are not yet
+written. Rows AD-1 to AD-6 come from the earlier review of the admission plan.
+Unless a case says otherwise, 92 normal trackers are busy, the four reserved
+trackers are free, no credit is owed or held and no tracker retires during the
+case (every busy tracker waits for memory data under a long programmed memory
+latency). Section numbers without a title are those of Bolster-LLC Slice
+Interface Specification. The findings, and the cases found sound, are listed
+below.
+
+.. list-table:: Admission review findings
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - AD-1
+     - With one Retry per request at 0.5 lines per cycle, REQ in carries a
+       new request and a resend per line and RSP out a RetryAck and a
+       PCrdGrant, 1.0 flit per cycle each, which fills both links.
+     - High
+     - Retries must be rare. A new request that finds no tracker waits at
+       the head instead of getting RetryAck at once.
+     - ``top_miss_rate`` and ``top_miss_rate_slots24``, printing RetryAck,
+       PCrdGrant and REQ in flits per cycle (``make test``, not run in this
+       review)
+   * - AD-2
+     - A lane cap enforced by immediate RetryAck, or a wait count shared by
+       successive heads, keeps a miss stream in Retry. Each RetryAck adds an
+       owed credit, the owed credits hold new requests back through the
+       claims, and the next head is answered at once again.
+     - High
+     - No early RetryAck. Each head has its own wait count, and RetryAck is
+       sent only on its time-out or while a pass waits for a BI tracker.
+     - The miss tests, and a directed test that starts in Retry and shows the
+       owed credits draining to zero (not run in this review)
+   * - AD-3
+     - An early PCrdGrant against a retiring tracker that then goes to a BI
+       overflow or to a second grant leaves a resend without a tracker and
+       can deadlock.
+     - High
+     - The retiring tracker is claimed for that resend alone. This applies
+       only if early grants are built.
+     - A directed test and the Retry proof with early grants, only if early
+       grants are built
+   * - AD-4
+     - An early grant is safe only against a tracker that can no longer
+       snoop, write or respond.
+     - High
+     - "Retiring" means waiting only for CompAck after CompData or Comp.
+     - The single-writer check (not run in this review)
+   * - AD-5
+     - A cluster's Evict gets RetryAck and the cluster then reads the same
+       line. If the read is accepted first, the late Evict clears the
+       reader's presence and a later ReadUnique of another cluster does not
+       snoop it.
+     - High
+     - Requester rule 1 counts a retried request as outstanding until its
+       resend completes.
+     - An agent-side assertion and a directed test (not run in this review)
+   * - AD-6
+     - Reset while credits are owed. No PCrdGrant follows a RetryAck sent
+       before the reset.
+     - Medium
+     - None in the design, because every requester is reset with the slice
+       (section 6, rule 13).
+     - The existing reset tests, ``dir_reset`` and ``dir_retry_wait_reset``
+       (``make test``, not run in this review)
+   * - AR-1
+     - The new lane holds all 16 REQ slots with ReadShared first sends, and a
+       WriteBack and a resend whose tracker is held wait at the mesh stop
+       with no REQ credit. Each head waits its own 32 cycles, so one slot and
+       one credit return every 33 cycles and the 16th head is answered near
+       cycle 528. The mesh stop's order between sources is free, so it may
+       fill every freed slot with another new request. The WriteBack can then
+       wait outside without bound while the reserved trackers stay free, and
+       the held tracker idles. This is the case of RW-1 and RW-3 moved to
+       the mesh stop, and the claim of section 5.7 that a resend or an
+       eviction request never waits behind a new normal request is false.
+     - High
+     - REQ in gets one credit return per lane, as RSP in has. A normal first
+       send is sent only on a new-lane credit, an eviction request or a
+       resend only on a priority-lane credit. This changes the fabric port. A
+       lane cap by RetryAck is no fix (AD-2). Until the port changes, the
+       claim is removed from sections 5.7 and 13.
+     - ``dir_retry_wait_lane_full`` (new lane full, WriteBack and resend at
+       the mesh stop, both allocated while every new-lane head still waits;
+       not yet written)
+   * - AR-2
+     - One tracker is free and held for an eviction resend of node 7, and the
+       priority lane holds WriteBacks of clusters 2 and 3 ahead of that
+       resend. The first head fails (1 - 1 - 0 is not above zero) and gets
+       RetryAck in its 33rd failing cycle, the second near cycle 66, and the
+       resend is allocated near cycle 67. The heads fail on the tracker held
+       for the resend behind them, as in RW-2, and the bound of section 13
+       (``RETRY_WAIT`` failed cycles) holds for one head only.
+     - Medium
+     - Resends are kept in a FIFO of their own behind the priority slots, and
+       a resend holding a granted credit is decided past a waiting eviction
+       head. Answering that head at once instead would give the AD-2 loop in
+       the eviction class.
+     - ``dir_retry_wait_resend_behind_evict`` (resend allocated within two
+       cycles of arrival; not yet written)
+   * - AR-3
+     - The tracker table raises ``trk_wait_o`` also while a pass sleeps for a
+       BI entry with all four overflow BIs live (Bolster-LLC Tracker Table,
+       sections 2 and 5). The ingress then stops admission and PCrdGrant and
+       answers every new head with RetryAck, although no freed tracker can
+       serve that pass. A full flush (operation 4) under read traffic can keep
+       every BI entry and overflow BI busy while 30 trackers are free, and
+       each miss in a full SF set sleeps, so new requests get RetryAck for as
+       long as the flush keeps the BIs busy. Section 5.7 names only a pass
+       waiting for a BI tracker.
+     - Medium
+     - Only a pass that sleeps for an overflow tracker while fewer than
+       ``RSVD_TRACKERS`` overflow BIs are live stops admission and
+       PCrdGrant. A pass waiting for a BI entry stops nothing.
+     - ``dir_retry_wait_bi_entry`` (BI entries and overflow BIs full,
+       trackers free, no RetryAck expected; not yet written)
+   * - AR-4
+     - The mesh stop withholds RSP out credits. A PCrdGrant is decided in
+       cycle t, so the credit is granted and no longer owed, and the PMU asks
+       for RETENTION in cycle t + 1 with no tracker live. Section 10.2 counts
+       the slice idle, as the new row of section 13 confirms. The egress
+       accepts nothing once ``core_on_i`` is low, the PCrdGrant is never sent,
+       no resend arrives to raise ``pmu_active_o``, and the retried request
+       hangs. ``busy_o`` of the ingress does not state that it covers the two
+       response queues.
+     - Medium
+     - The idle definition counts every RetryAck, PCrdGrant and error Comp
+       not yet sent, and ``busy_o`` of the ingress names both response queues.
+     - ``dir_retry_wait_pmu_grant_queued`` (request denied, or accepted only
+       after the PCrdGrant is sent; not yet written)
+   * - AR-5
+     - A resend with no granted credit. Section 5.7 says the slice does not
+       detect it, Bolster-LLC Ingress, Egress and Registers, section 2.4,
+       logs ``ERR_BAD_REQ`` in log 2, and section 11 lists nothing, so the
+       register outcome cannot be checked. It waits at the priority head
+       until its class test passes. With 92 credits held and every other
+       tracker free, ``free_cnt - held_cnt`` stays 4, the normal test never
+       passes, and the resends that would lower the held count are behind
+       it, so the lane stops for good.
+     - Low
+     - It is completed at the head like any illegal request, with Comp and
+       ``RESP_NDERR``, ``ERR_BAD_REQ`` reason 2 and no tracker, and sections
+       5.7 and 11 list it.
+     - ``dir_retry_wait_bad_resend`` (error Comp and log expected, resends
+       behind it allocated; not yet written)
+   * - AR-6
+     - Section 4 of this document states that the fixes of RW-1 to RW-7 are
+       part of the specification and that ``dir_retry_wait_stalled_queue``
+       runs in ``make test``, checking the RetryAck times of RW-3 (15
+       RetryAcks in cycles 32 to 46 from the shared count). The change
+       removes the rules of RW-1, RW-2 and RW-3, so the second head is now
+       answered near cycle 66 and that check must fail.
+     - Medium
+     - The change states which RW fixes the lanes replace and that RW-3 is
+       withdrawn because of AD-2. The test's expected times are derived again
+       from the reference model, and the change of rule is recorded with its
+       reason.
+     - ``dir_retry_wait_stalled_queue`` with new expected times (``make
+       test``)
+   * - AR-7
+     - The change deletes the sentence that the head is decided in one cycle,
+       so one request per cycle can be allocated, and nothing states that a
+       lane decides heads in successive cycles. A lane that loads its next
+       head one cycle after each decision decides 0.5 requests per cycle
+       against the target of 0.85 hits per cycle, and the specification
+       allows it.
+     - Low
+     - A decided head is replaced in the same cycle, so each lane can decide
+       one head per cycle.
+     - ``top_hit_rate`` (``make test``, not run in this review)
+   * - AR-8
+     - Bolster-LLC Slice Microarchitecture, section 7, lost the row for the
+       head wait with its measured reason (0.481 lines per cycle in
+       ``top_miss_rate``) and has no row for the two lanes, so the departure
+       from the plan's immediate Retry is not recorded.
+     - Low
+     - One row gives the two lanes and the per-head wait, with AD-1 and AD-2
+       as the reason.
+     - None, a document change
+   * - AR-9
+     - The owed count has ``TXN_W`` + 1 bits per pair so that every TxnID of
+       a node can be retried at once. Requester rule 2 frees a TxnID at its
+       RetryAck and a resend may use a new one, so a node's retried requests
+       are not bounded by its TxnIDs. A cluster that keeps sending ReadShared
+       to new lines while no normal credit can be granted overflows the count
+       with its 512th retried request, one PCrdGrant is lost, and that
+       request never completes.
+     - Low
+     - A requester rule limits a node to 2\ :sup:`TXN_W` outstanding
+       requests, retried ones included, and an assertion fires on overflow.
+     - An assertion on the owed count and an agent-side assertion (not yet
+       written)
+   * - AR-10
+     - A resend for a granted credit and a new normal head waiting for the
+       same freed tracker. With five free and one normal credit owed, the
+       grant goes first (held count 1), the head fails (5 - 1 is not above
+       four) and takes the next freed tracker, and the resend later takes the
+       held tracker past the waiting head. With six free both pass in one
+       cycle and four stay free. The head's claim does not change when the
+       resend arrives, so neither starves the other.
+     - None
+     - No fault found.
+     - ``dir_retry_wait_owed`` (``make test``, not run in this review)
+   * - AR-11
+     - Requester rule 1 with a retried WriteBack. A ReadUnique of another
+       cluster snoops the owner, which answers with SnpRespData at once
+       (rule 7). The later resend sends CBWriteData cancelled and leaves the
+       new owner's unique bit, because the owner is no longer present. A
+       cluster's resend and its new request for another line may be accepted
+       in either order, which section 13 leaves free.
+     - None
+     - No fault found.
+     - ``dir_retry_wait_writeback_snoop`` (not yet written)
+   * - AR-12
+     - Reset while heads wait and credits are owed, and an illegal request at
+       either head. Reset forgets the lanes, wait counts and credits, and the
+       requesters are reset with the slice (AD-6). An unknown opcode, or a
+       request other than WriteUnique and StashWrite from a node that is not
+       a cluster, is answered at the head of the lane it entered while the
+       other head waits.
+     - None
+     - No fault found.
+     - ``dir_retry_wait_reset``, ``dir_retry_wait_bad_req`` (``make test``,
+       not run in this review)
+   * - AR-13
+     - Budgets at 0.5 lines per cycle with a 100-cycle memory and a 10-cycle
+       mesh. A miss tracker lives about 150 cycles (2 to allocate, 6 in the
+       pipeline, about 112 gathering memory data, about 30 for CompData, the
+       mesh both ways and CompAck) against 156 in Bolster-LLC Slice
+       Microarchitecture, section 6, so 75 to 78 of 92 trackers and about 53
+       of 64 AXI reads are busy. REQ in carries 0.5 flits per cycle and RSP
+       out none for reads. With a fraction p of requests retried, REQ in carries
+       0.5 (1 + p), RSP out carries p, and 0.5 (156 + 33 p) trackers are
+       busy, which exceeds 92 above p = 0.85. Under overload a tracker frees
+       about every 1.7 cycles, so a head waits about two cycles and retries
+       come only from ``trk_wait`` (AR-3) or a stall. The 33-cycle hold
+       assumes that the resend finds a REQ slot, which AR-1 can deny.
+     - None
+     - No fault beyond AR-1 and AR-3. The figures are design figures, not
+       measured.
+     - ``top_miss_rate``, ``top_miss_rate_slots24`` (``make test``, not run
+       in this review)
