@@ -22,37 +22,24 @@ suite. Each keeps its checks unchanged.
    * - ``top_miss_rate``, ``top_miss_rate_slots24``
      - The streaming miss target is missed (section 2). The slice is at
        fault: the tracker table's admission is the stage that limits.
-   * - ``dir_bad_snp_dat``
-     - A SnpRespData for home ID 50 with no snoop outstanding is dropped and
-       its credit returned, but it is logged as ``ERR_BAD_RSP``. Section 11 of
-       the Slice Interface Specification gives ``ERR_BAD_DAT`` for a DAT flit
-       whose home ID is not live, while Bolster-LLC Snoop Engine, Data Array
-       and Data Buffer, section 2.3, has the snoop engine report every dropped
-       answer, data included, as ``ERR_BAD_RSP``. The slice follows the datasheet and is at fault
-       against the specification.
-   * - ``top_part_random_3``, ``scrub_random``
-     - Both passed before the mesh's first outbound credit was corrected and
-       fail after it, when the home model finds a stash CompData whose
-       StashWrite is no longer in the line's order (cycles 990 and 1109). The
-       first was traced from the model's record of line 0x650a37 in slice 1:
-       a StashWrite accepted at cycle 530 made its pass and sent SnpStash at
-       717, a ReadShared from cluster 1 accepted at 583, behind it on the
-       same line, got CompData with grant E at 767, a BI snooped cluster 1 at
-       840, and the stash CompData to the pulling target left at 990. By the
-       Slice Interface Specification, sections 5.6 and 13, the StashWrite
-       stays the line's active transaction until its CompAck, so the
-       ReadShared was served too early and without a snoop of the target that
-       the StashWrite's pass had recorded. The slice is suspected of a fault
-       in the line's order. Its cause was not found. Had cluster 1 written
-       the line before the BI, the stash data sent at 990 would have been
-       stale, so this is a possible data corruption. The data, single-writer
-       and presence checks of these runs raised nothing. ``scrub_random``
-       was not traced.
-   * - ``dir_scrub_offer``
-     - Lines loaded before the test flips their data are not found in the
-       LLC when read through the RAM backdoor. The test was written against
-       the tag shadow rebuilt from the write ports, which the backdoor reads
-       replaced in this release, and it passed there. Not traced further.
+   * - ``dbuf_strict``
+     - The data buffer unit test run with the port timing of Bolster-LLC
+       Snoop Engine, Data Array and Data Buffer, section 4.3, checked as
+       written. Since the DAT-in stage was added, the DAT done pulse comes up
+       to six cycles after the handshake instead of one, a ``FILL_WRITE`` is
+       not always taken at once, a read is taken while a write to its line is
+       requested, and a DAT write and a fill can land in one bank in the same
+       cycle. No data error results (``dbuf_s1`` and ``dbuf_s2`` run the same
+       stimulus and compare every line with the reference). The datasheet is
+       behind the RTL and must be corrected. It has not been yet.
+   * - ``dir_drain_wbb_line``
+     - A way drain of a dirty line whose older data still sits in the WBB
+       with memory writes held. Its first run printed no result before it
+       was stopped by hand. Not traced.
+   * - ``dir_dat_burst``
+     - A burst of snoop data into a busy data buffer, written to fill the
+       DAT-in skid buffer. Its first run failed on a testbench fault, which
+       has been corrected. It has not run since.
 
 2 Targets not met or not measured
 =================================
@@ -69,7 +56,7 @@ caches scaled in proportion.
    * - Target
      - State
    * - At least 0.5 lines per cycle of streaming misses per slice
-     - Missed after two attempts. This release gives 0.479 (``top_miss_rate``)
+     - Missed after three attempts. This release gives 0.479 (``top_miss_rate``)
        and 0.480 with 24 mesh-stop slots (``top_miss_rate_slots24``), both
        from ``make test``. The best figure, 0.481, was measured by the same
        tests on the RTL with the first attempt alone. The tracker table's
@@ -88,6 +75,25 @@ caches scaled in proportion.
        a resend queued behind it and is answered at once (Bolster-LLC Design
        Review, RW-2), which keeps the stream in Retry. This is inferred from
        the rates. Which condition answered each head was not counted.
+       A third attempt split the REQ queue into a lane for new requests and
+       a lane for eviction requests and resends behind the one credit pool,
+       with a Retry wait that restarts for each head and no answer for what
+       is queued behind it. It made retries rare (0.013 to 0.026 RetryAck
+       per cycle per slice, 1 to 2 trackers held for resends) but gave
+       0.469 and 0.475, measured by the two tests run alone on its build,
+       and it was not merged: it lowered the figure, its review found a
+       WriteBack or resend still in the fabric that can be locked out while
+       the new lane is full (only a REQ credit per lane would bound it, a
+       port change), and the home model orders a line's requests by arrival,
+       which the two lanes no longer keep, so three random tests flagged
+       false errors. Its measurement names the next stage that limits: the
+       tag pipeline's pick was busy in 0.99 of cycles, and 0.48 to 0.53 of
+       cycles were passes replayed for a WBB entry while BIs held 14 of the
+       16 BI entries. A miss tracker then lived 185 cycles, 48 of them from
+       allocation to its pass, and 0.5 lines per cycle would need 93
+       trackers. At 256 sets the default hash puts the consecutive lines of
+       one slice into 64 of its 256 sets, which concentrates the streams'
+       SF victims and BIs. This was found by reasoning and not measured.
    * - Drain of 16,384 dirty lines within 48,000 cycles at full size, at
        most 48 writes in flight, hits to the other ways at half their
        unloaded rate
@@ -571,3 +577,56 @@ caches scaled in proportion.
      - ``bw_wr_valid_o`` carries one line per pass. The slice charges
        ``PART_BW_WR`` from the memory port's launches, which count every
        drained line, and leaves that pulse unused.
+   * - Mutant row M39's line is gone.
+     - The settle condition of the maintenance engine was rewritten after
+       the draw, so the row keeps the text of its draw and reports GONE, as
+       M05 does. 38 rows remain live, so no row was drawn to replace it.
+   * - The home model tells a stash CompData from an ordinary one only by
+       ``txn_id`` equal to ``dbid`` and an open SnpStash to that node.
+     - A declined SnpStash is closed when the target's SnpResp without pull
+       is seen on RSP in. Before this, the record stayed open, and a later
+       read by the target whose TxnID equalled the StashWrite's home ID was
+       taken for stash data. That made ``top_part_random_3`` and
+       ``scrub_random`` fail although the slice had served the line in order
+       (traced on line 0x650a37, where the StashWrite's second pass and
+       retirement came before the reader became active).
+   * - ``dir_stash_order`` has not been shown to fail.
+     - It was written to reproduce a suspected ordering fault that turned out
+       to be the home model's. The RTL keeps the order, so the test passed
+       from its first run, and no copy with a planted fault was made.
+       ``dir_stash_decline_txn_reuse`` rebuilds the real case but was not run
+       with the old home model.
+   * - The WBB's one entry per line is proved at two entries only.
+     - ``make formal`` (``mem_wbb_entries2``) proves it for every depth by
+       induction at 2 entries with all 18 lanes. At 3 and 4 entries the proof
+       was not decided within 10 minutes, and at 16 the RAM maps to a macro
+       that has no model in the proof. The proof assumes the unit's own lane
+       rules, which only simulation assertions check. That no WBB entry is
+       lost is not proved. The same property runs as an assertion in every
+       four-slice test.
+   * - ``VictimDropped`` and ``DrainLaneRedirected`` are hit only by the
+       memory-port unit test.
+     - Through the slice's ports, ``dir_victim_after_bi`` did not reach
+       ``VictimDropped`` in 32 rounds on seed 1.
+   * - A clear of a data-buffer line one cycle after a DAT ``FILL_WRITE`` to
+       it is overtaken by the staged write.
+     - The write then lands after the clear. The slice clears a line only
+       after its last DAT done pulse, and ``dbuf_s1`` and ``dbuf_s2`` do the
+       same, so no test produces the case.
+   * - The tracker table raises its BI-wait signal also while a pass waits
+       for a BI entry with the four overflow trackers in use.
+     - The ingress then answers every failing new head at once and stops
+       PCrdGrant, although a freed tracker cannot serve that pass. A full
+       flush under read traffic could keep this up. Found by reasoning in a
+       review of the two-lane admission, whose tracker-side signal is the
+       same as in this RTL. Not produced by a test.
+   * - A node's owed-credit count holds ``TXN_W`` + 1 bits.
+     - A retried request frees its TxnID at RetryAck, so a node that keeps
+       sending new requests while no credit can be granted could overflow
+       it and lose a PCrdGrant. The specification does not bound a node's
+       retried requests. Found by reasoning in the same review. Not produced
+       by a test.
+   * - ``make formal`` can reach its 900 s limit on the two Retry proofs.
+     - ``ingress_retry_nodes4`` and ``ingress_retry_nodes4_freed`` took 573
+       to 592 s alone on a loaded machine and timed out when run beside other
+       proofs there. A time-out fails the target.
