@@ -623,6 +623,14 @@ latency). Section numbers without a title are those of Bolster-LLC Slice
 Interface Specification. The findings, and the cases found sound, are listed
 below.
 
+The change was then built and measured, and it was not merged. Its RTL made
+retries rare but gave 0.469 and 0.475 lines per cycle in the two miss tests,
+below the 0.479 to 0.483 of the current admission, and AR-1 has no fix short
+of a REQ credit per lane. The slice therefore keeps the Retry wait of section
+4, and the rows below record what a later admission change must answer. Their
+tests are not in the test list. Bolster-LLC Known Issues gives the
+measurement and the stage that it found limiting.
+
 .. list-table:: Admission review findings
    :header-rows: 1
    :widths: 6 38 8 32 16
