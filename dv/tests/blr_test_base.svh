@@ -52,6 +52,21 @@ class blr_test;
     end
   endfunction
 
+  // Ends the run when the test has not finished within limit cycles. The
+  // environment's watchdog sees only traffic that the agents hold, so a test
+  // that waits while the slice holds the work must set its own limit.
+  task automatic cycle_limit(longint limit);
+    fork
+      begin
+        env.cycles(int'(limit));
+        tb_error($sformatf("test did not finish within %0d cycles", limit));
+        env.dump_outstanding();
+        $display("TEST FAILED");
+        $finish;
+      end
+    join_none
+  endtask
+
   task wait_line(int unsigned c, line_addr_t la, int unsigned limit = 50000);
     longint t0 = tb_cycle;
     while (env.cl[c].by_line.exists(la)) begin

@@ -112,7 +112,8 @@ class blr_test_drain_wbb_line extends blr_test_power;
   localparam int unsigned AwFill = 6;
   localparam int unsigned Lines = 4;
   localparam int unsigned Settle = 300;
-  localparam int unsigned AcceptLimit = 200000;
+  localparam int unsigned AcceptLimit = 50000;
+  localparam longint      TestLimit = 100000;
 
   virtual function void configure(blr_tb_cfg cfg);
     cfg.c_sets = 64;
@@ -125,8 +126,10 @@ class blr_test_drain_wbb_line extends blr_test_power;
     line_addr_t x[$];
     line_addr_t other[$];
     logic [LINE_W-1:0] older[$];
+    int unsigned reads_before;
     bit ok;
     start();
+    cycle_limit(TestLimit);
 
     // Partition 0 allocates only in way 12
     wr(Slice, R_PART_MASK, 32'h0000_1000);
@@ -157,7 +160,9 @@ class blr_test_drain_wbb_line extends blr_test_power;
       older.push_back(env.sb.get(y[i]).data);
       load(0, x[i]);
       env.cycles(Settle / 10);
+      reads_before = reads(y[i]);
       store(0, y[i]);
+      check(reads(y[i]) == reads_before, $sformatf("line %0d was read from memory, not from its WBB entry", i));
       env.cl[0].evict_line(y[i]);
       wait_line(0, y[i]);
     end
@@ -170,15 +175,17 @@ class blr_test_drain_wbb_line extends blr_test_power;
     // Drain group 3, then release the memory writes
     env.wait_quiet(AcceptLimit);
     wr(Slice, R_PWR_CFG, 32'h0000_4008);
+
+    // A bare wait fork would also wait for the environment's cycle loop and
+    // the AXI watcher, which never end, so both branches are joined here.
     fork
       begin
         env.cycles(Settle * 4);
         env.mem[Slice].hold_aw = 0;
       end
-    join_none
-    env.pmu[Slice].request_checked(PWR_WAYS_REDUCED, PMU_ACCEPT, ok, AcceptLimit);
+      env.pmu[Slice].request_checked(PWR_WAYS_REDUCED, PMU_ACCEPT, ok, AcceptLimit);
+    join
     check(ok, "WAYS_REDUCED denied, so the drain of the dirty lines was not run");
-    wait fork;
     env.wait_quiet();
     foreach (y[i]) begin
       check(writes(y[i]) >= 1, $sformatf("line %0d: no memory write after the drain", i));
