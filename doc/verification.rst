@@ -2154,9 +2154,9 @@ build (``SIM_COVERAGE=1``) and the property read from its data file with
        buffer takes a write-data flit at once and a SnpRespData within three
        cycles, so the FIFO fills only when SnpRespData arrives every cycle
        while array and memory fills keep the same data-buffer bank busy.
-     - ``dir_dat_burst``, not hit. Its first run failed on a testbench
-       fault (the snoop data was released before any memory data returned),
-       and the fixed test has not been run.
+     - ``dir_dat_burst``, hit (3 times at seed 1 and 3 times at seed 2,
+       both runs passing). Its first run had failed on a testbench fault
+       (the snoop data was released before any memory data returned).
    * - ``blr_mem_wbb.VictimDropped``
      - A dirty LLC victim whose data-array read reaches its WBB entry after
        the snoop data of the same line, from the back-invalidation that the
