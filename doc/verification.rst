@@ -2169,9 +2169,12 @@ build (``SIM_COVERAGE=1``) and the property read from its data file with
      - A way drain that reads a dirty line which already holds a WBB entry,
        for example while the line's earlier write waits for its B response.
      - ``memport_wbb_s1`` and ``_s2``, hit (48 times each).
-       ``dir_drain_wbb_line`` had printed no result after 15 minutes of its
-       first run, which was then stopped, so it has not passed and its hit
-       is not known.
+       ``dir_drain_wbb_line``, hit (4 times at seed 1 and at seed 2, both
+       runs passing in about 4,600 cycles). Its first run never ended
+       because the test waited on every child process, including the
+       testbench's endless cycle loop, and nothing was busy for the
+       watchdog to see. The test now joins only its own two branches and
+       stops on a limit of 100,000 cycles of its own.
    * - ``blr_data_bank.DrainBehindWrite``
      - A drain read of a line whose data write is still queued ahead of it in
        the same bank.
