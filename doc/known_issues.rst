@@ -32,14 +32,6 @@ suite. Each keeps its checks unchanged.
        cycle. No data error results (``dbuf_s1`` and ``dbuf_s2`` run the same
        stimulus and compare every line with the reference). The datasheet is
        behind the RTL and must be corrected. It has not been yet.
-   * - ``dir_drain_wbb_line``
-     - A way drain of a dirty line whose older data still sits in the WBB
-       with memory writes held. Its first run printed no result before it
-       was stopped by hand. Not traced.
-   * - ``dir_dat_burst``
-     - A burst of snoop data into a busy data buffer, written to fill the
-       DAT-in skid buffer. Its first run failed on a testbench fault, which
-       has been corrected. It has not run since.
 
 2 Targets not met or not measured
 =================================
@@ -630,3 +622,16 @@ caches scaled in proportion.
      - ``ingress_retry_nodes4`` and ``ingress_retry_nodes4_freed`` took 573
        to 592 s alone on a loaded machine and timed out when run beside other
        proofs there. A time-out fails the target.
+   * - The testbench watchdog sees only the traffic that its agents hold.
+     - A write address held back by the memory model and not yet accepted
+       counts as idle, and the four-slice testbench has no overall cycle
+       limit. A test that waits while the slice holds the work runs until the
+       wall-clock limit unless it sets ``cycle_limit()``, which only
+       ``dir_drain_wbb_line`` does. The first version of that test waited on
+       a ``wait fork`` that could never end and printed nothing.
+   * - ``dir_drain_wbb_line`` keeps a line's older data in the WBB by filling
+       the memory port's four-deep AW and W queues with held write-backs.
+     - That depth is not part of the specification. With deeper queues the
+       read of the rewritten line would lawfully wait for a B response that
+       the held AW never lets through, and the test would fail on its
+       cycle limit.
