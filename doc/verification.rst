@@ -1086,7 +1086,11 @@ RetryAcks in the storm. With the Retry wait, ``top_random`` (seed 7),
 normal memory, because a new request that finds no tracker now waits at the
 REQ head and the storm never kept the trackers taken for ``RETRY_WAIT``
 cycles. They run their storm with 1,500-cycle reads as well, and gave 524,
-498 and 372 RetryAcks, with the count check unchanged. Clusters send Evict for
+498 and 372 RetryAcks, with the count check unchanged. ``top_random_reset``
+(seed 5) sent no RetryAck on the RTL with the registered P5 quota change and
+the per-port snoop error reports, and now runs its storm the same way. It
+then gave 520 RetryAcks. Which change moved its storm below the point of
+Retry was not traced. Clusters send Evict for
 20 % of their clean drops (all of them in ``top_random_evict``), and the memory
 answers 2 % of reads and 0.3 % of writes with an error (4 % and 0.8 %
 in ``top_random_err``). ``STORE_BEFORE_WRITE`` (section 2) is printed but not
