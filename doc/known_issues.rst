@@ -48,23 +48,26 @@ caches scaled in proportion.
    * - Target
      - State
    * - At least 0.5 lines per cycle of streaming misses per slice
-     - Missed after three attempts. This release gives 0.479 (``top_miss_rate``)
-       and 0.480 with 24 mesh-stop slots (``top_miss_rate_slots24``), both
-       from ``make test``. The best figure, 0.481, was measured by the same
-       tests on the RTL with the first attempt alone. The tracker table's
-       admission is the stage that limits: every request is retried once
-       (0.48 RetryAck and 0.48 PCrdGrant per cycle per slice), credits are
-       owed in every cycle, the normal class is closed in 27 % to 30 % of
-       cycles, and 15 to 16 trackers are held for resends while 75 are busy,
-       54 of them gathering memory data. The tag pipeline no longer limits:
-       the pick is used in 0.60 of cycles, and its replays (0.12) are all for
-       WBB and BI entries. The first attempt let passes on one set run two or
-       three cycles apart with forwarding, and made the pick skip the set
-       picked the cycle before, which raised the figure from 0.449 to 0.481.
-       The second held a request that finds no tracker at the REQ head for
-       up to ``RETRY_WAIT`` cycles before RetryAck, which left it at 0.479.
-       Resends arrive at 0.48 per cycle, so a failing head nearly always has
-       a resend queued behind it and is answered at once (Bolster-LLC Design
+     - Missed after three attempts. This release gives 0.483 (``top_miss_rate``)
+       and 0.478 with 24 mesh-stop slots (``top_miss_rate_slots24``), both
+       from ``make test``, which is the best figure so far. The tracker
+       table's admission is the stage that limits: every request is retried
+       once (0.485 RetryAck and 0.485 PCrdGrant per cycle per slice, REQ in
+       at 0.97 flits per cycle with half of them resends), credits are owed
+       in every cycle, the normal class is closed in 25 % to 29 % of cycles,
+       and 15 trackers are held for resends while 75 are busy, 54 of them
+       gathering memory data. A read miss lives 150 cycles: 11 to 14 from
+       allocation to its pass, 2 to the AXI AR, 100 to the last R beat, 5 to
+       CompData, 27 to CompAck and 2 to retirement, and a granted resend is
+       allocated 28 to 29 cycles after its PCrdGrant. The tag pipeline does
+       not limit here: the pick is used in 0.62 of cycles, and its replays
+       (0.13) are for WBB and BI entries. The first attempt let passes on one
+       set run two or three cycles apart with forwarding, and made the pick
+       skip the set picked the cycle before, which raised the figure from
+       0.449 to 0.481. The second held a request that finds no tracker at the
+       REQ head for up to ``RETRY_WAIT`` cycles before RetryAck. Resends
+       arrive at 0.485 per cycle, so a failing head nearly always has a
+       resend queued behind it and is answered at once (Bolster-LLC Design
        Review, RW-2), which keeps the stream in Retry. This is inferred from
        the rates. Which condition answered each head was not counted.
        A third attempt split the REQ queue into a lane for new requests and
