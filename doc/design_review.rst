@@ -625,7 +625,7 @@ below.
 
 The change was then built and measured, and it was not merged. Its RTL made
 retries rare but gave 0.469 and 0.475 lines per cycle in the two miss tests,
-below the 0.479 to 0.483 of the current admission, and AR-1 has no fix short
+below the 0.483 and 0.478 of the current admission, and AR-1 has no fix short
 of a REQ credit per lane. The slice therefore keeps the Retry wait of section
 4, and the rows below record what a later admission change must answer. Their
 tests are not in the test list. Bolster-LLC Known Issues gives the
