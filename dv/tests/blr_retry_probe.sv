@@ -126,7 +126,11 @@ module blr_retry_probe
         if (req_crd_o)
           blr_test_pkg::rw_log[s].push_back('{blr_tb_pkg::tb_cycle, blr_test_pkg::RW_CREDIT, '0,
               '0, '0, '0, 1'b0, RESP_OK, int'(free_cnt_i)});
-        if (trk_wait_i) blr_test_pkg::rw_trk_wait[s]++;
+        if (trk_wait_i) begin
+          blr_test_pkg::rw_trk_wait[s]++;
+          blr_test_pkg::rw_log[s].push_back('{blr_tb_pkg::tb_cycle, blr_test_pkg::RW_TRK, '0,
+              '0, '0, '0, 1'b0, RESP_OK, int'(free_cnt_i)});
+        end
       end
     end
   end

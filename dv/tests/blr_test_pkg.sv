@@ -18,6 +18,7 @@ package blr_test_pkg;
   `include "blr_tests_power.svh"
   `include "blr_tests_maint.svh"
   `include "blr_tests_scrub.svh"
+  `include "blr_tests_retry_wait_review.svh"
   `include "blr_tests_power_maint.svh"
   `include "blr_tests_cover.svh"
   `include "blr_tests_cover_points.svh"
@@ -60,6 +61,14 @@ package blr_test_pkg;
         begin blr_test_retry_wait_reset t = new(); return t; end
       "retry_wait_pmu":
         begin blr_test_retry_wait_pmu t = new(); return t; end
+      "retry_wait_order_io":
+        begin blr_test_retry_wait_order_io t = new(); return t; end
+      "retry_wait_trk_wait":
+        begin blr_test_retry_wait_trk_wait t = new(); return t; end
+      "retry_wait_writeback_snoop":
+        begin blr_test_retry_wait_writeback_snoop t = new(); return t; end
+      "retry_wait_scrub_repair":
+        begin blr_test_retry_wait_scrub_repair t = new(); return t; end
       "errors":         begin blr_test_errors       t = new(); return t; end
       "apb":            begin blr_test_apb          t = new(); return t; end
       "pmu":            begin blr_test_pmu          t = new(); return t; end

@@ -11,6 +11,7 @@ localparam int RW_RETRY  = 2;
 localparam int RW_GRANT  = 3;
 localparam int RW_COMP   = 4;
 localparam int RW_CREDIT = 5;
+localparam int RW_TRK    = 6;
 
 typedef struct {
   longint            cycle;
@@ -58,11 +59,12 @@ class blr_test_retry_wait_base extends blr_test;
     cfg.bp_pm      = 0;
   endfunction
 
-  // Reads from clusters 4 to 15 that hold n trackers of slice 0, with
-  // already_busy trackers taken before
-  task fill(int unsigned n, int unsigned base = 1000, int unsigned already_busy = 0);
+  // Reads from clusters 4 to 15 that hold n trackers of slice 0 for lat
+  // cycles of memory latency, with already_busy trackers taken before
+  task fill(int unsigned n, int unsigned base = 1000, int unsigned already_busy = 0,
+            int unsigned lat = RD_LONG);
     longint t0 = tb_cycle;
-    cfg.rd_lat = RD_LONG;
+    cfg.rd_lat = lat;
     rw_log[0].delete();
     rw_on = 1'b1;
     for (int i = 0; i < n; i++) load(4 + i % 12, line_of(0, base + i), 0);
