@@ -400,7 +400,9 @@ endclass
 // =============================================================================
 // 91 normal trackers are held, so a lone new head passes with five free. One
 // bit is flipped in every resident line and the patrol scrub repairs them
-// while one new read at a time is sent. A repair that wins a tracker in the
+// while one new read at a time is sent. The fill reads take every AXI read
+// slot for FILL_LAT cycles, so each new read is of a line that cluster 0
+// loaded before the fill and that the LLC still holds. A repair that wins a tracker in the
 // cycle a head passes leaves the head to take the next free one, so such a
 // head can be admitted with four free, never fewer. Whether a repair and an
 // admission met in one cycle is not visible at the ingress, so the test
@@ -414,6 +416,7 @@ class blr_test_retry_wait_scrub_repair extends blr_test_retry_wait_timed;
   virtual task body();
     blr_scrub_kit kit;
     line_addr_t   x[$];
+    line_addr_t   y[$];
     int           ids[$];
     int unsigned  rows[$];
     ram_row_t     good[$];
@@ -431,6 +434,10 @@ class blr_test_retry_wait_scrub_repair extends blr_test_retry_wait_timed;
     for (int i = 0; i < LINES; i++) begin
       x.push_back(line_of(0, 5000 + i));
       load(i % CLUSTERS, x[i]);
+    end
+    for (int i = 0; i < ROUNDS; i++) begin
+      y.push_back(line_of(0, 6000 + i));
+      load(0, y[i]);
     end
     env.wait_quiet();
 
@@ -458,10 +465,10 @@ class blr_test_retry_wait_scrub_repair extends blr_test_retry_wait_timed;
 
     // One new read at a time
     for (int i = 0; i < ROUNDS; i++) begin
-      line_addr_t la = line_of(0, 6000 + i);
-      load(i % CLUSTERS, la, 0);
-      wait_arrival(la, 1, a);
-      wait_line(i % CLUSTERS, la, RETRY_WAIT + 4000);
+      int unsigned c = 1 + i % (CLUSTERS - 1);
+      load(c, y[i], 0);
+      wait_arrival(y[i], 1, a);
+      wait_line(c, y[i], RETRY_WAIT + 4000);
       r  = rsp_cycle(a, RW_RETRY);
       al = alloc_cycle(a);
       if (al >= 0) admitted++;
