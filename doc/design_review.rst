@@ -416,9 +416,9 @@ Slice Interface Specification, sections 5 and 13, Bolster-LLC Ingress, Egress
 and Registers, section 2.4, Bolster-LLC Slice Microarchitecture, sections 5 to
 7, and Bolster-LLC Tracker Table). No RTL, testbench or model was read or run
 in the review. The tests of RW-1, RW-2, RW-3, RW-5 and RW-7 were written with
-the RTL afterwards, and those of RW-6, RW-10, RW-12, RW-13 and RW-14 later,
-all run in ``make test``. The other tests named below are
-still to be written (Bolster-LLC Known Issues). Unless a case says
+the RTL afterwards, those of RW-6, RW-10, RW-12, RW-13 and RW-14 later, and
+those of RW-4, RW-8, RW-9 and RW-11 last, all listed for ``make test``. Unless a
+case says
 otherwise, 92 normal trackers are busy, the four reserved trackers are free, no
 credit is held and no tracker retires during the case (every busy tracker waits
 for memory data under a long programmed memory latency). The findings, and the
@@ -487,8 +487,9 @@ the specification.
      - Medium
      - The sentence is replaced by the rule that a request receiving RetryAck
        takes its place in its line's order when its resend is accepted.
-     - ``dir_retry_wait_order_io`` (scoreboard on the order of acceptance;
-       not yet written)
+     - ``dir_retry_wait_order_io`` (W1 retried for a WriteBack behind it,
+       W2 admitted before W1's resend, line read back with the data of the
+       write accepted last; ``make test``)
    * - RW-5
      - The I/O agent sends a ReadShared, which is illegal for a node that is
        not a cluster, while no tracker is free. The written section 5.7 holds
@@ -529,7 +530,10 @@ the specification.
        wait.
      - None
      - No fault found.
-     - ``dir_retry_wait_writeback_snoop`` (not yet written)
+     - ``dir_retry_wait_writeback_snoop`` (WriteBack at the head with every
+       tracker busy, snoop credits let go, ReadUnique retired, WriteBack
+       decided within the wait and its data taken by the snoop; ``make
+       test``)
    * - RW-9
      - ``trk_wait`` rising and falling. A head waiting since cycle 0 gets
        RetryAck in the first cycle ``trk_wait`` is high, and every head after
@@ -540,8 +544,10 @@ the specification.
        one entry) keeps the BI from waiting on the queue.
      - None
      - No fault found.
-     - ``dir_retry_wait_trk_wait`` (not yet written); ``tracker_exhaust``
-       (not run in this review)
+     - ``dir_retry_wait_trk_wait`` (no new admission in a cycle with
+       ``trk_wait`` high, the head retried in such a cycle, RetryAcks and
+       PCrdGrants equal; ``make test``); ``tracker_exhaust`` (not run in
+       this review)
    * - RW-10
      - Owed credits and grants while the head waits. A freed tracker goes to
        a grant first, and the head's claim counts every owed credit, so a
@@ -561,8 +567,10 @@ the specification.
        owed credit. The wait adds nothing, and repairs are rare.
      - None
      - No fault found.
-     - ``dir_retry_wait_scrub_repair`` (not yet written); ``tracker_repair``
-       (not run in this review)
+     - ``dir_retry_wait_scrub_repair`` (every head decided within the wait
+       and no new normal request admitted with fewer than four free; its only
+       run was stopped before it ended, so there is no result);
+       ``tracker_repair`` (not run in this review)
    * - RW-12
      - Inbound credits. The held head keeps its slot, so at most 16 REQ flits
        are ever held, no credit is returned while it waits and one is returned

@@ -425,6 +425,31 @@ listed below.
    * - ``dir_retry_wait_pmu``
      - RETENTION and OFF requested while a head waits are denied before the
        head's RetryAck, and the head still waits out the count (RW-14).
+   * - ``dir_retry_wait_order_io``
+     - Two full WriteUniques of one line from the I/O agent with a WriteBack
+       between them and four trackers free. The first is retried at once,
+       four fill reads are released from memory so that they retire while
+       the second waits, and the second is admitted before the first's
+       resend. A read of the line must return the data of the write
+       accepted last (RW-4).
+   * - ``dir_retry_wait_writeback_snoop``
+     - Every tracker busy with the slice's SNP credits kept by the mesh. A
+       new read and a WriteBack of a line whose ReadUnique waits for its
+       snoop reach the head. The read is retried for the WriteBack behind it,
+       the credits are let go, the ReadUnique completes, the WriteBack is
+       decided within the wait and its data goes to the snoop (RW-8).
+   * - ``dir_retry_wait_trk_wait``
+     - A miss stream over a quarter of the SF sets makes passes wait for a
+       BI tracker. No new request is admitted in a cycle with ``trk_wait``
+       high, no PCrdGrant leaves after it has been high for 8 cycles, the
+       waiting head is retried in every such cycle, and RetryAcks equal
+       PCrdGrants at the end (RW-9). It hits ``RetryForTrkWait_C``.
+   * - ``dir_retry_wait_scrub_repair``
+     - 91 normal trackers held and one bit flipped in each of 48 resident
+       lines while the patrol scrub repairs them and one new read at a time
+       is sent. Every head is decided within the wait, no new normal request
+       is admitted with fewer than four trackers free, and every flipped row
+       is written back (RW-11).
    * - ``dir_errors``
      - Bad opcode and ReadShared from the I/O node (``ERR_BAD_REQ``), poison
        in WriteData forwarded and logged (``ERR_POISON_IN``), BRESP error
