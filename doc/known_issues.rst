@@ -32,6 +32,12 @@ suite. Each keeps its checks unchanged.
        cycle. No data error results (``dbuf_s1`` and ``dbuf_s2`` run the same
        stimulus and compare every line with the reference). The datasheet is
        behind the RTL and must be corrected. It has not been yet.
+   * - ``dir_retry_wait_scrub_repair``
+     - The Retry wait review's scrub-repair race (RW-11). Its first version
+       printed nothing for 11 minutes, most likely because its fill reads
+       took every AXI read slot for 20,000 cycles (reasoned, not traced). The
+       rounds now read lines that the LLC holds. That version was stopped
+       unfinished at the end of its only run, so it has no result yet.
 
 2 Targets not met or not measured
 =================================
@@ -140,14 +146,19 @@ caches scaled in proportion.
        the slice's logic per instance, and the eight four-slice mutant rows
        each rebuild one.
    * - Every RTL cover property hit
-     - Missed (``make coverage``). Six are not hit: ``DrainBehindWrite``,
-       ``ReadHeldByWrite``, ``DrainLaneRedirected`` and ``VictimDropped``, for
-       which no test was written, ``SkidFull_C``, which no test hits since the
-       mesh's outbound credit was corrected, and ``RetryForTrkWait_C``, whose
-       test is not written. They are listed with their reasons in
-       ``dv/coverage/known_shortfalls.txt``, so they do not fail CI. The line
-       and branch targets are met: 99.9 % and 99.7 % on the run above.
-       Bolster-LLC Slice Verification, section 10, gives the figures.
+     - Missed by one (``make coverage``). ``TwoBadOneCycle``, added with the
+       snoop engine's per-port error reports, is hit by no test, because no
+       test drops two snoop answers in one cycle. It is listed in
+       ``dv/coverage/known_shortfalls.txt``, so it does not fail CI. The six
+       properties missed on the last release are now hit:
+       ``DrainBehindWrite`` (``data_array_s1`` to ``s3``),
+       ``ReadHeldByWrite`` (``dbuf_s1``, ``dbuf_s2``), ``VictimDropped``
+       (``memport_wbb_s1``, ``memport_wbb_s2``), ``DrainLaneRedirected``
+       (the same and ``dir_drain_wbb_line``), ``SkidFull_C``
+       (``dir_dat_burst``) and ``RetryForTrkWait_C``
+       (``dir_retry_wait_trk_wait``), each seen in the test's own coverage
+       data. A full ``make coverage`` with all of these tests has not run
+       on this release.
 
 3 Features not built
 ====================
@@ -204,18 +215,17 @@ caches scaled in proportion.
        a test that stops without ``$finish`` writes no data file, which
        fails ``make coverage``. ``domain_reset`` counts from the second
        reset, because every test starts with one.
-   * - The Retry wait review names tests that are not written:
-       ``dir_retry_wait_order_io`` (RW-4), ``dir_retry_wait_writeback_snoop``
-       (RW-8), ``dir_retry_wait_trk_wait`` (RW-9) and
-       ``dir_retry_wait_scrub_repair`` (RW-11).
-     - The wait with ``trk_wait`` high, a WriteBack snooped while queued and
-       a scrub repair racing the head are checked only by the ingress
-       assertions (``RetryHasCause_A``, ``WaitClearsOnAlloc_A``,
-       ``HeadKeepsSlot_A``) in whatever traffic the other tests make. No way
-       was found from the ports to start a pass that waits for a BI tracker
-       after a head has begun to wait. The 20th BI (16 entries and four
-       overflow trackers) is created by a pass a few cycles after its
-       request is admitted, which is before a later head reaches the queue.
+   * - The Retry wait review tests check less than their rows ask in
+       places.
+     - ``dir_retry_wait_trk_wait`` cannot check PCrdGrants, because that
+       check needs ``trk_wait`` high for 8 cycles in a row and no BI wait
+       lasted more than 2, and its RetryAck check allows 8 cycles between the
+       decision and the flit. ``dir_retry_wait_writeback_snoop`` reached the
+       case in which the WriteBack is retried by its own wait, not the one in
+       which it is admitted, and accepts either. ``dir_retry_wait_order_io``
+       times its stimulus from a measured fill retirement and fails with a
+       setup error if the trackers free outside the wait. The three were run
+       on seed 1 only, on a build outside ``make test``.
    * - ``dir_retry_wait_pmu`` cannot trace the denial to the held head.
      - The 92 fill reads are live trackers, which alone make the slice not
        idle. The test checks that RETENTION and OFF are denied while a head
