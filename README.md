@@ -71,11 +71,11 @@ make lint elab test coverage formal mutants
 | `make lint` | Verilator `-Wall` and slang on the whole slice at 2,048 and 256 sets, and the register-header check |
 | `make elab` | Yosys (`read_slang`) elaboration at both sizes: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | The mutant rows of the units whose tests pass (common library, tracker table, tag pipeline, data array, power controller and array sleep, and the ingress, snoop engine, partition unit, memory port, maintenance engine and slice top through the top-level tests), each applied to a copy and run against its test; a surviving row must be waived with a reason or proved equivalent |
-| `make test` | Unit tests of the common library, the tag pipeline, the tracker table, the data array, the power controller and the maintenance engine, and the four-slice top-level tests in `dv/tests.txt`; tests named in `dv/known_failures.txt` may fail without failing the suite; the builds are instrumented for coverage (`SIM_COVERAGE=0` gives plain ones) |
+| `make test` | Unit tests of the common library, the tag pipeline, the tracker table, the data array, the data buffer, the memory port, the power controller and the maintenance engine, and the four-slice top-level tests in `dv/tests.txt`; tests named in `dv/known_failures.txt` may fail without failing the suite; the builds are instrumented for coverage (`SIM_COVERAGE=0` gives plain ones) |
 | `make coverage` | Line and branch coverage of `rtl/` and the cover points over every test in `dv/tests.txt`, merged with `verilator_coverage` and read by `dv/coverage/report.py`; it reuses the data of `make test` and fails below 90 % of lines or branches, on a missed cover point or a missing data file, unless the miss is listed in `dv/coverage/known_shortfalls.txt` |
 | `make drain-full` | The drain test `pwr_drain` on the full-size four-slice build, which prints the drain figures (about ten minutes, outside CI) |
 | `make model` | The Murphi protocol and pipeline models with rumur (outside CI) |
-| `make formal` | SymbiYosys proofs of the FIFO, the link credit counters, the Retry credits and grant bound, and the hazard chains at small sizes |
+| `make formal` | SymbiYosys proofs of the FIFO, the link credit counters, the Retry credits and grant bound, the hazard chains and the WBB's one entry per line at small sizes |
 | `make synth` | ASAP7 synthesis of the slice through the OpenROAD flow's synthesis step, cells per unit and OpenSTA setup timing at 384 MHz at the slow corner (outside CI); `SYNTH_TOP` selects one unit |
 | `make pnr` | ASAP7 layout of one unit at 256 sets through the whole OpenROAD flow, timed at the slow and fast corners, with one result row from `syn/pnr_report.py` (outside CI); `PNR_TOP` selects the unit |
 | `make gate` | The synthesized 256-set slice from X in Icarus with a check of every control output after reset, and one four-slice test with slice 0 as the netlist in Verilator (outside CI); `GATE_TEST` selects the test |
@@ -124,9 +124,9 @@ otherwise.
 | Snoop-engine and memory-port clock gates off at 20 % load (figures) | 0.31 to 0.32 and 0.41 to 0.49 of core cycles | `make test` (`pwr_bank_idle`) |
 | Drain of 8 dirty ways, 256-set form: 2,048 lines within 6,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | 4,562 cycles, 48 writes, ratio 0.534, met | `make test` (`pwr_drain`) |
 | Drain of 8 dirty ways at full size (the target measurement): 16,384 lines within 48,000 cycles | 36,272 cycles, 48 writes in flight, ratio 0.516, met on the RTL before this release's changes; not rerun | `make drain-full` (`pwr_drain`, 2,048 sets) |
-| RTL coverage over `dv/tests.txt`, targets 90 % of lines and of branches, every cover point hit | 99.9 % of lines and 99.7 % of branches, met; every test-plan cover point hit; six RTL cover properties not hit, listed in `dv/coverage/known_shortfalls.txt` | `make coverage` |
+| RTL coverage over `dv/tests.txt`, targets 90 % of lines and of branches, every cover point hit | 99.9 % of lines and 99.7 % of branches, met; every test-plan cover point hit; one RTL cover property (`TwoBadOneCycle`) not hit, listed in `dv/coverage/known_shortfalls.txt`. Measured on this release before the drain, burst and Retry wait review tests were corrected or added; `RetryForTrkWait_C` was then seen only in its own test's data | `make coverage` |
 | Protocol and pipeline models (the pipeline model with the same-set pass rule), every old rule failing on its own property | pass, 14 variants | `make model` |
-| Unit proofs: FIFO, link credits and Retry credits unbounded, Retry grant within a bound, hazard chains unbounded at 4 nodes and to 6 cycles at 6 nodes | pass, 9 proofs | `make formal` |
+| Unit proofs: FIFO, link credits and Retry credits unbounded, Retry grant within a bound, hazard chains unbounded at 4 nodes and to 6 cycles at 6 nodes, the WBB's one entry per line unbounded at 2 entries | pass, 10 proofs | `make formal` |
 | Mutant rows, each applied to a copy and run against its test | 40 rows: 33 killed, M01, M13, M16 and M24 proved equivalent, M04 and M27 waived, M05 gone | `make mutants` |
 | 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | not measured on this RTL: two runs did not finish; the RTL before the data buffer's DAT-in stage gave WNS -240 ps, 40 endpoints | `make synth` |
 | Data buffer alone at 2,604 ps, slow corner, before placement | +426 ps worst slack, 26,518 cells and 3,771 flops (were +100 ps, 61,831 and 9,650) | `make synth SYNTH_TOP=blr_dbuf` |
