@@ -117,20 +117,26 @@ caches scaled in proportion.
        SYNTH_TOP=blr_tracker_table``). The hazard CAM and chains take 55,171.
        Storage is not the cause (Bolster-LLC Synthesis and Timing, section 5).
    * - 384 MHz on ASAP7
-     - Missed after two attempts, before placement at the slow corner
-       (``make synth``). The first run gave WNS -706 ps, TNS -182,731 ps and
-       1,516 failing endpoints, every one starting at the DAT-in skid buffer
-       of the ingress. The route of a DAT flit is now decided before the skid
-       buffer. The second run, on the RTL before the power controller,
-       maintenance engine and Retry changes were merged, gave WNS -240 ps, TNS
-       -4,169 ps and 40 failing endpoints, all from the skid buffer's read
-       pointer to the data buffer's write and fill RAM read enables. The
-       data buffer now registers its DAT-in writes in a two-slot stage. The
-       ``make synth`` run on that RTL did not finish in the time available,
-       so the slice's timing on it is not measured. After routing, only the
-       egress, the power controller, the maintenance engine and the snoop
-       issue queues have been laid out and timed (``make pnr``, both
-       corners, all met).
+     - Missed, before placement at the slow corner (``make synth``). The last
+       full-size run that finished, on the RTL before this release's
+       changes, gave WNS -287 ps, TNS -20,977 ps and 428 failing endpoints.
+       Nearly all ran from the completed pass in P5 into the registered
+       effect of the pass in P4 (-287 ps), and one family from the data
+       array's bank-queue read pointer into the data buffer's fill RAM read
+       (-37 ps). This release registers the P5 pass's occupancy change in
+       the partition of the pass behind it and chooses the LLC victim for
+       both outcomes of the quota test in P4. The tag pipeline alone
+       (``make synth SYNTH_TOP=blr_tag_pipe``) went from +314 ps to +373 ps
+       worst slack, with no P5 flag left on a path into P4. The data array
+       path is not fixed: a registered buffer read request was tried and
+       withdrawn, because it lowered ``top_miss_rate`` from 0.483 to 0.478
+       and ``top_random_err`` then sent no RetryAck. The full-size run on
+       this release was started twice and stopped both times before its
+       technology mapping ended, so the slice's timing on it is not
+       measured. The earlier runs before placement gave -706 ps and -240 ps.
+       After routing, only the egress, the power controller, the maintenance
+       engine and the snoop issue queues have been laid out and timed
+       (``make pnr``, both corners, all met).
    * - CI within half an hour (lint, elab, test, coverage, formal and
        mutants on 8 cores)
      - Missed. A full ``.ci/run`` on a clean clone of this release (before

@@ -129,7 +129,8 @@ missed the clock by 287 ps (TNS -20,977 ps, 428 violating endpoints). Its worst
 family ran from ``p5_valid_q`` to ``p5_effect_q`` in the tag pipeline (427
 endpoints), followed by the data array's bank-queue read pointer into the data
 buffer's fill RAM read flop (-37 ps). The slice has not been timed on this RTL
-yet, so no slice figure is given for it.
+yet, so no slice figure is given for it. Two full-size runs on this RTL were
+stopped for time before Yosys finished its technology mapping.
 
 The tag pipeline no longer counts the P5 pass's evictions in the P4 pass's partition
 from the P5 flops. The per-way partition match is registered as the pass enters P5,
