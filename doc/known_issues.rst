@@ -176,14 +176,20 @@ caches scaled in proportion.
    * - Feature
      - State
    * - Layout of the units other than the egress, the power controller, the
-       maintenance engine and the snoop issue queues
-     - Not run (``make pnr``). The units above 40,000 cells have no reduced
-       parameter values chosen yet.
+       maintenance engine, the snoop issue queues and the partition unit
+     - The registers missed after two attempts (``make pnr``): their 4,565
+       port bits did not fit a die sized for 40 % utilization, and on a die
+       sized for the pins the detailed router was killed by the machine's
+       out-of-memory handler at 9.9 GB. The snoop engine's run was stopped in
+       placement. The data buffer, the ingress and the units above 40,000
+       cells (tracker table, data array, memory port, tag pipeline) have not
+       been laid out, and no reduced parameter values have been chosen.
    * - Gate-level runs (``make gate``)
-     - Written but not completed: the 256-set synthesis they need did not
-       finish. The reset testbench was tried on the power controller's
-       netlist only, and the four-slice Verilator build with the netlist has
-       not been tried.
+     - Written but not completed. The 256-set synthesis that they need was
+       stopped after 2.5 hours on the shared machine, in the technology
+       mapping of the hazard chains, so neither the Icarus reset check nor the
+       four-slice test with a netlist slice has run. A small test showed that
+       Verilator and Icarus both simulate the ASAP7 cell models used.
 
 4 Weaknesses
 ============

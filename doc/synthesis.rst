@@ -450,8 +450,8 @@ A unit passes when every net is routed, the DRC report is empty, and the
 setup and hold slack are zero or better at both corners. A unit is given at
 most two attempts.
 
-No unit has a complete layout on this release. The runs of ``make pnr`` on
-the RTL of this release are listed below.
+One unit has a complete layout on this release, the partition unit. The runs
+of ``make pnr`` on the RTL of this release are listed below.
 
 .. list-table:: Layout runs at 256 sets
    :header-rows: 1
@@ -471,13 +471,14 @@ the RTL of this release are listed below.
        rule (14.9 %) was not made.
    * - Partition unit (``blr_partition``)
      - 32,185
-     - In detailed routing at the end of the working period. The first
-       pass ended with 8,230 violations, and the second had begun. No
-       result yet.
+     - Passed: 38,184 cells after layout, 4,371 um2 at 45 % utilization,
+       every net routed and no DRC violation. Setup slack +571 ps (WC) and
+       +1,192 ps (BC), hold slack +72 ps (WC) and +47 ps (BC), no negative
+       TNS. The run started before the pin rule above was written.
    * - Snoop engine (``blr_snoop_engine``)
      - 36,523
-     - In placement at the end of the working period (453 port bits, 40 %
-       utilization). No result yet.
+     - Stopped in placement when the working period ended (453 port bits,
+       40 % utilization). Not an attempt, and not run again.
 
 The data buffer, the ingress and the units above 40,000 cells (tracker table,
 data array, memory port and tag pipeline) have not been laid out.

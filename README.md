@@ -130,7 +130,7 @@ otherwise.
 | Mutant rows, each applied to a copy and run against its test | 40 rows: 33 killed, M01, M13, M16 and M24 proved equivalent, M04 and M27 waived, M05 gone | `make mutants` |
 | 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | missed on the RTL before this release (WNS -287 ps, 428 endpoints, worst from P5 into the P4 decision); this release takes P5 off that path (tag pipeline alone +373 ps, `make synth SYNTH_TOP=blr_tag_pipe`), and the slice run on it was stopped for time twice, so it is not measured (`doc/known_issues.rst`) | `make synth` |
 | Data buffer alone at 2,604 ps, slow corner, before placement | +426 ps worst slack, 26,518 cells and 3,771 flops (were +100 ps, 61,831 and 9,650) | `make synth SYNTH_TOP=blr_dbuf` |
-| Units laid out at 256 sets: egress, power controller, array sleep, maintenance engine, snoop issue queues: routed, no DRC violation, setup and hold met at both corners | pass; no other unit laid out | `make pnr` (section Physical design) |
+| Units laid out at 256 sets: egress, power controller, array sleep, maintenance engine, snoop issue queues, partition unit: routed, no DRC violation, setup and hold met at both corners | pass; the registers missed after two attempts (pins, then router memory); no other unit laid out | `make pnr` (section Physical design) |
 | Tracker table under 40,000 cells | missed: 136,709 cells in the slice on an earlier RTL | `make synth` |
 
 `doc/known_issues.rst` lists every failing test, open target, missing feature and
@@ -200,8 +200,12 @@ hold slack are zero or better at both corners.
 | Power controller (`blr_power_ctrl`) | 388 | 47 | 49 % | 1,730 / 0 | 45 / 0 | 1,927 / 0 | 37 / 0 | 0 | 0 | pass |
 | Maintenance engine (`blr_maint`) | 2,652 | 354 | 47 % | 1,171 / 0 | 10 / 0 | 1,392 / 0 | 22 / 0 | 0 | 0 | pass |
 | Snoop issue queues (`blr_snoop_issue`) | 4,299 | 620 | 43 % | 1,339 / 0 | 14 / 0 | 1,496 / 0 | 39 / 0 | 0 | 0 | pass |
+| Partition unit (`blr_partition`) | 38,184 | 4,371 | 45 % | 571 / 0 | 72 / 0 | 1,192 / 0 | 47 / 0 | 0 | 0 | pass |
 
-The other units have not been laid out on this release. About 30,000 cells
+The partition unit was laid out on this release and the other rows on earlier
+ones. The registers missed after two attempts, first on pin placement and then
+on the router's memory (Bolster-LLC Synthesis and Timing, section 7). The
+other units have not been laid out. About 30,000 cells
 route in an hour on the shared build machine, so each of the larger units
 takes hours. The tracker table, data array, memory port, tag pipeline and
 data buffer exceed 40,000 cells at 2,048 sets and are expected to exceed it
