@@ -139,18 +139,18 @@ caches scaled in proportion.
        (``make pnr``, both corners, all met).
    * - CI within half an hour (lint, elab, test, coverage, formal and
        mutants on 8 cores)
-     - Missed. A full ``.ci/run`` on a clean clone of this release (before
-       two commits that changed only documents and a testbench message),
-       with the compiler cache warm from earlier builds of the same files,
-       passed in 1,966 s: lint 78 s, elab 59 s, test 1,034 s, coverage 12 s,
-       formal 140 s and mutants 643 s. An earlier run of the same stages
-       under a load of about 15 took 3,386 s. A run with a cold compiler
-       cache was not made on this release. The instrumented four-slice builds
-       alone took 2,236 s and 2,355 s cold on the loaded machine, so a cold
-       run is expected to stay well inside the 120-minute limit but not near
-       the half-hour aim. Each four-slice model is compiled with one copy of
-       the slice's logic per instance, and the eight four-slice mutant rows
-       each rebuild one.
+     - Missed. ``.ci/run`` on a clean clone of this release (before its last
+       test corrections), with a cold compiler cache and a layout and a
+       synthesis running beside it, took 5,464 s: lint 180 s, elab 81 s,
+       test 4,183 s (the four-slice builds 2,482 s, and one test that hung
+       until its 900 s limit, since corrected), coverage 11 s, formal 112 s
+       and mutants 897 s. It used 239 CPU minutes, so a machine with 2 cores
+       would need about 120 minutes or more for the same run, at or over
+       CI's limit. The four-slice models compile one copy of the slice's
+       logic per instance, every four-slice mutant row rebuilds one, and a
+       change to any test class recompiles every file of the model because
+       the test package is in the precompiled header. None of this was
+       changed on this release.
    * - Every RTL cover property hit
      - Missed by one (``make coverage``). ``TwoBadOneCycle``, added with the
        snoop engine's per-port error reports, is hit by no test, because no
