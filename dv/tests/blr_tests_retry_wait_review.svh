@@ -479,7 +479,6 @@ class blr_test_retry_wait_scrub_repair extends blr_test_retry_wait_timed;
       end
       check(al >= 0 || r >= 0, $sformatf("round %0d: head neither admitted nor retried", i));
     end
-    kit.scrub_off(0);
 
     // Normal admissions: five free, or four after a repair won the fifth
     foreach (rw_log[0][i])
@@ -497,6 +496,7 @@ class blr_test_retry_wait_scrub_repair extends blr_test_retry_wait_timed;
       if (took >= 0) repaired++;
       else tb_error($sformatf("row of 0x%011h not repaired within %0d cycles", x[i], bound));
     end
+    kit.scrub_off(0);
     kit.rd(0, 12'h300, status);
     $display("scrub repair: %0d of %0d rows repaired, %0d corrected errors counted, %0d heads admitted at once (%0d with four free), %0d retried",
              repaired, ids.size(), status[31:16], admitted, at_four, retried);
