@@ -35,9 +35,15 @@ suite. Each keeps its checks unchanged.
    * - ``dir_retry_wait_scrub_repair``
      - The Retry wait review's scrub-repair race (RW-11). Its first version
        printed nothing for 11 minutes, most likely because its fill reads
-       took every AXI read slot for 20,000 cycles (reasoned, not traced). The
-       rounds now read lines that the LLC holds. That version was stopped
-       unfinished at the end of its only run, so it has no result yet.
+       took every AXI read slot for 20,000 cycles (reasoned, not traced), and
+       its second turned the patrol scrub off before it checked the flipped
+       rows, so no row could be repaired after the rounds. With both
+       corrected, seed 1 logged all 48 corrected errors and found 46 of the
+       48 rows written back as they were, but the rows of 0x104e22 and
+       0x104e27 were not written back within the walk bound of 8,392 cycles.
+       The run also sent no RetryAck and admitted no head with only four
+       trackers free, so the race that the row names was not reached. Which
+       side is wrong for the two rows was not found.
 
 2 Targets not met or not measured
 =================================
