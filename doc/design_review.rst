@@ -568,8 +568,9 @@ the specification.
      - None
      - No fault found.
      - ``dir_retry_wait_scrub_repair`` (every head decided within the wait
-       and no new normal request admitted with fewer than four free; its only
-       run was stopped before it ended, so there is no result);
+       and no new normal request admitted with fewer than four free; it fails
+       on seed 1, with 2 of 48 rows not written back and no Retry reached,
+       listed in Bolster-LLC Known Issues);
        ``tracker_repair`` (not run in this review)
    * - RW-12
      - Inbound credits. The held head keeps its slot, so at most 16 REQ flits
