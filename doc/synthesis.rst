@@ -477,7 +477,7 @@ of ``make pnr`` on the RTL of this release are listed below.
        TNS. The run started before the pin rule above was written.
    * - Snoop engine (``blr_snoop_engine``)
      - 36,523
-     - Stopped in placement when the working period ended (453 port bits,
+     - Stopped for time in placement (453 port bits,
        40 % utilization). Not an attempt, and not run again.
 
 The data buffer, the ingress and the units above 40,000 cells (tracker table,
