@@ -209,11 +209,7 @@ module tb_data_array;
     if (errors > 10) $fatal(1, "too many errors");
   endfunction
 
-  function automatic logic [LINE_W-1:0] random_line();
-    logic [LINE_W-1:0] line;
-    for (int word = 0; word < LINE_W / 32; word++) line[word*32+:32] = $urandom();
-    return line;
-  endfunction
+  `include "blr_unit_tb.svh"
 
   // Read result and error report expected from the stored line (section 3.3)
   function automatic expect_t predict(int unsigned loc, output err_type_e etype);
@@ -812,11 +808,6 @@ module tb_data_array;
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
-  end
-
-  initial begin : watchdog
-    repeat (WatchdogCycles) @(posedge clk);
-    $fatal(1, "watchdog");
   end
 
 endmodule

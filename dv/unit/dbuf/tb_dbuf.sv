@@ -145,11 +145,7 @@ module tb_dbuf;
     if (errors > max_errors) $fatal(1, "too many errors");
   endfunction
 
-  function automatic logic [LINE_W-1:0] random_line();
-    logic [LINE_W-1:0] line;
-    for (int word = 0; word < LINE_W / 32; word++) line[word*32+:32] = $urandom();
-    return line;
-  endfunction
+  `include "blr_unit_tb.svh"
 
   function automatic logic [GRANULES-1:0] random_poison();
     return ($urandom_range(5) == 0) ? GRANULES'($urandom()) : '0;
@@ -583,11 +579,6 @@ module tb_dbuf;
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
-  end
-
-  initial begin : watchdog
-    repeat (WatchdogCycles) @(posedge clk);
-    $fatal(1, "watchdog");
   end
 
 endmodule

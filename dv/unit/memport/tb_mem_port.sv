@@ -180,11 +180,7 @@ module tb_mem_port;
     if (errors > 10) $fatal(1, "too many errors");
   endfunction
 
-  function automatic logic [LINE_W-1:0] random_line();
-    logic [LINE_W-1:0] line;
-    for (int word = 0; word < LINE_W / 32; word++) line[word*32+:32] = $urandom();
-    return line;
-  endfunction
+  `include "blr_unit_tb.svh"
 
   // Driven at the falling edge, taken at the rising edge
   task automatic drive_memory();
@@ -490,11 +486,6 @@ module tb_mem_port;
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
-  end
-
-  initial begin : watchdog
-    repeat (WatchdogCycles) @(posedge clk);
-    $fatal(1, "watchdog");
   end
 
 endmodule
