@@ -34,8 +34,9 @@ Item                           Value
 Physical address               48 bits, line address ``la`` = a[47:6] (42 bits)
 Line                           64 bytes, 8 granules of 64 bits
 Sets (``SETS``)                2,048 (256 in the layout configuration)
-Set index                      ``la[SET_W-1:0] ^ la[2*SET_W-1:SET_W]``, that is
-                               a[16:6] ^ a[27:17] at 2,048 sets
+Set index                      ``la[SET_W-1:0] ^ h ^ (h >> 1)`` with
+                               ``h = la[2*SET_W-1:SET_W]``, that is
+                               a[16:6] ^ a[27:17] ^ a[27:18] at 2,048 sets
 Tag                            ``la[41:SET_W]`` (31 bits at 2,048 sets)
 LLC ways                       16, in 4 way groups (group g holds ways 4g to 4g+3)
 SF                             ``SETS`` sets of 16 ways, same set index
@@ -53,6 +54,19 @@ DAT in slots                   8
 AXI outstanding                64 reads, 48 writes
 Write-back buffer (WBB)        16 lines
 =============================  ==============================================
+
+The set index folds the next ``SET_W`` line-address bits in twice, once in
+place and once shifted down by one bit, so that the lines a slice receives
+spread over every set and bank whatever the requesters' slice hash. A plain
+fold (``la[SET_W-1:0] ^ h``) is not enough. With a hash that XORs aligned
+chunks of the address (for example two-bit chunks for four slices), the XOR
+of the set index's chunks equals the slice number over any region of up to
+``2^(2*SET_W)`` lines, so one slice reaches only a quarter of its sets at
+256 sets and half of them at 2,048. The shifted term breaks that alignment.
+For XOR-chunk hashes of two, three and four bits and for plain-bit hashes,
+every slice reaches all its sets once a region holds four lines per set and
+slice. The tag keeps ``la[41:SET_W]``, and the line address is rebuilt as
+``{tag, set ^ t ^ (t >> 1)}`` with ``t = tag[SET_W-1:0]``.
 
 Bytes and granules are little-endian throughout. Byte i of a line is at address
 ``{la, i[5:0]}`` and sits in data bits [8i+7:8i]. Granule g covers bytes 8g to
