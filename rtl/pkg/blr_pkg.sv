@@ -121,10 +121,13 @@ package blr_pkg;
   // Field selectors read only part of their argument.
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // Set index folds the upper index bits in, so any slice hash keeps sets
-  // and banks balanced.
+  // The upper index bits are folded in twice, the second time shifted by one,
+  // because a plain fold cancels against XOR-chunk slice hashes and leaves a
+  // slice a quarter or half of its sets.
   function automatic set_t set_of(input line_addr_t addr);
-    return addr[SET_W-1:0] ^ addr[2*SET_W-1:SET_W];
+    set_t upper;
+    upper = addr[2*SET_W-1:SET_W];
+    return addr[SET_W-1:0] ^ upper ^ (upper >> 1);
   endfunction
 
   function automatic tag_t tag_of(input line_addr_t addr);
@@ -132,7 +135,9 @@ package blr_pkg;
   endfunction
 
   function automatic line_addr_t addr_of(input tag_t tag, input set_t set);
-    return {tag, set ^ tag[SET_W-1:0]};
+    set_t upper;
+    upper = tag[SET_W-1:0];
+    return {tag, set ^ upper ^ (upper >> 1)};
   endfunction
 
   function automatic bank_t bank_of(input set_t set);
