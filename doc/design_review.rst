@@ -878,3 +878,234 @@ measurement and the stage that it found limiting.
        measured.
      - ``top_miss_rate``, ``top_miss_rate_slots24`` (``make test``, not run
        in this review)
+
+6 Set index review
+==================
+
+Before its RTL was merged, the change that folds the upper index bits into the set
+index a second time, shifted down by one bit (Bolster-LLC Slice Interface
+Specification, section 1.1), was reviewed against Bolster-LLC requirements, that
+specification, and the parts of Bolster-LLC Tag Pipeline and Partitions, Bolster-LLC
+Tracker Table, Bolster-LLC Ingress, Egress and Registers, Bolster-LLC Power Controller
+and Array Sleep and Bolster-LLC Slice Verification that concern set indices, banks,
+maintenance by set or address and address rebuilding. No RTL body, testbench code or
+model was read, and no make target was run. The arithmetic was checked by a short
+script kept outside the repository. It compared the rebuild with both index functions
+for 2\ :sup:`20` random tag and set pairs and every line address below
+2\ :sup:`18` at 256 sets and below 2\ :sup:`23` at 2,048. It also counted
+the sets and banks that each slice reaches for regions of 2\ :sup:`k` consecutive lines
+at aligned, unaligned and boundary-straddling bases, for plain-bit hashes and for
+XOR-chunk hashes of two, three and four bits, with both folds at 256 and 2,048 sets,
+and computed the same fractions exactly over GF(2) for aligned regions and hashes at
+other bit offsets. Unless a case says otherwise, numbers are for 256 sets
+(``SET_W`` = 8), and ``h`` and ``t`` are as in section 1.1. Section numbers without
+a title are those of Bolster-LLC Slice Interface Specification. The findings, and the
+cases found sound, are listed below.
+
+.. list-table:: Set index review findings
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - SX-1
+     - Invertibility. For random pairs at ``SET_W`` 8 and 11, and for tags of
+       all zeros, all ones and every single bit, the set index of the rebuilt
+       address is the set and its tag is the tag. Every line address maps to
+       a distinct (tag, set) pair, and the rebuild returns it. The term
+       ``h ^ (h >> 1)`` is itself a bijection on ``SET_W`` bits.
+     - None
+     - No fault found.
+     - A testbench check of the package functions against the testbench's
+       own implementation of section 1.1 at both sizes (not yet written)
+   * - SX-2
+     - Every address that the slice rebuilds from a tag and a set must use the
+       new rule: the dirty victim's AXI write and WBB match, the drain lanes,
+       the BI snoop of SF victim Y, ``scrub_line_o`` and the repair address.
+       Line 0x203 (a = 0x80C0) sits in set 0. A site that keeps the old rebuild
+       (``set ^ t``) writes its data to line 0x202 and the WBB match misses,
+       so another line is overwritten and a read gets stale data. The old and
+       new rebuilds differ for 99.2 % of random pairs at 256 sets and 99.9 %
+       at 2,048, and agree only while ``t >> 1`` is zero, as for every line
+       below 2\ :sup:`SET_W+1` (32 KiB at 256 sets, 256 KiB at 2,048).
+     - High
+     - Every rebuild uses the one package function. Random and eviction tests
+       must draw lines above 2\ :sup:`SET_W+1`, or they cannot tell the two
+       rules apart.
+     - ``top_random``, ``top_random_evict``, ``dir_dr15``, ``dir_wbb_full``
+       at 256 and 2,048 sets with such lines, the memory model checking each
+       AXI write address against the golden line (not run in this review)
+   * - SX-3
+     - Maintenance and scrub passes carry an argument in the tag field of their
+       address (Bolster-LLC Tag Pipeline and Partitions, sections 3.4 and
+       3.5), so the set bits of that address depend on the rebuild rule, and
+       the text does not say how they are formed. Operation 2 on set 5, way 3
+       needs address bits ``5 ^ 3 ^ 1`` = 7. An engine that builds
+       ``{3, 5 ^ 3}`` reaches set 4, cleans the line in set 4 way 3 and leaves
+       the line in set 5. Built the same way, a scrub pass for set s with
+       first way w0 lands in set ``s ^ (w0 >> 1)``, so lines are skipped or
+       read twice in a lap. For
+       ``MSEL_PART`` and ``MSEL_GROUPS`` the error is one constant XOR, so the
+       walk is a permutation and a drain or partition flush still visits every
+       set. ``MSEL_INIT`` and ``MSEL_ALL`` carry a zero tag and are unaffected
+       (Bolster-LLC Memory Port and Maintenance Engine, section 7, still holds).
+     - High
+     - Bolster-LLC Tag Pipeline and Partitions, section 3.4, states that a
+       pass address is the rebuild of section 1.1 with the argument as tag
+       and the walked set as set, built by the package function.
+     - ``top_maint_bringup`` with operation 2 on ways 2 to 15 and a backdoor
+       check that exactly that set and way was invalidated,
+       ``maint_unit_scrub_walk_s1``, ``scrub_walk``, ``tagpipe_maint`` (not
+       run in this review)
+   * - SX-4
+     - Operation 1 at line 0x200 (a = 0x8000) must reach set 3 (``h`` = 2,
+       ``0 ^ 2 ^ 1``). An engine that keeps the old set (2) for its delay
+       line and revisit FIFO finds no line, ends the operation, and leaves the
+       line dirty in the LLC while software takes it as written to memory.
+     - High
+     - The engine takes the set from the package function, and a revisit
+       rebuilds the address from the tag of ``MAINT_ADDR`` and that set.
+     - ``top_maint_bringup`` with operation 1 on dirty lines with ``h`` of 2
+       or more, one of them in a way held busy so that it is revisited, and
+       memory checked afterwards (not run in this review)
+   * - SX-5
+     - Error log address. Section 11 logs for tag and SF errors the address
+       of the pass that found the error, while Bolster-LLC Tag Pipeline and
+       Partitions, section 5, builds it from the way's corrected or stored
+       tag. For a scrub pass or an operation 2 pass, the pass address holds
+       the argument and names no line. For a tag double-bit error, a flip in
+       bit i of ``t`` (i of 1 or more) now makes the rebuilt address wrong in
+       the tag bit and in line address bits i and i - 1, one bit more than
+       before. In every case the set index of the rebuilt address equals the
+       logged set, so ``ERR_LOC`` stays exact. Software needs no rebuild,
+       because the log holds the address and section 1.1 gives the rule.
+     - Medium
+     - Section 11 states that the logged address is rebuilt from the way's
+       tag and the set, and that after a tag double-bit error its tag bits and
+       low set-index bits cannot be trusted.
+     - ``scrub_tag_sf`` and a tag double-bit case in ``dir_errors``, each
+       checking that the set index of ``ERR_ADDR`` equals the set of
+       ``ERR_LOC`` and, for corrected errors, the line's address (not run in
+       this review)
+   * - SX-6
+     - Tests that build lines of one set. Seventeen lines built by the old
+       rule as ``{t, s ^ t}`` with t from 0 to 16 fall in sets
+       ``s ^ (t >> 1)``, nine sets with at most two lines each, so no SF
+       eviction occurs and ``dir_dr6`` (Bolster-LLC Slice Verification,
+       section 3) no longer reaches DR-6. The same holds for
+       ``tagpipe_dr6``, ``dir_sf_evict_owner_wb``, ``dir_stash_clear_behind_bi``,
+       ``dir_stash_order``, the 24 lines of one set in the random tests and
+       the scrub tests that place lines in named sets. The change edits only
+       the package and section 1.1, so a testbench helper written from the
+       old text is stale, and one that calls the package function is not an
+       independent implementation.
+     - Medium
+     - The testbench helpers are rewritten from section 1.1 without the
+       package function. A test that relies on a same-set event checks that
+       the event occurred (the BI for Y, the eviction by the 17th line).
+     - The tests named, at both sizes, with the event counts of the random
+       tests (not run in this review)
+   * - SX-7
+     - Same-set rules. The kill in P1, the forwarding of section 1.1 of
+       Bolster-LLC Tag Pipeline and Partitions, the set skip of the pick, the
+       bank skip and the busy-way CAM compare set indices, and the removed-line
+       and SF victim tests compare tags within one set. Because (tag, set) is
+       a bijection of the line address (SX-1), equal set and tag still mean
+       one line, and banks stay ``set[1:0]``.
+     - None
+     - No fault found. No text changes.
+     - ``tagpipe_set_kill``, ``tagpipe_fwd_maint``, ``tagpipe_fwd_drain``,
+       ``tracker_pick_set`` and the pipeline model (``make test`` and ``make
+       model``, not run in this review)
+   * - SX-8
+     - Timing. The pick set is now a three-input XOR per bit from the pick
+       flop, so "one XOR level" in Bolster-LLC Tag Pipeline and Partitions,
+       section 7, is no longer exact. The set skip register of the pick is
+       loaded through the line multiplexer and the fold, and the 96 compares
+       have both sides from flops only if each tracker keeps its set in flops.
+       The slack figures of Bolster-LLC Synthesis and Timing were taken with
+       the old fold.
+     - Low
+     - The timing text names the three-input XOR, and the unit runs are
+       repeated.
+     - ``make synth SYNTH_TOP=blr_tag_pipe`` and ``make synth
+       SYNTH_TOP=blr_tracker_table`` (not run in this review)
+   * - SX-9
+     - The written claim that plain-bit hashes reach every set once a region
+       holds four lines per set and slice is false above la[3:0]. With slice
+       = la[9:8] (a[15:14]) at 2,048 sets, an aligned region of 2\ :sup:`19`
+       lines (64 lines per set and slice) reaches a quarter of the sets under
+       both folds, because a plain hash at la[j+c-1:j] needs a region of
+       2\ :sup:`SET_W+j+c` lines. The relation of the old fold holds for the
+       testbench hash at 2,048 sets only up to 2\ :sup:`20` lines, since that
+       hash stops at la[19], and the chunk XOR equals the slice number only
+       up to a constant of the region.
+     - Low
+     - Section 1.1 limits the claim to the cases checked: plain la[1:0] and
+       la[3:0], and XOR chunks of two, three and four bits from la[0], which
+       reached every set from four lines per set and slice at 64 random
+       bases and in every aligned case.
+     - None, a document change
+   * - SX-10
+     - The new fold is worse only for small regions. With slice = la[1:0],
+       1,024 lines from line 2\ :sup:`30` - 512 reach every set once under the
+       old fold but 128 sets twice under the new one, and each slice's lines
+       fall in two banks instead of four. With four-bit chunks of la[31:2] at
+       2,048 sets, an aligned region of 2\ :sup:`16` lines (two lines per set
+       and slice) reaches all sets under the old fold and half of them under
+       the new one. No case with four or more lines per set and slice was
+       worse in the cases run. With slice = la[1:0], both folds keep a slice's stream in one
+       bank for 2\ :sup:`SET_W` consecutive lines.
+     - Low
+     - None. Two lines in a 16-way set cost nothing, and the gain for
+       XOR-chunk hashes is a factor of 4 at 256 sets (16 with four-bit
+       chunks) and 2 at 2,048.
+     - ``top_hit_rate`` and ``top_hit_rate_hash1``, which print bank balance
+       (not run in this review)
+   * - SX-11
+     - Figures measured with the old fold. The hit, miss and drain figures,
+       the bank balance of DR-11 and the known issue that puts a slice's
+       consecutive lines into 64 of its 256 sets were all taken with the old
+       index. The fold moves SF victims, BIs and bank traffic, and the drain
+       leaves hits at 0.516 of their unloaded rate against 0.5. With the
+       testbench hash, the script gives 256 of 256 sets per slice from
+       2\ :sup:`12` lines on, against 64 of 256 with the old fold for
+       aligned regions of up to 2\ :sup:`16` lines.
+     - Medium
+     - Every figure is measured again on the new RTL before the merge, and
+       the DR-11 row and the known issue take the new results.
+     - ``top_hit_rate``, ``top_hit_rate_hash1``, ``top_miss_rate``,
+       ``top_random_hash1`` and ``make drain-full`` (not run in this review)
+   * - SX-12
+     - The fix column of DR-11 still gives the set index as a[16:6] XOR
+       a[27:17].
+     - Low
+     - The row refers to the set index rule of the specification, section
+       1.1.
+     - None, a document change
+   * - SX-13
+     - Operation 2 names a set, and so does ``ERR_LOC``. Software that cleans
+       the set of a known address, such as line 0x200, must use set 3 and not
+       the old 2, and neither section 9.1 nor the register header says that
+       these sets follow section 1.1.
+     - Low
+     - Section 9.1 and the ``ERR_LOC`` field refer to the set index of
+       section 1.1.
+     - ``top_maint_bringup`` with the set of operation 2 computed by the
+       testbench's own rule (not run in this review)
+   * - SX-14
+     - Odd and even ``SET_W``. The shift drops ``h[0]`` from the shifted term
+       only, and ``h[0]`` stays in the plain term, so no bit is lost. The top
+       set bit takes only la[``SET_W``-1] and la[2*``SET_W``-1]. At 2,048
+       sets a[27:18] is aligned to set bits [9:0]. At ``SET_W`` = 8 the old
+       fold kept the alignment of two- and four-bit chunks (a quarter and a
+       sixteenth of the sets) and left half of them with three-bit chunks. At
+       11 it left a parity relation (half the sets) for every chunk size. The
+       new fold reaches every set at both sizes for chunks of two, three and
+       four bits.
+     - None
+     - No fault found.
+     - The top-level tests at 256 and 2,048 sets (not run in this review)
