@@ -1035,7 +1035,8 @@ cases found sound, are listed below.
        SYNTH_TOP=blr_tracker_table`` (not run in this review)
    * - SX-9
      - The written claim that plain-bit hashes reach every set once a region
-       holds four lines per set and slice is false above la[3:0]. With slice
+       holds four lines per set and slice is false for hash bits above
+       la[3:0]. With slice
        = la[9:8] (a[15:14]) at 2,048 sets, an aligned region of 2\ :sup:`19`
        lines (64 lines per set and slice) reaches a quarter of the sets under
        both folds, because a plain hash at la[j+c-1:j] needs a region of
@@ -1056,9 +1057,9 @@ cases found sound, are listed below.
        fall in two banks instead of four. With four-bit chunks of la[31:2] at
        2,048 sets, an aligned region of 2\ :sup:`16` lines (two lines per set
        and slice) reaches all sets under the old fold and half of them under
-       the new one. No case with four or more lines per set and slice was
-       worse in the cases run. With slice = la[1:0], both folds keep a slice's stream in one
-       bank for 2\ :sup:`SET_W` consecutive lines.
+       the new one. Of the cases run, none with four or more lines per set
+       and slice was worse. With slice = la[1:0], both folds keep a slice's
+       stream in one bank for 2\ :sup:`SET_W` consecutive lines.
      - Low
      - None. Two lines in a 16-way set cost nothing, and the gain for
        XOR-chunk hashes is a factor of 4 at 256 sets (16 with four-bit
