@@ -63,9 +63,12 @@ chunks of the address (for example two-bit chunks for four slices), the XOR
 of the set index's chunks equals the slice number over any region of up to
 ``2^(2*SET_W)`` lines, so one slice reaches only a quarter of its sets at
 256 sets and half of them at 2,048. The shifted term breaks that alignment.
-For XOR-chunk hashes of two, three and four bits and for plain-bit hashes,
-every slice reaches all its sets once a region holds four lines per set and
-slice. The tag keeps ``la[41:SET_W]``, and the line address is rebuilt as
+For hashes that XOR chunks of two, three or four bits from la[0] up, and for
+the plain-bit hashes la[1:0] and la[3:0], every slice reaches all its sets
+once a region holds four lines per set and slice. A plain-bit hash on higher
+bits (la[j+1:j], say) needs a region of ``2^(SET_W+j+2)`` lines with either
+fold. Only in regions of one or two lines per set and slice can the new fold
+reach fewer sets than the plain one, and then by a factor of two at most. The tag keeps ``la[41:SET_W]``, and the line address is rebuilt as
 ``{tag, set ^ t ^ (t >> 1)}`` with ``t = tag[SET_W-1:0]``.
 
 Bytes and granules are little-endian throughout. Byte i of a line is at address
