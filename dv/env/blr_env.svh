@@ -47,6 +47,7 @@ class blr_env;
   // Cycle loop
   // ===========================================================================
   task run();
+    check_set_rule();
     for (int s = 0; s < 4; s++) begin
       vif[s].node_id = NODE_W'(cfg.slice_base + s);
       apb[s].idle();
@@ -75,6 +76,26 @@ class blr_env;
       watchdog();
     end
   endtask
+
+  // Set index rule
+  // The index is rebuilt bit by bit from the specification's formula, so the
+  // package functions that every test uses to place lines are checked against
+  // an implementation of their own.
+  function void check_set_rule();
+    for (int n = 0; n < 4096; n++) begin
+      line_addr_t la;
+      logic [SET_W-1:0] upper, want;
+      la = {$urandom, $urandom};
+      if (n < SET_W + 2) la = line_addr_t'(1) << (SET_W + n);
+      for (int b = 0; b < SET_W; b++) upper[b] = la[SET_W + b];
+      for (int b = 0; b < SET_W; b++)
+        want[b] = la[b] ^ upper[b] ^ (b + 1 < SET_W ? upper[b + 1] : 1'b0);
+      if (set_of(la) != want || tag_of(la) != la[LA_W-1:SET_W] ||
+          addr_of(tag_of(la), set_of(la)) != la)
+        tb_error($sformatf("set rule: line 0x%011h gives set 0x%0h tag 0x%0h, expected set 0x%0h",
+                           la, set_of(la), tag_of(la), want));
+    end
+  endfunction
 
   function void drive_reset();
     if (reset_hold > 0) begin
