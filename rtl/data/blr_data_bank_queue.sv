@@ -76,8 +76,46 @@ module blr_data_bank_queue
     end
   end
 
+  // ===========================================================================
+  // Head register
+  // ===========================================================================
+  // The head is kept in a register of its own, loaded with the slot that the
+  // read pointer will point at next cycle, so the head leaves a flop and not
+  // a mux on the read pointer. The data array's buffer read request starts
+  // at the head and had no slack left behind that mux.
+  pointer_t  next_ptr;
+  bank_cmd_t head_q;
+  bank_cmd_t head_hold;
+  bank_cmd_t head_next;
+  logic      hold_written;
+
+  assign next_ptr = read_ptr_q + 1'b1;
+
+  always_comb begin
+    head_hold    = head_q;
+    head_next    = slot_q[next_ptr];
+    hold_written = 1'b0;
+    for (int unsigned port = 0; port < PUSHES; port++) begin
+      if (push_i[port] && push_slot[port] == read_ptr_q) begin
+        head_hold    = push_cmd_i[port];
+        hold_written = 1'b1;
+      end
+      if (push_i[port] && push_slot[port] == next_ptr) begin
+        head_next = push_cmd_i[port];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pop_i) begin
+      head_q <= head_next;
+    end else if (hold_written) begin
+      head_q <= head_hold;
+    end
+  end
+
   assign head_valid_o = count_q != '0;
-  assign head_o       = slot_q[read_ptr_q];
+  assign head_o       = head_q;
   assign count_o      = count_q;
 
   // ===========================================================================
@@ -93,6 +131,9 @@ module blr_data_bank_queue
       NoOverflow,
       (COUNT_W + 1)'(count_q) + (COUNT_W + 1)'(push_count) <= (COUNT_W + 1)'(DEPTH) + (COUNT_W + 1)'(pop_i))
   `BLR_ASSERT(HeadKnown, head_valid_o |-> !$isunknown(head_o))
+  `BLR_ASSERT(HeadIsOldestSlot, head_valid_o |-> head_q == slot_q[read_ptr_q])
+  `BLR_COVER(PopIntoPush, pop_i && count_q == COUNT_W'(1) && push_i != '0)
+  `BLR_COVER(PushIntoEmpty, count_q == '0 && push_i != '0)
   `BLR_COVER(ThreePushes, push_count == COUNT_W'(PUSHES))
   `BLR_COVER(Full, count_q == COUNT_W'(DEPTH))
   /* verilator lint_on SYNCASYNCNET */
