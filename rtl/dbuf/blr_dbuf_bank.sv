@@ -142,6 +142,8 @@ module blr_dbuf_bank
   logic      [  CLIENT_W-1:0] read_index;
   logic                       read_any;
   line_row_t                  read_row;
+  logic      [   CLIENTS-1:0] client_any_bytes;
+  logic      [   CLIENTS-1:0] client_all_bytes;
   logic                       read_any_bytes;
   logic                       read_all_bytes;
 
@@ -169,10 +171,19 @@ module blr_dbuf_bank
       .grant_valid_o(read_any)
   );
 
-  assign read_ready_o = read_grant;
-  assign read_row = read_row_i[read_index];
-  assign read_any_bytes = write_any_q[read_row];
-  assign read_all_bytes = write_full_q[read_row];
+  // The region flags are looked up for every client beside the arbiter and
+  // picked by its grant. A lookup behind the granted row put a 56-way mux
+  // after the arbiter on the path from the data array's read request into
+  // the RAM read enables.
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_client_bytes
+    assign client_any_bytes[client] = write_any_q[read_row_i[client]];
+    assign client_all_bytes[client] = write_full_q[read_row_i[client]];
+  end
+
+  assign read_ready_o   = read_grant;
+  assign read_row       = read_row_i[read_index];
+  assign read_any_bytes = (read_grant & client_any_bytes) != '0;
+  assign read_all_bytes = (read_grant & client_all_bytes) != '0;
 
   // ===========================================================================
   // RAMs
@@ -294,6 +305,9 @@ module blr_dbuf_bank
   `BLR_ASSERT(FillSourceLegal, fill_any |-> fill_src != FILL_WRITE)
   `BLR_ASSERT(ReadSkipsWrittenRow, read_any && write_valid_i |-> read_row != write_row_i)
   `BLR_ASSERT(ReadSkipsFilledRow, read_any && fill_write |-> read_row != fill_row)
+  `BLR_ASSERT(ReadFlagsOfRow,
+              read_any |-> read_any_bytes == write_any_q[read_row] &&
+                           read_all_bytes == write_full_q[read_row])
   `BLR_ASSERT(
       RegionsReturn,
       data_valid_o |-> (write_ram_valid || merge_mask == '0) && (fill_ram_valid || merge_mask == '1))
