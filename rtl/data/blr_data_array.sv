@@ -215,6 +215,10 @@ module blr_data_array
   // ===========================================================================
   // One bank result leaves per cycle, to the buffer or to the WBB, when that
   // output register is free or being taken. A check read goes to neither.
+  // The arbiter picks among the waiting results without looking at the
+  // output registers, and the pick leaves only when its register has room.
+  // The readies come from the arbiters of the data buffer and the WBB, and
+  // behind the arbiter they would have steered the mux and decoder below.
   logic                   dbuf_out_valid_q;
   dbuf_wr_t               dbuf_out_q;
   bank_t                  dbuf_out_bank_q;
@@ -222,37 +226,37 @@ module blr_data_array
   wbb_fill_t              wbb_out_q;
   logic                   dbuf_slot_free;
   logic                   wbb_slot_free;
-  logic      [ BANKS-1:0] return_request;
   logic      [ BANKS-1:0] return_grant;
   logic      [BANK_W-1:0] return_index;
+  logic                   return_pick;
+  logic                   return_room;
   logic                   return_valid;
 
   assign dbuf_slot_free = !dbuf_out_valid_q || dbuf_wr_ready_i;
   assign wbb_slot_free  = !wbb_out_valid_q || wbb_fill_ready_i;
-
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_return
-    always_comb begin
-      unique case (bank_return_cmd[bank].op)
-        BANK_READ_WBB: return_request[bank] = bank_return_valid[bank] && wbb_slot_free;
-        BANK_CHECK:    return_request[bank] = bank_return_valid[bank];
-        default:       return_request[bank] = bank_return_valid[bank] && dbuf_slot_free;
-      endcase
-    end
-  end
 
   blr_rr_arb #(
       .N(BANKS)
   ) u_return_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (return_request),
+      .req_i        (bank_return_valid),
       .advance_i    (1'b1),
       .grant_o      (return_grant),
       .grant_index_o(return_index),
-      .grant_valid_o(return_valid)
+      .grant_valid_o(return_pick)
   );
 
-  assign bank_return_pop = return_grant;
+  always_comb begin
+    unique case (bank_return_cmd[return_index].op)
+      BANK_READ_WBB: return_room = wbb_slot_free;
+      BANK_CHECK:    return_room = 1'b1;
+      default:       return_room = dbuf_slot_free;
+    endcase
+  end
+
+  assign return_valid    = return_pick && return_room;
+  assign bank_return_pop = return_grant & {BANKS{return_room}};
 
   // ===========================================================================
   // Decode
@@ -462,6 +466,7 @@ module blr_data_array
   `BLR_COVER(CheckUncorrectable, check_q.valid && check_q.uncorrectable)
   `BLR_COVER(UncorrectableRead, err_q.valid && err_q.etype == ERR_DATA_UE)
   `BLR_COVER(BothOutputsBusy, dbuf_out_valid_q && wbb_out_valid_q)
+  `BLR_COVER(ReturnPickWaits, return_pick && !return_room)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
