@@ -387,9 +387,302 @@ module blr_mem_port
   assign idle_o = idle_q;
 
   // ===========================================================================
+  // Free-running copy
+  // ===========================================================================
+  // A copy of the WBB and the read and write trackers runs on the ungated
+  // clock with the same inputs. A flop that would change while the gate is
+  // off makes the two copies differ, and the difference reaches an output
+  // before it can matter, so GateCoversUpdates compares every output.
+  // Payload is compared only under its valid, because an empty register may
+  // go stale.
+`ifndef BLR_NO_SVA
+  line_addr_t   [    Queries-1:0]                copy_query_addr;
+  logic         [    Queries-1:0]                copy_query_hit;
+  logic         [    Queries-1:0][ AXI_ID_W-1:0] copy_query_id;
+  logic                                          copy_b_done;
+  logic         [   AXI_ID_W-1:0]                copy_b_done_id;
+  line_addr_t                                    copy_read_addr;
+  logic                                          copy_read_link;
+  logic         [      WBB_W-1:0]                copy_read_idx;
+  logic         [WBB_ENTRIES-1:0]                copy_entry_pending;
+  logic         [WBB_ENTRIES-1:0]                copy_entry_ram;
+  logic         [WBB_ENTRIES-1:0]                copy_read_ref;
+  logic                                          copy_fwd_valid;
+  logic         [      WBB_W-1:0]                copy_fwd_idx;
+  logic         [  HOME_ID_W-1:0]                copy_fwd_id;
+  logic                                          copy_fwd_ready;
+  logic                                          copy_fwd_data_valid;
+  logic         [  HOME_ID_W-1:0]                copy_fwd_data_id;
+  logic                                          copy_launch_valid;
+  line_addr_t                                    copy_launch_addr;
+  logic         [     PART_W-1:0]                copy_launch_part;
+  logic                                          copy_launch_ready;
+  logic                                          copy_wdata_valid;
+  logic         [     LINE_W-1:0]                copy_rdata;
+  logic         [   GRANULES-1:0]                copy_rpoison;
+  logic                                          copy_wbb_busy;
+  logic                                          copy_rd_busy;
+  logic                                          copy_wr_busy;
+
+  wbb_match_t                                    copy_match;
+  logic         [WBB_ENTRIES-1:0]                copy_wbb_free;
+  logic         [  WBB_LANES-1:0][    WBB_W-1:0] copy_wbb_rsv_idx;
+  logic         [       WAYS-1:0][    WBB_W-1:0] copy_wbb_drain_idx;
+  logic                                          copy_wbb_fill_ready;
+  logic                                          copy_wbb_copy_ready;
+  logic                                          copy_dbuf_rd_valid;
+  logic         [  HOME_ID_W-1:0]                copy_dbuf_rd_id;
+  logic         [MEM_RD_FREE_W-1:0]              copy_rd_free;
+  logic                                          copy_m_axi_arvalid;
+  logic         [   AXI_ID_W-1:0]                copy_m_axi_arid;
+  logic         [ AXI_ADDR_W-1:0]                copy_m_axi_araddr;
+  logic         [            7:0]                copy_m_axi_arlen;
+  logic         [            2:0]                copy_m_axi_arsize;
+  logic         [            1:0]                copy_m_axi_arburst;
+  logic         [            3:0]                copy_m_axi_arcache;
+  logic         [            2:0]                copy_m_axi_arprot;
+  logic                                          copy_m_axi_rready;
+  logic                                          copy_dbuf_wr_valid;
+  dbuf_wr_t                                      copy_dbuf_wr;
+  mem_rd_done_t                                  copy_mem_rd_done;
+  err_report_t  [MEM_ERR_PORTS-1:0]              copy_err;
+  logic                                          copy_evt_mem_read;
+  logic                                          copy_bw_rd_valid;
+  logic         [     PART_W-1:0]                copy_bw_rd_part;
+  logic                                          copy_m_axi_awvalid;
+  logic         [   AXI_ID_W-1:0]                copy_m_axi_awid;
+  logic         [ AXI_ADDR_W-1:0]                copy_m_axi_awaddr;
+  logic         [            7:0]                copy_m_axi_awlen;
+  logic         [            2:0]                copy_m_axi_awsize;
+  logic         [            1:0]                copy_m_axi_awburst;
+  logic         [            3:0]                copy_m_axi_awcache;
+  logic         [            2:0]                copy_m_axi_awprot;
+  logic                                          copy_m_axi_wvalid;
+  logic         [ AXI_DATA_W-1:0]                copy_m_axi_wdata;
+  logic         [ AXI_STRB_W-1:0]                copy_m_axi_wstrb;
+  logic                                          copy_m_axi_wlast;
+  logic         [ AXI_USER_W-1:0]                copy_m_axi_wuser;
+  logic                                          copy_m_axi_bready;
+  logic                                          copy_evt_mem_write;
+  logic         [ AXI_WR_TRK-1:0]                copy_wr_live;
+  logic                                          copy_bw_wr_valid;
+  logic         [     PART_W-1:0]                copy_bw_wr_part;
+  logic                                          match_past_q;
+  logic                                          copies_match;
+
+  assign copy_query_addr[QueryMatch] = match_addr_i;
+
+  blr_mem_wbb u_copy_wbb (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .match_valid_i      (match_valid_i),
+      .match_addr_i       (match_addr_i),
+      .match_inflight_i   (copy_query_hit[QueryMatch]),
+      .match_o            (copy_match),
+      .wbb_free_o         (copy_wbb_free),
+      .wbb_rsv_i          (wbb_rsv_i),
+      .wbb_rsv_idx_o      (copy_wbb_rsv_idx),
+      .wbb_drain_i        (wbb_drain_i),
+      .wbb_drain_idx_o    (copy_wbb_drain_idx),
+      .wbb_fill_valid_i   (wbb_fill_valid_i),
+      .wbb_fill_i         (wbb_fill_i),
+      .wbb_fill_ready_o   (copy_wbb_fill_ready),
+      .wbb_copy_valid_i   (wbb_copy_valid_i),
+      .wbb_copy_i         (wbb_copy_i),
+      .wbb_copy_ready_o   (copy_wbb_copy_ready),
+      .dbuf_rd_valid_o    (copy_dbuf_rd_valid),
+      .dbuf_rd_id_o       (copy_dbuf_rd_id),
+      .dbuf_rd_ready_i    (dbuf_rd_ready_i),
+      .dbuf_rd_data_i     (dbuf_rd_data_i),
+      .dbuf_rd_poison_i   (dbuf_rd_poison_i),
+      .read_addr_i        (copy_read_addr),
+      .read_link_o        (copy_read_link),
+      .read_idx_o         (copy_read_idx),
+      .entry_pending_o    (copy_entry_pending),
+      .entry_ram_o        (copy_entry_ram),
+      .read_ref_i         (copy_read_ref),
+      .fwd_valid_i        (copy_fwd_valid),
+      .fwd_idx_i          (copy_fwd_idx),
+      .fwd_id_i           (copy_fwd_id),
+      .fwd_ready_o        (copy_fwd_ready),
+      .fwd_data_valid_o   (copy_fwd_data_valid),
+      .fwd_data_id_o      (copy_fwd_data_id),
+      .launch_valid_o     (copy_launch_valid),
+      .launch_addr_o      (copy_launch_addr),
+      .launch_part_o      (copy_launch_part),
+      .launch_ready_i     (copy_launch_ready),
+      .wdata_valid_o      (copy_wdata_valid),
+      .rdata_o            (copy_rdata),
+      .rpoison_o          (copy_rpoison),
+      .drain_query_addr_o (copy_query_addr[QueryDrain]),
+      .drain_query_hit_i  (copy_query_hit[QueryDrain]),
+      .drain_query_id_i   (copy_query_id[QueryDrain]),
+      .b_done_i           (copy_b_done),
+      .b_done_id_i        (copy_b_done_id),
+      .busy_o             (copy_wbb_busy)
+  );
+
+  blr_mem_rd u_copy_rd (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .init_done_i      (init_done_i),
+      .rd_free_o        (copy_rd_free),
+      .mem_rd_i         (mem_rd_i),
+      .wbb_read_addr_o  (copy_read_addr),
+      .wbb_read_link_i  (copy_read_link),
+      .wbb_read_idx_i   (copy_read_idx),
+      .entry_pending_i  (copy_entry_pending),
+      .entry_ram_i      (copy_entry_ram),
+      .read_ref_o       (copy_read_ref),
+      .fwd_valid_o      (copy_fwd_valid),
+      .fwd_idx_o        (copy_fwd_idx),
+      .fwd_id_o         (copy_fwd_id),
+      .fwd_ready_i      (copy_fwd_ready),
+      .fwd_data_valid_i (copy_fwd_data_valid),
+      .fwd_data_id_i    (copy_fwd_data_id),
+      .fwd_data_i       (copy_rdata),
+      .fwd_poison_i     (copy_rpoison),
+      .ar_query_addr_o  (copy_query_addr[QueryRead]),
+      .ar_query_hit_i   (copy_query_hit[QueryRead]),
+      .ar_query_id_i    (copy_query_id[QueryRead]),
+      .b_done_i         (copy_b_done),
+      .b_done_id_i      (copy_b_done_id),
+      .m_axi_arvalid_o  (copy_m_axi_arvalid),
+      .m_axi_arready_i  (m_axi_arready_i),
+      .m_axi_arid_o     (copy_m_axi_arid),
+      .m_axi_araddr_o   (copy_m_axi_araddr),
+      .m_axi_arlen_o    (copy_m_axi_arlen),
+      .m_axi_arsize_o   (copy_m_axi_arsize),
+      .m_axi_arburst_o  (copy_m_axi_arburst),
+      .m_axi_arcache_o  (copy_m_axi_arcache),
+      .m_axi_arprot_o   (copy_m_axi_arprot),
+      .m_axi_rvalid_i   (m_axi_rvalid_i),
+      .m_axi_rready_o   (copy_m_axi_rready),
+      .m_axi_rid_i      (m_axi_rid_i),
+      .m_axi_rdata_i    (m_axi_rdata_i),
+      .m_axi_rresp_i    (m_axi_rresp_i),
+      .m_axi_rlast_i    (m_axi_rlast_i),
+      .m_axi_ruser_i    (m_axi_ruser_i),
+      .dbuf_wr_valid_o  (copy_dbuf_wr_valid),
+      .dbuf_wr_o        (copy_dbuf_wr),
+      .dbuf_wr_ready_i  (dbuf_wr_ready_i),
+      .mem_rd_done_o    (copy_mem_rd_done),
+      .err_o            (copy_err[ErrRead]),
+      .evt_read_o       (copy_evt_mem_read),
+      .bw_rd_valid_o    (copy_bw_rd_valid),
+      .bw_rd_part_o     (copy_bw_rd_part),
+      .busy_o           (copy_rd_busy)
+  );
+
+  blr_mem_wr #(
+      .QUERIES         (Queries)
+  ) u_copy_wr (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_done_i     (init_done_i),
+      .launch_valid_i  (copy_launch_valid),
+      .launch_addr_i   (copy_launch_addr),
+      .launch_ready_o  (copy_launch_ready),
+      .wdata_valid_i   (copy_wdata_valid),
+      .wdata_i         (copy_rdata),
+      .wpoison_i       (copy_rpoison),
+      .query_addr_i    (copy_query_addr),
+      .query_hit_o     (copy_query_hit),
+      .query_id_o      (copy_query_id),
+      .b_done_o        (copy_b_done),
+      .b_done_id_o     (copy_b_done_id),
+      .m_axi_awvalid_o (copy_m_axi_awvalid),
+      .m_axi_awready_i (m_axi_awready_i),
+      .m_axi_awid_o    (copy_m_axi_awid),
+      .m_axi_awaddr_o  (copy_m_axi_awaddr),
+      .m_axi_awlen_o   (copy_m_axi_awlen),
+      .m_axi_awsize_o  (copy_m_axi_awsize),
+      .m_axi_awburst_o (copy_m_axi_awburst),
+      .m_axi_awcache_o (copy_m_axi_awcache),
+      .m_axi_awprot_o  (copy_m_axi_awprot),
+      .m_axi_wvalid_o  (copy_m_axi_wvalid),
+      .m_axi_wready_i  (m_axi_wready_i),
+      .m_axi_wdata_o   (copy_m_axi_wdata),
+      .m_axi_wstrb_o   (copy_m_axi_wstrb),
+      .m_axi_wlast_o   (copy_m_axi_wlast),
+      .m_axi_wuser_o   (copy_m_axi_wuser),
+      .m_axi_bvalid_i  (m_axi_bvalid_i),
+      .m_axi_bready_o  (copy_m_axi_bready),
+      .m_axi_bid_i     (m_axi_bid_i),
+      .m_axi_bresp_i   (m_axi_bresp_i),
+      .err_o           (copy_err[ErrWrite]),
+      .evt_write_o     (copy_evt_mem_write),
+      .live_o          (copy_wr_live),
+      .busy_o          (copy_wr_busy)
+  );
+
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_bw_wr_valid <= 1'b0;
+      copy_bw_wr_part  <= '0;
+      match_past_q     <= 1'b0;
+    end else begin
+      copy_bw_wr_valid <= copy_launch_valid && copy_launch_ready;
+      copy_bw_wr_part  <= copy_launch_part;
+      match_past_q     <= match_valid_i;
+    end
+  end
+
+  // Unit state and handshakes
+  always_comb begin
+    copies_match = copy_wbb_busy == wbb_busy && copy_rd_busy == rd_busy &&
+                   copy_wr_busy == wr_busy && copy_wbb_free == wbb_free_o &&
+                   copy_rd_free == rd_free_o && copy_wbb_fill_ready == wbb_fill_ready_o &&
+                   copy_wbb_copy_ready == wbb_copy_ready_o &&
+                   copy_dbuf_rd_valid == dbuf_rd_valid_o && copy_dbuf_wr_valid == dbuf_wr_valid_o &&
+                   copy_mem_rd_done.valid == mem_rd_done_o.valid &&
+                   copy_m_axi_arvalid == m_axi_arvalid_o && copy_m_axi_rready == m_axi_rready_o &&
+                   copy_m_axi_awvalid == m_axi_awvalid_o && copy_m_axi_wvalid == m_axi_wvalid_o &&
+                   copy_m_axi_bready == m_axi_bready_o && copy_evt_mem_read == evt_mem_read_o &&
+                   copy_evt_mem_write == evt_mem_write_o && copy_wr_live == wr_live_o &&
+                   copy_bw_rd_valid == bw_rd_valid_o && copy_bw_wr_valid == bw_wr_valid_o;
+
+    // Payload under its valid
+    if (match_past_q && copy_match != match_o) copies_match = 1'b0;
+    if (dbuf_rd_valid_o && copy_dbuf_rd_id != dbuf_rd_id_o) copies_match = 1'b0;
+    if (dbuf_wr_valid_o && copy_dbuf_wr != dbuf_wr_o) copies_match = 1'b0;
+    if (mem_rd_done_o.valid && copy_mem_rd_done != mem_rd_done_o) copies_match = 1'b0;
+    if (m_axi_arvalid_o && {copy_m_axi_arid, copy_m_axi_araddr, copy_m_axi_arlen,
+        copy_m_axi_arsize, copy_m_axi_arburst, copy_m_axi_arcache, copy_m_axi_arprot} !=
+        {m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o, m_axi_arsize_o, m_axi_arburst_o,
+         m_axi_arcache_o, m_axi_arprot_o}) copies_match = 1'b0;
+    if (m_axi_awvalid_o && {copy_m_axi_awid, copy_m_axi_awaddr, copy_m_axi_awlen,
+        copy_m_axi_awsize, copy_m_axi_awburst, copy_m_axi_awcache, copy_m_axi_awprot} !=
+        {m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o, m_axi_awsize_o, m_axi_awburst_o,
+         m_axi_awcache_o, m_axi_awprot_o}) copies_match = 1'b0;
+    if (m_axi_wvalid_o && {copy_m_axi_wdata, copy_m_axi_wstrb, copy_m_axi_wlast,
+        copy_m_axi_wuser} != {m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o, m_axi_wuser_o})
+      copies_match = 1'b0;
+    if (bw_rd_valid_o && copy_bw_rd_part != bw_rd_part_o) copies_match = 1'b0;
+    if (bw_wr_valid_o && copy_bw_wr_part != bw_wr_part_o) copies_match = 1'b0;
+    for (int unsigned port = 0; port < MEM_ERR_PORTS; port++) begin
+      if (copy_err[port].valid != err_o[port].valid) copies_match = 1'b0;
+      if (err_o[port].valid && copy_err[port] != err_o[port]) copies_match = 1'b0;
+    end
+    for (int unsigned lane = 0; lane < WBB_LANES; lane++) begin
+      if (wbb_rsv_i[lane].valid && copy_wbb_rsv_idx[lane] != wbb_rsv_idx_o[lane]) begin
+        copies_match = 1'b0;
+      end
+    end
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      if (wbb_drain_i[w].valid && copy_wbb_drain_idx[w] != wbb_drain_idx_o[w]) begin
+        copies_match = 1'b0;
+      end
+    end
+  end
+`endif
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
   /* verilator lint_off SYNCASYNCNET */
+  `BLR_ASSERT(GateCoversUpdates, copies_match)
   `BLR_ASSERT_KNOWN(InitDoneKnown, init_done_i)
   `BLR_ASSERT(InitDoneDropsIdle, $fell(init_done_i) |-> $past(idle_o))
   `BLR_ASSERT(NoRequestBeforeInit, !init_done_i |-> !mem_rd_i.valid && !rsv_any)
