@@ -35,6 +35,8 @@ expand() {
   done <"$1"
 }
 files=$(expand rtl/blr_slice.f | tr '\n' ' ')
+# Wrappers that join units as the slice does, for SYNTH_TOP only
+files="$files $(ls "$root"/syn/wrap/*.sv | tr '\n' ' ')"
 
 # Synthesis, skipped with SYN_REUSE=1 when a netlist exists
 echo "synthesizing $top at $sets sets in build/synth/$name"
