@@ -234,6 +234,14 @@ The answer registers load their payload every cycle, and the payload of an
 empty register is never read, so it may go stale while the gate is off. An outstanding snoop keeps the gate on even though no
 flop changes until its answer arrives.
 
+Every input term of the enable leaves a flop in the unit that drives it: the P5
+flags of the tag pipeline, the tracker table's snoop FIFO and the SnpResp and
+SnpRespData registers of the ingress. In simulation, a copy of the issue and
+collection logic runs on the ungated clock with the same inputs, and the
+assertion ``GateCoversUpdates`` requires every output of the two copies to
+agree, payload under its valid. A flop that would change while the gate is off
+makes the copies differ.
+
 3 Data array
 ============
 
@@ -261,6 +269,12 @@ P5 slot 0, P5 slot 1, then the write. ``bankq_free_o[b]`` is high when bank
 arrive in the same cycle. A write is taken only when the queue still has room
 for such a reservation after it.
 
+The entry at the head of each queue is kept in a register of its own. In every
+cycle it is loaded with the entry that will be at the head in the next cycle,
+taken from the slot behind the head or from a command entering that slot. The
+data buffer read request of a write and the issue of a read therefore start at
+flops, and the register adds no cycle to any command.
+
 A ``BANK_READ_DRAIN`` command takes one queue entry and loads the bank's drain
 register with the ways and WBB entries of ``pass_drain_i`` (``bank_drain_t``). At the
 queue head it issues one ``BANK_READ_WBB`` read per way, lowest way first, each under
@@ -279,11 +293,13 @@ the data buffer write port (``FILL_ARRAY``, all byte enables set) for
 its decode outcome leaves the array. A read is issued only when its bank's
 return buffer has room for it and every read already in flight.
 
-The round robin runs over the banks whose oldest return goes to a destination
-register that is free or being emptied in that cycle, and its pointer moves past
-every bank it serves. While both destination registers are free, a bank with a
-line in its return buffer therefore waits at most three cycles, one for each
-other bank.
+The round robin runs over the banks with a line in their return buffers, and its
+pointer moves past every bank it picks. The picked line leaves when its
+destination register is free or being emptied in that cycle, and otherwise stays
+for a later pick. The pick does not wait for the readies of the data buffer and
+the WBB, which arrive late in the cycle. While both destination registers are
+free, a bank with a line in its return buffer therefore waits at most three
+cycles, one for each other bank.
 
 A write leaves the queue head in the cycle the data buffer accepts its read
 request (cycle T). The line arrives in cycle T+2, is encoded, and is written to
@@ -520,8 +536,10 @@ enables are used for ``FILL_WRITE`` only.
 The write region takes every ``FILL_WRITE`` at once. Each bank's fill region
 takes one write per cycle, round robin over the three write ports. Each bank
 takes one read per cycle, round robin over the three read ports, and a read
-waits while a write to its line is requested in the same cycle. A write is
-seen by any read accepted in a later cycle. Read data is valid exactly two
+waits while a write to its line is requested in the same cycle. The flags that
+decide which regions a read enables are looked up for all three read ports
+before the arbiter picks one, so the RAM read enables follow the grant closely.
+A write is seen by any read accepted in a later cycle. Read data is valid exactly two
 cycles after the read handshake, with ``*_rd_data_valid_o`` high for that cycle.
 ``dat_wr_done_o`` is pulsed in the cycle after each handshake on the DAT port.
 Writes are never dropped. A port waits for ready, and because the fill region

@@ -81,6 +81,16 @@ clock stopped. The response valids are in the enable as well, so a response
 with an unknown ID is still taken and reported. The R and B stages load
 their payload without the valid, and an empty stage's payload is never read.
 
+Every input term of the enable leaves a flop in the unit that drives it: the
+tracker table's pick register (P1 match), the P5 flags of the tag pipeline,
+the data array's WBB output register and the tracker table's WBB command FIFO.
+Only ``m_axi_rvalid_i`` and ``m_axi_bvalid_i`` come from outside the slice,
+within the input delay of the slice constraints. In simulation, a copy of the
+three modules runs on the ungated clock with the same inputs, and the
+assertion ``GateCoversUpdates`` requires every output of the two copies to
+agree, payload under its valid. A flop that would change while the gate is
+off makes the copies differ.
+
 2 Ports
 =======
 

@@ -140,12 +140,69 @@ leave reset flops of their own, so ``p5_valid_q`` now gates only payload that no
 resource offer depends on. Before, its buffer chain alone took about 430 ps of the
 worst path.
 
-The data array path is not fixed. Sending the data buffer read request from a
-register was tried and withdrawn, because the extra cycle at the queue head lowered
-``top_miss_rate`` from 0.483 to 0.478 lines per cycle per slice, and ``top_random``
-and ``top_random_err`` failed with it on the 256-set four-slice build while they pass
-without it. A request that is registered from the next cycle's queue heads would keep
-the write latency, and has not been built.
+The data array's path into the data buffer now starts at flops, with no cycle added
+to a read or a write. Each bank queue keeps its head entry in a register that is
+loaded one cycle ahead (Bolster-LLC Snoop Engine, Data Array and Data Buffer,
+section 3.2), so the write request and its home ID no longer pass the 8-way mux on
+the queue's read pointer. The data buffer looks up the region flags of all three
+read ports beside its read arbiter, which takes a 56-way mux and a select net of 22
+loads out of the path behind the grant. The data array's return arbiter picks a line
+without the readies of the data buffer and the WBB, and the line leaves only when
+its output register has room, so those readies no longer steer the 576-bit mux and
+the SECDED decoder in front of ``err_o`` and ``check_o``.
+
+The two units were synthesized together in the wrapper
+``syn/wrap/blr_syn_array_dbuf.sv``, which connects them as the slice does, so the
+path from the bank queue to the RAM read flops of the data buffer has both ends in
+one netlist and no port delay in between. ``syn/synth.sh`` adds the files of
+``syn/wrap`` to the source list, so ``make synth SYNTH_TOP=blr_syn_array_dbuf`` runs
+it. The figures below were measured by ``syn/synth.sh`` with the same wrapper under
+another module name, before it was added to the repository, on the RTL before the
+change and after it. The first run after the change had the head register and the
+flag lookup but not the return arbiter.
+
+.. list-table:: Data array and data buffer together at 2,604 ps, slow corner, before placement
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure
+     - Before
+     - Head and flags
+     - All three
+   * - Cells, flops, macros
+     - 138,929, 23,774, 278
+     - 141,892, 23,886, 278
+     - 142,411, 23,886, 278
+   * - Worst slack
+     - +48 ps
+     - +296 ps
+     - +453 ps
+   * - Bank queue to the write RAM's ``read_q``
+     - +48 ps
+     - +1,056 ps
+     - +1,102 ps
+   * - Bank queue to the fill RAM's ``read_q``
+     - +138 ps
+     - +1,066 ps
+     - +1,088 ps
+   * - ``mem_wr_i`` or ``mem_wr_valid_i`` to ``err_o`` and ``check_o``
+     - +181 ps
+     - +296 ps
+     - +1,366 ps
+
+Before the change, the worst path left ``read_ptr_q`` of a bank queue, spent 313 ps
+in the queue's head mux, and reached the write RAM's read flop at 2,481 ps. About
+640 ps of it was one inverter driving the 22 loads of the data buffer's read row
+select. After it, the paths into the RAM read flops start at the queue count (the
+head valid). The slice run that gave -37 ps for this path also carried the wires and
+buffers between the units, so the margins above are not the slice's. The wrapper's
+own inputs still carry the SDC's fifth of the cycle, which stands in for the memory
+port, the egress and the tracker table.
+
+After the change the worst path of the wrapper (+453 ps) stays inside a data bank,
+from the access stage's write flag to the write enables of the way-group macros. No
+path between the two units, and none from an input or to an output, is left with
+less than 840 ps.
 
 The tag pipeline was synthesized alone before and after (``make synth
 SYNTH_TOP=blr_tag_pipe``). Its inputs carry the fifth of the cycle that the SDC gives
