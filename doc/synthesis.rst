@@ -283,6 +283,19 @@ stays combinational from the inputs and the engine's flops, meets the
 at a pending flop of the collection table and passes 15 cells. The enable of
 the memory port's gate was not timed.
 
+Every term of the two enables that comes from another unit leaves a flop in that
+unit, so none is registered again (Bolster-LLC Snoop Engine, Data Array and Data
+Buffer, section 2.4, and Bolster-LLC Memory Port and Maintenance Engine, section
+1.1). The only other terms are the AXI response valids, which reach the slice with
+the SDC's input delay. In the tag pipeline netlist of the run above (``make synth
+SYNTH_TOP=blr_tag_pipe``), every bit of ``snp_req_o``, ``mem_rd_o``, ``wbb_rsv_o``
+and ``wbb_drain_o`` reaches its port by 501 ps, within the 521 ps that the SDC
+assumes at the snoop engine's and the memory port's inputs. The data array's
+``wbb_fill_valid_o`` reaches its port by 110 ps in the joined run above. The snoop
+engine's enable therefore keeps at least its 1,753 ps on those paths in the slice,
+before placement. The arrival of the tracker table's pick and snoop FIFO and of the
+ingress answer registers at their ports was not measured.
+
 The slice figures below are those of the earlier RTL.
 
 The figures below were measured by ``make synth`` on the 2,048-set slice and with
