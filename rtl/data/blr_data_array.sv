@@ -218,7 +218,7 @@ module blr_data_array
   // The arbiter picks among the waiting results without looking at the
   // output registers, and the pick leaves only when its register has room.
   // The readies come from the arbiters of the data buffer and the WBB, and
-  // behind the arbiter they would have steered the mux and decoder below.
+  // behind the arbiter they would steer the mux and decoder below.
   logic                   dbuf_out_valid_q;
   dbuf_wr_t               dbuf_out_q;
   bank_t                  dbuf_out_bank_q;

@@ -82,7 +82,7 @@ module blr_data_bank_queue
   // The head is kept in a register of its own, loaded with the slot that the
   // read pointer will point at next cycle, so the head leaves a flop and not
   // a mux on the read pointer. The data array's buffer read request starts
-  // at the head and had no slack left behind that mux.
+  // at the head and crosses into the data buffer within the same cycle.
   pointer_t  next_ptr;
   bank_cmd_t head_q;
   bank_cmd_t head_hold;

@@ -172,8 +172,8 @@ module blr_dbuf_bank
   );
 
   // The region flags are looked up for every client beside the arbiter and
-  // picked by its grant. A lookup behind the granted row put a 56-way mux
-  // after the arbiter on the path from the data array's read request into
+  // picked by its grant. A lookup by the granted row would put a 56-way mux
+  // after the arbiter, on the path from the data array's read request into
   // the RAM read enables.
   for (genvar client = 0; client < CLIENTS; client++) begin : g_client_bytes
     assign client_any_bytes[client] = write_any_q[read_row_i[client]];
