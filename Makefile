@@ -64,7 +64,8 @@ drain-full:
 
 # Deliberate test bugs, each applied to a copy, for the units whose own tests pass
 mutants:
-	@MUTANT_JOBS=$$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )) MUTANT_TOP_JOBS=$${MUTANT_TOP_JOBS:-3} bash mutants/run.sh
+	@half=$$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )); \
+	  MUTANT_JOBS=$$half MUTANT_TOP_JOBS=$${MUTANT_TOP_JOBS:-$$(( half < 3 ? half : 3 ))} bash mutants/run.sh
 
 # -----------------------------------------------------------------------------
 # ASAP7 synthesis and slow-corner timing (outside CI)

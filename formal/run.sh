@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # ==============================================================================
 # run.sh
-# Runs the SymbiYosys proofs, four at a time
+# Runs the SymbiYosys proofs, up to four at a time
 # ==============================================================================
 set -u
 
@@ -33,7 +33,8 @@ proofs=(
 
 status=0
 total_start=$(date +%s)
-jobs=${FORMAL_JOBS:-4}
+cores=$(nproc)
+jobs=${FORMAL_JOBS:-$(( cores < 4 ? cores : 4 ))}
 
 # One proof, its result line written to build/formal/NAME.result
 prove() {
