@@ -71,8 +71,11 @@ run_one() {
   fi
 }
 export -f run_one
+# The four-slice tests start first, because they run longest, so that no long
+# test is left running alone at the end.
+awk '{print ($4 == "blr_tb_top" ? 0 : 1), $0}' "$out/tests" | sort -s -k1,1n | cut -d' ' -f2- >"$out/order"
 run_start=$(date +%s)
-xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$out/tests"
+xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$out/order"
 echo "tests took $(( $(date +%s) - run_start )) s"
 
 [ "$sim_root" = build/simcov ] && cp "$out/tests" build/cov/suite.done
