@@ -1417,8 +1417,10 @@ results are listed below.
    * - M20
      - A granule is returned poisoned only when the decoder finds a double
        error and the stored poison is set.
-     - ``ecc``
-     - Killed. ``data_array_s1`` kills it too.
+     - ``data_array_s1``
+     - Killed by the poison compare of the buffer and WBB lines. ``ecc``
+       kills it too. The unit test is named because it needs no four-slice
+       build.
    * - M29
      - The bank queue reports a head exactly when it is empty.
      - ``data_array_s1``
@@ -1432,13 +1434,15 @@ results are listed below.
    * - M30
      - The memory port's AR request is raised for every slot that is not
        waiting to send its AR.
-     - ``top_smoke``
-     - Killed.
+     - ``memport_wbb_s1``
+     - Killed by the testbench's memory model, which sees AXI reads that
+       no slot requested. ``top_smoke`` kills it too. The unit test is
+       named because it needs no four-slice build.
    * - M31
      - The WBB match reports a hit only when every entry holds the line.
      - ``dir_wbb_full``
      - Killed: the read behind Y's second write-back is not done within
-       3,000 cycles. It survived ``dir_dr17``.
+       3,000 cycles. It survived ``dir_dr17`` and ``memport_wbb_s1``.
 
 The data array unit testbench (``dv/unit/data``, run as ``data_array_s1`` to
 ``data_array_s3``) drives ``blr_data_array`` alone against a model of the
@@ -1651,7 +1655,7 @@ entry, which ``make test`` uses, on the 256-set build.
 ===============
 
 ``make formal`` runs ``formal/run.sh``, which proves properties of small units with
-SymbiYosys, four proofs at a time (``FORMAL_JOBS``). Each proof reads the RTL with Yosys
+SymbiYosys, up to four proofs at a time and no more than the machine's cores (``FORMAL_JOBS``). Each proof reads the RTL with Yosys
 ``read_slang`` and the define ``BLR_NO_SVA``, because Yosys takes no implication or
 sequence, and binds a checker from ``formal/`` whose properties are each one
 expression. A harness module per unit holds reset in the first cycle, leaves every
