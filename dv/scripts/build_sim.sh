@@ -22,9 +22,14 @@ fi
 rm -f "$obj/built"
 mkdir -p "$obj"
 
-# The model is compiled at -O1, which builds faster than Verilator's -Os and
-# ran the tracker testbench faster too. SIM_OPT overrides it.
-opt=${SIM_OPT:--O1}
+# The four-slice, tracker and tag-pipeline models run for minutes, so they are
+# compiled at -O1, which builds faster than Verilator's -Os and ran the tracker
+# testbench faster too. The other unit tests run for seconds, and their models
+# are compiled at -O0 to save compile time. SIM_OPT overrides both.
+case $key in
+  top | top256 | tracker | tagpipe) opt=${SIM_OPT:--O1} ;;
+  *) opt=${SIM_OPT:--O0} ;;
+esac
 
 # Compiler cache
 if [ -z "${OBJCACHE+x}" ] && command -v ccache >/dev/null; then
