@@ -70,7 +70,7 @@ make lint elab test coverage formal mutants
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the whole slice at 2,048 and 256 sets, and the register-header check |
 | `make elab` | Yosys (`read_slang`) elaboration at both sizes: no latch, combinational loop, undriven or multiply driven net |
-| `make mutants` | The mutant rows of the units whose tests pass (common library, tracker table, tag pipeline, data array, power controller and array sleep, and the ingress, snoop engine, partition unit, memory port, maintenance engine and slice top through the top-level tests), each applied to a copy and run against its test; a surviving row must be waived with a reason or proved equivalent |
+| `make mutants` | The mutant rows of the units whose tests pass (common library, tracker table, tag pipeline, data array, memory port, power controller and array sleep, and maintenance engine through their unit tests, and the ingress, snoop engine, partition unit, memory port and slice top through the four-slice tests), each applied to a copy and run against its test; a surviving row must be waived with a reason or proved equivalent |
 | `make test` | Unit tests of the common library, the tag pipeline, the tracker table, the data array, the data buffer, the memory port, the power controller and the maintenance engine, and the four-slice top-level tests in `dv/tests.txt`; tests named in `dv/known_failures.txt` may fail without failing the suite; the builds are instrumented for coverage (`SIM_COVERAGE=0` gives plain ones) |
 | `make coverage` | Line and branch coverage of `rtl/` and the cover points over every test in `dv/tests.txt`, merged with `verilator_coverage` and read by `dv/coverage/report.py`; it reuses the data of `make test` and fails below 90 % of lines or branches, on a missed cover point or a missing data file, unless the miss is listed in `dv/coverage/known_shortfalls.txt` |
 | `make drain-full` | The drain test `pwr_drain` on the full-size four-slice build, which prints the drain figures (about ten minutes, outside CI) |
@@ -84,6 +84,83 @@ Tools: Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang`
 equivalence proofs and `make formal`, rumur (installed by `make model` from Debian's packages), and
 for `make synth`, `make pnr` and `make gate` the OpenROAD flow in `$FLOW_HOME` with OpenSTA and Icarus Verilog. `.ci/run` installs
 ccache from Debian when it is missing and prints the time of each stage.
+
+### CI
+
+`.ci/run` runs the six stages of the test command in order on a clean clone, as
+root with an empty `HOME`, so the compiler cache starts empty. Each stage runs
+under `timeout`, so that the whole run ends within `CI_LIMIT` (7,200 s). A stage
+cut short fails, later stages are reported as not run, and the time of every
+stage is printed against the 1,800 s aim. The stages take their parallelism from
+`nproc` (N), as listed below.
+
+| Stage | Parallelism |
+| --- | --- |
+| `make lint`, `make elab`, `make coverage` | One process |
+| `make test` | Three models built at a time, each compiling N/2 files at once, then N tests at a time with the four-slice tests first |
+| `make formal` | Up to four proofs at a time, and no more than N |
+| `make mutants` | N/2 unit rows and up to three four-slice rows at a time (one on 2 cores) |
+
+The unit models whose tests run for seconds (common library, data array, data
+buffer, memory port, power controller and maintenance engine) are compiled at
+`-O0`, and the four-slice, tracker and tag-pipeline models at `-O1`. A mutant row
+builds the same model as its test, so that its unchanged files come from the
+compiler cache.
+
+The builds and runs that CI makes are listed below with the CPU time (user plus
+system) of each kind. The figures were measured with `/usr/bin/time` on the
+8-core build machine while other jobs held its load average at 20 to 25, with a
+private, empty compiler cache for every cold build. CPU time grows under such a
+load, so the figures are likely higher than on an idle machine. The tests were timed
+on a 256-set build of this release's RTL.
+
+| Item | Count | CPU time each | Measured by |
+| --- | ---: | --- | --- |
+| Lint at both sizes | 1 | 104 s | `make lint` |
+| Elaboration at both sizes | 1 | 115 s | `make elab` |
+| 256-set four-slice build (`top256`), cold | 1 | 196 s to verilate, then 2,924 s to compile the runtime and 337 of its 643 files (every `-O1` file and 45 of the 351 `-O0` ones), when the measurement was stopped for time | `dv/scripts/build_sim.sh` |
+| Full-size four-slice build (`top`), cold | 1 | Not measured | |
+| Data array build, cold | 1 | 227 s at `-O0`, 613 s at `-O1` | `dv/scripts/build_sim.sh` |
+| Data buffer build, cold | 1 | 105 s at `-O0`, 180 s at `-O1` | `dv/scripts/build_sim.sh` |
+| Memory port build, cold | 1 | 114 s at `-O1` | `dv/scripts/build_sim.sh` |
+| Tracker, tag pipeline and the other unit builds | 14 | Not measured | |
+| 256-set four-slice test | 76 | 12.6 s (`ecc`), 24.7 s (`dir_wbb_full`), 33.7 s (`top_random_err`), 38.9 s (`pwr_random`), 119.9 s (`pwr_drain`), the others not measured | The test's binary and arguments from `dv/tests.txt` |
+| Full-size four-slice test | 23 | Not measured | |
+| Data array test | 3 | 3.9 s at `-O0`, 0.65 s at `-O1` | Same |
+| Data buffer test | 3 | 4.4 s at `-O0`, 1.3 s at `-O1` | Same |
+| Memory port test | 2 | 0.35 s at `-O1` | Same |
+| Unit mutant row, warm cache, `-O1` | 33 | 39 s (M20), 17 s (M30) | `mutants/run_one.sh` |
+| Four-slice mutant row, warm cache | 6 | Not measured | |
+| Formal proofs | 10 | Not measured: `ingress_retry_nodes4` reached its 900 s wall-clock limit at a load of 24, and the run was stopped after 271 s of CPU time | `make formal` with `FORMAL_JOBS=1` |
+| Coverage merge | 1 | Not measured | |
+
+In the four-slice builds, two costs were measured that this release does not
+remove. Every one of the 643 C++ files loads the model's precompiled header of
+147 MB, which took 1.5 s of CPU time for a file of 2 kB. The test classes are
+compiled at `-O1` like the RTL, and one of them (1.8 MB of C++) took 44 s at
+`-O1` and 10 s at `-O0` against the `-O0` header. The test package has 113 such
+files. The slice's logic is also emitted once per instance, so each four-slice
+model compiles four copies of it.
+
+The measured effect of the changes of this release is listed below.
+
+| Change | Effect |
+| --- | --- |
+| Data array model at `-O0` | Cold build 613 s to 227 s of CPU time, its three tests 2 s to 12 s |
+| Data buffer model at `-O0` | Cold build 180 s to 105 s of CPU time, its three tests 4 s to 13 s |
+| Mutant rows M20 and M30 run against `data_array_s1` and `memport_wbb_s1`, which kill them | 39 s and 17 s of CPU time each, against a four-slice verilation of 196 s plus the changed files and a four-slice test for each |
+| Mutant and formal parallelism from `nproc` | On 2 cores, one four-slice mutant row at a time instead of three, and two proofs instead of four |
+| Four-slice tests started first | Shorter tail of the test stage on 8 cores, not measured |
+
+The whole run on 2 cores is estimated, not measured. The last complete cold run
+of `.ci/run` on 8 cores used 239 CPU minutes on an earlier release (5,464 s, with
+a test that hung until its 900 s limit, since corrected). The two `-O0` models
+save 7.4 CPU minutes (measured above), and the two mutant rows about 10 more
+(estimated from the verilation time and the earlier run's test times). The run
+and the hung test's 15 CPU minutes are gone, so the run needs about 205 to 220
+CPU minutes, or about 105 to 115 minutes on 2 cores. That is within the
+120-minute limit by a small margin only. The aim of 150 CPU minutes
+is missed. No stage was run under `taskset` on 2 cores.
 
 ## Layout
 
