@@ -118,7 +118,7 @@ on a 256-set build of this release's RTL.
 | --- | ---: | --- | --- |
 | Lint at both sizes | 1 | 104 s | `make lint` |
 | Elaboration at both sizes | 1 | 115 s | `make elab` |
-| 256-set four-slice build (`top256`), cold | 1 | 196 s to verilate, then 2,924 s to compile the runtime and 337 of its 643 files (every `-O1` file and 45 of the 351 `-O0` ones), when the measurement was stopped for time | `dv/scripts/build_sim.sh` |
+| 256-set four-slice build (`top256`), cold | 1 | 3,722 s, of which 196 s to verilate (90 minutes of wall time at `BUILD_JOBS=3`) | `dv/scripts/build_sim.sh` |
 | Full-size four-slice build (`top`), cold | 1 | Not measured | |
 | Data array build, cold | 1 | 227 s at `-O0`, 613 s at `-O1` | `dv/scripts/build_sim.sh` |
 | Data buffer build, cold | 1 | 105 s at `-O0`, 180 s at `-O1` | `dv/scripts/build_sim.sh` |
