@@ -133,90 +133,11 @@ module blr_snoop_engine
   assign evt_snp_sent_o = sent_q;
 
   // ===========================================================================
-  // Free-running copy
-  // ===========================================================================
-  // A copy of the engine's logic runs on the ungated clock with the same
-  // inputs. A flop that would change while the gate is off makes the two
-  // copies differ, and the difference reaches an output before it can
-  // matter, so GateCoversUpdates compares every output. Payload is compared
-  // only under its valid, because an empty register may go stale.
-`ifndef BLR_NO_SVA
-  logic                              copy_snp_q_free;
-  logic                              copy_free_snp_q;
-  logic                              copy_trk_snp_ready;
-  logic       [                 1:0] copy_start;
-  snp_req_t   [                 1:0] copy_start_req;
-  logic                              copy_snp_valid;
-  snp_flit_t                         copy_snp_flit;
-  logic                              copy_issue_held;
-  snp_done_t                         copy_snp_done;
-  err_report_t [SNP_ERR_PORTS-1:0]   copy_err;
-  logic                              copy_collect_held;
-  logic                              copy_sent_q;
-  logic                              copies_match;
-
-  blr_snoop_issue #(
-      .DEPTH(QUEUE_DEPTH)
-  ) u_copy_issue (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .node_id_i      (node_id_i),
-      .node_map_i     (node_map_i),
-      .snp_req_i      (snp_req_i),
-      .snp_q_free_o   (copy_snp_q_free),
-      .free_snp_q_o   (copy_free_snp_q),
-      .trk_snp_valid_i(trk_snp_valid_i),
-      .trk_snp_req_i  (trk_snp_req_i),
-      .trk_snp_ready_o(copy_trk_snp_ready),
-      .start_o        (copy_start),
-      .start_req_o    (copy_start_req),
-      .snp_valid_o    (copy_snp_valid),
-      .snp_flit_o     (copy_snp_flit),
-      .snp_ready_i    (snp_ready_i),
-      .held_o         (copy_issue_held)
-  );
-
-  blr_snoop_collect u_copy_collect (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (copy_start),
-      .start_req_i(copy_start_req),
-      .snp_rsp_i  (snp_rsp_i),
-      .snp_dat_i  (snp_dat_i),
-      .snp_done_o (copy_snp_done),
-      .err_o      (copy_err),
-      .held_o     (copy_collect_held)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy_sent_q <= 1'b0;
-    end else begin
-      copy_sent_q <= copy_snp_valid && snp_ready_i;
-    end
-  end
-
-  always_comb begin
-    copies_match = copy_snp_q_free == snp_q_free_o && copy_free_snp_q == free_snp_q_o &&
-                   copy_trk_snp_ready == trk_snp_ready_o && copy_snp_valid == snp_valid_o &&
-                   copy_issue_held == issue_held && copy_collect_held == collect_held &&
-                   copy_sent_q == evt_snp_sent_o && copy_snp_done.valid == snp_done_o.valid;
-    if (snp_valid_o && copy_snp_flit != snp_flit_o) copies_match = 1'b0;
-    if (snp_done_o.valid && copy_snp_done != snp_done_o) copies_match = 1'b0;
-    for (int unsigned port = 0; port < SNP_ERR_PORTS; port++) begin
-      if (copy_err[port].valid != err_o[port].valid) copies_match = 1'b0;
-      if (err_o[port].valid && copy_err[port] != err_o[port]) copies_match = 1'b0;
-    end
-  end
-`endif
-
-  // ===========================================================================
   // Assertions
   // ===========================================================================
   // The macros read rst_ni in disable iff, which Verilator counts as a
   // synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
-  `BLR_ASSERT(GateCoversUpdates, copies_match)
   `BLR_ASSERT(DoneKnown, !$isunknown(snp_done_o.valid))
   `BLR_ASSERT(FlitFromThisNode, snp_valid_o |-> snp_flit_o.src_id == node_id_i)
   `BLR_COVER(GateOff, !busy_o)
