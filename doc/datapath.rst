@@ -236,11 +236,8 @@ flop changes until its answer arrives.
 
 Every input term of the enable leaves a flop in the unit that drives it: the P5
 flags of the tag pipeline, the tracker table's snoop FIFO and the SnpResp and
-SnpRespData registers of the ingress. In simulation, a copy of the issue and
-collection logic runs on the ungated clock with the same inputs, and the
-assertion ``GateCoversUpdates`` requires every output of the two copies to
-agree, payload under its valid. A flop that would change while the gate is off
-makes the copies differ.
+SnpRespData registers of the ingress. No assertion checks the enable
+against the unit's flops.
 
 3 Data array
 ============

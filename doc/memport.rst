@@ -85,11 +85,10 @@ Every input term of the enable leaves a flop in the unit that drives it: the
 tracker table's pick register (P1 match), the P5 flags of the tag pipeline,
 the data array's WBB output register and the tracker table's WBB command FIFO.
 Only ``m_axi_rvalid_i`` and ``m_axi_bvalid_i`` come from outside the slice,
-within the input delay of the slice constraints. In simulation, a copy of the
-three modules runs on the ungated clock with the same inputs, and the
-assertion ``GateCoversUpdates`` requires every output of the two copies to
-agree, payload under its valid. A flop that would change while the gate is
-off makes the copies differ.
+within the input delay of the slice constraints. No assertion checks the enable
+against the unit's flops. A copy of the three modules on the ungated clock,
+compared output by output, was tried and left out, because it doubles the
+unit's logic in every four-slice simulation build.
 
 2 Ports
 =======
