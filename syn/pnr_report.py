@@ -35,15 +35,18 @@ def sections(text):
     return found
 
 
-def slacks(lines, what):
+def slacks(lines, what, empty_ok):
     values = []
     for line in lines:
         match = SLACK_ROW.match(line.strip())
         if match:
             values.append(float(match.group(4)))
-    if not values and not any("No paths found" in line for line in lines):
-        raise ReportError(f"no slack rows in {what}")
-    return values
+    if values:
+        return values
+    # A corner without a timed path has lost its libraries or constraints
+    if empty_ok and any("No paths found" in line for line in lines):
+        return values
+    raise ReportError(f"no slack rows in {what}")
 
 
 def unit(work, name):
@@ -63,10 +66,10 @@ def unit(work, name):
             for kind in ("Worst", "Violating"):
                 if f"{kind} {corner} {delay}" not in found:
                     raise ReportError(f"no section {kind} {corner} {delay}")
-            worst = slacks(found[f"Worst {corner} {delay}"], f"Worst {corner} {delay}")
-            failing = slacks(found[f"Violating {corner} {delay}"], f"Violating {corner} {delay}") \
-                if found[f"Violating {corner} {delay}"] else []
-            row[f"{corner}_{delay}_wns"] = min(worst) if worst else 0.0
+            worst = slacks(found[f"Worst {corner} {delay}"], f"Worst {corner} {delay}", False)
+            failing = slacks(found[f"Violating {corner} {delay}"], f"Violating {corner} {delay}",
+                             True)
+            row[f"{corner}_{delay}_wns"] = min(worst)
             row[f"{corner}_{delay}_tns"] = sum(v for v in failing if v < 0)
     design = found.get("Design")
     if design is None or "End" not in found:
@@ -101,6 +104,9 @@ def main():
         print(__doc__)
         return 1
     root = pathlib.Path(sys.argv[1])
+    if not root.is_dir():
+        print(f"FAIL pnr report: no folder {root}")
+        return 1
     names = sys.argv[2:] or sorted(p.name for p in root.iterdir() if p.is_dir())
     if not names:
         print(f"FAIL pnr report: no layouts under {root}")
