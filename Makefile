@@ -14,6 +14,7 @@ SYNTH_SETS ?= 2048
 PNR_TOP    ?= blr_egress
 PNR_SETS   ?= 256
 PNR_PARAMS ?=
+PNR_DEFINES ?=
 
 # The tests run on builds instrumented for coverage, so that make coverage and
 # the mutant rows reuse the builds and the compiler cache of make test.
@@ -22,7 +23,7 @@ SIM_COVERAGE ?= 1
 export SIM_COVERAGE
 SIM_ROOT   := $(if $(filter 1,$(SIM_COVERAGE)),build/simcov,build/sim)
 
-.PHONY: all lint test coverage elab formal mutants drain-full synth pnr gate model regs-check clean
+.PHONY: all lint test coverage elab formal mutants drain-full synth pnr pnr-synth gate model regs-check clean
 
 all: lint test elab
 
@@ -74,7 +75,12 @@ synth:
 
 # ASAP7 layout of one unit, timed at both corners (outside CI)
 pnr:
-	@PNR_PARAMS="$(PNR_PARAMS)" bash syn/pnr.sh $(PNR_TOP) $(PNR_SETS)
+	@PNR_PARAMS="$(PNR_PARAMS)" PNR_DEFINES="$(PNR_DEFINES)" bash syn/pnr.sh $(PNR_TOP) $(PNR_SETS)
+
+# The layout's own flat synthesis alone, for the cell count of a unit
+pnr-synth:
+	@PNR_PARAMS="$(PNR_PARAMS)" PNR_DEFINES="$(PNR_DEFINES)" PNR_SYNTH_ONLY=1 \
+	  bash syn/pnr.sh $(PNR_TOP) $(PNR_SETS)
 
 # Gate-level runs of the 256-set slice netlist (outside CI)
 GATE_TEST ?= smoke

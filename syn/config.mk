@@ -2,7 +2,7 @@
 # config.mk : OpenROAD flow settings for ASAP7
 # =============================================================================
 # synth.sh and pnr.sh set SYN_TOP, SYN_NAME, SYN_FILES, SYN_SETS and SYN_ROOT.
-# pnr.sh also sets SYN_PNR=1 and, for a reduced unit, SYN_PARAMS.
+# pnr.sh also sets SYN_PNR=1 and, for a reduced unit, SYN_PARAMS or SYN_DEFINES.
 
 export PLATFORM         = asap7
 export DESIGN_NAME      = $(SYN_TOP)
@@ -11,7 +11,7 @@ export DESIGN_NICKNAME  = $(SYN_NAME)
 # Sources
 export VERILOG_FILES        = $(SYN_FILES)
 export VERILOG_INCLUDE_DIRS = $(SYN_ROOT)/rtl/include
-export VERILOG_DEFINES      = -D BLR_SETS=$(SYN_SETS) -D BLR_NO_SVA
+export VERILOG_DEFINES      = -D BLR_SETS=$(SYN_SETS) -D BLR_NO_SVA $(foreach d,$(SYN_DEFINES),-D $(d))
 export SDC_FILE             = $(SYN_ROOT)/syn/constraint.sdc
 
 # Front end and mapping

@@ -13,9 +13,11 @@ case "${TERM:-dumb}" in dumb) export TERM=xterm ;; esac
 
 # A unit over 40,000 cells at 256 sets is laid out at reduced values of its
 # own parameters, given as name value pairs in PNR_PARAMS (for example
-# "QUEUE_DEPTH 4"), which also name the run.
+# "QUEUE_DEPTH 4"), or of the package sizes in PNR_DEFINES (for example
+# "BLR_TRACKERS=48"). Both also name the run.
 params=${PNR_PARAMS:-}
-suffix=$(echo "$params" | tr -s ' ' '_')
+defines=${PNR_DEFINES:-}
+suffix=$(echo "$params $defines" | tr -s ' =' '__' | sed 's/^_//; s/_$//')
 
 name=${top}_$sets${suffix:+_$suffix}
 work=$root/build/pnr/$name
@@ -44,10 +46,14 @@ files=$(expand rtl/blr_slice.f | tr '\n' ' ')
 flow=(make -C "$FLOW_HOME" --no-print-directory
   DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
   SYN_TOP="$top" SYN_NAME="$name" SYN_SETS="$sets" SYN_ROOT="$root" SYN_FILES="$files"
-  SYN_PNR=1 SYN_PARAMS="$params" NUM_CORES="${NUM_CORES:-4}")
+  SYN_PNR=1 SYN_PARAMS="$params" SYN_DEFINES="$defines" NUM_CORES="${NUM_CORES:-4}")
 
 # Synthesis
-echo "laying out $top at $sets sets in build/pnr/$name"
+if [ "${PNR_SYNTH_ONLY:-0}" = 1 ]; then
+  echo "synthesizing $top at $sets sets for layout in build/pnr/$name"
+else
+  echo "laying out $top at $sets sets in build/pnr/$name"
+fi
 if ! "${flow[@]}" synth >"$work/flow.log" 2>&1; then
   grep -E "ERROR|Error" "$work/flow.log" | head -20
   tail -n 20 "$work/flow.log"
@@ -90,6 +96,38 @@ pins=${util#* }
 util=${util% *}
 echo "$pins pins, core utilization $util %"
 flow+=(CORE_UTILIZATION="$util")
+
+# Cell count of the flat netlist, which is the one that is placed
+stat=$work/reports/asap7/$name/base/synth_stat.txt
+if ! cells=$(python3 - "$stat" "$top" <<'PY'
+import re
+import sys
+
+stat, top = sys.argv[1:]
+blocks = re.split(r"^=== (.+?) ===$", open(stat).read(), flags=re.M)
+body = dict(zip(blocks[1::2], blocks[2::2])).get(top)
+if body is None:
+    sys.exit(f"no block for {top} in {stat}")
+total = re.search(r"^\s*(\d+)\s+(?:\S+\s+)?cells$", body, re.M)
+kinds = re.findall(r"^\s*(\d+)\s+(?:\S+\s+)?(\S+)$", body, re.M)
+if not total or not kinds:
+    sys.exit(f"no cell count for {top} in {stat}")
+if re.search(r"^\s*\d+\s+(?:\S+\s+)?submodules$", body, re.M):
+    sys.exit(f"{top} kept submodules, so the netlist is not flat")
+flops = sum(int(n) for n, kind in kinds if re.match(r"(ASYNC_DFF|DFF|SDF)", kind))
+macros = sum(int(n) for n, kind in kinds if kind.startswith("fake"))
+print(f"{int(total.group(1)):,} cells, {flops:,} flops, {macros} macros after synthesis")
+PY
+); then
+  echo "$cells"
+  echo "FAIL pnr: no cell count after synthesis"
+  exit 1
+fi
+echo "$cells"
+if [ "${PNR_SYNTH_ONLY:-0}" = 1 ]; then
+  echo "synthesis only, no layout"
+  exit 0
+fi
 
 # Layout to the final report
 if ! "${flow[@]}" finish >>"$work/flow.log" 2>&1; then
