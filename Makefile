@@ -77,7 +77,7 @@ synth:
 pnr:
 	@PNR_PARAMS="$(PNR_PARAMS)" PNR_DEFINES="$(PNR_DEFINES)" bash syn/pnr.sh $(PNR_TOP) $(PNR_SETS)
 
-# The layout's own flat synthesis alone, for the cell count of a unit
+# Flat synthesis of one unit as the layout runs it (outside CI)
 pnr-synth:
 	@PNR_PARAMS="$(PNR_PARAMS)" PNR_DEFINES="$(PNR_DEFINES)" PNR_SYNTH_ONLY=1 \
 	  bash syn/pnr.sh $(PNR_TOP) $(PNR_SETS)

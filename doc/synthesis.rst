@@ -430,11 +430,29 @@ than that, because the detailed router's memory grows with the die area. In
 utilization, 163 um a side), the detailed router reached 9.9 GB.
 
 A unit that exceeds 40,000 cells at 256 sets is laid out at reduced values of
-its own parameters, passed through ``VERILOG_TOP_PARAMS`` by ``syn/pnr.sh``,
-or as its sub-modules. The values are given as name and value pairs in
-``PNR_PARAMS`` (for example ``make pnr PNR_TOP=blr_data_array
-PNR_PARAMS="QUEUE_DEPTH 4"``), and the README lists each such unit with
-its values.
+its own parameters, at reduced package sizes, or as its sub-modules. The
+parameters are given as name and value pairs in ``PNR_PARAMS`` (for example
+``make pnr PNR_TOP=blr_data_array PNR_PARAMS="QUEUE_DEPTH 4"``), which
+``syn/pnr.sh`` passes through ``VERILOG_TOP_PARAMS``. Most sizes of the slice
+are constants of ``blr_pkg`` rather than parameters of a unit. The tracker,
+BI entry and WBB entry counts can be changed with the defines
+``BLR_TRACKERS``, ``BLR_BI_ENTRIES`` and ``BLR_WBB_ENTRIES``, which the unit
+proofs use (Bolster-LLC Slice Verification, section 9). They are given in
+``PNR_DEFINES`` (for example ``PNR_DEFINES="BLR_WBB_ENTRIES=8"``) and added
+to ``VERILOG_DEFINES``. Both variables also name the run folder.
+
+``make pnr-synth`` takes the same variables as ``make pnr`` and stops after
+the flow's synthesis step, in the same run folder. It prints the pin count,
+the utilization chosen for the pins, and the cells, flops and macros of the
+flat netlist from the flow's ``synth_stat.txt``, and fails when that report
+has no count for the top or shows a kept sub-module. Its count differs in
+method from that of ``make synth``. There synthesis is hierarchical, the
+netlist is read back, and the cells of every kept module are summed, so no
+logic is optimized across a kept boundary. The flat count was 2 % lower on the data buffer
+(25,992 cells against 26,518) and 5 % higher on the ingress (39,978 against
+38,083). Both counts precede layout, which
+adds buffers, hold cells and the clock tree. The partition unit had 32,185
+cells after synthesis and 38,184 after layout.
 
 After the flow, ``syn/pnr_sta.tcl`` reads the routed database with its
 parasitics into OpenROAD, defines the two corners, and writes
@@ -481,7 +499,78 @@ of ``make pnr`` on the RTL of this release are listed below.
        40 % utilization). Not an attempt, and not run again.
 
 The data buffer, the ingress and the units above 40,000 cells (tracker table,
-data array, memory port and tag pipeline) have not been laid out.
+data array, memory port and tag pipeline) have not been laid out. The forms
+chosen for them are listed below, with the full unit counted by ``make synth
+SYNTH_TOP=<unit> SYNTH_SETS=256`` and the chosen form by ``make pnr-synth``
+with the values shown. A sub-module taken from the hierarchical run is given
+with its count there. None of the reduced forms has been simulated.
+
+.. list-table:: Layout forms at 256 sets, not yet laid out, smallest first
+   :header-rows: 1
+   :widths: 16 30 20 14 20
+
+   * - Unit
+     - Laid out as
+     - Full unit
+     - Laid-out form
+     - Counted by
+   * - Tag pipeline
+     - ``blr_tag_pipe_decide``
+     - 92,221
+     - 19,444
+     - ``make synth``
+   * - Tag pipeline
+     - ``blr_tag_pipe_lookup``
+     - 92,221
+     - 19,852
+     - ``make synth``
+   * - Data array
+     - One ``blr_data_bank`` at the default depths
+     - 112,306
+     - 23,555
+     - ``make synth`` (a quarter of the four banks)
+   * - Memory port
+     - ``blr_mem_wbb``, ``BLR_WBB_ENTRIES=8``
+     - 128,465 (WBB 43,660)
+     - 23,748
+     - ``make pnr-synth``
+   * - Data buffer
+     - Whole unit
+     - 26,518
+     - 25,992
+     - ``make pnr-synth``
+   * - Tracker table
+     - Whole unit, ``BLR_TRACKERS=20``, ``BLR_BI_ENTRIES=4``
+     - Not measured (135,558 at 2,048 sets on an earlier RTL)
+     - 32,412
+     - ``make pnr-synth``
+   * - Memory port
+     - ``blr_mem_wr`` at default sizes
+     - 128,465
+     - 32,542
+     - ``make synth``
+   * - Ingress
+     - Whole unit
+     - 38,083
+     - 39,978
+     - ``make pnr-synth``
+
+The data array's queue and return depths size only each bank's command queue
+and return buffer, and by an estimate from the bank's flops, not synthesized,
+its four banks stay well over 40,000 cells at the smallest depths. One bank
+is therefore laid out, and the array's own logic (18,085 cells) is not. The
+memory port's read side (``blr_mem_rd``, 52,228 cells) holds 64 read slots, which
+follow the AXI ID width and have no parameter or define, so it has no form
+under 40,000 cells. The tag pipeline has no size parameter, and its
+own logic (52,893 cells, 13,639 of them flops of the stage registers) follows
+the 16 ways and four banks, which are package constants without a define, so
+only its two combinational stages are laid out. They hold no flops, so every
+path in their layouts runs from an input to an output and is timed against
+the port delays of both sides (1,562 ps are left of the cycle). Whether the
+clock tree step accepts a unit without a clock sink has not been tried. The
+ingress is 22 cells under 40,000 after its flat synthesis, and layout added
+19 % to the partition unit, so the ingress is expected to pass 40,000 cells
+after layout.
 
 8 Gate-level simulation
 =======================

@@ -6,8 +6,8 @@
 `define BLR_SETS 2048
 `endif
 
-// Smaller node, home ID and WBB entry counts for unit proofs only. The slice
-// is built with the defaults.
+// Smaller node, home ID and WBB entry counts for unit proofs and for the
+// reduced layouts of large units. The slice is built with the defaults.
 `ifndef BLR_NODE_W
 `define BLR_NODE_W 6
 `endif

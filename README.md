@@ -78,6 +78,7 @@ make lint elab test coverage formal mutants
 | `make formal` | SymbiYosys proofs of the FIFO, the link credit counters, the Retry credits and grant bound, the hazard chains and the WBB's one entry per line at small sizes |
 | `make synth` | ASAP7 synthesis of the slice through the OpenROAD flow's synthesis step, cells per unit and OpenSTA setup timing at 384 MHz at the slow corner (outside CI); `SYNTH_TOP` selects one unit |
 | `make pnr` | ASAP7 layout of one unit at 256 sets through the whole OpenROAD flow, timed at the slow and fast corners, with one result row from `syn/pnr_report.py` (outside CI); `PNR_TOP` selects the unit |
+| `make pnr-synth` | The layout's own flat synthesis of one unit alone, with its cell, flop and macro count (outside CI); takes the same variables as `make pnr` |
 | `make gate` | The synthesized 256-set slice from X in Icarus with a check of every control output after reset, and one four-slice test with slice 0 as the netlist in Verilator (outside CI); `GATE_TEST` selects the test |
 
 Tools: Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang`, SymbiYosys for the mutant
@@ -205,11 +206,59 @@ hold slack are zero or better at both corners.
 The partition unit was laid out on this release and the other rows on earlier
 ones. The registers missed after two attempts, first on pin placement and then
 on the router's memory (Bolster-LLC Synthesis and Timing, section 7). The
-other units have not been laid out. About 30,000 cells
-route in an hour on the shared build machine, so each of the larger units
-takes hours. The tracker table, data array, memory port, tag pipeline and
-data buffer exceed 40,000 cells at 2,048 sets and are expected to exceed it
-at 256 sets as well. They must be laid out at reduced values of their own
-parameters or as their sub-modules, and no such values have been chosen yet.
-The tracker table has no size parameter of its own, so it would be laid out
-as its sub-modules.
+other units have not been laid out. About 30,000 cells route in an hour on
+the shared build machine, so each of the larger units takes hours.
+
+A unit over 40,000 cells at 256 sets is laid out at reduced values of its own
+parameters (`PNR_PARAMS`), at reduced package sizes (`PNR_DEFINES`), or as
+its sub-modules. The package sizes are the defines `BLR_TRACKERS`,
+`BLR_BI_ENTRIES` and `BLR_WBB_ENTRIES` of `blr_pkg`, which the unit proofs
+also use. The slice is built without them. The form chosen for each unit
+that is left is given in the table below, smallest first. None of these
+forms has been laid out yet, and none has been simulated at reduced sizes.
+
+The full unit was counted by `make synth SYNTH_TOP=<unit> SYNTH_SETS=256`,
+which keeps every module above 2,000 NAND2 equivalents, and the chosen form
+by `make pnr-synth` with the variables of the command, which runs the
+layout's own synthesis step alone on a flat netlist. A row that names a
+sub-module of the hierarchical run gives that module's count from it. The flat
+count was 2 % lower on the data buffer (25,992 cells against 26,518) and 5 %
+higher on the ingress (39,978 against 38,083). Layout
+adds buffers, so the count after layout is higher (the partition unit went
+from 32,185 cells to 38,184).
+
+| Unit | Laid out as | Cells, full unit | Cells, laid-out form | Command |
+| --- | --- | ---: | ---: | --- |
+| Tag pipeline (`blr_tag_pipe`) | Decision stage (`blr_tag_pipe_decide`) | 92,221 | 19,444 | `make pnr PNR_TOP=blr_tag_pipe_decide` |
+| Tag pipeline | Lookup stage (`blr_tag_pipe_lookup`) | 92,221 | 19,852 | `make pnr PNR_TOP=blr_tag_pipe_lookup` |
+| Data array (`blr_data_array`) | One bank (`blr_data_bank`), default parameters | 112,306 | 23,555 (a quarter of the four banks' 94,221) | `make pnr PNR_TOP=blr_data_bank` |
+| Memory port (`blr_mem_port`) | WBB (`blr_mem_wbb`) with 8 entries | 128,465 (the WBB 43,660) | 23,748 | `make pnr PNR_TOP=blr_mem_wbb PNR_DEFINES="BLR_WBB_ENTRIES=8"` |
+| Data buffer (`blr_dbuf`) | Whole unit, default sizes | 26,518 | 25,992 | `make pnr PNR_TOP=blr_dbuf` |
+| Tracker table (`blr_tracker_table`) | Whole unit with 20 trackers and 4 BI entries | not measured at 256 sets (135,558 at 2,048 sets on an earlier RTL) | 32,412 | `make pnr PNR_TOP=blr_tracker_table PNR_DEFINES="BLR_TRACKERS=20 BLR_BI_ENTRIES=4"` |
+| Memory port | Write side (`blr_mem_wr`), default sizes | 128,465 | 32,542 | `make pnr PNR_TOP=blr_mem_wr` |
+| Ingress (`blr_ingress`) | Whole unit, default sizes | 38,083 | 39,978 | `make pnr PNR_TOP=blr_ingress` |
+
+Three of the large units are only partly covered by these layouts:
+
+- The data array is laid out as one of its four identical banks, and the
+  array's own logic (18,085 cells of encoders, decoders and arbiters) is not
+  laid out. Its queue and return depths are parameters, but they size only
+  each bank's command queue and return buffer, and the four banks would stay
+  well over 40,000 cells at the smallest depths. This is an estimate from the
+  bank's flops and was not synthesized.
+- The memory port's read side (`blr_mem_rd`, 52,228 cells) holds 64 read
+  slots, which follow the AXI ID width and have no parameter or define, so it
+  has no form under 40,000 cells and is not in the table.
+- The tag pipeline has no size parameter. Its own logic (52,893 cells, with
+  the 13,639 flops of its stage registers) follows the 16 ways and four
+  banks, which are package constants without a define, so only its two
+  combinational stages are laid out. They hold no flops, so every path in
+  their layouts runs from an input to an output against the port delays of
+  both sides (1,562 ps of the cycle), and whether the clock tree step accepts
+  a unit without a clock sink has not been tried.
+
+The tracker table at 20 trackers and 4 BI entries keeps every structure of
+the full table (entries, hazard chains, BI table, busy-way CAM, pick and
+payload RAMs). The ingress is 22 cells under 40,000 after its flat synthesis,
+and layout added 19 % to the partition unit, so the ingress is expected to
+pass 40,000 cells after layout.
