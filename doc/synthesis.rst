@@ -460,9 +460,11 @@ parasitics into OpenROAD, defines the two corners, and writes
 endpoint per corner, the cell count without fill, tap and decap cells, the
 number of signal nets with two or more pins and no wire, and the design area.
 ``syn/pnr_report.py`` then prints one row per unit from ``corners.rpt``, the
-router's log and the detailed-route DRC report. It fails on a missing report
-or section, on a router count that differs from the DRC report, and on a unit
-that does not pass.
+router's log and the detailed-route DRC report. It fails on a missing folder,
+report or section, on a worst-slack section without a timed path, on a
+violation section that holds neither an endpoint nor "No paths found", on a
+router count that differs from the DRC report, and on a unit that does not
+pass.
 
 A unit passes when every net is routed, the DRC report is empty, and the
 setup and hold slack are zero or better at both corners. A unit is given at
