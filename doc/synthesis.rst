@@ -434,10 +434,10 @@ its own parameters, at reduced package sizes, or as its sub-modules. The
 parameters are given as name and value pairs in ``PNR_PARAMS`` (for example
 ``make pnr PNR_TOP=blr_data_array PNR_PARAMS="QUEUE_DEPTH 4"``), which
 ``syn/pnr.sh`` passes through ``VERILOG_TOP_PARAMS``. Most sizes of the slice
-are constants of ``blr_pkg`` rather than parameters of a unit. The tracker,
-BI entry and WBB entry counts can be changed with the defines
-``BLR_TRACKERS``, ``BLR_BI_ENTRIES`` and ``BLR_WBB_ENTRIES``, which the unit
-proofs use (Bolster-LLC Slice Verification, section 9). They are given in
+are constants of ``blr_pkg`` rather than parameters of a unit. The node ID
+width and the tracker, BI entry and WBB entry counts can be changed with the
+defines ``BLR_NODE_W``, ``BLR_TRACKERS``, ``BLR_BI_ENTRIES`` and
+``BLR_WBB_ENTRIES``, which the unit proofs use (Bolster-LLC Slice Verification, section 9). They are given in
 ``PNR_DEFINES`` (for example ``PNR_DEFINES="BLR_WBB_ENTRIES=8"``) and added
 to ``VERILOG_DEFINES``. Both variables also name the run folder.
 
@@ -572,7 +572,9 @@ the port delays of both sides (1,562 ps are left of the cycle). Whether the
 clock tree step accepts a unit without a clock sink has not been tried. The
 ingress is 22 cells under 40,000 after its flat synthesis, and layout added
 19 % to the partition unit, so the ingress is expected to pass 40,000 cells
-after layout.
+after layout. With ``BLR_NODE_W=5`` (32 requester nodes instead of 64) it has
+30,454 cells after ``make pnr-synth``, which is the form to use if the default
+one cannot be laid out.
 
 8 Gate-level simulation
 =======================

@@ -211,9 +211,9 @@ the shared build machine, so each of the larger units takes hours.
 
 A unit over 40,000 cells at 256 sets is laid out at reduced values of its own
 parameters (`PNR_PARAMS`), at reduced package sizes (`PNR_DEFINES`), or as
-its sub-modules. The package sizes are the defines `BLR_TRACKERS`,
-`BLR_BI_ENTRIES` and `BLR_WBB_ENTRIES` of `blr_pkg`, which the unit proofs
-also use. The slice is built without them. The form chosen for each unit
+its sub-modules. The package sizes are the defines `BLR_NODE_W`,
+`BLR_TRACKERS`, `BLR_BI_ENTRIES` and `BLR_WBB_ENTRIES` of `blr_pkg`, which
+the unit proofs also use. The slice is built without them. The form chosen for each unit
 that is left is given in the table below, smallest first. None of these
 forms has been laid out yet, and none has been simulated at reduced sizes.
 
@@ -261,4 +261,7 @@ The tracker table at 20 trackers and 4 BI entries keeps every structure of
 the full table (entries, hazard chains, BI table, busy-way CAM, pick and
 payload RAMs). The ingress is 22 cells under 40,000 after its flat synthesis,
 and layout added 19 % to the partition unit, so the ingress is expected to
-pass 40,000 cells after layout.
+pass 40,000 cells after layout. With 32 requester nodes instead of 64
+(`PNR_DEFINES="BLR_NODE_W=5"`, a define that the Retry proofs also use) it
+has 30,454 cells after `make pnr-synth`, which is the form to use if the
+default one cannot be laid out.
