@@ -529,8 +529,8 @@ with its count there. None of the reduced forms has been simulated.
    * - Data array
      - One ``blr_data_bank`` at the default depths
      - 112,306
-     - 23,555
-     - ``make synth`` (a quarter of the four banks)
+     - 22,662
+     - ``make pnr-synth``
    * - Memory port
      - ``blr_mem_wbb``, ``BLR_WBB_ENTRIES=8``
      - 128,465 (WBB 43,660)

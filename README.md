@@ -231,7 +231,7 @@ from 32,185 cells to 38,184).
 | --- | --- | ---: | ---: | --- |
 | Tag pipeline (`blr_tag_pipe`) | Decision stage (`blr_tag_pipe_decide`) | 92,221 | 19,444 | `make pnr PNR_TOP=blr_tag_pipe_decide` |
 | Tag pipeline | Lookup stage (`blr_tag_pipe_lookup`) | 92,221 | 19,852 | `make pnr PNR_TOP=blr_tag_pipe_lookup` |
-| Data array (`blr_data_array`) | One bank (`blr_data_bank`), default parameters | 112,306 | 23,555 (a quarter of the four banks' 94,221) | `make pnr PNR_TOP=blr_data_bank` |
+| Data array (`blr_data_array`) | One bank (`blr_data_bank`), default parameters | 112,306 | 22,662 | `make pnr PNR_TOP=blr_data_bank` |
 | Memory port (`blr_mem_port`) | WBB (`blr_mem_wbb`) with 8 entries | 128,465 (the WBB 43,660) | 23,748 | `make pnr PNR_TOP=blr_mem_wbb PNR_DEFINES="BLR_WBB_ENTRIES=8"` |
 | Data buffer (`blr_dbuf`) | Whole unit, default sizes | 26,518 | 25,992 | `make pnr PNR_TOP=blr_dbuf` |
 | Tracker table (`blr_tracker_table`) | Whole unit with 20 trackers and 4 BI entries | not measured at 256 sets (135,558 at 2,048 sets on an earlier RTL) | 32,412 | `make pnr PNR_TOP=blr_tracker_table PNR_DEFINES="BLR_TRACKERS=20 BLR_BI_ENTRIES=4"` |
