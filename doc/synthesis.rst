@@ -504,8 +504,8 @@ The data buffer, the ingress and the units above 40,000 cells (tracker table,
 data array, memory port and tag pipeline) have not been laid out. The forms
 chosen for them are listed below, with the full unit counted by ``make synth
 SYNTH_TOP=<unit> SYNTH_SETS=256`` and the chosen form by ``make pnr-synth``
-with the values shown. A sub-module taken from the hierarchical run is given
-with its count there. None of the reduced forms has been simulated.
+with the values shown. The two tag pipeline stages are given with their
+counts in the hierarchical run. None of the reduced forms has been simulated.
 
 .. list-table:: Layout forms at 256 sets, not yet laid out, smallest first
    :header-rows: 1
@@ -548,9 +548,9 @@ with its count there. None of the reduced forms has been simulated.
      - ``make pnr-synth``
    * - Memory port
      - ``blr_mem_wr`` at default sizes
-     - 128,465
-     - 32,542
-     - ``make synth``
+     - 128,465 (write side 32,542)
+     - 32,668
+     - ``make pnr-synth``
    * - Ingress
      - Whole unit
      - 38,083

@@ -221,7 +221,7 @@ The full unit was counted by `make synth SYNTH_TOP=<unit> SYNTH_SETS=256`,
 which keeps every module above 2,000 NAND2 equivalents, and the chosen form
 by `make pnr-synth` with the variables of the command, which runs the
 layout's own synthesis step alone on a flat netlist. A row that names a
-sub-module of the hierarchical run gives that module's count from it. The flat
+tag pipeline stage gives that stage's count from the hierarchical run. The flat
 count was 2 % lower on the data buffer (25,992 cells against 26,518) and 5 %
 higher on the ingress (39,978 against 38,083). Layout
 adds buffers, so the count after layout is higher (the partition unit went
@@ -235,7 +235,7 @@ from 32,185 cells to 38,184).
 | Memory port (`blr_mem_port`) | WBB (`blr_mem_wbb`) with 8 entries | 128,465 (the WBB 43,660) | 23,748 | `make pnr PNR_TOP=blr_mem_wbb PNR_DEFINES="BLR_WBB_ENTRIES=8"` |
 | Data buffer (`blr_dbuf`) | Whole unit, default sizes | 26,518 | 25,992 | `make pnr PNR_TOP=blr_dbuf` |
 | Tracker table (`blr_tracker_table`) | Whole unit with 20 trackers and 4 BI entries | not measured at 256 sets (135,558 at 2,048 sets on an earlier RTL) | 32,412 | `make pnr PNR_TOP=blr_tracker_table PNR_DEFINES="BLR_TRACKERS=20 BLR_BI_ENTRIES=4"` |
-| Memory port | Write side (`blr_mem_wr`), default sizes | 128,465 | 32,542 | `make pnr PNR_TOP=blr_mem_wr` |
+| Memory port | Write side (`blr_mem_wr`), default sizes | 128,465 (the write side 32,542) | 32,668 | `make pnr PNR_TOP=blr_mem_wr` |
 | Ingress (`blr_ingress`) | Whole unit, default sizes | 38,083 | 39,978 | `make pnr PNR_TOP=blr_ingress` |
 
 Three of the large units are only partly covered by these layouts:
