@@ -504,8 +504,8 @@ The data buffer, the ingress and the units above 40,000 cells (tracker table,
 data array, memory port and tag pipeline) have not been laid out. The forms
 chosen for them are listed below, with the full unit counted by ``make synth
 SYNTH_TOP=<unit> SYNTH_SETS=256`` and the chosen form by ``make pnr-synth``
-with the values shown. The two tag pipeline stages are given with their
-counts in the hierarchical run. None of the reduced forms has been simulated.
+with the values shown. The tag pipeline's lookup stage is given with its
+count in the hierarchical run. None of the reduced forms has been simulated.
 
 .. list-table:: Layout forms at 256 sets, not yet laid out, smallest first
    :header-rows: 1
@@ -518,9 +518,9 @@ counts in the hierarchical run. None of the reduced forms has been simulated.
      - Counted by
    * - Tag pipeline
      - ``blr_tag_pipe_decide``
-     - 92,221
-     - 19,444
-     - ``make synth``
+     - 92,221 (stage 19,444)
+     - 18,797
+     - ``make pnr-synth``
    * - Tag pipeline
      - ``blr_tag_pipe_lookup``
      - 92,221
@@ -570,6 +570,9 @@ only its two combinational stages are laid out. They hold no flops, so every
 path in their layouts runs from an input to an output and is timed against
 the port delays of both sides (1,562 ps are left of the cycle). Whether the
 clock tree step accepts a unit without a clock sink has not been tried. The
+decision stage has 4,856 port bits, so its die is sized at 11.4 %
+utilization for the pins, and the registers, with 4,565 port bits, ran out of
+memory in the detailed router. The
 ingress is 22 cells under 40,000 after its flat synthesis, and layout added
 19 % to the partition unit, so the ingress is expected to pass 40,000 cells
 after layout. With ``BLR_NODE_W=5`` (32 requester nodes instead of 64) it has

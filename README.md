@@ -220,8 +220,8 @@ forms has been laid out yet, and none has been simulated at reduced sizes.
 The full unit was counted by `make synth SYNTH_TOP=<unit> SYNTH_SETS=256`,
 which keeps every module above 2,000 NAND2 equivalents, and the chosen form
 by `make pnr-synth` with the variables of the command, which runs the
-layout's own synthesis step alone on a flat netlist. A row that names a
-tag pipeline stage gives that stage's count from the hierarchical run. The flat
+layout's own synthesis step alone on a flat netlist. The lookup stage's
+row gives its count from the hierarchical run. The flat
 count was 2 % lower on the data buffer (25,992 cells against 26,518) and 5 %
 higher on the ingress (39,978 against 38,083). Layout
 adds buffers, so the count after layout is higher (the partition unit went
@@ -229,7 +229,7 @@ from 32,185 cells to 38,184).
 
 | Unit | Laid out as | Cells, full unit | Cells, laid-out form | Command |
 | --- | --- | ---: | ---: | --- |
-| Tag pipeline (`blr_tag_pipe`) | Decision stage (`blr_tag_pipe_decide`) | 92,221 | 19,444 | `make pnr PNR_TOP=blr_tag_pipe_decide` |
+| Tag pipeline (`blr_tag_pipe`) | Decision stage (`blr_tag_pipe_decide`) | 92,221 (the stage 19,444) | 18,797 | `make pnr PNR_TOP=blr_tag_pipe_decide` |
 | Tag pipeline | Lookup stage (`blr_tag_pipe_lookup`) | 92,221 | 19,852 | `make pnr PNR_TOP=blr_tag_pipe_lookup` |
 | Data array (`blr_data_array`) | One bank (`blr_data_bank`), default parameters | 112,306 | 22,662 | `make pnr PNR_TOP=blr_data_bank` |
 | Memory port (`blr_mem_port`) | WBB (`blr_mem_wbb`) with 8 entries | 128,465 (the WBB 43,660) | 23,748 | `make pnr PNR_TOP=blr_mem_wbb PNR_DEFINES="BLR_WBB_ENTRIES=8"` |
@@ -255,7 +255,9 @@ Three of the large units are only partly covered by these layouts:
   combinational stages are laid out. They hold no flops, so every path in
   their layouts runs from an input to an output against the port delays of
   both sides (1,562 ps of the cycle), and whether the clock tree step accepts
-  a unit without a clock sink has not been tried.
+  a unit without a clock sink has not been tried. The decision stage has
+  4,856 port bits, which gives a die at 11.4 % utilization, more ports than
+  the registers, whose layout ran out of memory in the detailed router.
 
 The tracker table at 20 trackers and 4 BI entries keeps every structure of
 the full table (entries, hazard chains, BI table, busy-way CAM, pick and
