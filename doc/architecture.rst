@@ -38,9 +38,10 @@ The slice is divided into the units below.
    * - Unit
      - Job
    * - Ingress
-     - Credited queues for REQ, both RSP lanes and DAT in. Request
-       classification, the Retry policy, owed credits and PCrdGrant, and
-       routing of inbound responses and data by home ID.
+     - Credited queues for REQ (two lanes behind one credit pool), both RSP
+       lanes and DAT in. Request classification, the Retry policy, owed
+       credits and PCrdGrant, and routing of inbound responses and data by
+       home ID.
    * - Tracker table
      - 96 trackers with their state machines, the 16-entry BI table, the
        hazard CAM over all 112 home IDs, same-line chains, the busy-way CAM,
@@ -230,14 +231,15 @@ stated in Bolster-LLC Slice Interface Specification.
     bytes, then dirty snoop data, then LLC or memory data. A read that snooped
     a unique holder sends CompData only after the snoop response.
 11. A freed tracker goes first to a pass that waits for a tracker to hold a BI,
-    then to an owed PCrdGrant, round robin over nodes. While such a pass
-    waits, no PCrdGrant is issued and no new request is admitted. A new
+    then to an owed PCrdGrant, round robin over nodes and classes. While such a
+    pass waits, no PCrdGrant is issued and no new request is admitted. A new
     request is admitted while credits are owed only when a tracker remains
-    after every owed credit has one. A new request that cannot be admitted
-    waits at the head of the REQ queue and gets RetryAck once ``RETRY_WAIT``
-    failed cycles have passed with no new request admitted, counted over
-    successive heads. It gets RetryAck at once while such a pass waits or
-    while an eviction request or a resend is queued behind it.
+    after every owed credit has one. The REQ queue has a new lane for normal
+    first sends and a priority lane for eviction requests and resends, behind
+    one credit pool. A new request that cannot be admitted waits at the head
+    of its lane, and the other lane is served past it. It gets RetryAck after
+    ``RETRY_WAIT`` failed cycles of its own wait, or while such a pass waits,
+    and never because of what is queued behind it.
 12. A stash target declines while it has any request outstanding for the line.
 13. A scrub repair is a transaction in the line's chain that re-reads,
     corrects and writes the line.
@@ -267,8 +269,13 @@ column "Measured by" names the make target that will measure it.
      - 64 AXI reads over about 105 cycles give 0.61 lines per cycle. Pass use
        is 0.5. A full SF evicts one entry per miss, so RSP in carries 0.5
        CompAck and 0.5 SnpResp per cycle over two lanes (50%), and SNP out 0.5.
-       Trackers: 0.5 x (117 + 2 x 10) = 69 at a 10-cycle one-way latency,
-       within 92, and 84 with one Retry round trip per request. BIs:
+       Trackers: a miss tracker lives about 156 cycles, 112 of them gathering
+       memory data, so 0.5 x 156 = 78 are busy, within 92. With one Retry per
+       request a granted tracker also idles for the PCrdGrant and resend round
+       trip (about 33 cycles), and 0.5 x 189 = 95 exceed 92. REQ in then
+       carries a new request and a resend per line and RSP out a RetryAck and
+       a PCrdGrant, 1.0 flit per cycle each, which fills both links. Retries
+       must therefore be rare, and the REQ credits hold the excess back. BIs:
        0.5 x (6 + 2 x 10) = 13 entries, within 16.
      - ``make test``, not yet measured
    * - A read hit enables one data macro, a miss none before the fill
@@ -358,13 +365,6 @@ The slice follows Bolster-LLC Slice Architecture with the changes below.
        over the same sets spent half the picks on replays and streaming misses
        stayed at 0.45 lines per cycle against 0.5 (``top_miss_rate``, ``make
        test``).
-   * - A new request that finds no tracker of its class waits at the head of
-       the REQ queue for up to ``RETRY_WAIT`` (32) cycles before it gets
-       RetryAck, instead of getting it at once.
-     - With the same-set forwarding in place, ``top_miss_rate`` (``make test``)
-       measured 0.481 lines per cycle. Every request was retried once, credits
-       were owed in every cycle and about 15 trackers were held idle for
-       resends, so the tracker table's admission limited the rate.
    * - A scrub repair of a correctable data error is a transaction in the
        line's chain that re-reads, corrects and writes (SR-5).
      - A repair outside the chain could overwrite a newer write with the older

@@ -6,8 +6,8 @@ Bolster-LLC Ingress, Egress and Registers
 ========
 
 The ingress and the egress form the slice's link front toward the mesh stop. The
-ingress holds the credited inbound queues for REQ, RSP (two lanes) and DAT, classifies
-requests, applies the Retry policy and offers one request per cycle to the tracker
+ingress holds the credited inbound queues for REQ, RSP (two lanes) and DAT, sorts
+requests into two REQ lanes, applies the Retry policy and offers one request per cycle to the tracker
 table. It routes inbound responses and data to the tracker table, the snoop engine and
 the data buffer. The egress sends SNP, RSP and DAT flits, one per channel per cycle,
 against outbound credits. The register block is an APB4 slave holding configuration,
@@ -122,12 +122,13 @@ The ingress (``blr_ingress``) has the following ports.
 2.2 Inbound credits
 -------------------
 
-Each lane returns one credit pulse per buffer slot, at most one per cycle, once reset
-has ended and ``init_done_i`` is high. After that it returns one credit for each flit
-that leaves its queue. A REQ flit leaves its slot only when it is decided at the head
-(allocated, answered with RetryAck or completed with an error), so the head register
-is one of the ``REQ_SLOTS`` slots and a held head keeps its credit. The slot counts
-are listed below.
+Each channel returns one credit pulse per buffer slot, at most one per cycle (per lane
+on RSP), once reset has ended and ``init_done_i`` is high. After that it returns one
+credit for each flit that leaves its queue. The two REQ lanes share one credit
+counter. A REQ flit leaves its slot only when it is decided at the head of its lane
+(allocated, answered with RetryAck or completed with an error), so both head
+registers are among the ``REQ_SLOTS`` slots and a waiting head keeps its credit. The
+slot counts are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -136,8 +137,8 @@ are listed below.
      - Slots
      - Storage
    * - REQ
-     - ``REQ_SLOTS`` (16)
-     - Flop FIFO and the head register
+     - ``REQ_SLOTS`` (16), shared by both lanes
+     - One flop FIFO of ``REQ_SLOTS`` entries and a head register per lane
    * - RSP, per lane
      - ``RSP_IN_SLOTS`` (8)
      - Flop FIFO
@@ -168,56 +169,63 @@ request with an unknown opcode, is completed by the ingress with Comp and
 2.4 Retry policy
 ----------------
 
-The head of the REQ queue is registered and decided in one cycle, so one request per
-cycle can be allocated. The tracker availability is
-``free_cnt_i - held_cnt_o``, taken as a signed value. The class test passes for the
-normal class when availability exceeds ``RSVD_TRACKERS`` and for the eviction class
-when it exceeds zero. Both tests fail while ``trk_wait_i`` is high. PCrdGrant is
-issued under the class test.
+The REQ queue has two lanes behind the one credit counter. A flit with AllowRetry set
+and a normal-class opcode goes to the new lane, and an eviction-class flit or a resend
+(AllowRetry clear) goes to the priority lane. The lane is chosen from the opcode and
+AllowRetry as the flit arrives. Each lane is a FIFO of ``REQ_SLOTS`` entries, because
+the sender holds credits of the pool and not of a lane, so either lane can receive
+every slot. Each lane loads its head register from its FIFO, and the source and stash
+target are looked up in the node map on the way in.
+
+The tracker availability is ``free_cnt_i - held_cnt_o``, taken as a signed value. The
+class test passes for the normal class when availability exceeds ``RSVD_TRACKERS``
+and for the eviction class when it exceeds zero. Both tests fail while ``trk_wait_i``
+is high. PCrdGrant is issued under the class test.
 
 A new request with AllowRetry set has a stricter test, because every owed credit
 keeps a claim on a tracker. Two claim counters are registered. The normal claim is
 the held credits plus every owed credit, and the eviction claim is the held credits
 plus the owed eviction credits. A normal request is allocated when ``free_cnt_i``
 less the normal claim exceeds ``RSVD_TRACKERS``, and an eviction request when
-``free_cnt_i`` less the eviction claim exceeds zero. Otherwise it gets RetryAck with
-its class in ``pcrd_class``, and one owed credit is counted for its node and class.
-A new request can therefore never take the tracker that an owed credit is waiting
-for, so a retried node is not overtaken by new requests. A new request that finds a
-tracker beyond every claim is still admitted while credits are owed, which keeps a
-short burst of Retry from turning into a steady stream of RetryAck and resends.
+``free_cnt_i`` less the eviction claim exceeds zero. A new request can therefore
+never take the tracker that an owed credit is waiting for, so a retried node is not
+overtaken by new requests. A new request that finds a tracker beyond every claim is
+admitted while credits are owed.
 
-A legal new request that fails its test is not answered at once. It stays at the head,
-keeps its REQ slot and is tested again in every cycle. The wait counter counts the
-cycles in which a new request at the head fails its test. It is cleared when a new
-request is allocated and by reset, but not when a head gets RetryAck, so successive
-heads share one count. A failing head gets RetryAck in the first cycle in which any
-of the following holds:
+Each head is decided on its own in every cycle. The decision is to allocate, to
+answer (RetryAck or error Comp) or to wait. A legal new request that fails its test
+waits. Its lane has a wait counter that is cleared when a new head is loaded and
+counts the cycles in which that head fails. A failing head is answered with RetryAck
+in a cycle in which it fails and either of the following holds:
 
 * the wait counter has reached ``RETRY_WAIT`` (32),
-* ``trk_wait_i`` is high,
-* a request of the eviction class or a resend (AllowRetry clear) is queued behind it.
+* ``trk_wait_i`` is high.
 
-The third case keeps the eviction class and resends moving, because the four reserved
-trackers and a tracker held for a resend can never serve a waiting normal head. It is
-read from a registered flag. A count of the eviction requests and resends in the queue
-is updated as flits enter and leave it, and the flag is registered from the next count,
-so it matches the queue in every cycle and no slot is decoded on the head's path. The
-shared count means that once ``RETRY_WAIT`` cycles have passed with no new request
-allocated, every failing head is answered in its first cycle, as it would be with no
-wait. An illegal request (section 2.3) is completed as soon as it reaches the head and
-is never held or retried.
+Nothing queued behind a head affects its decision. A resend is allocated when its
+node holds a granted credit of its class, and otherwise when its class test passes.
+An illegal request (section 2.3) is answered as soon as it is the head.
+
+One head uses the allocation port and the response queue per cycle. A head that
+waits never takes a turn, so the other lane's head is served past it. When both heads
+can be served, the lane not served last goes, so neither lane can hold the other back
+for more than one cycle. A head that has been offered to the tracker table and not
+accepted keeps the port until ``alloc_ready_i``, and no other head is decided
+meanwhile. Its request and ``held`` bit stay unchanged.
 
 Trackers freed meanwhile still go to owed credits first. A waiting normal head is
 therefore admitted only once every owed credit has been granted, and a waiting
 eviction head once every owed eviction credit has been granted. Under a sustained
-overload the queue fills, inbound REQ credits stop, and requests wait in the mesh
-instead of holding a tracker idle for each resend.
+overload the trackers free at the rate of the stream, each freed tracker goes to
+the waiting head, and the head's wait stays far below ``RETRY_WAIT``. The lanes fill,
+inbound REQ credits stop, and requests wait in the mesh instead of holding a tracker
+idle for each resend.
 
 A PCrdGrant is issued for an owed (node, class) pair whose class test passes. The pairs
 are served round robin over all 64 nodes and both classes. The grant moves the owed
 credit to a granted credit for that pair and increments ``held_cnt_o``, which shows it
-from the next cycle.
+from the next cycle. A RetryAck adds to the owed count of the answered head's pair,
+and a resend allocated with ``held`` set takes from the granted count of the priority
+head's pair.
 
 While a new request that the tracker table did not accept in the previous cycle is
 still offered, the class test for PCrdGrant counts one tracker less. That request was
@@ -227,21 +235,16 @@ offer only for a scrub repair or when no free tracker is left beyond one offered
 a BI, and a scrub repair leaves a tracker for a grant issued in its cycle
 (Bolster-LLC Tracker Table, section 5).
 
-PCrdGrant and the head's RetryAck or error Comp are written to two separate queues (two
-and four entries), so a grant never holds the head, or a resend queued behind it,
-back. The queues alternate on the output when both hold a flit. A flit offered to the
-egress and not taken keeps its place on the output until it is taken.
+PCrdGrant and the heads' RetryAck or error Comp are written to two separate queues
+(two and four entries), so a grant never holds a head back. The queues alternate on
+the output when both hold a flit. A flit offered to the egress and not taken keeps its
+place on the output until it is taken.
 
-A resend arrives with AllowRetry clear. If its node holds a granted credit of its class,
-it is allocated with ``held`` set and the granted credit and ``held_cnt_o`` are
-decremented. A resend that holds no granted credit is a protocol error. An assertion
-fires, it is reported as ``ERR_BAD_REQ``, and it waits at the head until its class test
-passes, because it cannot be retried. An illegal request that holds a granted credit
-consumes it while it is completed with the error.
-
-Once ``alloc_valid_o`` is raised, the request and its ``held`` bit stay unchanged until
-``alloc_ready_i``. The owed count is ``TXN_W`` + 1 bits per pair, so every transaction
-ID of a node can be retried at once.
+A resend that holds no granted credit is a protocol error. An assertion fires, it is
+reported as ``ERR_BAD_REQ``, and it waits at the head until its class test passes,
+because it cannot be retried. An illegal request that holds a granted credit consumes
+it while it is completed with the error. The owed count is ``TXN_W`` + 1 bits per
+pair, so every transaction ID of a node can be retried at once.
 
 2.5 Inbound responses and data
 ------------------------------

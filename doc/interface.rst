@@ -215,7 +215,7 @@ and returns a further credit each time a slot is freed.
 ==========  =============  ====================================================
 Channel     Slots          Use of the slots
 ==========  =============  ====================================================
-REQ in      16             Requests
+REQ in      16             Requests of both REQ lanes (section 5.7)
 RSP in      8 per lane     SnpResp and CompAck, on either lane
 DAT in      8              WriteData, CBWriteData and SnpRespData
 ==========  =============  ====================================================
@@ -232,7 +232,9 @@ The following rules apply to credits.
    while it holds a credit for it.
 4. Inbound RSP and DAT flits are always sunk without waiting for any other
    channel, because every one of them targets a home ID that reserved its
-   resources before asking for it. REQ in can back up while trackers are busy.
+   resources before asking for it. REQ in can back up while trackers are busy,
+   and then the slice holds back REQ credits instead of answering with RetryAck
+   (section 5.7).
 5. Both RSP in lanes can carry a flit in the same cycle. Either lane can carry
    either opcode, and the slice places no order between the two lanes.
 6. Credits are held by an always-on link front, so they survive the RETENTION
@@ -648,37 +650,63 @@ tracker stays live until the CompAck.
 ------------------------------
 
 Requests fall in two classes: eviction (WriteBack, Evict) and normal (all
-others). A request with ``allow_retry`` set is accepted when a tracker of its
-class is free. Four of the 96 trackers serve only the eviction class and BI
-overflow, so a normal request needs more than four free trackers that are not
-held for a resend, and an eviction request needs one. A request that finds
-none is held at the head of the REQ queue and tried again in every cycle. It
-keeps its REQ slot meanwhile, so no credit is returned for it. The home answers
-it with RetryAck, and counts one owed credit for that node and class, in the
-first cycle in which any of the following holds:
+others). The home queues REQ flits in two lanes behind the one pool of 16 REQ
+slots. The new lane takes normal requests with ``allow_retry`` set. The
+priority lane takes eviction requests and every request with ``allow_retry``
+clear (a resend). Each lane can hold all 16 slots, so a lane is never full
+while the sender holds a credit, and the sender sees only the pool. Each lane
+is served in order from its head, and a head keeps its slot until it is
+decided.
 
-* held requests have failed in ``RETRY_WAIT`` (32) cycles, counted over
-  successive heads since a request with ``allow_retry`` set was last accepted,
-* a pass waits for a BI tracker,
-* a WriteBack, an Evict or a request with ``allow_retry`` clear is queued
-  behind it.
+At most one head is decided per cycle. When both heads can be decided, the
+lanes take turns. When one head waits for a tracker, the other lane's head is
+decided past it, so a resend or an eviction request never waits behind a new
+normal request, and the reverse.
 
-An illegal request is never held or retried. It is completed as section 11
-states as soon as it reaches the head. A request that receives RetryAck takes
-its place in its line's order when its resend is accepted, so requests of the
-same node accepted meanwhile are ordered ahead of it.
+A request with ``allow_retry`` set is accepted when a tracker of its class is
+free. Four of the 96 trackers serve only the eviction class and BI overflow.
+Every tracker held for a resend, and every owed credit, claims one free
+tracker. A normal request therefore needs more than four free trackers beyond
+the held trackers and all owed credits, and an eviction request needs one free
+tracker beyond the held trackers and the owed eviction credits. A new request
+that finds none waits at the head of its lane and is tried again in every
+cycle. Its wait count starts at zero when it reaches the head and counts the
+cycles in which it fails. The home answers it with RetryAck, and counts one
+owed credit for that node and class, in the first cycle in which it fails and
+either of the following holds:
+
+* it has already failed in ``RETRY_WAIT`` (32) cycles,
+* a pass waits for a BI tracker.
+
+A head is never answered because of what is queued behind it, and a request is
+never answered at its arrival. When every REQ slot is taken, the home returns
+no REQ credit, and further requests wait in the fabric. An illegal request is
+never held or retried. It is completed as section 11 states as soon as it
+reaches the head of its lane.
 
 When a tracker frees, it goes first to a pass that waits for a tracker to hold
-a BI, then to an owed credit (round robin over nodes), and is held for the
-resend. The home then sends PCrdGrant with the class. While a pass waits for a
-BI tracker, no PCrdGrant is sent and every new request with ``allow_retry`` set
-gets RetryAck.
+a BI, then to an owed credit (round robin over nodes and classes), and is held
+for the resend. The home then sends PCrdGrant with the class. Every RetryAck is
+followed by one PCrdGrant of its node and class. A waiting head takes a tracker
+only once one remains beyond every claim, so the owed credits are granted
+during its wait and the head then takes the next free tracker. While a pass
+waits for a BI tracker, no PCrdGrant is sent, no new request is accepted, and
+every waiting new request gets RetryAck.
 
 For each PCrdGrant the node must send exactly one request of that class with
 ``allow_retry`` clear. It can be any request of that class that received
-RetryAck, and it may use a new TxnID. A resend is always accepted. A request
-with ``allow_retry`` clear for which no PCrdGrant of its class was received is
-a protocol violation, and the slice does not detect it.
+RetryAck, and it may use a new TxnID. A resend takes the tracker held for it
+and is never retried. A request with ``allow_retry`` clear for which no
+PCrdGrant of its class was received is a protocol violation, and the slice
+does not detect it.
+
+A request that receives RetryAck takes its place in its line's order when its
+resend is accepted, so requests accepted meanwhile are ordered ahead of it.
+Because a cluster keeps a retried request outstanding until its resend
+completes (section 6, rule 1), the two lanes never reorder two requests of one
+cluster for one line. The requests of other nodes for a line are all normal
+first sends, which share the new lane, or resends, which are ordered at their
+acceptance.
 
 5.8 Back-invalidation
 ---------------------
@@ -716,9 +744,13 @@ The slice is coherent only if every requester follows the rules below. The
 cluster and I/O agents of the testbench follow them, and they are part of this
 specification.
 
-1. A cluster keeps at most one request outstanding per line. Other nodes may
-   send several requests for one line, and they are served in the order of
-   acceptance.
+1. A cluster keeps at most one request outstanding per line. A request is
+   outstanding from its first send until its last response has arrived and its
+   CompAck, if any, has been sent. A request that receives RetryAck stays
+   outstanding until its resend completes in the same way, so the cluster sends
+   no other request for that line while the PCrdGrant or the resend is awaited.
+   Other nodes may send several requests for one line, and they are served in
+   the order of acceptance.
 2. A node does not reuse a TxnID until it has received the last response of
    the request that used it (for a retried request, the RetryAck).
 3. Every first send has ``allow_retry`` set. Resends follow section 5.7.
@@ -1248,8 +1280,8 @@ The transitions are listed below. A transition not listed is denied.
      - Never.
      - The initialization sweep runs.
 
-The slice is idle when no tracker or BI is live and no inbound flit, AXI
-transfer, WBB line or maintenance operation is pending. The always-on part is
+The slice is idle when no tracker or BI is live and no inbound flit, owed
+PCrdGrant, AXI transfer, WBB line or maintenance operation is pending. The always-on part is
 the power controller, the registers, and the link front that holds the inbound
 queues, the inbound credit returns and the outbound credit counters. Credit
 returns that are owed continue in RETENTION and OFF. Flits that arrive are
@@ -1509,10 +1541,52 @@ must accept both.
      - The pass is replayed when the resource frees. Nothing is visible at
        the ports except delay.
    * - All trackers busy
-     - The request is held at the head of the REQ queue and answered with
+     - A new request waits at the head of its lane and is answered with
        RetryAck and an owed credit as section 5.7 states. A freed tracker goes
        first to a pass waiting for a BI tracker, then to PCrdGrants round robin
-       over nodes, then to the held request.
+       over nodes and classes, then to the waiting request.
+   * - A resend or a WriteBack arrives while a new normal request waits at the
+       head of the new lane
+     - It is queued in the priority lane and decided past the waiting head.
+       The waiting head keeps its wait count and is not answered because of
+       it.
+   * - Both lane heads can be decided in the same cycle
+     - The lanes take turns, one head per cycle. A head that becomes due for
+       RetryAck in a cycle in which the other lane is served is answered in a
+       later cycle.
+   * - An eviction request waits at the head of the priority lane while
+       resends are queued behind it
+     - The resends wait until the head is accepted or answered, at most
+       ``RETRY_WAIT`` failed cycles later. The resends keep their held
+       trackers meanwhile.
+   * - Every REQ slot taken, or every slot held by one lane
+     - No REQ credit is returned until a head is decided. No RetryAck is sent
+       for it. A lane cannot overflow, because each lane holds all 16 slots.
+   * - A pass waits for a BI tracker while new requests wait at the lane heads
+     - Each waiting new request gets RetryAck in the first cycle of that wait
+       in which its lane is served, whatever its wait count. No PCrdGrant is sent and no
+       new request is accepted until the BI has a tracker. A resend at the
+       head of the priority lane takes a free tracker when one exists. If the
+       BI took the last one, the resend waits at the head until a tracker
+       frees, and it is never retried.
+   * - Reset while requests wait at the lane heads or credits are owed
+     - The lanes, wait counts, owed and granted credits are forgotten with the
+       rest of the slice (section 12.1), and no PCrdGrant follows a RetryAck
+       sent before the reset. Every requester must be reset with the slice
+       (section 6, rule 13), so none waits for that PCrdGrant.
+   * - PMU request for RETENTION or OFF while a request waits at a lane head or
+       a PCrdGrant is owed
+     - Denied, because the slice is not idle (section 10.2). A credit already
+       granted does not keep the slice busy. Its resend is queued when it
+       arrives, raises ``pmu_active_o``, and takes its held tracker once the
+       clocks are restored.
+   * - Evict that received RetryAck, then a read of the same line from the
+       same cluster
+     - Not allowed. The cluster sends the read only after the Evict's resend
+       has completed (section 6, rule 1). If the read were accepted first, the
+       late Evict would clear the reader's presence while it holds the line,
+       and a later ReadUnique from another cluster would not snoop it. The
+       slice does not detect this.
    * - BI table full
      - A reserved tracker holds the BI. If none is free, the pass is replayed.
    * - RetryAck and the PCrdGrant that follows it
