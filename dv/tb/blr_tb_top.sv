@@ -206,7 +206,12 @@ module blr_tb_top;
     .pcrd_grant_i      (evt_pcrd_grant),
     .snp_valid_i       (snp_valid_o),
     .rspo_valid_i      (rsp_valid_o),
-    .bi_free_i         (u_tracker_table.bi_entry_free)
+    .bi_free_i         (u_tracker_table.bi_entry_free),
+    .ar_fire_i         (u_mem_port.u_rd.m_axi_arvalid_o && u_mem_port.u_rd.m_axi_arready_i),
+    .ar_home_i         (u_mem_port.u_rd.home_q[u_mem_port.u_rd.m_axi_arid_o]),
+    .r_last_fire_i     (u_mem_port.u_rd.m_axi_rvalid_i && u_mem_port.u_rd.m_axi_rready_o &&
+                        u_mem_port.u_rd.m_axi_rlast_i),
+    .r_home_i          (u_mem_port.u_rd.home_q[u_mem_port.u_rd.m_axi_rid_i])
   );
 
   // Admission events of the Retry wait tests
@@ -230,7 +235,8 @@ module blr_tb_top;
   bind blr_tracker_entry blr_perf_entry_probe u_tb_perf_probe (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
-    .state_i (state_q)
+    .state_i (state_q),
+    .ack_i   (hit_i.ack)
   );
 
   // ===========================================================================

@@ -38,7 +38,11 @@ module blr_perf_probe
     input logic                           pcrd_grant_i,
     input logic                           snp_valid_i,
     input logic                           rspo_valid_i,
-    input logic         [ BI_ENTRIES-1:0] bi_free_i
+    input logic         [ BI_ENTRIES-1:0] bi_free_i,
+    input logic                           ar_fire_i,
+    input logic         [  HOME_ID_W-1:0] ar_home_i,
+    input logic                           r_last_fire_i,
+    input logic         [  HOME_ID_W-1:0] r_home_i
 );
 
   int slice = -1;
@@ -60,6 +64,18 @@ module blr_perf_probe
         if (blr_test_pkg::held_over[slice] == 0) blr_test_pkg::held_first_over[slice] = blr_tb_pkg::tb_cycle;
         blr_test_pkg::held_over[slice]++;
       end
+    end
+
+  // ===========================================================================
+  // Memory read stamps
+  // ===========================================================================
+  // Read by blr_perf_entry_probe when the tracker retires
+  always @(posedge clk_i)
+    if (slice >= 0 && rst_ni === 1'b1) begin
+      if (ar_fire_i && int'(ar_home_i) < TRACKERS)
+        blr_test_pkg::perf_ar_at[slice][ar_home_i] = blr_tb_pkg::tb_cycle;
+      if (r_last_fire_i && int'(r_home_i) < TRACKERS)
+        blr_test_pkg::perf_r_at[slice][r_home_i] = blr_tb_pkg::tb_cycle;
     end
 
   // ===========================================================================

@@ -50,12 +50,63 @@ longint perf_replay[4][8];
 longint perf_bank_q[4][BANKS];
 longint perf_state[4][16];
 
+// Tracker life by phase, added when a tracker retires inside the window
+localparam int PL_RETIRED   = 0;
+localparam int PL_LIFE      = 1;
+localparam int PL_MISSES    = 2;
+localparam int PL_TO_PASS   = 3;
+localparam int PL_TO_AR     = 4;
+localparam int PL_TO_LAST_R = 5;
+localparam int PL_TO_DATA   = 6;
+localparam int PL_TO_ACK    = 7;
+localparam int PL_TO_FREE   = 8;
+localparam int PL_MISS_LIFE = 9;
+localparam int PL_KINDS     = 10;
+
+longint perf_life[4][PL_KINDS];
+longint perf_ar_at[4][TRACKERS];
+longint perf_r_at[4][TRACKERS];
+
+// PCrdGrant to resend, and REQ-in flits by kind
+localparam int PH_GRANTS     = 0;
+localparam int PH_ARRIVE_SUM = 1;
+localparam int PH_ARRIVE_N   = 2;
+localparam int PH_ALLOC_SUM  = 3;
+localparam int PH_ALLOC_N    = 4;
+localparam int PH_REQ_NEW    = 5;
+localparam int PH_REQ_RESEND = 6;
+localparam int PH_KINDS      = 7;
+
+longint perf_hold[4][PH_KINDS];
+
+function automatic void perf_life_add(int s, longint alloc_at, longint pass_at, longint ar_at,
+                                      longint r_at, longint data_at, longint ack_at,
+                                      longint free_at);
+  perf_life[s][PL_RETIRED]++;
+  perf_life[s][PL_LIFE] += free_at - alloc_at;
+
+  // Read misses only: every stamp present and in order
+  if (pass_at >= alloc_at && ar_at >= pass_at && r_at >= ar_at && data_at >= r_at &&
+      ack_at >= data_at) begin
+    perf_life[s][PL_MISSES]++;
+    perf_life[s][PL_TO_PASS]   += pass_at - alloc_at;
+    perf_life[s][PL_TO_AR]     += ar_at - pass_at;
+    perf_life[s][PL_TO_LAST_R] += r_at - ar_at;
+    perf_life[s][PL_TO_DATA]   += data_at - r_at;
+    perf_life[s][PL_TO_ACK]    += ack_at - data_at;
+    perf_life[s][PL_TO_FREE]   += free_at - ack_at;
+    perf_life[s][PL_MISS_LIFE] += free_at - alloc_at;
+  end
+endfunction
+
 function automatic void perf_clear();
   for (int s = 0; s < 4; s++) begin
     for (int k = 0; k < PC_KINDS; k++) perf_cnt[s][k] = 0;
     for (int k = 0; k < 8; k++) perf_replay[s][k] = 0;
     for (int k = 0; k < BANKS; k++) perf_bank_q[s][k] = 0;
     for (int k = 0; k < 16; k++) perf_state[s][k] = 0;
+    for (int k = 0; k < PL_KINDS; k++) perf_life[s][k] = 0;
+    for (int k = 0; k < PH_KINDS; k++) perf_hold[s][k] = 0;
   end
 endfunction
 
@@ -88,6 +139,36 @@ class blr_test_perf extends blr_test;
     env.cycles(window);
     perf_on = 1'b0;
   endtask
+
+  function real mean(longint sum, longint count);
+    return count == 0 ? 0.0 : real'(sum) / count;
+  endfunction
+
+  // Tracker life by phase and the Retry traffic, per slice. A miss test must
+  // retire read misses in its window, or the phases cannot be given.
+  function void report_life(bit misses);
+    for (int s = 0; s < 4; s++) begin
+      longint n;
+      real    cycles;
+      n = perf_life[s][PL_MISSES];
+      cycles = real'(perf_cnt[s][PC_CYCLE]);
+      if (misses && n == 0)
+        tb_error($sformatf("no read miss of slice %0d retired in the window", s));
+      $display("RESULT tracker_life_slice%0d retired %0d life %0.1f read_misses %0d miss_life %0.1f",
+               s, perf_life[s][PL_RETIRED], mean(perf_life[s][PL_LIFE], perf_life[s][PL_RETIRED]),
+               n, mean(perf_life[s][PL_MISS_LIFE], n));
+      $display("RESULT miss_phases_slice%0d alloc_to_pass %0.1f pass_to_ar %0.1f ar_to_last_r %0.1f last_r_to_comp_data %0.1f comp_data_to_comp_ack %0.1f comp_ack_to_free %0.1f",
+               s, mean(perf_life[s][PL_TO_PASS], n), mean(perf_life[s][PL_TO_AR], n),
+               mean(perf_life[s][PL_TO_LAST_R], n), mean(perf_life[s][PL_TO_DATA], n),
+               mean(perf_life[s][PL_TO_ACK], n), mean(perf_life[s][PL_TO_FREE], n));
+      $display("RESULT retry_traffic_slice%0d req_in %0.3f req_new %0.3f req_resend %0.3f retry_ack %0.3f pcrd_grant %0.3f grant_to_resend_arrive %0.1f grant_to_resend_alloc %0.1f resends_matched %0d",
+               s, frac(s, PC_REQ), real'(perf_hold[s][PH_REQ_NEW]) / cycles,
+               real'(perf_hold[s][PH_REQ_RESEND]) / cycles, frac(s, PC_RETRY), frac(s, PC_GRANT),
+               mean(perf_hold[s][PH_ARRIVE_SUM], perf_hold[s][PH_ARRIVE_N]),
+               mean(perf_hold[s][PH_ALLOC_SUM], perf_hold[s][PH_ALLOC_N]),
+               perf_hold[s][PH_ALLOC_N]);
+    end
+  endfunction
 
   function real frac(int s, int k);
     return perf_cnt[s][PC_CYCLE] == 0 ? 0.0 : real'(perf_cnt[s][k]) / perf_cnt[s][PC_CYCLE];
@@ -201,6 +282,7 @@ class blr_test_hit_rate extends blr_test_perf;
     for (int s = 0; s < 4; s++) reads0[s] = env.mem[s].reads;
     measure();
     report_stages();
+    report_life(0);
     report("hit_rate", 0.85, 1);
     for (int s = 0; s < 4; s++)
       $display("RESULT memory_reads_in_window_slice%0d %0d (0 when every line is resident)", s,
@@ -231,6 +313,7 @@ class blr_test_miss_rate extends blr_test_perf;
     for (int c = 0; c < CLUSTERS; c++) retries0 += env.cl[c].retry_acks;
     measure();
     report_stages();
+    report_life(1);
     report("miss_lines", 0.5, 1);
     for (int c = 0; c < CLUSTERS; c++) retries1 += env.cl[c].retry_acks;
     for (int s = 0; s < 4; s++)
