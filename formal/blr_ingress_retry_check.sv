@@ -16,7 +16,8 @@ module blr_ingress_retry_check
     input logic                               retry_i,
     input logic                               use_credit_i,
     input logic                               grant_ready_i,
-    input logic [ENTRY_W-1:0]                 head_index,
+    input logic [ENTRY_W-1:0]                 retry_index,
+    input logic [ENTRY_W-1:0]                 credit_index,
     input logic                               grant_fire,
     input logic [ENTRY_W-1:0]                 grant_index,
     input logic [ENTRIES-1:0]                 grant_onehot,
@@ -46,8 +47,8 @@ module blr_ingress_retry_check
       wait_q <= '0;
     end else begin
       for (int unsigned e = 0; e < ENTRIES; e++) begin
-        open_q[e] <= open_q[e] + REF_W'(retry_i && head_index == ENTRY_W'(e))
-                     - REF_W'(use_credit_i && head_index == ENTRY_W'(e));
+        open_q[e] <= open_q[e] + REF_W'(retry_i && retry_index == ENTRY_W'(e))
+                     - REF_W'(use_credit_i && credit_index == ENTRY_W'(e));
 
         // Cycles in which the pair passes its class test and the egress takes
         // grants, and another pair is granted

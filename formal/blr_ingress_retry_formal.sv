@@ -13,9 +13,11 @@ module blr_ingress_retry_formal
     input logic       [TRK_W-1:0] free_cnt_i,
     input logic                   trk_wait_i,
     input logic                   wait_new_i,
-    input logic      [NODE_W-1:0] head_node_i,
-    input req_class_e             head_class_i,
+    input logic      [NODE_W-1:0] retry_node_i,
+    input req_class_e             retry_class_i,
     input logic                   retry_i,
+    input logic      [NODE_W-1:0] credit_node_i,
+    input req_class_e             credit_class_i,
     input logic                   use_credit_i,
     input logic                   grant_ready_i
 );
@@ -43,11 +45,11 @@ module blr_ingress_retry_formal
   logic      [NODE_W-1:0] grant_node;
   req_class_e             grant_class;
   logic       [TRK_W-1:0] held_cnt;
-  logic     [ENTRY_W-1:0] head;
+  logic     [ENTRY_W-1:0] retried;
   logic     [ENTRY_W-1:0] granted;
   logic                   grant_fire;
 
-  assign head       = {head_node_i, head_class_i};
+  assign retried    = {retry_node_i, retry_class_i};
   assign granted    = {grant_node, grant_class};
   assign grant_fire = grant_valid && grant_ready_i;
 
@@ -65,7 +67,7 @@ module blr_ingress_retry_formal
       age_q  <= '0;
     end else begin
       for (int unsigned e = 0; e < ENTRIES; e++) begin
-        owed_q[e] <= owed_q[e] + REF_W'(retry_i && head == ENTRY_W'(e))
+        owed_q[e] <= owed_q[e] + REF_W'(retry_i && retried == ENTRY_W'(e))
                      - REF_W'(grant_fire && granted == ENTRY_W'(e));
         if (owed_q[e] != '0 && !(grant_fire && granted == ENTRY_W'(e))) begin
           age_q[e] <= (age_q[e] == AgeMax) ? AgeMax : age_q[e] + 1'b1;
@@ -82,10 +84,11 @@ module blr_ingress_retry_formal
     end
   end
 
+  // A RetryAck of the new lane's head and a resend of the priority lane's head
+  // may meet in one cycle, for the same pair or for two.
   always_comb begin
     if (rst_ni) begin
-      assume (!(retry_i && use_credit_i));
-      assume (!retry_i || u_retry.owed_q[head] != '1);
+      assume (!retry_i || u_retry.owed_q[retried] != '1);
       assume (!use_credit_i || has_credit);
       assume (free_cnt_i <= TRK_W'(TRACKERS));
     end
@@ -124,10 +127,12 @@ module blr_ingress_retry_formal
       .free_cnt_i   (free_cnt_i),
       .trk_wait_i   (trk_wait_i),
       .wait_new_i   (wait_new_i),
-      .head_node_i  (head_node_i),
-      .head_class_i (head_class_i),
-      .retry_i      (retry_i),
-      .use_credit_i (use_credit_i),
+      .retry_node_i  (retry_node_i),
+      .retry_class_i (retry_class_i),
+      .retry_i       (retry_i),
+      .credit_node_i (credit_node_i),
+      .credit_class_i(credit_class_i),
+      .use_credit_i  (use_credit_i),
       .has_credit_o (has_credit),
       .admit_o      (),
       .grant_valid_o(grant_valid),

@@ -47,6 +47,11 @@ module blr_ingress_req
   localparam int unsigned WAIT_W = $clog2(RETRY_WAIT + 1);
   localparam logic [WAIT_W-1:0] WAIT_FULL = WAIT_W'(RETRY_WAIT);
 
+  // Lanes: normal first sends, and eviction requests with every resend
+  localparam int unsigned LANES = 2;
+  localparam logic LANE_NEW = 1'b0;
+  localparam logic LANE_PRIORITY = 1'b1;
+
   // Syndrome of ERR_BAD_REQ: reason in [7:6], source node in [5:0]
   typedef enum logic [1:0] {
     BAD_OPCODE    = 2'd0,
@@ -64,80 +69,85 @@ module blr_ingress_req
   // ===========================================================================
   // Signals
   // ===========================================================================
-  logic                               accept;
-  logic                               queue_ready;
-  logic                               queue_valid;
-  req_flit_t                          queue_flit;
-  logic                               queue_pop;
-  logic        [   QUEUE_COUNT_W-1:0] queue_count;
-  logic                               arrive_urgent;
-  logic                               leave_urgent;
-  logic        [   QUEUE_COUNT_W-1:0] urgent_cnt_d;
-  logic        [   QUEUE_COUNT_W-1:0] urgent_cnt_q;
-  logic                               urgent_behind_q;
+  logic                                          accept;
+  logic                                          arrive_priority;
+  logic       [           LANES-1:0]             lane_accept;
+  logic       [           LANES-1:0]             queue_ready;
+  logic       [           LANES-1:0]             queue_valid;
+  req_flit_t  [           LANES-1:0]             queue_flit;
+  logic       [           LANES-1:0]             queue_pop;
+  logic       [           LANES-1:0][QUEUE_COUNT_W-1:0] queue_count;
 
-  logic                               src_is_cluster;
-  logic        [       CLUSTER_W-1:0] src_cluster;
-  logic                               tgt_is_cluster;
-  logic        [       CLUSTER_W-1:0] tgt_cluster;
-  logic                               known_opcode;
-  logic                               any_source;
-  req_class_e                         queue_class;
+  logic       [           LANES-1:0]             src_is_cluster;
+  logic       [           LANES-1:0][CLUSTER_W-1:0] src_cluster;
+  logic       [           LANES-1:0]             tgt_is_cluster;
+  logic       [           LANES-1:0][CLUSTER_W-1:0] tgt_cluster;
+  logic       [           LANES-1:0]             known_opcode;
+  logic       [           LANES-1:0]             any_source;
+  req_class_e [           LANES-1:0]             queue_class;
 
-  logic                               head_valid_q;
-  alloc_req_t                         head_q;
-  logic                               head_legal_q;
-  bad_req_e                           head_reason_q;
-  logic                               head_done;
-  logic                               resend;
-  logic                               head_fail;
-  logic                               answer_now;
-  logic        [          WAIT_W-1:0] wait_d;
-  logic        [          WAIT_W-1:0] wait_q;
+  logic       [           LANES-1:0]             head_valid_q;
+  alloc_req_t [           LANES-1:0]             head_q;
+  logic       [           LANES-1:0]             head_legal_q;
+  bad_req_e   [           LANES-1:0]             head_reason_q;
+  logic       [           LANES-1:0]             head_done;
+  logic       [           LANES-1:0]             resend;
+  logic       [           LANES-1:0]             head_fail;
+  logic       [           LANES-1:0]             answer_now;
+  logic       [           LANES-1:0][WAIT_W-1:0] wait_d;
+  logic       [           LANES-1:0][WAIT_W-1:0] wait_q;
+  action_e    [           LANES-1:0]             action;
+  logic       [           LANES-1:0]             want;
 
-  action_e                            action;
-  logic                               offered_q;
-  logic                               wait_new_q;
-  logic                               alloc_fire;
-  logic                               head_rsp_want;
-  logic                               head_rsp_fire;
+  logic                                          served;
+  logic                                          last_served_q;
+  logic                                          offer_lane_q;
+  alloc_req_t                                    served_head;
+  action_e                                       served_action;
+  logic                                          served_resend;
+  logic                                          offered_q;
+  logic                                          wait_new_q;
+  logic                                          alloc_fire;
+  logic                                          head_rsp_want;
+  logic                                          head_rsp_fire;
 
-  logic                               has_credit;
-  logic        [                 1:0] admit;
-  logic                               retry;
-  logic                               use_credit;
-  logic                               grant_valid;
-  logic        [          NODE_W-1:0] grant_node;
-  req_class_e                         grant_class;
-  logic                               grant_fire;
-  logic                               owed;
+  logic                                          has_credit;
+  logic       [                 1:0]             admit;
+  logic                                          retry;
+  logic                                          use_credit;
+  logic                                          grant_valid;
+  logic       [          NODE_W-1:0]             grant_node;
+  req_class_e                                    grant_class;
+  logic                                          grant_fire;
+  logic                                          owed;
 
-  rsp_flit_t                          grant_flit;
-  logic                               grant_slot_ready;
-  logic                               grant_out_valid;
-  rsp_flit_t                          grant_out_flit;
-  logic                               grant_out_ready;
-  logic        [   GRANT_COUNT_W-1:0] grant_count;
-  rsp_flit_t                          head_rsp_flit;
-  logic                               head_rsp_slot_ready;
-  logic                               head_rsp_out_valid;
-  rsp_flit_t                          head_rsp_out_flit;
-  logic                               head_rsp_out_ready;
-  logic        [HEAD_RSP_COUNT_W-1:0] head_rsp_count;
-  logic                               pick_grant;
-  logic                               pick_grant_q;
-  logic                               locked_q;
-  logic                               last_grant_q;
-  logic                               bad_request;
+  rsp_flit_t                                     grant_flit;
+  logic                                          grant_slot_ready;
+  logic                                          grant_out_valid;
+  rsp_flit_t                                     grant_out_flit;
+  logic                                          grant_out_ready;
+  logic       [   GRANT_COUNT_W-1:0]             grant_count;
+  rsp_flit_t                                     head_rsp_flit;
+  logic                                          head_rsp_slot_ready;
+  logic                                          head_rsp_out_valid;
+  rsp_flit_t                                     head_rsp_out_flit;
+  logic                                          head_rsp_out_ready;
+  logic       [HEAD_RSP_COUNT_W-1:0]             head_rsp_count;
+  logic                                          pick_grant;
+  logic                                          pick_grant_q;
+  logic                                          locked_q;
+  logic                                          last_grant_q;
+  logic                                          bad_request;
 
-  err_report_t                        err_q;
-  logic                               evt_retry_q;
-  logic                               evt_grant_q;
-  logic                               evt_accept_q;
+  err_report_t                                   err_q;
+  logic                                          evt_retry_q;
+  logic                                          evt_grant_q;
+  logic                                          evt_accept_q;
 
   // ===========================================================================
-  // Link credits and queue
+  // Link credits and lanes
   // ===========================================================================
+  // The two lanes share one credit pool, so each lane must hold every slot.
   blr_ingress_credit #(
       .SLOTS(REQ_SLOTS)
   ) u_credit (
@@ -145,196 +155,215 @@ module blr_ingress_req
       .rst_ni     (rst_ni),
       .init_done_i(init_done_i),
       .arrive_i   (req_valid_i),
-      .dequeue_i  (head_done),
+      .dequeue_i  (|head_done),
       .accept_o   (accept),
       .credit_o   (req_crd_o)
   );
 
-  blr_fifo #(
-      .WIDTH($bits(req_flit_t)),
-      .DEPTH(REQ_SLOTS)
-  ) u_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (accept),
-      .in_ready_o (queue_ready),
-      .in_data_i  (req_flit_i),
-      .out_valid_o(queue_valid),
-      .out_ready_i(queue_pop),
-      .out_data_o (queue_flit),
-      .count_o    (queue_count)
-  );
+  assign arrive_priority = req_flit_i.opcode inside {REQ_WRITE_BACK, REQ_EVICT} ||
+      !req_flit_i.allow_retry;
+  assign lane_accept[LANE_NEW] = accept && !arrive_priority;
+  assign lane_accept[LANE_PRIORITY] = accept && arrive_priority;
 
-  // Eviction requests and resends queued behind the head
-  // The count follows the FIFO contents, so the flag registered from it is
-  // exact in every cycle and keeps the slot decode off the head's path.
-  assign arrive_urgent = accept &&
-      (req_flit_i.opcode inside {REQ_WRITE_BACK, REQ_EVICT} || !req_flit_i.allow_retry);
-  assign leave_urgent = queue_pop && (queue_class == CLASS_EVICTION || !queue_flit.allow_retry);
-  assign urgent_cnt_d = urgent_cnt_q + QUEUE_COUNT_W'(arrive_urgent) -
-      QUEUE_COUNT_W'(leave_urgent);
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    blr_fifo #(
+        .WIDTH($bits(req_flit_t)),
+        .DEPTH(REQ_SLOTS)
+    ) u_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (lane_accept[lane]),
+        .in_ready_o (queue_ready[lane]),
+        .in_data_i  (req_flit_i),
+        .out_valid_o(queue_valid[lane]),
+        .out_ready_i(queue_pop[lane]),
+        .out_data_o (queue_flit[lane]),
+        .count_o    (queue_count[lane])
+    );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      urgent_cnt_q    <= '0;
-      urgent_behind_q <= 1'b0;
-    end else begin
-      urgent_cnt_q    <= urgent_cnt_d;
-      urgent_behind_q <= urgent_cnt_d != '0;
+    // Classification
+    blr_ingress_node_lookup u_src_lookup (
+        .node_map_i  (node_map_i),
+        .node_i      (queue_flit[lane].src_id),
+        .is_cluster_o(src_is_cluster[lane]),
+        .cluster_o   (src_cluster[lane])
+    );
+
+    blr_ingress_node_lookup u_tgt_lookup (
+        .node_map_i  (node_map_i),
+        .node_i      (queue_flit[lane].stash_tgt),
+        .is_cluster_o(tgt_is_cluster[lane]),
+        .cluster_o   (tgt_cluster[lane])
+    );
+
+    assign known_opcode[lane] = queue_flit[lane].opcode inside {REQ_READ_SHARED,
+        REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_WRITE_BACK, REQ_EVICT, REQ_WRITE_UNIQUE,
+        REQ_STASH_WRITE};
+    assign any_source[lane] = queue_flit[lane].opcode inside {REQ_WRITE_UNIQUE, REQ_STASH_WRITE};
+    assign queue_class[lane] = (queue_flit[lane].opcode inside {REQ_WRITE_BACK, REQ_EVICT}) ?
+        CLASS_EVICTION : CLASS_NORMAL;
+
+    // Head register
+    assign queue_pop[lane] = queue_valid[lane] && run_i && (!head_valid_q[lane] || head_done[lane]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_valid_q[lane]  <= 1'b0;
+        head_q[lane]        <= '0;
+        head_legal_q[lane]  <= 1'b0;
+        head_reason_q[lane] <= BAD_OPCODE;
+      end else if (queue_pop[lane]) begin
+        head_valid_q[lane] <= 1'b1;
+        head_q[lane] <= '{
+            flit: queue_flit[lane],
+            src_is_cluster: src_is_cluster[lane],
+            src_cluster: src_cluster[lane],
+            tgt_is_cluster: tgt_is_cluster[lane],
+            tgt_cluster: tgt_cluster[lane],
+            cls: queue_class[lane],
+            held: 1'b0
+        };
+        head_legal_q[lane] <= known_opcode[lane] && (src_is_cluster[lane] || any_source[lane]);
+        head_reason_q[lane] <= known_opcode[lane] ? BAD_SOURCE : BAD_OPCODE;
+      end else if (head_done[lane]) begin
+        head_valid_q[lane] <= 1'b0;
+      end
     end
+
+    // Head decision
+    // A resend without a granted credit cannot be retried, so it waits for a
+    // tracker under the same test as a new request. Only the priority lane
+    // holds resends and granted credits.
+    assign resend[lane] = !head_q[lane].flit.allow_retry;
+    assign answer_now[lane] = wait_q[lane] == WAIT_FULL || trk_wait_i;
+
+    always_comb begin
+      if (!head_legal_q[lane]) begin
+        action[lane] = ACT_ERROR;
+      end else if (resend[lane]) begin
+        action[lane] = ((lane == LANE_PRIORITY && has_credit) || admit[head_q[lane].cls]) ?
+            ACT_ALLOC : ACT_WAIT;
+      end else if (admit[head_q[lane].cls]) begin
+        action[lane] = ACT_ALLOC;
+      end else begin
+        action[lane] = answer_now[lane] ? ACT_RETRY : ACT_WAIT;
+      end
+    end
+
+    assign want[lane] = head_valid_q[lane] && run_i && action[lane] != ACT_WAIT;
+
+    // Wait count of this head alone
+    // It restarts with every head, because a count carried over would answer
+    // each later head in its first cycle and keep the stream in Retry.
+    assign head_fail[lane] = head_valid_q[lane] && run_i && head_legal_q[lane] &&
+        !resend[lane] && !admit[head_q[lane].cls] && !(offered_q && offer_lane_q == lane);
+
+    always_comb begin
+      wait_d[lane] = wait_q[lane];
+      if (!head_valid_q[lane] || head_done[lane]) begin
+        wait_d[lane] = '0;
+      end else if (head_fail[lane] && wait_q[lane] != WAIT_FULL) begin
+        wait_d[lane] = wait_q[lane] + WAIT_W'(1);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q[lane] <= '0;
+      end else begin
+        wait_q[lane] <= wait_d[lane];
+      end
+    end
+
+    assign head_done[lane] = served == lane && (alloc_fire || head_rsp_fire);
   end
 
   // ===========================================================================
-  // Classification
+  // Lane pick
   // ===========================================================================
-  blr_ingress_node_lookup u_src_lookup (
-      .node_map_i  (node_map_i),
-      .node_i      (queue_flit.src_id),
-      .is_cluster_o(src_is_cluster),
-      .cluster_o   (src_cluster)
-  );
+  // A waiting head never takes the turn. When both heads can go, the lane not
+  // served last goes. An offer keeps its lane until the tracker table takes it.
+  always_comb begin
+    if (offered_q) begin
+      served = offer_lane_q;
+    end else if (want[LANE_NEW] && want[LANE_PRIORITY]) begin
+      served = !last_served_q;
+    end else begin
+      served = want[LANE_PRIORITY];
+    end
+  end
 
-  blr_ingress_node_lookup u_tgt_lookup (
-      .node_map_i  (node_map_i),
-      .node_i      (queue_flit.stash_tgt),
-      .is_cluster_o(tgt_is_cluster),
-      .cluster_o   (tgt_cluster)
-  );
-
-  assign known_opcode = queue_flit.opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE,
-      REQ_CLEAN_UNIQUE, REQ_WRITE_BACK, REQ_EVICT, REQ_WRITE_UNIQUE, REQ_STASH_WRITE};
-  assign any_source = queue_flit.opcode inside {REQ_WRITE_UNIQUE, REQ_STASH_WRITE};
-  assign queue_class = (queue_flit.opcode inside {REQ_WRITE_BACK, REQ_EVICT}) ? CLASS_EVICTION :
-      CLASS_NORMAL;
-
-  // ===========================================================================
-  // Head register
-  // ===========================================================================
-  assign head_done = alloc_fire || head_rsp_fire;
-  assign queue_pop = queue_valid && run_i && (!head_valid_q || head_done);
+  assign served_head   = head_q[served];
+  assign served_action = action[served];
+  assign served_resend = resend[served];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_valid_q  <= 1'b0;
-      head_q        <= '0;
-      head_legal_q  <= 1'b0;
-      head_reason_q <= BAD_OPCODE;
-    end else if (queue_pop) begin
-      head_valid_q <= 1'b1;
-      head_q <= '{
-          flit: queue_flit,
-          src_is_cluster: src_is_cluster,
-          src_cluster: src_cluster,
-          tgt_is_cluster: tgt_is_cluster,
-          tgt_cluster: tgt_cluster,
-          cls: queue_class,
-          held: 1'b0
-      };
-      head_legal_q <= known_opcode && (src_is_cluster || any_source);
-      head_reason_q <= known_opcode ? BAD_SOURCE : BAD_OPCODE;
-    end else if (head_done) begin
-      head_valid_q <= 1'b0;
+      last_served_q <= 1'b0;
+    end else if (|head_done) begin
+      last_served_q <= served;
     end
   end
 
   // ===========================================================================
   // Admission
   // ===========================================================================
-  // A resend without a granted credit cannot be retried, so it waits for a
-  // tracker under the same test as a new request.
-  assign resend = !head_q.flit.allow_retry;
-
-  // A new request that fails its test waits at the head. It is answered once
-  // the shared count has run out, while a pass waits for a BI tracker, or
-  // while an eviction request or a resend is queued behind it.
-  assign answer_now = wait_q == WAIT_FULL || trk_wait_i || urgent_behind_q;
-
-  always_comb begin
-    if (!head_legal_q) begin
-      action = ACT_ERROR;
-    end else if (resend) begin
-      action = (has_credit || admit[head_q.cls]) ? ACT_ALLOC : ACT_WAIT;
-    end else if (admit[head_q.cls]) begin
-      action = ACT_ALLOC;
-    end else begin
-      action = answer_now ? ACT_RETRY : ACT_WAIT;
-    end
-  end
-
-  // Wait count, shared by successive heads
-  // Only the allocation of a new request clears it, so after RETRY_WAIT
-  // failed cycles every failing head is answered in its first cycle.
-  assign head_fail = head_valid_q && run_i && !offered_q && head_legal_q && !resend &&
-      !admit[head_q.cls];
-
-  always_comb begin
-    wait_d = wait_q;
-    if (alloc_fire && !resend) begin
-      wait_d = '0;
-    end else if (head_fail && wait_q != WAIT_FULL) begin
-      wait_d = wait_q + WAIT_W'(1);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_q <= '0;
-    end else begin
-      wait_q <= wait_d;
-    end
-  end
-
   // Once offered, the request stays offered even if its class test fails. The
-  // held bit cannot change meanwhile, because only the head uses its node's
-  // granted credit and an offer without one leaves that node nothing owed.
+  // held bit cannot change meanwhile, because only the priority head uses its
+  // node's granted credit and an offer without one leaves that node nothing
+  // owed.
   always_comb begin
-    alloc_req_o      = head_q;
-    alloc_req_o.held = resend && has_credit;
+    alloc_req_o      = served_head;
+    alloc_req_o.held = served_resend && served == LANE_PRIORITY && has_credit;
   end
 
-  assign alloc_valid_o = head_valid_q && (offered_q || (run_i && action == ACT_ALLOC));
+  assign alloc_valid_o = offered_q || (want[served] && served_action == ACT_ALLOC);
   assign alloc_fire = alloc_valid_o && alloc_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      offered_q  <= 1'b0;
-      wait_new_q <= 1'b0;
+      offered_q    <= 1'b0;
+      offer_lane_q <= 1'b0;
+      wait_new_q   <= 1'b0;
     end else begin
-      offered_q  <= alloc_valid_o && !alloc_ready_i;
-      wait_new_q <= alloc_valid_o && !alloc_ready_i && !alloc_req_o.held;
+      offered_q    <= alloc_valid_o && !alloc_ready_i;
+      offer_lane_q <= served;
+      wait_new_q   <= alloc_valid_o && !alloc_ready_i && !alloc_req_o.held;
     end
   end
 
-  // PCrdGrant and the head's RetryAck or error Comp have queues of their own,
-  // so a pending grant never holds the head, and the resends behind it, back.
-  assign head_rsp_want = head_valid_q && run_i && !offered_q &&
-      (action == ACT_RETRY || action == ACT_ERROR);
+  // PCrdGrant and the heads' RetryAck or error Comp have queues of their own,
+  // so a pending grant never holds a head back.
+  assign head_rsp_want = !offered_q && want[served] &&
+      (served_action == ACT_RETRY || served_action == ACT_ERROR);
   assign grant_fire = grant_valid && grant_slot_ready;
   assign head_rsp_fire = head_rsp_want && head_rsp_slot_ready;
 
-  assign retry = head_rsp_fire && action == ACT_RETRY;
-  assign use_credit = (alloc_fire && alloc_req_o.held) ||
-      (head_rsp_fire && action == ACT_ERROR && resend && has_credit);
+  assign retry = head_rsp_fire && served_action == ACT_RETRY;
+  assign use_credit = (alloc_fire && alloc_req_o.held) || (head_rsp_fire &&
+      served_action == ACT_ERROR && served_resend && served == LANE_PRIORITY && has_credit);
 
   blr_ingress_retry u_retry (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .run_i        (run_i),
-      .free_cnt_i   (free_cnt_i),
-      .trk_wait_i   (trk_wait_i),
-      .wait_new_i   (wait_new_q),
-      .head_node_i  (head_q.flit.src_id),
-      .head_class_i (head_q.cls),
-      .retry_i      (retry),
-      .use_credit_i (use_credit),
-      .has_credit_o (has_credit),
-      .admit_o      (admit),
-      .grant_valid_o(grant_valid),
-      .grant_node_o (grant_node),
-      .grant_class_o(grant_class),
-      .grant_ready_i(grant_slot_ready),
-      .held_cnt_o   (held_cnt_o),
-      .owed_o       (owed)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .run_i         (run_i),
+      .free_cnt_i    (free_cnt_i),
+      .trk_wait_i    (trk_wait_i),
+      .wait_new_i    (wait_new_q),
+      .retry_node_i  (served_head.flit.src_id),
+      .retry_class_i (served_head.cls),
+      .retry_i       (retry),
+      .credit_node_i (head_q[LANE_PRIORITY].flit.src_id),
+      .credit_class_i(head_q[LANE_PRIORITY].cls),
+      .use_credit_i  (use_credit),
+      .has_credit_o  (has_credit),
+      .admit_o       (admit),
+      .grant_valid_o (grant_valid),
+      .grant_node_o  (grant_node),
+      .grant_class_o (grant_class),
+      .grant_ready_i (grant_slot_ready),
+      .held_cnt_o    (held_cnt_o),
+      .owed_o        (owed)
   );
 
   // ===========================================================================
@@ -351,13 +380,13 @@ module blr_ingress_req
         pcrd_class: grant_class
     };
     head_rsp_flit = '{
-        opcode: (action == ACT_ERROR) ? RSP_COMP : RSP_RETRY_ACK,
-        tgt_id: head_q.flit.src_id,
+        opcode: (served_action == ACT_ERROR) ? RSP_COMP : RSP_RETRY_ACK,
+        tgt_id: served_head.flit.src_id,
         src_id: node_id_i,
-        txn_id: head_q.flit.txn_id,
+        txn_id: served_head.flit.txn_id,
         dbid: '0,
-        resp_err: (action == ACT_ERROR) ? RESP_NDERR : RESP_OK,
-        pcrd_class: head_q.cls
+        resp_err: (served_action == ACT_ERROR) ? RESP_NDERR : RESP_OK,
+        pcrd_class: served_head.cls
     };
   end
 
@@ -426,8 +455,8 @@ module blr_ingress_req
   // ===========================================================================
   // Error report and events
   // ===========================================================================
-  assign bad_request = (head_rsp_fire && action == ACT_ERROR) ||
-      (alloc_fire && resend && !alloc_req_o.held);
+  assign bad_request = (head_rsp_fire && served_action == ACT_ERROR) ||
+      (alloc_fire && served_resend && !alloc_req_o.held);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -440,9 +469,11 @@ module blr_ingress_req
       if (bad_request) begin
         err_q.valid    <= 1'b1;
         err_q.etype    <= ERR_BAD_REQ;
-        err_q.addr     <= head_q.flit.addr;
-        err_q.set      <= set_of(head_q.flit.addr);
-        err_q.syndrome <= {head_legal_q ? BAD_NO_CREDIT : head_reason_q, head_q.flit.src_id};
+        err_q.addr     <= served_head.flit.addr;
+        err_q.set      <= set_of(served_head.flit.addr);
+        err_q.syndrome <= {
+          head_legal_q[served] ? BAD_NO_CREDIT : head_reason_q[served], served_head.flit.src_id
+        };
       end
       evt_retry_q  <= retry;
       evt_grant_q  <= grant_fire;
@@ -454,7 +485,8 @@ module blr_ingress_req
   assign evt_retry_o = evt_retry_q;
   assign evt_pcrd_grant_o = evt_grant_q;
   assign evt_req_accept_o = evt_accept_q;
-  assign busy_o = queue_valid || head_valid_q || grant_count != '0 || head_rsp_count != '0 || owed;
+  assign busy_o = |queue_valid || |head_valid_q || grant_count != '0 || head_rsp_count != '0 ||
+      owed;
 
   // ===========================================================================
   // Assertions
@@ -462,42 +494,60 @@ module blr_ingress_req
   // The macros read rst_ni in disable iff, which Verilator counts as a
   // synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
-  `BLR_ASSERT(QueueHasRoom_A, !accept || queue_ready)
-  `BLR_ASSERT(QueueWithinSlots_A, queue_count <= QUEUE_COUNT_W'(REQ_SLOTS))
+  `BLR_ASSERT(NewLaneHasRoom_A, !lane_accept[LANE_NEW] || queue_ready[LANE_NEW])
+  `BLR_ASSERT(PriorityLaneHasRoom_A, !lane_accept[LANE_PRIORITY] || queue_ready[LANE_PRIORITY])
   `BLR_ASSERT(AllocHeld_A, alloc_valid_o && !alloc_ready_i |=> alloc_valid_o)
   `BLR_ASSERT(AllocStable_A, alloc_valid_o && !alloc_ready_i |=> $stable(alloc_req_o))
-  `BLR_ASSERT(ResendHoldsCredit_A, !(alloc_fire && resend && !alloc_req_o.held))
+  `BLR_ASSERT(ResendHoldsCredit_A, !(alloc_fire && served_resend && !alloc_req_o.held))
   `BLR_ASSERT(OfferNeedsRun_A, !offered_q || run_i)
+  `BLR_ASSERT(OfferedHeadValid_A, !offered_q || head_valid_q[offer_lane_q])
   `BLR_ASSERT(OneHeadAction_A, !(alloc_fire && head_rsp_fire))
+  `BLR_ASSERT(OneHeadDone_A, !(head_done[LANE_NEW] && head_done[LANE_PRIORITY]))
   `BLR_ASSERT(RspHeld_A, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o)
   `BLR_ASSERT(RspStable_A, rsp_valid_o && !rsp_ready_i |=> $stable(rsp_flit_o))
   `BLR_ASSERT_KNOWN(AllocValidKnown_A, alloc_valid_o)
   `BLR_ASSERT_KNOWN(AllocReadyKnown_A, alloc_ready_i)
-  `BLR_COVER(RetryAck_C, retry)
   `BLR_ASSERT(PickHasFlit_A, !rsp_valid_o || (pick_grant ? grant_out_valid : head_rsp_out_valid))
+  `BLR_ASSERT(WaitNewIsOffered_A, !wait_new_q || (offered_q && !alloc_req_o.held))
+  `BLR_COVER(RetryAck_C, retry)
   `BLR_COVER(GrantWithHeadRsp_C, head_rsp_fire && grant_fire)
   `BLR_COVER(HeadRspQueueFull_C, head_rsp_want && !head_rsp_slot_ready)
   `BLR_COVER(ResendAllocated_C, alloc_fire && alloc_req_o.held)
   `BLR_COVER(OfferWaits_C, offered_q)
-  `BLR_ASSERT(WaitNewIsOffered_A, !wait_new_q || (offered_q && !alloc_req_o.held))
 
-  // Retry wait
-  `BLR_ASSERT(RetryHasCause_A, !retry || wait_q == WAIT_FULL || trk_wait_i || urgent_behind_q)
-  `BLR_ASSERT(RetryOnlyFailed_A, !retry || head_fail)
-  `BLR_ASSERT(HeldHeadStays_A,
-              head_valid_q && !offered_q && action == ACT_WAIT |=> head_valid_q && $stable(head_q.flit))
-  `BLR_ASSERT(HeadKeepsSlot_A, 32'(queue_count) + 32'(head_valid_q) <= REQ_SLOTS)
-  `BLR_ASSERT(WaitClearsOnAlloc_A, alloc_fire && !resend |=> wait_q == '0)
-  `BLR_ASSERT(WaitBounded_A, wait_q <= WAIT_FULL)
-  `BLR_ASSERT(IllegalNeverHeld_A, head_valid_q && !head_legal_q && run_i && !offered_q
-                                  |-> head_rsp_want)
-  `BLR_ASSERT(UrgentWithinQueue_A, urgent_cnt_q <= queue_count)
-  `BLR_ASSERT(UrgentFlag_A, urgent_behind_q == (urgent_cnt_q != '0))
-  `BLR_COVER(HeadHeld_C, head_fail && !answer_now)
-  `BLR_COVER(RetryAfterWait_C, retry && wait_q == WAIT_FULL && !trk_wait_i && !urgent_behind_q)
-  `BLR_COVER(RetryForBehind_C, retry && wait_q != WAIT_FULL && urgent_behind_q)
-  `BLR_COVER(RetryForTrkWait_C, retry && wait_q != WAIT_FULL && trk_wait_i)
-  `BLR_COVER(HeldHeadAdmitted_C, alloc_fire && !resend && wait_q != '0)
+  // Lanes
+  `BLR_ASSERT(HeadKeepsSlot_A, 32'(queue_count[LANE_NEW]) + 32'(queue_count[LANE_PRIORITY]) +
+                               32'(head_valid_q[LANE_NEW]) + 32'(head_valid_q[LANE_PRIORITY])
+                               <= REQ_SLOTS)
+  `BLR_ASSERT(NewLaneFirstSends_A, !head_valid_q[LANE_NEW] ||
+              (head_q[LANE_NEW].flit.allow_retry && head_q[LANE_NEW].cls == CLASS_NORMAL))
+  `BLR_ASSERT(PriorityLaneUrgent_A, !head_valid_q[LANE_PRIORITY] ||
+              !head_q[LANE_PRIORITY].flit.allow_retry || head_q[LANE_PRIORITY].cls == CLASS_EVICTION)
+  `BLR_ASSERT(WaitingHeadNotServed_A, !(|head_done) || offered_q || want[served])
+  `BLR_ASSERT(TurnsAlternate_A, !offered_q && want[LANE_NEW] && want[LANE_PRIORITY]
+                                |-> served != last_served_q)
+  `BLR_COVER(PriorityPassesWaitingHead_C, head_done[LANE_PRIORITY] && head_fail[LANE_NEW])
+  `BLR_COVER(BothHeadsWant_C, !offered_q && want[LANE_NEW] && want[LANE_PRIORITY])
+
+  // Retry wait of each head
+  `BLR_ASSERT(RetryHasCause_A, !retry || wait_q[served] == WAIT_FULL || trk_wait_i)
+  `BLR_ASSERT(RetryOnlyFailed_A, !retry || head_fail[served])
+  `BLR_ASSERT(NewHeadWaitsFromZero_A, queue_pop[LANE_NEW] |=> wait_q[LANE_NEW] == '0)
+  `BLR_ASSERT(PriorityHeadWaitsFromZero_A, queue_pop[LANE_PRIORITY] |=>
+                                           wait_q[LANE_PRIORITY] == '0)
+  `BLR_ASSERT(NewHeadStays_A, head_valid_q[LANE_NEW] && !head_done[LANE_NEW]
+                              |=> head_valid_q[LANE_NEW] && $stable(head_q[LANE_NEW]))
+  `BLR_ASSERT(PriorityHeadStays_A, head_valid_q[LANE_PRIORITY] && !head_done[LANE_PRIORITY]
+                                   |=> head_valid_q[LANE_PRIORITY] &&
+                                       $stable(head_q[LANE_PRIORITY]))
+  `BLR_ASSERT(NewWaitBounded_A, wait_q[LANE_NEW] <= WAIT_FULL)
+  `BLR_ASSERT(PriorityWaitBounded_A, wait_q[LANE_PRIORITY] <= WAIT_FULL)
+  `BLR_ASSERT(IllegalNeverHeld_A, !offered_q && run_i && head_valid_q[served] &&
+                                  !head_legal_q[served] |-> head_rsp_want)
+  `BLR_COVER(HeadHeld_C, |(head_fail & ~answer_now))
+  `BLR_COVER(RetryAfterWait_C, retry && wait_q[served] == WAIT_FULL && !trk_wait_i)
+  `BLR_COVER(RetryForTrkWait_C, retry && wait_q[served] != WAIT_FULL && trk_wait_i)
+  `BLR_COVER(HeldHeadAdmitted_C, alloc_fire && !served_resend && wait_q[served] != '0)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

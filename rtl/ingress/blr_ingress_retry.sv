@@ -14,10 +14,12 @@ module blr_ingress_retry
     input logic             trk_wait_i,
     input logic             wait_new_i,
 
-    // Head request
-    input  logic       [NODE_W-1:0] head_node_i,
-    input  req_class_e              head_class_i,
+    // Answered head and priority head
+    input  logic       [NODE_W-1:0] retry_node_i,
+    input  req_class_e              retry_class_i,
     input  logic                    retry_i,
+    input  logic       [NODE_W-1:0] credit_node_i,
+    input  req_class_e              credit_class_i,
     input  logic                    use_credit_i,
     output logic                    has_credit_o,
     output logic       [       1:0] admit_o,
@@ -73,7 +75,8 @@ module blr_ingress_retry
   logic        [ENTRY_W-1:0]              grant_index;
   logic                                   grant_any;
   logic                                   grant_fire;
-  logic        [ENTRY_W-1:0]              head_index;
+  logic        [ENTRY_W-1:0]              retry_index;
+  logic        [ENTRY_W-1:0]              credit_index;
 
   // ===========================================================================
   // Class test
@@ -131,16 +134,19 @@ module blr_ingress_retry
   // ===========================================================================
   // Counts
   // ===========================================================================
-  assign head_index   = {head_node_i, head_class_i};
-  assign has_credit_o = granted_any[head_index];
+  // A RetryAck can answer the head of either lane, and only the priority
+  // lane's head holds a resend that uses a granted credit.
+  assign retry_index  = {retry_node_i, retry_class_i};
+  assign credit_index = {credit_node_i, credit_class_i};
+  assign has_credit_o = granted_any[credit_index];
 
   always_comb begin
     owed_class_d = '0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      owed_d[entry] = owed_q[entry] + OWED_W'(retry_i && head_index == ENTRY_W'(entry)) -
+      owed_d[entry] = owed_q[entry] + OWED_W'(retry_i && retry_index == ENTRY_W'(entry)) -
           OWED_W'(grant_fire && grant_onehot[entry]);
       granted_d[entry] = granted_q[entry] + TRK_W'(grant_fire && grant_onehot[entry]) -
-          TRK_W'(use_credit_i && head_index == ENTRY_W'(entry));
+          TRK_W'(use_credit_i && credit_index == ENTRY_W'(entry));
       owed_class_d[entry%CLASSES] |= owed_d[entry] != '0;
     end
     held_d = held_q + TRK_W'(grant_fire) - TRK_W'(use_credit_i);
@@ -148,7 +154,7 @@ module blr_ingress_retry
 
   // Claims: held credits plus owed eviction credits, and for the normal class
   // also owed normal credits. A grant moves a credit from owed to held.
-  assign retry_eviction = retry_i && head_class_i == CLASS_EVICTION;
+  assign retry_eviction = retry_i && retry_class_i == CLASS_EVICTION;
   assign grant_normal = grant_fire && grant_class_o == CLASS_NORMAL;
 
   assign claimed_d[CLASS_NORMAL] = claimed_q[CLASS_NORMAL] + CLAIM_W'(retry_i) -
@@ -181,7 +187,7 @@ module blr_ingress_retry
   // The macros read rst_ni in disable iff, which Verilator counts as a
   // synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
-  `BLR_ASSERT(OwedNoOverflow_A, !retry_i || owed_q[head_index] != OWED_MAX)
+  `BLR_ASSERT(OwedNoOverflow_A, !retry_i || owed_q[retry_index] != OWED_MAX)
   `BLR_ASSERT(GrantedNoOverflow_A, !grant_fire || granted_q[grant_index] != GRANTED_MAX)
   `BLR_ASSERT(UseNeedsCredit_A, !use_credit_i || has_credit_o)
   `BLR_ASSERT(HeldIsGrantedSum_A, held_q == granted_sum(granted_q))
@@ -195,8 +201,8 @@ module blr_ingress_retry
                                                                                         2'b10))
   `BLR_ASSERT(AdmitLeavesOwed_A, !new_ok[CLASS_NORMAL] || class_ok[CLASS_NORMAL])
   `BLR_COVER(AdmitWhileOwed_C, new_ok[CLASS_NORMAL] && owed_class_q[CLASS_NORMAL])
-  `BLR_COVER(GrantAndRetrySameEntry_C, grant_fire && retry_i && grant_index == head_index)
-  `BLR_COVER(GrantAndUseSameEntry_C, grant_fire && use_credit_i && grant_index == head_index)
+  `BLR_COVER(GrantAndRetrySameEntry_C, grant_fire && retry_i && grant_index == retry_index)
+  `BLR_COVER(GrantAndUseSameEntry_C, grant_fire && use_credit_i && grant_index == credit_index)
   /* verilator lint_on SYNCASYNCNET */
 
   function automatic logic [TRK_W-1:0] granted_sum(input logic [ENTRIES-1:0][TRK_W-1:0] counts);
