@@ -239,7 +239,13 @@ stated in Bolster-LLC Slice Interface Specification.
     one credit pool. A new request that cannot be admitted waits at the head
     of its lane, and the other lane is served past it. It gets RetryAck after
     ``RETRY_WAIT`` failed cycles of its own wait, or while such a pass waits,
-    and never because of what is queued behind it.
+    and never because of what is queued behind it. The priority lane replaces
+    the immediate RetryAck of a head with an eviction request or a resend
+    behind it (Bolster-LLC Design Review, RW-1 and RW-2). The count shared by
+    successive heads (RW-3) is withdrawn, because after one long wait it
+    answered every later head at once and kept a saturating miss stream in
+    Retry, with every request retried once at 0.479 to 0.481 lines per cycle
+    (``top_miss_rate``, ``make test``).
 12. A stash target declines while it has any request outstanding for the line.
 13. A scrub repair is a transaction in the line's chain that re-reads,
     corrects and writes the line.

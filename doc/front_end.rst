@@ -117,7 +117,9 @@ The ingress (``blr_ingress``) has the following ports.
    * - ``busy_o``
      - out
      - 1
-     - A flit is queued or in flight, or a credit is owed
+     - A flit is queued or in flight in an inbound queue or a REQ head, a
+       RetryAck, PCrdGrant or error Comp is still to be sent, or a PCrdGrant
+       is owed
 
 2.2 Inbound credits
 -------------------
@@ -193,7 +195,8 @@ overtaken by new requests. A new request that finds a tracker beyond every claim
 admitted while credits are owed.
 
 Each head is decided on its own in every cycle. The decision is to allocate, to
-answer (RetryAck or error Comp) or to wait. A legal new request that fails its test
+answer (RetryAck or error Comp) or to wait. A decided head is replaced from its FIFO
+in the same cycle, so a lane can decide a head in every cycle. A legal new request that fails its test
 waits. Its lane has a wait counter that is cleared when a new head is loaded and
 counts the cycles in which that head fails. A failing head is answered with RetryAck
 in a cycle in which it fails and either of the following holds:
@@ -241,8 +244,9 @@ the output when both hold a flit. A flit offered to the egress and not taken kee
 place on the output until it is taken.
 
 A resend that holds no granted credit is a protocol error. An assertion fires, it is
-reported as ``ERR_BAD_REQ``, and it waits at the head until its class test passes,
-because it cannot be retried. An illegal request that holds a granted credit consumes
+reported as ``ERR_BAD_REQ`` when it is allocated, and it waits at the head until its
+class test passes, because it cannot be retried. Every request behind it in the
+priority lane waits too. An illegal request that holds a granted credit consumes
 it while it is completed with the error. The owed count is ``TXN_W`` + 1 bits per
 pair, so every transaction ID of a node can be retried at once.
 

@@ -658,10 +658,16 @@ while the sender holds a credit, and the sender sees only the pool. Each lane
 is served in order from its head, and a head keeps its slot until it is
 decided.
 
-At most one head is decided per cycle. When both heads can be decided, the
-lanes take turns. When one head waits for a tracker, the other lane's head is
-decided past it, so a resend or an eviction request never waits behind a new
-normal request, and the reverse.
+At most one head is decided per cycle, and a decided head is replaced by the
+next request of its lane in the same cycle, so the home can decide one request
+in every cycle. When both heads can be decided, the lanes take turns. When one
+head waits for a tracker, the other lane's head is decided past it, so a resend
+or an eviction request that is already queued never waits behind a new normal
+request, and the reverse. A resend or an eviction request still in the fabric
+waits for a REQ credit like any other request. While the new lane holds every
+slot and its heads fail, a credit is returned at least once every
+``RETRY_WAIT`` + 1 cycles, and which request takes it depends on the order of
+the mesh stop.
 
 A request with ``allow_retry`` set is accepted when a tracker of its class is
 free. Four of the 96 trackers serve only the eviction class and BI overflow.
@@ -697,8 +703,10 @@ For each PCrdGrant the node must send exactly one request of that class with
 ``allow_retry`` clear. It can be any request of that class that received
 RetryAck, and it may use a new TxnID. A resend takes the tracker held for it
 and is never retried. A request with ``allow_retry`` clear for which no
-PCrdGrant of its class was received is a protocol violation, and the slice
-does not detect it.
+PCrdGrant of its class was received is a protocol violation. The slice logs it
+as ``ERR_BAD_REQ`` when it takes a tracker (section 11), and until then it
+waits at the head of the priority lane for a tracker of its class under the
+test of a new request, which can hold back every request behind it.
 
 A request that receives RetryAck takes its place in its line's order when its
 resend is accepted, so requests accepted meanwhile are ordered ahead of it.
@@ -752,7 +760,9 @@ specification.
    Other nodes may send several requests for one line, and they are served in
    the order of acceptance.
 2. A node does not reuse a TxnID until it has received the last response of
-   the request that used it (for a retried request, the RetryAck).
+   the request that used it (for a retried request, the RetryAck). A node
+   keeps at most 256 requests outstanding, retried requests included, so that
+   its owed credits of one class never exceed 511.
 3. Every first send has ``allow_retry`` set. Resends follow section 5.7.
 4. A cluster answers every snoop without waiting for its own outstanding
    requests, and answers each snoop exactly once.
@@ -1281,7 +1291,8 @@ The transitions are listed below. A transition not listed is denied.
      - The initialization sweep runs.
 
 The slice is idle when no tracker or BI is live and no inbound flit, owed
-PCrdGrant, AXI transfer, WBB line or maintenance operation is pending. The always-on part is
+PCrdGrant, unsent RetryAck, PCrdGrant or error Comp, AXI transfer, WBB line or
+maintenance operation is pending. The always-on part is
 the power controller, the registers, and the link front that holds the inbound
 queues, the inbound credit returns and the outbound credit counters. Credit
 returns that are owed continue in RETENTION and OFF. Flits that arrive are
@@ -1364,6 +1375,13 @@ Every error is logged in the log of its class (section 8.3) and counted by
      - 2
      - Completed by Comp with ``RESP_NDERR`` without a tracker. The REQ credit
        is returned. No data may follow.
+   * - Resend (``allow_retry`` clear) from a node that holds no PCrdGrant of
+       its class
+     - ``ERR_BAD_REQ``
+     - 2
+     - Logged with reason 2 (no credit) when it takes a tracker. Until then it
+       waits at the head of the priority lane under the test of a new
+       request. It is then served normally.
    * - StashWrite whose target is not a cluster
      - None
      - None
@@ -1556,12 +1574,17 @@ must accept both.
        later cycle.
    * - An eviction request waits at the head of the priority lane while
        resends are queued behind it
-     - The resends wait until the head is accepted or answered, at most
-       ``RETRY_WAIT`` failed cycles later. The resends keep their held
-       trackers meanwhile.
+     - The resends wait until every eviction request ahead of them is
+       accepted or answered. Each failing eviction request ahead adds up to
+       ``RETRY_WAIT`` + 1 cycles. The resends keep their held trackers
+       meanwhile, and an eviction request can fail on exactly those trackers.
    * - Every REQ slot taken, or every slot held by one lane
      - No REQ credit is returned until a head is decided. No RetryAck is sent
        for it. A lane cannot overflow, because each lane holds all 16 slots.
+       A WriteBack, Evict or resend that waits in the fabric meanwhile enters
+       only when a credit returns and the mesh stop sends it, so while the
+       new lane is full of failing heads it can wait without a bound that the
+       slice sets, even though reserved or held trackers are free.
    * - A pass waits for a BI tracker while new requests wait at the lane heads
      - Each waiting new request gets RetryAck in the first cycle of that wait
        in which its lane is served, whatever its wait count. No PCrdGrant is sent and no
@@ -1574,12 +1597,12 @@ must accept both.
        rest of the slice (section 12.1), and no PCrdGrant follows a RetryAck
        sent before the reset. Every requester must be reset with the slice
        (section 6, rule 13), so none waits for that PCrdGrant.
-   * - PMU request for RETENTION or OFF while a request waits at a lane head or
-       a PCrdGrant is owed
-     - Denied, because the slice is not idle (section 10.2). A credit already
-       granted does not keep the slice busy. Its resend is queued when it
-       arrives, raises ``pmu_active_o``, and takes its held tracker once the
-       clocks are restored.
+   * - PMU request for RETENTION or OFF while a request waits at a lane head, a
+       PCrdGrant is owed, or a RetryAck or PCrdGrant is still to be sent
+     - Denied, because the slice is not idle (section 10.2). A credit whose
+       PCrdGrant has been sent does not keep the slice busy. Its resend is
+       queued when it arrives, raises ``pmu_active_o``, and takes its held
+       tracker once the clocks are restored.
    * - Evict that received RetryAck, then a read of the same line from the
        same cluster
      - Not allowed. The cluster sends the read only after the Evict's resend
