@@ -94,7 +94,8 @@ The messages of each channel and the way the model holds them are listed below.
      - Held as
    * - REQ in
      - The seven requests, each with AllowRetry
-     - One slot per cluster and line, and one for the I/O agent
+     - One slot per cluster and line, and one for the I/O agent, then the head of
+       one of two REQ lanes
    * - SNP out
      - SnpShared, SnpUnique, SnpStash
      - One slot per home ID and cluster
@@ -134,10 +135,16 @@ choice more than halves the state count.
 
 The home is modelled as follows.
 
-1. A request with AllowRetry set takes a free tracker of its class (any general
-   tracker for the normal class, any tracker for the eviction class). Otherwise it
-   gets RetryAck and the home counts one owed credit for the node and class. While a
-   pass waits for a BI tracker, every such request gets RetryAck. A resend takes the
+1. A request leaves its REQ slot for the head of its lane when that head is free.
+   Normal requests with AllowRetry set use the new lane, and eviction requests and
+   resends the priority lane. The slots stand for the lane queues, whose order
+   between clusters is free. A head is decided in the step in which it arrives and
+   again in steps of its own. A request with AllowRetry set takes a free tracker of
+   its class (any general tracker for the normal class, any tracker for the
+   eviction class). Otherwise the step counts one failed cycle for the head, and a
+   head that has already failed in ``RETRY_WAIT`` steps (1 in the model) gets
+   RetryAck, and the home counts one owed credit for the node and class. While a
+   pass waits for a BI tracker, every such head gets RetryAck. A resend takes the
    tracker held for its node and class.
 2. Each line has a chain, an ordered list of home IDs. Its head is the line's active
    transaction. In the step in which a transaction becomes the head, a WriteBack
@@ -173,7 +180,8 @@ The clusters follow the requester rules of Bolster-LLC Slice Interface
 Specification, section 6, with the choices below.
 
 1. A cluster has at most one request outstanding for all its lines, and none for a
-   line whose stash data it is waiting for.
+   line whose stash data it is waiting for. A request that got RetryAck stays
+   outstanding until its resend completes.
 2. ReadShared and ReadUnique are sent from I, CleanUnique from S, WriteBack from M,
    and Evict from S or E after the line is dropped. A line in S or E with nothing
    outstanding may be dropped silently.
@@ -232,9 +240,14 @@ The model checks the properties below.
    * - ``every request completes``
      - From every state a quiescent state can be reached (rumur liveness). The
        constant ``PROGRESS`` switches it on.
+   * - ``resend waits behind a new request``
+     - No resend is left in its REQ slot while the head of the lane it goes to
+       holds a new normal request.
    * - Assertions
      - Unexpected messages, busy channel slots, a BI overtaking a pass in replay,
-       an SF entry overwritten without a BI, and the stash target assertion.
+       an SF entry overwritten without a BI, the stash target assertion, and a
+       RetryAck to a head that has failed in fewer than ``RETRY_WAIT`` steps of
+       its own while no pass waits for a BI tracker.
 
 3 Pipeline model
 ================
@@ -425,13 +438,13 @@ runs made for this release.
    * - ``protocol``
      - Current rules, 3 requests
      - Pass
-     - 876,498
-     - 91
+     - 1,020,867
+     - 649 (see below)
    * - ``protocol_progress``
      - Current rules, 2 requests, liveness on
      - Pass
      - 23,853
-     - 4
+     - 16
    * - ``protocol_old_stash_decline``
      - SR-1 old rule
      - ``data value``
@@ -452,6 +465,22 @@ runs made for this release.
      - Deadlock
      - 693,397
      - 43
+   * - ``protocol_old_one_lane``
+     - One REQ lane (2 trackers)
+     - ``resend waits behind a new request``
+     - 566,123
+     - 114
+   * - ``protocol_old_shared_wait``
+     - Retry wait shared by successive heads (2 trackers)
+     - Assertion, ``RetryAck before the head's own wait ran out``
+     - 64,025
+     - 9
+   * - ``protocol_old_answer_behind``
+     - Head answered for an eviction request or resend queued behind it (2
+       trackers)
+     - Assertion, ``RetryAck before the head's own wait ran out``
+     - 12,794
+     - 3
    * - ``pipeline``
      - Current rules, 5 requests, liveness on, every cover point hit
      - Pass
@@ -494,6 +523,13 @@ runs made for this release.
      - 2
 
 The whole run, with the C compilation of the fourteen verifiers, took 11 min 21 s.
+It was made before the REQ lanes were added. The rows of ``protocol``,
+``protocol_progress`` and the three lane variants come from the model with the lanes,
+run one by one with ``model/run.sh`` on a machine loaded about three times over. The
+``protocol`` verifier exceeded the 300 s limit of ``make model`` under that load, so
+it was run once more directly with a longer limit, which gave the row above. The
+other rows were not run again, and the whole of ``make model`` has not been run with
+the lanes.
 
 5 Counterexamples
 =================
@@ -667,7 +703,45 @@ again, it finds X's WBB entry in P1 and takes its fill from there. The variant
 5.10. ``pipeline_old_no_removed_replay`` drops both and stops first at the trace of
 section 5.10.
 
-5.12 Directed tests
+5.12 One REQ lane
+-----------------
+
+This variant, with one general and one kept tracker, puts every request in one lane,
+as before the lanes were split. A holds X in E. B and C send ReadShared Y, and A drops
+X and sends Evict X. A's Evict reaches the head first and takes the general tracker.
+B's ReadShared fails, waits and gets RetryAck. C's ReadShared reaches the head, fails
+and waits. The Evict passes and retires, its tracker is held for B and B resends.
+Under the old rule the resend queues behind C's waiting ReadShared (``resend waits
+behind a new request``), and the held tracker idles until C's wait runs out.
+
+Fix: eviction requests and resends use the priority lane, which is decided past a
+waiting head of the new lane. B's resend takes its held tracker at once.
+
+5.13 Retry wait shared by successive heads
+------------------------------------------
+
+With one general tracker, B sends ReadShared Y, and A and C send ReadShared X. B's
+request takes the tracker. A's fails, waits its ``RETRY_WAIT`` steps and gets
+RetryAck. C's request then reaches the head and fails. Under the old rule the wait
+count was cleared only by an allocation, so C is answered in its first step
+(assertion ``RetryAck before the head's own wait ran out``). In the slice this
+answers every later head at once after one long wait, and the stream stays in Retry.
+
+Fix: each head's wait count starts at zero when it reaches the head.
+
+5.14 Head answered for what is queued behind it
+-----------------------------------------------
+
+With one general tracker, A holds X in E. B and C send ReadShared Y, and A drops X
+and sends Evict X. C's ReadShared takes the tracker. B's reaches the head of the new
+lane and fails. Under the old rule a failing head was answered at once while an
+eviction request or a resend was queued, so B gets RetryAck in its first step
+(assertion ``RetryAck before the head's own wait ran out``).
+
+Fix: only the head's own wait and a pass waiting for a BI tracker lead to RetryAck.
+The Evict is served by the priority lane instead.
+
+5.15 Directed tests
 -------------------
 
 Each counterexample becomes a directed test of the slice. The table
@@ -812,3 +886,14 @@ the following.
    different banks four cycles apart are not reached. The pick takes any order,
    so the RTL's skip of the set picked the cycle before is covered as one of the
    orders but not checked on its own.
+10. The REQ lanes are modelled by their heads. The queues behind them are the
+    unordered REQ slots, so the order within a lane, the shared credit pool and a
+    full lane are not modelled, and neither is a request that waits in the
+    fabric for a credit. ``RETRY_WAIT`` is one step. Two heads can be decided in
+    any order, so the turns the RTL takes are covered as one of the orders but
+    not checked on their own.
+11. Whether a miss stream leaves Retry is a question of rates, which the model
+    does not have. The property that a head is answered only after its own wait
+    or while a pass waits for a BI tracker restates the rule. It fails for the
+    two old rules, but the throughput that the rule keeps is left to
+    ``top_miss_rate``.

@@ -12,12 +12,16 @@ const
   ENTRIES    : TRACKERS + BI_ENTRIES;
   BUDGET     : 3;
   PROGRESS   : false;
+  RETRY_WAIT : 1;
 
   -- Rule switches. Setting one selects the rule that a design review
   -- replaced, so that its counterexample can be reproduced.
   OLD_STASH_DECLINE  : false;
   OLD_STASH_PRESENCE : false;
   OLD_WB_EARLY       : false;
+  OLD_ONE_LANE       : false;
+  OLD_SHARED_WAIT    : false;
+  OLD_ANSWER_BEHIND  : false;
 
 type
   Cluster     : scalarset(CLUSTERS);
@@ -45,6 +49,8 @@ type
   Phase       : enum { WAIT, WAIT_BI, SNOOPING, WAIT_ACK, STASHING,
                        STASH_ACK };
   IoPhase     : enum { IO_IDLE, IO_SENT, IO_RETRIED, IO_WRITING };
+  Lane        : enum { NEW_LANE, PRIORITY_LANE };
+  Wait        : 0..RETRY_WAIT;
 
   -- Data is abstracted to one bit per copy: fresh means equal to the golden
   -- value of the line. A store or write makes every other copy stale.
@@ -146,9 +152,34 @@ var
   ioOwed     : Credit;
   budget     : 0..BUDGET;
 
+  -- REQ lane heads. Requests still in reqIn stand for the lane queues, which
+  -- hold at most one request per cluster. own counts the failed steps of this
+  -- head alone, wait the count that decides, which the old rule shares
+  -- through carried. carried stays 0 under the current rule, so that it adds
+  -- no states.
+  lane       : array [Lane] of record
+                 valid      : boolean;
+                 fromIo     : boolean;
+                 src        : Cluster;
+                 line       : Line;
+                 allowRetry : boolean;
+                 cls        : Class;
+                 own        : Wait;
+                 wait       : Wait;
+               end;
+  carried    : Wait;
+
 --------------------------------------------------------------------------------
 -- Helpers
 --------------------------------------------------------------------------------
+
+function laneOf(allowRetry : boolean; cls : Class) : Lane;
+begin
+  if OLD_ONE_LANE | (allowRetry & cls = NORMAL) then
+    return NEW_LANE;
+  end;
+  return PRIORITY_LANE;
+end;
 
 function classOf(op : Opcode) : Class;
 begin
@@ -690,6 +721,11 @@ begin
   ioRspOut.kind := NO_IO_RSP;
   ioGrantOut    := 0;
   ioOwed        := 0;
+  undefine lane;
+  for k : Lane do
+    lane[k].valid := false;
+  end;
+  carried := 0;
 
   n := 0;
   for e : Entry do
@@ -1195,59 +1231,140 @@ end;
 -- Home: ingress, Retry and PCrdGrant
 --------------------------------------------------------------------------------
 
-ruleset c : Cluster; l : Line do
-  rule "home receives request"
-    reqIn[c][l].valid & settled()
-  ==>
-  var k : Class; t : Entry; found : boolean;
-  begin
-    k := classOf(cache[c][l].req);
-    if reqIn[c][l].allowRetry then
-      found := false;
-      if !passWaiting() then
-        findFree(k, found, t);
+-- an eviction request or a resend still queued, which the old rule answered
+-- a failing head for
+function urgentQueued() : boolean;
+begin
+  return (ioReqIn.valid & !ioReqIn.allowRetry)
+       | exists c : Cluster do
+           exists l : Line do
+             reqIn[c][l].valid
+             & (!reqIn[c][l].allowRetry | classOf(cache[c][l].req) = EVICTION)
+           end
+         end;
+end;
+
+procedure loadHead(k : Lane; allowRetry : boolean; cls : Class);
+begin
+  lane[k].valid      := true;
+  lane[k].allowRetry := allowRetry;
+  lane[k].cls        := cls;
+  lane[k].own        := 0;
+  if OLD_SHARED_WAIT then
+    lane[k].wait := carried;
+  else
+    lane[k].wait := 0;
+  end;
+end;
+
+procedure clearHead(k : Lane);
+begin
+  undefine lane[k];
+  lane[k].valid := false;
+end;
+
+-- One decision of a lane head: allocation, RetryAck, or one failed cycle
+procedure decideHead(k : Lane);
+var t : Entry; found : boolean; c : Cluster; l : Line; cls : Class;
+begin
+  cls := lane[k].cls;
+  found := false;
+  if lane[k].allowRetry then
+    if !passWaiting() then
+      findFree(cls, found, t);
+    end;
+    if found then
+      if OLD_SHARED_WAIT then
+        carried := 0;
       end;
-      if !found then
+    elsif lane[k].wait = RETRY_WAIT | passWaiting()
+        | (OLD_ANSWER_BEHIND & urgentQueued()) then
+      assert lane[k].own = RETRY_WAIT | passWaiting()
+             "RetryAck before the head's own wait ran out";
+      if OLD_SHARED_WAIT then
+        carried := lane[k].wait;
+      end;
+      if lane[k].fromIo then
+        assert ioRspOut.kind = NO_IO_RSP "I/O response slot busy";
+        ioRspOut.kind := IO_RETRY_ACK;
+        undefine ioRspOut.dbid;
+        ioOwed := ioOwed + 1;
+      else
+        c := lane[k].src;
+        l := lane[k].line;
         assert rspOut[c][l].kind = NO_RSP "response slot busy";
         rspOut[c][l].kind := RETRY_ACK;
-        owed[c][k] := owed[c][k] + 1;
+        owed[c][cls] := owed[c][cls] + 1;
       end;
+      clearHead(k);
     else
-      findHeld(c, k, found, t);
-      assert found "resend without a held tracker";
+      if lane[k].own < RETRY_WAIT then
+        lane[k].own := lane[k].own + 1;
+      end;
+      if lane[k].wait < RETRY_WAIT then
+        lane[k].wait := lane[k].wait + 1;
+      end;
     end;
-    undefine reqIn[c][l];
-    reqIn[c][l].valid := false;
-    if found then
+  elsif lane[k].fromIo then
+    findHeldIo(found, t);
+    assert found "I/O resend without a held tracker";
+  else
+    findHeld(lane[k].src, cls, found, t);
+    assert found "resend without a held tracker";
+  end;
+  if found then
+    if lane[k].fromIo then
+      clearHead(k);
+      allocateIo(t);
+    else
+      c := lane[k].src;
+      l := lane[k].line;
+      clearHead(k);
       allocateCluster(t, c, l);
     end;
   end;
 end;
 
-rule "home receives I/O request"
-  ioReqIn.valid & settled()
-==>
-var t : Entry; found : boolean;
-begin
-  if ioReqIn.allowRetry then
-    found := false;
-    if !passWaiting() then
-      findFree(NORMAL, found, t);
-    end;
-    if !found then
-      assert ioRspOut.kind = NO_IO_RSP "I/O response slot busy";
-      ioRspOut.kind := IO_RETRY_ACK;
-      undefine ioRspOut.dbid;
-      ioOwed := ioOwed + 1;
-    end;
-  else
-    findHeldIo(found, t);
-    assert found "I/O resend without a held tracker";
+-- A request is decided in the step in which it reaches its lane head, and
+-- a head that waits is decided again in steps of its own.
+ruleset c : Cluster; l : Line do
+  rule "request reaches its lane head"
+    reqIn[c][l].valid & settled()
+    & !lane[laneOf(reqIn[c][l].allowRetry, classOf(cache[c][l].req))].valid
+  ==>
+  var cls : Class; k : Lane;
+  begin
+    cls := classOf(cache[c][l].req);
+    k   := laneOf(reqIn[c][l].allowRetry, cls);
+    loadHead(k, reqIn[c][l].allowRetry, cls);
+    lane[k].fromIo := false;
+    lane[k].src    := c;
+    lane[k].line   := l;
+    undefine reqIn[c][l];
+    reqIn[c][l].valid := false;
+    decideHead(k);
   end;
+end;
+
+rule "I/O request reaches its lane head"
+  ioReqIn.valid & settled() & !lane[laneOf(ioReqIn.allowRetry, NORMAL)].valid
+==>
+var k : Lane;
+begin
+  k := laneOf(ioReqIn.allowRetry, NORMAL);
+  loadHead(k, ioReqIn.allowRetry, NORMAL);
+  lane[k].fromIo := true;
   undefine ioReqIn;
   ioReqIn.valid := false;
-  if found then
-    allocateIo(t);
+  decideHead(k);
+end;
+
+ruleset k : Lane do
+  rule "waiting lane head decided"
+    lane[k].valid & settled()
+  ==>
+  begin
+    decideHead(k);
   end;
 end;
 
@@ -1394,3 +1511,12 @@ invariant "one active transaction per line"
 
 liveness "every request completes"
   !PROGRESS | quiescent();
+
+-- a resend never waits behind a new normal request
+invariant "resend waits behind a new request"
+  ((exists c : Cluster do
+      exists l : Line do reqIn[c][l].valid & !reqIn[c][l].allowRetry end
+    end)
+   | (ioReqIn.valid & !ioReqIn.allowRetry))
+  -> !(lane[laneOf(false, NORMAL)].valid & lane[laneOf(false, NORMAL)].allowRetry
+       & lane[laneOf(false, NORMAL)].cls = NORMAL);

@@ -18,20 +18,23 @@ fi
 # Each line: variant, model, constant overrides, then the expected outcome:
 # "pass", or the error rumur must report (the rule the review replaced).
 variants=(
-  "protocol                        protocol -                          pass"
-  "protocol_progress               protocol BUDGET=2,PROGRESS=true     pass"
-  "protocol_old_stash_decline      protocol OLD_STASH_DECLINE=true     invariant \"data value\" failed"
-  "protocol_old_stash_presence     protocol OLD_STASH_PRESENCE=true    CleanUnique completed without data"
-  "protocol_old_wb_early           protocol OLD_WB_EARLY=true          invariant \"data value\" failed"
-  "protocol_old_bi_trackers        protocol BI_ENTRIES=0,TRACKERS=2    deadlock"
-  "pipeline                        pipeline -                          pass"
-  "pipeline_old_wbb_release        pipeline OLD_WBB_RELEASE=true       invariant \"no WBB entry double-booked\" failed"
-  "pipeline_old_sf_victim_way      pipeline OLD_SF_VICTIM_WAY=true     invariant \"no way double-booked\" failed"
-  "pipeline_old_bi_dirty_bit       pipeline OLD_BI_DIRTY_BIT=true      dirty data written into a way with a clear dirty bit"
-  "pipeline_old_no_row_forward     pipeline OLD_NO_ROW_FORWARD=true    pass decided on a stale row"
-  "pipeline_old_no_way_forward     pipeline OLD_NO_WAY_FORWARD=true    invariant \"no way double-booked\" failed"
-  "pipeline_old_no_removed_replay  pipeline OLD_NO_REMOVED_REPLAY=true pass overtakes a BI of its line"
-  "pipeline_old_no_victim_replay   pipeline OLD_NO_VICTIM_REPLAY=true  memory read of a line with newer data in the LLC or WBB"
+  "protocol                        protocol -                                        pass"
+  "protocol_progress               protocol BUDGET=2,PROGRESS=true                   pass"
+  "protocol_old_stash_decline      protocol OLD_STASH_DECLINE=true                   invariant \"data value\" failed"
+  "protocol_old_stash_presence     protocol OLD_STASH_PRESENCE=true                  CleanUnique completed without data"
+  "protocol_old_wb_early           protocol OLD_WB_EARLY=true                        invariant \"data value\" failed"
+  "protocol_old_bi_trackers        protocol BI_ENTRIES=0,TRACKERS=2                  deadlock"
+  "protocol_old_one_lane           protocol OLD_ONE_LANE=true,TRACKERS=2             invariant \"resend waits behind a new request\" failed"
+  "protocol_old_shared_wait        protocol OLD_SHARED_WAIT=true,TRACKERS=2          RetryAck before the head's own wait ran out"
+  "protocol_old_answer_behind      protocol OLD_ANSWER_BEHIND=true,TRACKERS=2        RetryAck before the head's own wait ran out"
+  "pipeline                        pipeline -                                        pass"
+  "pipeline_old_wbb_release        pipeline OLD_WBB_RELEASE=true                     invariant \"no WBB entry double-booked\" failed"
+  "pipeline_old_sf_victim_way      pipeline OLD_SF_VICTIM_WAY=true                   invariant \"no way double-booked\" failed"
+  "pipeline_old_bi_dirty_bit       pipeline OLD_BI_DIRTY_BIT=true                    dirty data written into a way with a clear dirty bit"
+  "pipeline_old_no_row_forward     pipeline OLD_NO_ROW_FORWARD=true                  pass decided on a stale row"
+  "pipeline_old_no_way_forward     pipeline OLD_NO_WAY_FORWARD=true                  invariant \"no way double-booked\" failed"
+  "pipeline_old_no_removed_replay  pipeline OLD_NO_REMOVED_REPLAY=true               pass overtakes a BI of its line"
+  "pipeline_old_no_victim_replay   pipeline OLD_NO_VICTIM_REPLAY=true                memory read of a line with newer data in the LLC or WBB"
 )
 
 status=0
