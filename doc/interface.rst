@@ -437,8 +437,13 @@ last inbound flit has arrived.
 ----------------------
 
 Requests for one line are served one at a time, in the order in which the slice
-accepts them from REQ in. A request that finds another transaction live on its
-line waits behind it, and a BI for a line joins the same order (section 5.8).
+accepts them from REQ in. A request is accepted when it takes a tracker at the
+head of its REQ lane (section 5.7). Within one lane this is the order of arrival,
+except that a retried request takes its place when its resend is accepted.
+Between the two lanes it is free while both requests are queued, because either
+lane can be served past the other. A request that finds another transaction live
+on its line waits behind it, and a BI for a line joins the same order (section
+5.8).
 This order is the line's coherence order: a read returns the data of the last
 write ahead of it in that order, whether that write came from a WriteUnique, a
 StashWrite, a WriteBack, or dirty data taken from a cluster by a snoop.
@@ -1568,6 +1573,10 @@ must accept both.
      - It is queued in the priority lane and decided past the waiting head.
        The waiting head keeps its wait count and is not answered because of
        it.
+   * - A new normal request and an eviction request or a resend of another
+       node for the same line, both queued at once
+     - Free. The one accepted first is ordered first on the line, whatever
+       their order of arrival (section 5.2).
    * - Both lane heads can be decided in the same cycle
      - The lanes take turns, one head per cycle. A head that becomes due for
        RetryAck in a cycle in which the other lane is served is answered in a
