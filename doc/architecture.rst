@@ -282,7 +282,12 @@ column "Measured by" names the make target that will measure it.
        carries a new request and a resend per line and RSP out a RetryAck and
        a PCrdGrant, 1.0 flit per cycle each, which fills both links. Retries
        must therefore be rare, and the REQ credits hold the excess back. BIs:
-       0.5 x (6 + 2 x 10) = 13 entries, within 16.
+       0.5 x (6 + 2 x 10) = 13 entries, within 16. With the two REQ lanes,
+       ``top_miss_rate`` measured 0.469 lines per cycle with 0.015 RetryAcks
+       per cycle, but a miss tracker lived 185 cycles: 49 from allocation to
+       pass, 2 to the AXI read, 100 in memory, 5 to CompData, 27 to CompAck
+       and 2 to retirement. The pick was busy in every cycle, and half of its
+       picks were passes replayed for a WBB entry.
      - ``make test``, not yet measured
    * - A read hit enables one data macro, a miss none before the fill
      - Tags are read first. Only the hit way's group macro is read, and a
