@@ -35,6 +35,7 @@ class blr_req;
   logic [PART_W-1:0]     part;
   blr_wr_rec             wr;
   bit                    expect_nderr;
+  bit                    retried;
   longint                t_issue;
 endclass
 
@@ -92,6 +93,12 @@ virtual class blr_requester extends blr_node;
   endfunction
 
   function void issue(blr_req r);
+    if (node_id < CLUSTERS)
+      foreach (by_txn[t])
+        if (by_txn[t].la == r.la)
+          tb_error($sformatf("%s: %s for 0x%011h issued while its %s (txn %0d%s) is outstanding, against requester rule 1",
+                             name, r.op.name(), r.la, by_txn[t].op.name(), t,
+                             by_txn[t].retried ? ", retried" : ""));
     r.txn     = free_txn.pop_front();
     r.t_issue = tb_cycle;
     by_txn[r.txn] = r;
@@ -162,6 +169,7 @@ virtual class blr_requester extends blr_node;
                          name, f.opcode.name(), r.la, s, r.slice));
     if (f.opcode == RSP_RETRY_ACK) begin
       retry_acks++;
+      r.retried = 1'b1;
       if (!r.allow_retry) tb_error($sformatf("%s: RetryAck to a resend (txn %0d)", name, r.txn));
       if (f.pcrd_class != r.cls) tb_error($sformatf("%s: RetryAck class %0d for %s", name, f.pcrd_class, r.op.name()));
       if (pcrd[s][r.cls] > 0) begin
@@ -215,6 +223,11 @@ class blr_cluster extends blr_requester;
 
   blr_cluster            peers[CLUSTERS];
 
+  // CBWriteData kept back by a test, so that a WriteBack holds its tracker
+  bit                    hold_cb_data;
+  dati_flit_t            held_cb[$];
+  int unsigned           held_cb_slice[$];
+
   // Workload
   int unsigned           mode;
   line_addr_t            pool[$];
@@ -251,6 +264,16 @@ class blr_cluster extends blr_requester;
     by_line.delete();
     pulls.delete();
     ever_held.delete();
+    hold_cb_data = 1'b0;
+    held_cb.delete();
+    held_cb_slice.delete();
+  endfunction
+
+  function void release_cb_data();
+    hold_cb_data = 1'b0;
+    foreach (held_cb[i]) mesh.send_dati(held_cb_slice[i], held_cb[i]);
+    held_cb.delete();
+    held_cb_slice.delete();
   endfunction
 
   // ===========================================================================
@@ -525,7 +548,10 @@ class blr_cluster extends blr_requester;
         df.be     = '1;
         df.poison = r.cancel ? '0 : r.poison;
         df.data   = r.cancel ? '0 : r.data;
-        mesh.send_dati(s, df);
+        if (hold_cb_data) begin
+          held_cb.push_back(df);
+          held_cb_slice.push_back(s);
+        end else mesh.send_dati(s, df);
         finish(r);
         by_line.delete(r.la);
       end
@@ -745,6 +771,196 @@ class blr_io_agent extends blr_requester;
     tgt = -1;
     if (chance(cfg.stash_pm)) tgt = chance(900) ? int'(urand(0, CLUSTERS - 1)) : int'(cfg.io_node + 1);
     void'(write(la, chance(cfg.partial_pm) ? rand_be() : '1, tgt));
+  endfunction
+
+endclass
+
+// =============================================================================
+// Requester rule 1 at the slice ports
+// =============================================================================
+// A cluster's request for a line is outstanding from its arrival on REQ in
+// until the slice sends its last response. A RetryAck does not end it, and its
+// resend (allow_retry clear, any TxnID) takes it over. Because the fabric
+// delays both directions, a request that arrives before the last response of
+// an earlier one of the same cluster and line has left the slice was sent
+// before the cluster could have seen that response.
+class blr_rule1_entry;
+  req_op_e    op;
+  req_class_e cls;
+  line_addr_t la;
+  int         node;
+  int         slice;
+  bit         retried;
+  longint     t_arrive;
+endclass
+
+class blr_rule1_monitor;
+
+  blr_tb_cfg       cfg;
+  blr_rule1_entry  live[int unsigned];
+  blr_rule1_entry  by_line[longint];
+  int              grants[int unsigned];
+  bit              offers[int unsigned];
+
+  // Statistics
+  longint          requests;
+  longint          retries;
+  longint          resends;
+  longint          ended;
+  longint          violations;
+
+  // Flags that a self-check expects, counted instead of failing the test
+  int              expected;
+  longint          expected_seen;
+  string           last_flag;
+
+  function new(blr_tb_cfg cfg);
+    this.cfg = cfg;
+  endfunction
+
+  function void reset();
+    live.delete();
+    by_line.delete();
+    grants.delete();
+    offers.delete();
+  endfunction
+
+  function int unsigned key(int unsigned s, int unsigned node, int unsigned id);
+    return s * 65536 + node * 256 + id;
+  endfunction
+
+  function longint line_key(int unsigned node, line_addr_t la);
+    return (longint'(node) << 48) | longint'(la);
+  endfunction
+
+  function void flag(string msg);
+    violations++;
+    last_flag = msg;
+    if (expected > 0) begin
+      expected--;
+      expected_seen++;
+      $display("RULE1 expected flag [%0d] %s", tb_cycle, msg);
+    end else tb_error({"requester rule 1: ", msg});
+  endfunction
+
+  // ===========================================================================
+  // Port sampling, requests last so that a response leaving in the same cycle
+  // never excuses a request that was already on its way
+  // ===========================================================================
+  function void observe(int unsigned s, virtual blr_slice_if v);
+    if (v.rst_ni !== 1'b1) return;
+    if (v.snp_valid === 1'b1) on_snp(s, v.snp_flit);
+    for (int k = 0; k < RSP_IN_LANES; k++)
+      if (v.rspi_valid[k] === 1'b1) on_rspi(s, v.rspi_flit[k]);
+    if (v.req_valid === 1'b1) on_req(s, v.req_flit);
+    if (v.rsp_valid === 1'b1) on_rsp(s, v.rsp_flit);
+    if (v.dato_valid === 1'b1) on_dato(s, v.dato_flit);
+  endfunction
+
+  function void on_req(int unsigned s, req_flit_t f);
+    blr_rule1_entry e;
+    longint         lk = line_key(f.src_id, f.addr);
+    int unsigned    k = key(s, f.src_id, f.txn_id);
+    req_class_e     cls = (f.opcode inside {REQ_WRITE_BACK, REQ_EVICT}) ? CLASS_EVICTION : CLASS_NORMAL;
+    if (f.src_id >= CLUSTERS) return;
+    if (live.exists(k))
+      flag($sformatf("cluster %0d reused txn %0d at slice %0d before its last response", f.src_id, f.txn_id, s));
+
+    if (!f.allow_retry) begin
+      int unsigned gk = s * 64 + f.src_id * 2 + cls;
+      resends++;
+      if (!grants.exists(gk) || grants[gk] == 0)
+        flag($sformatf("cluster %0d resent %s for 0x%011h to slice %0d with no %s PCrdGrant", f.src_id,
+                       f.opcode.name(), f.addr, s, cls.name()));
+      else grants[gk]--;
+      if (by_line.exists(lk) && by_line[lk].retried) begin
+        e = by_line[lk];
+        if (e.cls != cls)
+          flag($sformatf("cluster %0d resent 0x%011h as %s, retried as %s", f.src_id, f.addr,
+                         f.opcode.name(), e.op.name()));
+        e.retried = 1'b0;
+        e.op      = f.opcode;
+        live[k]   = e;
+        return;
+      end
+      if (by_line.exists(lk))
+        flag($sformatf("cluster %0d resent %s for 0x%011h while its %s since %0d is live", f.src_id,
+                       f.opcode.name(), f.addr, by_line[lk].op.name(), by_line[lk].t_arrive));
+      else
+        flag($sformatf("cluster %0d resent %s for 0x%011h, which received no RetryAck", f.src_id,
+                       f.opcode.name(), f.addr));
+    end else if (by_line.exists(lk)) begin
+      e = by_line[lk];
+      flag($sformatf("cluster %0d sent %s for 0x%011h to slice %0d while its %s since %0d is %s",
+                     f.src_id, f.opcode.name(), f.addr, s, e.op.name(), e.t_arrive,
+                     e.retried ? "retried and not yet resent" : "outstanding"));
+    end
+
+    e          = new();
+    e.op       = f.opcode;
+    e.cls      = cls;
+    e.la       = f.addr;
+    e.node     = int'(f.src_id);
+    e.slice    = int'(s);
+    e.t_arrive = tb_cycle;
+    live[k]    = e;
+    if (!by_line.exists(lk)) by_line[lk] = e;
+    requests++;
+  endfunction
+
+  function void finish(int unsigned k);
+    blr_rule1_entry e = live[k];
+    longint         lk = line_key(e.node, e.la);
+    live.delete(k);
+    if (by_line.exists(lk) && by_line[lk] == e) by_line.delete(lk);
+    ended++;
+  endfunction
+
+  function void on_rsp(int unsigned s, rsp_flit_t f);
+    int unsigned k = key(s, f.tgt_id, f.txn_id);
+    if (f.tgt_id >= CLUSTERS) return;
+    if (f.opcode == RSP_PCRD_GRANT) begin
+      int unsigned gk = s * 64 + f.tgt_id * 2 + f.pcrd_class;
+      if (!grants.exists(gk)) grants[gk] = 0;
+      grants[gk]++;
+      return;
+    end
+    if (!live.exists(k)) return;
+    case (f.opcode)
+      RSP_RETRY_ACK: begin
+        live[k].retried = 1'b1;
+        live.delete(k);
+        retries++;
+      end
+      RSP_COMP, RSP_COMP_DBID: finish(k);
+      default: ;
+    endcase
+  endfunction
+
+  function void on_dato(int unsigned s, dato_flit_t f);
+    int unsigned ok = key(s, f.tgt_id, int'(f.dbid));
+    int unsigned k = key(s, f.tgt_id, f.txn_id);
+    if (f.tgt_id >= CLUSTERS) return;
+    if (offers.exists(ok) && f.txn_id == TXN_W'(f.dbid)) begin
+      offers.delete(ok);
+      return;
+    end
+    if (live.exists(k)) finish(k);
+  endfunction
+
+  function void on_snp(int unsigned s, snp_flit_t f);
+    if (f.opcode == SNP_STASH && f.tgt_id < CLUSTERS) offers[key(s, f.tgt_id, int'(f.txn_id))] = 1'b1;
+  endfunction
+
+  // A declined SnpStash gets no CompData
+  function void on_rspi(int unsigned s, rspi_flit_t f);
+    int unsigned k = key(s, f.src_id, int'(f.txn_id));
+    if (f.opcode == RSPI_SNP_RESP && !f.pull && offers.exists(k)) offers.delete(k);
+  endfunction
+
+  function void report();
+    $display("RULE1 requests %0d, RetryAcks %0d, resends %0d, completed %0d, flags %0d (%0d expected)",
+             requests, retries, resends, ended, violations, expected_seen);
   endfunction
 
 endclass

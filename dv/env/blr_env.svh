@@ -13,6 +13,7 @@ class blr_env;
   blr_axi_mem          mem[4];
   blr_apb_agent        apb[4];
   blr_pmu_agent        pmu[4];
+  blr_rule1_monitor    rule1;
 
   int unsigned         reset_hold;
   bit                  in_reset;
@@ -21,8 +22,9 @@ class blr_env;
   function new(blr_tb_cfg cfg, virtual blr_slice_if vif[4]);
     this.cfg = cfg;
     this.vif = vif;
-    sb   = new(cfg);
-    mesh = new(cfg);
+    sb    = new(cfg);
+    mesh  = new(cfg);
+    rule1 = new(cfg);
     for (int s = 0; s < 4; s++) begin
       mesh.vif[s] = vif[s];
       mem[s]      = new(cfg, sb, s);
@@ -67,6 +69,7 @@ class blr_env;
       #6;
       mesh.sample();
       for (int s = 0; s < cfg.slices; s++) sb.home.observe(s, vif[s]);
+      for (int s = 0; s < cfg.slices; s++) rule1.observe(s, vif[s]);
       for (int s = 0; s < cfg.slices; s++) mem[s].sample();
       if (!in_reset) begin
         for (int c = 0; c < CLUSTERS; c++) cl[c].step();
@@ -95,6 +98,7 @@ class blr_env;
     for (int s = 0; s < 4; s++) mem[s].reset();
     for (int c = 0; c < CLUSTERS; c++) cl[c].reset();
     io.reset();
+    rule1.reset();
     sb.clear_pending();
     foreach (sb.gold[la]) begin
       int unsigned s = cfg.slice_of(la);
@@ -110,7 +114,7 @@ class blr_env;
 
   function bit busy();
     if (mesh.busy() || io.outstanding()) return 1;
-    for (int c = 0; c < CLUSTERS; c++) if (cl[c].outstanding()) return 1;
+    for (int c = 0; c < CLUSTERS; c++) if (cl[c].outstanding() || cl[c].held_cb.size()) return 1;
     for (int s = 0; s < cfg.slices; s++) if (mem[s].busy()) return 1;
     return 0;
   endfunction
@@ -284,6 +288,7 @@ class blr_env;
     for (int c = 0; c < CLUSTERS; c++) counts["retry_ack"] += cl[c].retry_acks;
     counts["domain_reset"] = reset_count;
     foreach (counts[k]) $display("COVER %-20s %0d", k, counts[k]);
+    rule1.report();
     $display("cycles %0d, cluster requests %0d, io writes %0d, RetryAck %0d, PCrdGrant %0d, resets %0d",
              tb_cycle, done, io.writes_done, retries + io.retry_acks, grants + io.pcrd_grants, reset_count);
   endfunction
