@@ -60,9 +60,10 @@ class blr_test_retry_wait_base extends blr_test;
 
   // Reads from clusters 4 to 15 that hold n trackers of slice 0, with
   // already_busy trackers taken before
-  task fill(int unsigned n, int unsigned base = 1000, int unsigned already_busy = 0);
+  task fill(int unsigned n, int unsigned base = 1000, int unsigned already_busy = 0,
+            int unsigned lat = RD_LONG);
     longint t0 = tb_cycle;
-    cfg.rd_lat = RD_LONG;
+    cfg.rd_lat = lat;
     rw_log[0].delete();
     rw_on = 1'b1;
     for (int i = 0; i < n; i++) load(4 + i % 12, line_of(0, base + i), 0);
@@ -140,6 +141,36 @@ class blr_test_retry_wait_base extends blr_test;
                          what, r - rw_log[0][a].cycle, RETRY_WAIT));
   endfunction
 
+  // Waits until n events of a kind are logged
+  task wait_count(int kind, int unsigned n, int unsigned limit, string what);
+    longint t0 = tb_cycle;
+    while (count(kind) < n) begin
+      env.cycles(1);
+      if (tb_cycle - t0 > limit) begin
+        tb_error($sformatf("%s: %0d of %0d seen in %0d cycles", what, count(kind), n, limit));
+        return;
+      end
+    end
+  endtask
+
+  // A head loaded when the one before it was answered waits its own count
+  function void expect_own_wait(longint prev, longint r, string what);
+    if (r < 0) tb_error($sformatf("%s: no RetryAck", what));
+    else if (r < prev + RETRY_WAIT || r > prev + RETRY_WAIT + RSP_SLACK)
+      tb_error($sformatf("%s: RetryAck %0d cycles after the head before it, expected %0d to %0d",
+                         what, r - prev, RETRY_WAIT, RETRY_WAIT + RSP_SLACK));
+  endfunction
+
+  // Admitted past a waiting head within a few cycles of its arrival
+  function void expect_passed(int a, string what);
+    longint al = alloc_cycle(a);
+    if (a < 0) return;
+    if (al < 0) tb_error($sformatf("%s: not admitted", what));
+    else check(al <= rw_log[0][a].cycle + 2 + RSP_SLACK,
+               $sformatf("%s: admitted %0d cycles after arrival", what, al - rw_log[0][a].cycle));
+    check(rsp_cycle(a, RW_RETRY) < 0, $sformatf("%s: got RetryAck", what));
+  endfunction
+
   task drain();
     rw_on = 1'b0;
     check(rw_trk_wait[0] == 0, "trk_wait rose, which no case here provokes");
@@ -152,14 +183,16 @@ endclass
 // =============================================================================
 // Eviction request behind a waiting head
 // =============================================================================
+// A WriteBack queued behind a waiting new request is decided past it in the
+// priority lane, and the new request still waits its own count.
 class blr_test_retry_wait_evict_behind_head extends blr_test_retry_wait_base;
   virtual task body();
     line_addr_t wb[2];
     line_addr_t lone = line_of(0, 3000);
     line_addr_t head = line_of(0, 3001);
     line_addr_t news[$];
-    int         a_lone, a_head, a_wb0, a_first, a_wb1;
-    longint     r, al;
+    int         a_lone, a_head, a_wb0, a_wb1;
+    longint     r, al, prev;
     start();
     wb[0] = line_of(0, 2000);
     wb[1] = line_of(0, 2001);
@@ -173,37 +206,38 @@ class blr_test_retry_wait_evict_behind_head extends blr_test_retry_wait_base;
     env.cycles(RETRY_WAIT + RSP_SLACK + 4);
     expect_held(a_lone, "lone new request");
 
-    // WriteBack in slot 2: admitted on a reserved tracker, which clears the count
+    // WriteBack in slot 2
     load(3, head, 0);
+    wait_arrival(head, 1, a_head);
     env.cl[1].evict_line(wb[0]);
     wait_arrival(wb[0], 1, a_wb0);
-    env.cycles(RSP_SLACK + 4);
-    a_head = find_arrival(head, 1);
-    check(rsp_cycle(a_head, RW_RETRY) >= 0, "head with a WriteBack in slot 2 got no RetryAck");
+    env.cycles(RETRY_WAIT + RSP_SLACK + 4);
+    expect_passed(a_wb0, "WriteBack in slot 2");
+    expect_held(a_head, "head with a WriteBack behind it");
+    r  = rsp_cycle(a_head, RW_RETRY);
     al = alloc_cycle(a_wb0);
-    if (al < 0) tb_error("WriteBack in slot 2 not admitted");
-    else check(al <= rw_log[0][a_wb0].cycle + 2 + RSP_SLACK,
-               $sformatf("WriteBack in slot 2 admitted %0d cycles after arrival", al - rw_log[0][a_wb0].cycle));
+    check(r < 0 || al < 0 || al < r, "head answered before the WriteBack behind it was admitted");
 
     // WriteBack in slot 16 behind fifteen new requests
     for (int i = 0; i < REQ_SLOTS - 1; i++) news.push_back(line_of(0, 3100 + i));
     foreach (news[i]) load(4 + i % 12, news[i], 0);
     env.cl[2].evict_line(wb[1]);
     wait_arrival(wb[1], 1, a_wb1);
-    env.cycles(REQ_SLOTS + RSP_SLACK + 4);
-    a_first = find_arrival(news[0], 1);
-    r = rsp_cycle(a_first, RW_RETRY);
-    if (r < 0) tb_error("first head ahead of the slot-16 WriteBack got no RetryAck");
-    else check(r > rw_log[0][a_wb1].cycle,
-               $sformatf("first head answered %0d cycles after arrival, before the WriteBack was queued behind it",
-                         r - rw_log[0][a_first].cycle));
-    al = alloc_cycle(a_wb1);
-    if (al < 0) tb_error("WriteBack in slot 16 not admitted");
-    else check(al <= rw_log[0][a_wb1].cycle + REQ_SLOTS + RSP_SLACK,
-               $sformatf("WriteBack in slot 16 admitted %0d cycles after arrival", al - rw_log[0][a_wb1].cycle));
-    foreach (news[i])
-      check(rsp_cycle(find_arrival(news[i], 1), RW_RETRY) >= 0,
-            $sformatf("new request %0d ahead of the WriteBack got no RetryAck", i));
+    env.cycles(RSP_SLACK + 4);
+    expect_passed(a_wb1, "WriteBack in slot 16");
+    check(rsp_cycle(find_arrival(news[0], 1), RW_RETRY) < 0 ||
+          rsp_cycle(find_arrival(news[0], 1), RW_RETRY) > alloc_cycle(a_wb1),
+          "first head answered before the WriteBack behind it was admitted");
+
+    // Every new request then waits its own count at the head
+    wait_count(RW_RETRY, 2 + news.size(), news.size() * (RETRY_WAIT + RSP_SLACK) + 200, "RetryAcks of the fifteen");
+    expect_held(find_arrival(news[0], 1), "first of fifteen new requests");
+    prev = rsp_cycle(find_arrival(news[0], 1), RW_RETRY);
+    for (int i = 1; i < news.size(); i++) begin
+      r = rsp_cycle(find_arrival(news[i], 1), RW_RETRY);
+      expect_own_wait(prev, r, $sformatf("new request %0d of fifteen", i));
+      if (r >= 0) prev = r;
+    end
     drain();
   endtask
 endclass
@@ -232,15 +266,14 @@ class blr_test_retry_wait_resend_behind_head extends blr_test_retry_wait_base;
     check(env.mem[0].reads > reads0, "setup: the short read never reached memory");
     fill(FILL - 1, 1000, 1);
 
-    // First request retried at once by the WriteBack behind it. Its admission
-    // clears the wait count.
+    // First request waits out its count with a WriteBack admitted past it
     load(0, first, 0);
+    wait_arrival(first, 1, a_first);
     env.cl[1].evict_line(wb);
     wait_arrival(wb, 1, a_wb);
-    env.cycles(RSP_SLACK + 4);
-    a_first = find_arrival(first, 1);
-    check(rsp_cycle(a_first, RW_RETRY) >= 0, "first request got no RetryAck with a WriteBack behind it");
-    check(alloc_cycle(a_wb) >= 0, "WriteBack not admitted");
+    env.cycles(RETRY_WAIT + RSP_SLACK + 4);
+    expect_passed(a_wb, "WriteBack behind the first request");
+    expect_held(a_first, "first request with a WriteBack behind it");
 
     // The short read retires and its tracker is granted to the first request
     t0 = tb_cycle;
@@ -258,22 +291,20 @@ class blr_test_retry_wait_resend_behind_head extends blr_test_retry_wait_base;
           $sformatf("%0d free trackers after the grant, expected %0d", rw_free[0], RSVD_TRACKERS + 1));
 
     // A new request reaches the head just before the resend. With one of five
-    // free trackers held it fails, and the resend queued behind frees it.
+    // free trackers held it fails, and the resend is decided past it.
     env.cycles(cfg.lat - 4);
     load(2, head, 0);
     wait_arrival(first, 0, a_resend);
     env.cycles(RSP_SLACK + 4);
     a_head = find_arrival(head, 1);
     check(a_head >= 0 && a_head < a_resend, "setup: the new request did not arrive ahead of the resend");
-    r = rsp_cycle(a_head, RW_RETRY);
-    if (r < 0) tb_error("head with a resend behind it got no RetryAck");
-    else check(r > rw_log[0][a_resend].cycle,
-               $sformatf("head answered %0d cycles after arrival, before the resend was queued behind it",
-                         r - rw_log[0][a_head].cycle));
     al = alloc_cycle(a_resend);
     if (al < 0) tb_error("resend not admitted");
     else check(al <= rw_log[0][a_resend].cycle + 4,
                $sformatf("resend admitted %0d cycles after arrival", al - rw_log[0][a_resend].cycle));
+    check(rsp_cycle(a_head, RW_RETRY) < 0, "head answered when the resend was queued behind it");
+    env.cycles(RETRY_WAIT + RSP_SLACK);
+    expect_held(a_head, "head with a resend behind it");
     drain();
   endtask
 endclass
@@ -299,7 +330,8 @@ class blr_test_retry_wait_stalled_queue extends blr_test_retry_wait_base;
     foreach (news[i]) load(4 + i % 12, news[i], 0);
     env.cl[1].evict_line(wb);
     load(3, late, 0);
-    env.cycles(cfg.lat + REQ_SLOTS + 2 * RETRY_WAIT + REQ_SLOTS + 3 * RSP_SLACK);
+    wait_count(RW_RETRY, REQ_SLOTS + 1, (REQ_SLOTS + 1) * (RETRY_WAIT + RSP_SLACK) + cfg.lat + 200,
+               "RetryAcks of the seventeen new requests");
 
     foreach (news[i]) a.push_back(find_arrival(news[i], 1));
     foreach (a[i]) if (a[i] < 0) tb_error($sformatf("new request %0d never arrived", i));
@@ -317,35 +349,25 @@ class blr_test_retry_wait_stalled_queue extends blr_test_retry_wait_base;
           rw_log[0][i].cycle < first_r)
         tb_error($sformatf("REQ credit returned in cycle %0d while the head was held", rw_log[0][i].cycle));
 
-    // With the count run out every later head is answered in its first cycle
+    // Every later head waits its own count
     prev = first_r;
     for (int i = 1; i < REQ_SLOTS; i++) begin
       r = rsp_cycle(a[i], RW_RETRY);
-      if (r < 0) tb_error($sformatf("queued request %0d got no RetryAck", i));
-      else begin
-        check(r <= prev + 2, $sformatf("queued request %0d answered %0d cycles after the one before",
-                                       i, r - prev));
-        prev = r;
-      end
+      expect_own_wait(prev, r, $sformatf("queued request %0d", i));
+      if (r >= 0) prev = r;
     end
 
     // The flits held at the mesh stop enter only once slots free. The
-    // WriteBack's admission clears the count, so the new request behind it
-    // waits again.
+    // WriteBack is decided past the waiting heads, and the late request
+    // waits its own count after the last of the sixteen.
     a_wb = find_arrival(wb, 1);
     a_late = find_arrival(late, 1);
     if (a_wb < 0 || a_late < 0) tb_error("WriteBack or late request never arrived");
     else begin
-      longint al = alloc_cycle(a_wb);
       check(rw_log[0][a_wb].cycle > first_r, "WriteBack entered before a slot was freed");
-      if (al < 0) tb_error("WriteBack not admitted");
-      else begin
-        r = rsp_cycle(a_late, RW_RETRY);
-        if (r < 0) tb_error("late request got no RetryAck");
-        else if (r < al + RETRY_WAIT || r > al + RETRY_WAIT + RSP_SLACK)
-          tb_error($sformatf("late request answered %0d cycles after the WriteBack's admission, expected %0d to %0d",
-                             r - al, RETRY_WAIT, RETRY_WAIT + RSP_SLACK));
-      end
+      expect_passed(a_wb, "WriteBack from the mesh stop");
+      check(alloc_cycle(a_wb) < rsp_cycle(a[1], RW_RETRY), "WriteBack admitted after the second head was answered");
+      expect_own_wait(prev, rsp_cycle(a_late, RW_RETRY), "late request");
     end
     drain();
   endtask
@@ -537,13 +559,13 @@ class blr_test_retry_wait_evict_claim extends blr_test_retry_wait_claims;
     store(2, wb[1]);
     fill(FILL);
 
-    // Ten normal credits owed: the first head waits out the count, the rest
-    // are answered at once
+    // Ten normal credits owed, each head after its own wait
     for (int i = 0; i < 10; i++) news.push_back(line_of(0, 3100 + i));
     foreach (news[i]) load(4 + i % 12, news[i], 0);
     a_first = -1;
     wait_arrival(news[9], 1, a_first);
-    env.cycles(RETRY_WAIT + 10 + 2 * RSP_SLACK);
+    wait_count(RW_RETRY, 10, 10 * (RETRY_WAIT + RSP_SLACK) + 200, "setup: RetryAcks of the ten");
+    env.cycles(RSP_SLACK);
     foreach (news[i])
       check(rsp_cycle(find_arrival(news[i], 1), RW_RETRY) >= 0,
             $sformatf("setup: new request %0d got no RetryAck", i));
@@ -594,8 +616,8 @@ class blr_test_retry_wait_owed extends blr_test_retry_wait_claims;
     env.cycles(RETRY_WAIT + RSP_SLACK + 4);
     expect_held(a_first, "first request");
 
-    // A WriteBack clears the count, then the head arrives shortly before the
-    // timed reads retire
+    // A WriteBack is admitted on a reserved tracker, then the head arrives
+    // shortly before the timed reads retire
     env.cl[2].evict_line(wb);
     wait_arrival(wb, 1, a_wb);
     env.cycles(RSP_SLACK + 4);
@@ -653,7 +675,8 @@ class blr_test_retry_wait_credits extends blr_test_retry_wait_claims;
     for (int i = 0; i < n_news; i++) news.push_back(line_of(0, 3100 + i));
     foreach (news[i]) load(4 + i % 12, news[i], 0);
     wait_arrival(news[0], 1, a_first);
-    env.cycles(RETRY_WAIT + n_news + 2 * cfg.lat + 4 * RSP_SLACK);
+    wait_count(RW_RETRY, n_news, n_news * (RETRY_WAIT + RSP_SLACK) + 2 * cfg.lat + 200, "RetryAcks of the twenty");
+    env.cycles(2 * cfg.lat + 4 * RSP_SLACK);
 
     // No credit while the first head waits
     r = rsp_cycle(a_first, RW_RETRY);
@@ -778,7 +801,7 @@ class blr_test_retry_wait_pmu extends blr_test_retry_wait_claims;
     fill(FILL);
     request_during_wait(line_of(0, 3000), 0, PWR_RETENTION);
 
-    // A WriteBack clears the count before the second head
+    // A WriteBack is admitted between the two heads
     env.cl[1].evict_line(wb);
     wait_arrival(wb, 1, a_wb);
     env.cycles(RSP_SLACK + 4);
