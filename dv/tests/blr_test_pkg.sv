@@ -20,6 +20,7 @@ package blr_test_pkg;
   `include "blr_tests_scrub.svh"
   `include "blr_tests_power_maint.svh"
   `include "blr_tests_cover.svh"
+  `include "blr_tests_admission.svh"
 
   // ===========================================================================
   // Test selection by name
@@ -59,6 +60,28 @@ package blr_test_pkg;
         begin blr_test_retry_wait_reset t = new(); return t; end
       "retry_wait_pmu":
         begin blr_test_retry_wait_pmu t = new(); return t; end
+      "rule1_monitor":
+        begin blr_test_rule1_monitor t = new(); return t; end
+      "admit_pass_head":
+        begin blr_test_admit_pass_head t = new(); return t; end
+      "admit_owed_drain":
+        begin blr_test_admit_owed_drain t = new(); return t; end
+      "admit_evict_read":
+        begin blr_test_admit_evict_read t = new(); return t; end
+      "admit_bi_overflow":
+        begin blr_test_admit_bi_overflow t = new(); return t; end
+      "admit_heads_reset":
+        begin blr_test_admit_heads_reset t = new(); return t; end
+      "admit_heads_pmu":
+        begin blr_test_admit_heads_pmu t = new(); return t; end
+      "retry_wait_order_io":
+        begin blr_test_retry_wait_order_io t = new(); return t; end
+      "retry_wait_writeback_snoop":
+        begin blr_test_retry_wait_writeback_snoop t = new(); return t; end
+      "retry_wait_trk_wait":
+        begin blr_test_retry_wait_trk_wait t = new(); return t; end
+      "retry_wait_scrub_repair":
+        begin blr_test_retry_wait_scrub_repair t = new(); return t; end
       "errors":         begin blr_test_errors       t = new(); return t; end
       "apb":            begin blr_test_apb          t = new(); return t; end
       "pmu":            begin blr_test_pmu          t = new(); return t; end

@@ -1,0 +1,970 @@
+// =============================================================================
+// blr_tests_admission.svh : two-lane REQ admission and requester rule 1
+// =============================================================================
+
+// =============================================================================
+// Rule 1 monitor on made-up flits
+// =============================================================================
+// A monitor of its own is fed flits that never reach a slice, so every flag
+// it must raise and every sequence it must accept is known in advance.
+class blr_test_rule1_monitor extends blr_test;
+  blr_rule1_monitor m;
+  int unsigned      cases;
+
+  function req_flit_t req(req_op_e op, int unsigned node, int unsigned txn, line_addr_t la, bit allow_retry = 1);
+    req_flit_t f = '0;
+    f.opcode      = op;
+    f.src_id      = NODE_W'(node);
+    f.txn_id      = TXN_W'(txn);
+    f.addr        = la;
+    f.allow_retry = allow_retry;
+    return f;
+  endfunction
+
+  function rsp_flit_t rsp(rsp_op_e op, int unsigned node, int unsigned txn, req_class_e cls = CLASS_NORMAL);
+    rsp_flit_t f = '0;
+    f.opcode     = op;
+    f.tgt_id     = NODE_W'(node);
+    f.src_id     = NODE_W'(cfg.slice_base);
+    f.txn_id     = TXN_W'(txn);
+    f.dbid       = HOME_ID_W'(5);
+    f.pcrd_class = cls;
+    return f;
+  endfunction
+
+  function dato_flit_t data(int unsigned node, int unsigned txn, int unsigned dbid);
+    dato_flit_t f = '0;
+    f.opcode = DATO_COMP_DATA;
+    f.tgt_id = NODE_W'(node);
+    f.src_id = NODE_W'(cfg.slice_base);
+    f.txn_id = TXN_W'(txn);
+    f.dbid   = HOME_ID_W'(dbid);
+    f.grant  = ST_E;
+    return f;
+  endfunction
+
+  // One step that must raise exactly flags flags
+  function void expect_flags(int unsigned flags, string what, req_flit_t f);
+    longint seen0 = m.violations;
+    m.expected = int'(flags);
+    m.on_req(0, f);
+    check(m.violations - seen0 == flags && m.expected == 0,
+          $sformatf("%s: %0d flags, expected %0d (last: %s)", what, m.violations - seen0, flags, m.last_flag));
+    m.expected = 0;
+    cases++;
+  endfunction
+
+  virtual task body();
+    line_addr_t a = 42'h3_0000_0100;
+    line_addr_t b = 42'h3_0000_0200;
+    line_addr_t c = 42'h3_0000_0300;
+    snp_flit_t  snp = '0;
+    rspi_flit_t decline = '0;
+    start();
+    m = new(cfg);
+
+    // Second request for a line while the first is live
+    expect_flags(0, "first ReadShared", req(REQ_READ_SHARED, 0, 1, a));
+    expect_flags(1, "second ReadShared of the same line", req(REQ_READ_SHARED, 0, 2, a));
+    m.on_dato(0, data(0, 2, 9));
+    m.on_dato(0, data(0, 1, 9));
+    expect_flags(0, "ReadShared after the CompData", req(REQ_READ_SHARED, 0, 3, a));
+    expect_flags(0, "another cluster on the same line", req(REQ_READ_UNIQUE, 1, 3, a));
+
+    // Retried Evict, then a read of the line with the freed TxnID
+    expect_flags(0, "Evict", req(REQ_EVICT, 0, 4, b));
+    m.on_rsp(0, rsp(RSP_RETRY_ACK, 0, 4, CLASS_EVICTION));
+    expect_flags(1, "ReadShared while the Evict waits for its resend", req(REQ_READ_SHARED, 0, 4, b));
+    m.on_dato(0, data(0, 4, 9));
+
+    // Resend with its grant, then the read is legal
+    m.on_rsp(0, rsp(RSP_PCRD_GRANT, 0, 0, CLASS_EVICTION));
+    expect_flags(0, "resend of the Evict", req(REQ_EVICT, 0, 6, b, 0));
+    m.on_rsp(0, rsp(RSP_COMP, 0, 6));
+    expect_flags(0, "ReadShared after the resend's Comp", req(REQ_READ_SHARED, 0, 7, b));
+    m.on_dato(0, data(0, 7, 9));
+
+    // Resends without a grant, of the wrong class, and of a line never retried
+    expect_flags(0, "WriteBack", req(REQ_WRITE_BACK, 2, 1, c));
+    m.on_rsp(0, rsp(RSP_RETRY_ACK, 2, 1, CLASS_EVICTION));
+    expect_flags(1, "resend with no grant", req(REQ_WRITE_BACK, 2, 2, c, 0));
+    m.on_rsp(0, rsp(RSP_COMP_DBID, 2, 2));
+    m.on_rsp(0, rsp(RSP_PCRD_GRANT, 2, 0, CLASS_NORMAL));
+    expect_flags(1, "resend of a line never retried", req(REQ_READ_SHARED, 2, 3, a, 0));
+    m.on_dato(0, data(2, 3, 9));
+
+    // Stash CompData with txn_id equal to dbid does not end the cluster's read
+    expect_flags(0, "ReadShared with txn 7", req(REQ_READ_SHARED, 3, 7, c));
+    snp.opcode = SNP_STASH;
+    snp.tgt_id = NODE_W'(3);
+    snp.txn_id = HOME_ID_W'(7);
+    snp.addr   = a;
+    m.on_snp(0, snp);
+    m.on_dato(0, data(3, 7, 7));
+    expect_flags(1, "ReadShared while the first is live after a stash CompData", req(REQ_READ_SHARED, 3, 8, c));
+
+    // A declined stash leaves no offer behind, so a CompData with txn_id equal
+    // to dbid then ends the read
+    m.on_dato(0, data(3, 8, 9));
+    m.on_dato(0, data(3, 7, 9));
+    expect_flags(0, "ReadShared with txn 9", req(REQ_READ_SHARED, 3, 9, c));
+    snp.txn_id = HOME_ID_W'(9);
+    m.on_snp(0, snp);
+    decline.opcode = RSPI_SNP_RESP;
+    decline.src_id = NODE_W'(3);
+    decline.txn_id = HOME_ID_W'(9);
+    m.on_rspi(0, decline);
+    m.on_dato(0, data(3, 9, 9));
+    expect_flags(0, "ReadShared after the CompData that followed a decline", req(REQ_READ_SHARED, 3, 10, c));
+
+    // TxnID reuse while live, and the I/O agent is not bound by the rule
+    expect_flags(1, "TxnID reused while live", req(REQ_READ_SHARED, 3, 10, a));
+    expect_flags(0, "I/O WriteUnique", req(REQ_WRITE_UNIQUE, cfg.io_node, 1, b));
+    expect_flags(0, "second I/O WriteUnique of the line", req(REQ_WRITE_UNIQUE, cfg.io_node, 2, b));
+
+    // A reset clears every record
+    m.reset();
+    expect_flags(0, "ReadShared after a reset", req(REQ_READ_SHARED, 3, 10, c));
+
+    m.report();
+    $display("rule 1 monitor: %0d steps, %0d flags raised as expected", cases, m.expected_seen);
+    check(m.expected_seen == 6, $sformatf("%0d expected flags raised, the steps above raise 6", m.expected_seen));
+    env.final_check();
+  endtask
+endclass
+
+// =============================================================================
+// Resend and WriteBack decided past a waiting head
+// =============================================================================
+// One fill read uses a short memory latency, so exactly one tracker frees
+// and is granted to the owed credit. A new head that arrives just before the
+// resend fails with that tracker held, and a WriteBack follows it.
+class blr_test_admit_pass_head extends blr_test_retry_wait_claims;
+  virtual task body();
+    line_addr_t timer = line_of(0, 999);
+    line_addr_t wb = line_of(0, 2000);
+    line_addr_t first = line_of(0, 3000);
+    line_addr_t head = line_of(0, 3001);
+    int         a_first, a_head, a_resend, a_wb;
+    longint     reads0, t0, al_resend, al_wb, grant_at = -1;
+    start();
+    store(1, wb);
+
+    cfg.rd_lat = 400;
+    reads0 = env.mem[0].reads;
+    load(4, timer, 0);
+    t0 = tb_cycle;
+    while (env.mem[0].reads == reads0 && tb_cycle - t0 < 500) env.cycles(1);
+    check(env.mem[0].reads > reads0, "setup: the short read never reached memory");
+    fill(FILL - 1, 1000, 1);
+
+    // One normal credit owed
+    load(0, first, 0);
+    wait_arrival(first, 1, a_first);
+    env.cycles(RETRY_WAIT + RSP_SLACK + 4);
+    expect_held(a_first, "first request");
+
+    // The short read retires and its tracker is granted
+    t0 = tb_cycle;
+    while (grant_at < 0 && tb_cycle - t0 < 2000) begin
+      env.cycles(1);
+      grant_at = rsp_cycle(a_first, RW_GRANT);
+    end
+    if (grant_at < 0) begin
+      tb_error("no PCrdGrant for the first request");
+      drain();
+      return;
+    end
+
+    // New head first, then the resend and a WriteBack in the priority lane
+    env.cycles(cfg.lat - 4);
+    load(2, head, 0);
+    env.cl[1].evict_line(wb);
+    wait_arrival(first, 0, a_resend);
+    wait_arrival(wb, 1, a_wb);
+    env.cycles(RSP_SLACK + 4);
+    a_head = find_arrival(head, 1);
+    check(a_head >= 0 && a_head < a_resend && a_head < a_wb,
+          "setup: the new request did not arrive ahead of the resend and the WriteBack");
+    al_resend = alloc_cycle(a_resend);
+    if (al_resend < 0) tb_error("resend not admitted past the waiting head");
+    else check(al_resend <= rw_log[0][a_resend].cycle + 4,
+               $sformatf("resend admitted %0d cycles after arrival", al_resend - rw_log[0][a_resend].cycle));
+    expect_passed(a_wb, "WriteBack behind the waiting head");
+    al_wb = alloc_cycle(a_wb);
+    check(al_resend != al_wb, "resend and WriteBack admitted in the same cycle");
+    check(rsp_cycle(a_head, RW_RETRY) < 0, "head answered when requests were queued behind it");
+
+    // The head keeps its own count
+    env.cycles(RETRY_WAIT + RSP_SLACK);
+    expect_held(a_head, "head with a resend and a WriteBack behind it");
+    void'(check_claims());
+    drain();
+  endtask
+endclass
+
+// =============================================================================
+// Stream that starts in Retry and leaves it
+// =============================================================================
+// The fill keeps every normal tracker for FILL_LAT cycles while new reads
+// arrive every other cycle, so heads time out and credits are owed. When the
+// fill retires, freed trackers go to the owed credits first. The stream goes
+// on at a rate the trackers can serve, so once nothing is owed no head should
+// wait out its count again. DRAIN_BOUND is this test's bound, the
+// specification gives no figure.
+class blr_test_admit_owed_drain extends blr_test_retry_wait_claims;
+  localparam int unsigned FILL_LAT    = 800;
+  localparam int unsigned STREAM_LAT  = 100;
+  localparam int unsigned LOAD_CYCLES = 5000;
+  localparam int unsigned DRAIN_BOUND = 1000;
+
+  line_addr_t cursor;
+
+  function line_addr_t next_line();
+    do cursor++; while (cfg.slice_of(cursor) != 0);
+    return cursor;
+  endfunction
+
+  virtual task body();
+    longint      t_load, t_end, t_grant = -1, t_zero = -1, late_retry = -1;
+    int          owed = 0, peak = 0, early = 0, retries = 0, grants = 0, admitted = 0;
+    int unsigned c = 0;
+    line_addr_t  la;
+    start();
+    fill(FILL, 1000, 0, FILL_LAT);
+    cfg.rd_lat = STREAM_LAT;
+    cursor = line_of(0, 20000);
+    la = next_line();
+
+    // One new read every other cycle, round robin over the clusters
+    t_load = tb_cycle;
+    while (tb_cycle - t_load < LOAD_CYCLES) begin
+      if (env.cl[c].access(la, 1'b0)) la = next_line();
+      c = (c + 1) % CLUSTERS;
+      env.cycles(2);
+    end
+    t_end = tb_cycle;
+
+    // Owed credits over time, rebuilt from the ingress output
+    foreach (rw_log[0][i]) begin
+      rw_event_t e = rw_log[0][i];
+      case (e.kind)
+        RW_RETRY: begin
+          owed++;
+          retries++;
+          if (t_grant < 0) early++;
+          if (t_zero >= 0 && late_retry < 0) late_retry = e.cycle;
+        end
+        RW_GRANT: begin
+          owed--;
+          grants++;
+          if (t_grant < 0) t_grant = e.cycle;
+        end
+        RW_ALLOC: if (t_zero >= 0 && e.allow_retry) admitted++;
+        default: ;
+      endcase
+      if (owed > peak) peak = owed;
+      if (t_grant >= 0 && owed == 0 && t_zero < 0) t_zero = e.cycle;
+    end
+    $display("owed drain: %0d RetryAcks before the first grant in cycle %0d, peak %0d owed, none owed from cycle %0d, %0d new requests admitted after it, RetryAck after it in cycle %0d",
+             early, t_grant, peak, t_zero, admitted, late_retry);
+
+    check(early >= 5, $sformatf("setup: %0d RetryAcks before the fill retired, the stream did not start in Retry", early));
+    if (t_grant < 0) tb_error("no PCrdGrant after the fill retired");
+    else if (t_zero < 0) tb_error($sformatf("owed credits never drained to zero under the load (%0d left)", owed));
+    else begin
+      check(t_zero - t_grant <= DRAIN_BOUND,
+            $sformatf("owed credits took %0d cycles to drain after the first grant", t_zero - t_grant));
+      check(late_retry < 0, $sformatf("RetryAck in cycle %0d after the owed credits had drained", late_retry));
+      check(admitted >= (t_end - t_zero) / 8,
+            $sformatf("setup: only %0d new requests admitted in the %0d cycles after the drain", admitted, t_end - t_zero));
+    end
+    drain();
+
+    // Every RetryAck followed by one PCrdGrant
+    retries = 0;
+    grants = 0;
+    for (int k = 0; k < CLUSTERS; k++) begin
+      retries += int'(env.cl[k].retry_acks);
+      grants  += int'(env.cl[k].pcrd_grants);
+    end
+    check(retries == grants, $sformatf("%0d RetryAcks and %0d PCrdGrants at the clusters", retries, grants));
+  endtask
+endclass
+
+// =============================================================================
+// Retried Evict, then a read of the same line by the same cluster
+// =============================================================================
+// The fill and four WriteBacks whose CBWriteData is held take all 96
+// trackers, so cluster 0's Evict waits at the head of the priority lane and
+// is retried. The cluster then wants the line back. Rule 1 keeps its read
+// back until the Evict's resend has completed, and a later ReadUnique from
+// another cluster must then snoop it.
+class blr_test_admit_evict_read extends blr_test_retry_wait_claims;
+
+  function int find_req(line_addr_t la, int unsigned node, req_op_e op, bit allow_retry);
+    foreach (rw_log[0][i])
+      if (rw_log[0][i].kind == RW_ARRIVE && rw_log[0][i].addr == la && rw_log[0][i].node == NODE_W'(node) &&
+          rw_log[0][i].op == 4'(op) && rw_log[0][i].allow_retry == allow_retry) return i;
+    return -1;
+  endfunction
+
+  virtual task body();
+    line_addr_t x = line_of(0, 2500);
+    line_addr_t wb[4];
+    int         a_evict, a_resend, a_read;
+    int unsigned refused = 0;
+    longint     t0, evict_done = -1, issued = -1, snoops0;
+    bit         released = 0;
+    start();
+    load(0, x);
+    expect_state(0, x, ST_E, "setup");
+    for (int i = 0; i < 4; i++) begin
+      wb[i] = line_of(0, 2000 + i);
+      store(1 + i, wb[i]);
+    end
+    fill(FILL);
+
+    // WriteBacks hold the reserved trackers
+    for (int i = 0; i < 4; i++) begin
+      env.cl[1 + i].hold_cb_data = 1'b1;
+      env.cl[1 + i].evict_line(wb[i]);
+    end
+    wait_count(RW_ALLOC, 4, 200, "setup: WriteBacks admitted");
+    env.cycles(RSP_SLACK);
+    check(rw_free[0] == 0, $sformatf("setup: %0d trackers free with the WriteBacks held", rw_free[0]));
+
+    // Evict, retried after its own wait
+    cfg.evict_notice = 1;
+    env.cl[0].evict_line(x);
+    cfg.evict_notice = 0;
+    wait_arrival(x, 1, a_evict);
+
+    // The cluster asks for the line in every cycle. The WriteBacks' data is
+    // let go once the Evict has its RetryAck, so trackers free and the owed
+    // eviction credit is granted.
+    t0 = tb_cycle;
+    forever begin
+      if (evict_done < 0 && env.cl[0].done_by_op[REQ_EVICT] > 0) evict_done = tb_cycle;
+      if (env.cl[0].access(x, 1'b0)) break;
+      refused++;
+      if (!released && rsp_cycle(a_evict, RW_RETRY) >= 0) begin
+        for (int i = 0; i < 4; i++) env.cl[1 + i].release_cb_data();
+        released = 1;
+      end
+      env.cycles(1);
+      if (tb_cycle - t0 > 5000) begin
+        tb_error("read of the evicted line never issued");
+        break;
+      end
+    end
+    issued = tb_cycle;
+    if (!released) for (int i = 0; i < 4; i++) env.cl[1 + i].release_cb_data();
+    wait_line(0, x);
+
+    expect_held(a_evict, "Evict at the head of the priority lane");
+    a_resend = find_req(x, 0, REQ_EVICT, 0);
+    a_read   = find_req(x, 0, REQ_READ_SHARED, 1);
+    if (a_resend < 0) tb_error("no resend of the Evict");
+    if (a_read < 0) tb_error("read of the evicted line never reached slice 0");
+    if (a_resend >= 0 && a_read >= 0) begin
+      check(alloc_cycle(a_resend) >= 0, "resend of the Evict not admitted");
+      check(rw_log[0][a_read].cycle > rw_log[0][a_resend].cycle, "read arrived ahead of the Evict's resend");
+    end
+    check(refused > RETRY_WAIT, $sformatf("setup: the cluster asked for the line in only %0d cycles", refused));
+    check(evict_done >= 0 && issued > evict_done,
+          $sformatf("read issued in cycle %0d, the Evict completed in cycle %0d", issued, evict_done));
+    expect_state(0, x, ST_E, "after the read that followed the Evict");
+
+    // The reader must be snooped by a ReadUnique from another cluster
+    snoops0 = env.cl[0].snoops_seen[SNP_UNIQUE];
+    store(6, x);
+    check(env.cl[0].snoops_seen[SNP_UNIQUE] == snoops0 + 1,
+          $sformatf("cluster 0 got %0d SnpUnique for the ReadUnique of cluster 6",
+                    env.cl[0].snoops_seen[SNP_UNIQUE] - snoops0));
+    expect_state(0, x, ST_I, "after the ReadUnique of cluster 6");
+    expect_state(6, x, ST_M, "after its store");
+    drain();
+  endtask
+endclass
+
+// =============================================================================
+// Back-invalidation table full
+// =============================================================================
+// WAYS lines of one set, held by the clusters, fill its SF set. With the SNP
+// credits of slice 0 held, the BI of each further miss in the set cannot
+// snoop once the slice has spent the credits it holds, and stays live. Misses
+// are sent one at a time until the BI entries and the four reserved trackers
+// are all taken, which the free count shows with nothing else live. The next
+// miss in the set then makes a pass that waits for a BI tracker.
+class blr_test_admit_bi_base extends blr_test_retry_wait_claims;
+  localparam int unsigned BI_SET = 37;
+
+  line_addr_t  set_lines[$];
+  int unsigned next_set_line;
+
+  task fill_bis();
+    int unsigned cap;
+    lines_in_set(0, set_t'(BI_SET), 2 * WAYS + BI_ENTRIES + 3 * RSVD_TRACKERS + cfg.out_slots, set_lines);
+    cap = set_lines.size() - 2;
+    cfg.rd_lat = RD_SHORT;
+    for (int i = 0; i < WAYS; i++) load(i % CLUSTERS, set_lines[i]);
+    env.cycles(32);
+    next_set_line = WAYS;
+    env.mesh.hold_snp_crd[0] = 1;
+    while (rw_free[0] > TRACKERS - RSVD_TRACKERS) begin
+      if (next_set_line >= cap) begin
+        tb_error($sformatf("setup: %0d misses in set %0d left %0d trackers free", next_set_line - WAYS, BI_SET, rw_free[0]));
+        return;
+      end
+      load(next_set_line % CLUSTERS, set_lines[next_set_line]);
+      next_set_line++;
+      env.cycles(32);
+    end
+    check(rw_free[0] == TRACKERS - RSVD_TRACKERS,
+          $sformatf("setup: %0d trackers free with the BI table full", rw_free[0]));
+    $display("BI table full after %0d misses in set %0d", next_set_line - WAYS, BI_SET);
+  endtask
+
+  function line_addr_t next_bi_line();
+    return set_lines[next_set_line++];
+  endfunction
+
+  // Every RetryAck sent within the BI wait and none after it
+  function bit during_trk(longint c);
+    return trk_high.size() > 0 && c >= trk_high[0] && c <= trk_high[trk_high.size() - 1] + RSP_SLACK;
+  endfunction
+
+  task release_bis(int unsigned limit = 4000);
+    longint t0 = tb_cycle;
+    longint last;
+    env.mesh.hold_snp_crd[0] = 0;
+    last = rw_trk_wait[0];
+    forever begin
+      env.cycles(16);
+      if (rw_trk_wait[0] == last) break;
+      last = rw_trk_wait[0];
+      if (tb_cycle - t0 > limit) begin
+        tb_error($sformatf("the pass still waits for a BI tracker %0d cycles after the snoops were let go", limit));
+        break;
+      end
+    end
+  endtask
+
+  task finish();
+    trk_watch = 0;
+    rw_on = 1'b0;
+    cfg.rd_lat = RD_SHORT;
+    env.mesh.hold_snp_crd[0] = 0;
+    env.wait_quiet();
+    env.final_check();
+  endtask
+endclass
+
+// =============================================================================
+// New requests that arrive while a pass waits for a BI tracker
+// =============================================================================
+class blr_test_retry_wait_trk_wait extends blr_test_admit_bi_base;
+  virtual task body();
+    line_addr_t wb = line_of(0, 2000);
+    line_addr_t bi_miss;
+    line_addr_t heads[3];
+    int         a[4];
+    longint     r, t0;
+    start();
+    store(1, wb);
+    fill_bis();
+    rw_log[0].delete();
+    rw_on = 1'b1;
+    watch_trk_wait();
+
+    // A miss in the set finds no BI tracker
+    bi_miss = next_bi_line();
+    load(2, bi_miss, 0);
+    t0 = tb_cycle;
+    while (trk_high.size() == 0 && tb_cycle - t0 < 400) env.cycles(1);
+    if (trk_high.size() == 0) begin
+      tb_error("setup: no pass waited for a BI tracker");
+      finish();
+      return;
+    end
+
+    // New requests of both classes arrive during the wait and are answered
+    // in their first cycles at the head, long before their counts run out
+    for (int i = 0; i < 3; i++) begin
+      heads[i] = line_of(0, 3000 + i);
+      load(4 + i, heads[i], 0);
+    end
+    env.cl[1].evict_line(wb);
+    for (int i = 0; i < 3; i++) wait_arrival(heads[i], 1, a[i]);
+    wait_arrival(wb, 1, a[3]);
+    env.cycles(4 + 4 * RSP_SLACK);
+    for (int i = 0; i < 4; i++) begin
+      r = rsp_cycle(a[i], RW_RETRY);
+      if (r < 0) tb_error($sformatf("head %0d arriving during the BI wait got no RetryAck", i));
+      else begin
+        check(r <= rw_log[0][a[i]].cycle + 4 + 2 * RSP_SLACK && r < rw_log[0][a[i]].cycle + RETRY_WAIT,
+              $sformatf("head %0d answered %0d cycles after arrival during the BI wait", i, r - rw_log[0][a[i]].cycle));
+        check(during_trk(rw_log[0][a[i]].cycle), $sformatf("setup: head %0d arrived outside the BI wait", i));
+      end
+      check(alloc_cycle(a[i]) < 0, $sformatf("head %0d admitted while a pass waits for a BI tracker", i));
+    end
+    foreach (rw_log[0][i])
+      if (rw_log[0][i].kind == RW_GRANT && trk_high.size() > 0 && rw_log[0][i].cycle > trk_high[0] + RSP_SLACK)
+        tb_error($sformatf("PCrdGrant in cycle %0d while a pass waits for a BI tracker", rw_log[0][i].cycle));
+
+    // The BIs snoop and retire, the pass gets its tracker, the owed credits
+    // are granted and the next head is tested as before
+    release_bis();
+    wait_count(RW_GRANT, 4, 2000, "grants of the heads answered during the BI wait");
+    env.wait_quiet();
+    rw_log[0].delete();
+    fill(FILL, 4000);
+    load(3, line_of(0, 3100), 0);
+    wait_arrival(line_of(0, 3100), 1, a[0]);
+    env.cycles(RETRY_WAIT + RSP_SLACK + 4);
+    expect_held(a[0], "first head after the BI wait");
+    finish();
+  endtask
+endclass
+
+// =============================================================================
+// BI overflow while new requests already wait
+// =============================================================================
+// The fill leaves no tracker free. A miss in the full BI set is retried, and a
+// short read's tracker is granted to it. Two new requests reach the head ahead
+// of the resend and wait. The resend is decided past them, and its pass finds
+// no BI tracker, so both waiting heads must be answered at once.
+class blr_test_admit_bi_overflow extends blr_test_admit_bi_base;
+  virtual task body();
+    line_addr_t timer = line_of(0, 999);
+    line_addr_t bi_miss;
+    line_addr_t h[2];
+    int         a_miss, a_resend, a_h[2];
+    longint     reads0, t0, grant_at = -1, r[2], al;
+    start();
+    fill_bis();
+
+    cfg.rd_lat = 500;
+    reads0 = env.mem[0].reads;
+    load(4, timer, 0);
+    t0 = tb_cycle;
+    while (env.mem[0].reads == reads0 && tb_cycle - t0 < 500) env.cycles(1);
+    check(env.mem[0].reads > reads0, "setup: the short read never reached memory");
+    fill(FILL - 1, 1000, 1 + RSVD_TRACKERS);
+    watch_trk_wait();
+
+    // Miss in the set, retried after its own wait
+    bi_miss = next_bi_line();
+    load(2, bi_miss, 0);
+    wait_arrival(bi_miss, 1, a_miss);
+    env.cycles(RETRY_WAIT + RSP_SLACK + 4);
+    expect_held(a_miss, "miss in the BI set");
+    check(trk_high.size() == 0, "setup: a pass waited for a BI tracker before the resend");
+
+    // The short read retires and its tracker is granted
+    t0 = tb_cycle;
+    while (grant_at < 0 && tb_cycle - t0 < 2000) begin
+      env.cycles(1);
+      grant_at = rsp_cycle(a_miss, RW_GRANT);
+    end
+    if (grant_at < 0) begin
+      tb_error("no PCrdGrant for the miss in the BI set");
+      finish();
+      return;
+    end
+
+    // Two heads ahead of the resend
+    for (int i = 0; i < 2; i++) begin
+      h[i] = line_of(0, 3000 + i);
+      load(5 + i, h[i], 0);
+    end
+    wait_arrival(bi_miss, 0, a_resend);
+    for (int i = 0; i < 2; i++) a_h[i] = find_arrival(h[i], 1);
+    t0 = tb_cycle;
+    while (trk_high.size() == 0 && tb_cycle - t0 < 200) env.cycles(1);
+    env.cycles(4 + 4 * RSP_SLACK);
+
+    check(a_h[0] >= 0 && a_h[0] < a_resend, "setup: the first head did not arrive ahead of the resend");
+    al = alloc_cycle(a_resend);
+    if (al < 0) tb_error("resend not admitted past the waiting heads");
+    else check(al <= rw_log[0][a_resend].cycle + 4,
+               $sformatf("resend admitted %0d cycles after arrival", al - rw_log[0][a_resend].cycle));
+    if (trk_high.size() == 0) begin
+      tb_error("the resend's pass did not wait for a BI tracker");
+      release_bis();
+      finish();
+      return;
+    end
+    for (int i = 0; i < 2; i++) begin
+      r[i] = rsp_cycle(a_h[i], RW_RETRY);
+      if (r[i] < 0) tb_error($sformatf("waiting head %0d got no RetryAck during the BI wait", i));
+      else begin
+        check(r[i] >= trk_high[0], $sformatf("waiting head %0d answered before the BI wait began", i));
+        check(r[i] <= trk_high[0] + 4 + 2 * RSP_SLACK,
+              $sformatf("waiting head %0d answered %0d cycles into the BI wait", i, r[i] - trk_high[0]));
+        check(r[i] < rw_log[0][a_h[i]].cycle + RETRY_WAIT,
+              $sformatf("waiting head %0d answered %0d cycles after arrival, by its count and not by the BI wait",
+                        i, r[i] - rw_log[0][a_h[i]].cycle));
+      end
+    end
+    foreach (rw_log[0][i])
+      if (rw_log[0][i].kind == RW_GRANT && rw_log[0][i].cycle > trk_high[0] + RSP_SLACK)
+        tb_error($sformatf("PCrdGrant in cycle %0d while a pass waits for a BI tracker", rw_log[0][i].cycle));
+
+    release_bis();
+    finish();
+  endtask
+endclass
+
+// =============================================================================
+// Two I/O writes to one line, the first retried
+// =============================================================================
+// W1 waits out its count and is retried, W2 waits behind it. Three short
+// reads retire just after W1's RetryAck: the first freed tracker is granted
+// to W1, and the next ones admit W2 while W1's resend is still in the fabric.
+// The line must end with the data of the write accepted last.
+class blr_test_retry_wait_order_io extends blr_test_retry_wait_claims;
+  virtual task body();
+    line_addr_t x = line_of(0, 2600);
+    blr_req     w[2];
+    int         a_w1, a_resend;
+    longint     due, al_w2 = -1, al_resend = -1;
+    int         later;
+    start();
+    timed_reads(3, 400, 990, due);
+    fill(FILL - 3, 1000, 3);
+
+    // W1 arrives 24 cycles before the short reads are due
+    while (tb_cycle < due - 24 - cfg.lat) env.cycles(1);
+    for (int i = 0; i < 2; i++) begin
+      void'(env.io.write(x, '1, -1));
+      foreach (env.io.by_txn[t]) if (env.io.by_txn[t].la == x && (i == 0 || env.io.by_txn[t] != w[0])) w[i] = env.io.by_txn[t];
+    end
+    wait_arrival(x, 1, a_w1);
+    io_wait(x);
+
+    foreach (rw_log[0][i])
+      if (rw_log[0][i].kind == RW_ALLOC && rw_log[0][i].addr == x) begin
+        if (rw_log[0][i].allow_retry) al_w2 = rw_log[0][i].cycle;
+        else al_resend = rw_log[0][i].cycle;
+      end
+    a_resend = find_arrival(x, 0);
+    expect_held(a_w1, "first write");
+    if (al_w2 < 0 || al_resend < 0) begin
+      tb_error($sformatf("write admissions: W2 in cycle %0d, W1's resend in cycle %0d", al_w2, al_resend));
+      drain();
+      return;
+    end
+    check(al_w2 < al_resend, "setup: W1's resend was accepted before W2, not the case of the review");
+    later = al_w2 < al_resend ? 0 : 1;
+    $display("order io: W2 admitted in cycle %0d, W1's resend in cycle %0d", al_w2, al_resend);
+
+    // Read back through a cluster: the write accepted last wins
+    cfg.rd_lat = RD_SHORT;
+    load(1, x);
+    check(env.cl[1].cdata.exists(x) && env.cl[1].cdata[x] == w[later].data,
+          $sformatf("line holds the data of W%0d, expected that of W%0d, accepted last",
+                    (env.cl[1].cdata.exists(x) && env.cl[1].cdata[x] == w[1 - later].data) ? 2 - later : 0,
+                    later + 1));
+    drain();
+  endtask
+endclass
+
+// =============================================================================
+// WriteBack waiting in the REQ queue while its line is snooped
+// =============================================================================
+// Eight snoops spend slice 0's SNP credits with the mesh holding their
+// return. Cluster 0's ReadUnique of X, which cluster 1 holds in M, is then
+// admitted and its SnpUnique waits in the slice. The fill and four WriteBacks
+// with held CBWriteData take every tracker, and cluster 1 writes X back. Its
+// WriteBack waits at the head of the priority lane. The snoop is let go: by
+// rule 7 cluster 1 answers with the WriteBack's data, the ReadUnique completes
+// and frees its tracker, and the WriteBack is answered within its wait and
+// later sends its CBWriteData cancelled. Nothing waits on the REQ queue.
+class blr_test_retry_wait_writeback_snoop extends blr_test_retry_wait_claims;
+  virtual task body();
+    line_addr_t x = line_of(0, 2500);
+    line_addr_t y[$];
+    line_addr_t wb[4];
+    int         a_wb, a_resend;
+    longint     r, al, t0, cancels0, read_done = -1;
+    start();
+    store(1, x);
+    for (int i = 0; i < 8; i++) begin
+      y.push_back(line_of(0, 2700 + i));
+      store(8, y[i]);
+    end
+    for (int i = 0; i < 4; i++) begin
+      wb[i] = line_of(0, 2000 + i);
+      store(2 + i, wb[i]);
+    end
+
+    // Spend the SNP credits
+    env.mesh.hold_snp_crd[0] = 1;
+    env.cycles(4);
+    foreach (y[i]) load(9, y[i]);
+    env.cycles(16);
+
+    // ReadUnique of X with its snoop held in the slice
+    fill(FILL - 1, 1000);
+    rw_on = 1'b1;
+    store(0, x, 0);
+    wait_count(RW_ALLOC, 1, 200, "setup: ReadUnique admitted");
+    for (int i = 0; i < 4; i++) begin
+      env.cl[2 + i].hold_cb_data = 1'b1;
+      env.cl[2 + i].evict_line(wb[i]);
+    end
+    wait_count(RW_ALLOC, 5, 200, "setup: WriteBacks admitted");
+    env.cycles(RSP_SLACK);
+    check(rw_free[0] == 0, $sformatf("setup: %0d trackers free", rw_free[0]));
+
+    // X written back while the snoop waits
+    cancels0 = env.cl[1].wb_cancelled;
+    env.cl[1].evict_line(x);
+    wait_arrival(x, 1, a_wb);
+    env.cycles(8);
+    check(rsp_cycle(a_wb, RW_RETRY) < 0 && alloc_cycle(a_wb) < 0, "setup: WriteBack decided before the snoop was let go");
+    env.mesh.hold_snp_crd[0] = 0;
+
+    t0 = tb_cycle;
+    while (env.cl[0].by_line.exists(x) && tb_cycle - t0 < 2000) env.cycles(1);
+    if (env.cl[0].by_line.exists(x)) tb_error("ReadUnique of X did not complete while the WriteBack waited");
+    else read_done = tb_cycle;
+    wait_line(1, x);
+    env.cycles(RSP_SLACK);
+
+    // The WriteBack head was answered within its wait
+    r  = rsp_cycle(a_wb, RW_RETRY);
+    al = alloc_cycle(a_wb);
+    check(r >= 0 || al >= 0, "WriteBack neither retried nor admitted");
+    if (r >= 0) check(r <= rw_log[0][a_wb].cycle + RETRY_WAIT + RSP_SLACK,
+                      $sformatf("WriteBack answered %0d cycles after arrival", r - rw_log[0][a_wb].cycle));
+    a_resend = find_arrival(x, 0);
+    if (r >= 0) check(a_resend >= 0 && alloc_cycle(a_resend) >= 0, "retried WriteBack not resent and admitted");
+    check(env.cl[1].wb_cancelled == cancels0 + 1, "WriteBack's data not taken by the snoop (rule 7)");
+    expect_state(0, x, ST_M, "after the ReadUnique and its store");
+
+    for (int i = 0; i < 4; i++) env.cl[2 + i].release_cb_data();
+    drain();
+  endtask
+endclass
+
+// =============================================================================
+// Heads waiting in both lanes with a credit owed
+// =============================================================================
+// The fill and four WriteBacks with held CBWriteData take every tracker. One
+// new request is retried first, so a credit is owed. A new ReadShared then
+// waits at the head of the new lane and an Evict at the head of the priority
+// lane.
+class blr_test_admit_heads_base extends blr_test_retry_wait_claims;
+  line_addr_t wb[4];
+  line_addr_t owed_line, head, evicted;
+  int         a_owed, a_head, a_evict;
+
+  task setup_heads();
+    owed_line = line_of(0, 3000);
+    head      = line_of(0, 3001);
+    evicted   = line_of(0, 2500);
+    load(7, evicted);
+    for (int i = 0; i < 4; i++) begin
+      wb[i] = line_of(0, 2000 + i);
+      store(1 + i, wb[i]);
+    end
+    fill(FILL);
+
+    load(0, owed_line, 0);
+    wait_arrival(owed_line, 1, a_owed);
+    env.cycles(RETRY_WAIT + RSP_SLACK + 4);
+    expect_held(a_owed, "request retried before the heads");
+
+    for (int i = 0; i < 4; i++) begin
+      env.cl[1 + i].hold_cb_data = 1'b1;
+      env.cl[1 + i].evict_line(wb[i]);
+    end
+    env.cycles(cfg.lat + RSP_SLACK + 8);
+    check(rw_free[0] == 0, $sformatf("setup: %0d trackers free with the WriteBacks held", rw_free[0]));
+
+    load(5, head, 0);
+    cfg.evict_notice = 1;
+    env.cl[7].evict_line(evicted);
+    cfg.evict_notice = 0;
+    wait_arrival(head, 1, a_head);
+    wait_arrival(evicted, 1, a_evict);
+  endtask
+
+  function bit undecided(int a);
+    return rsp_cycle(a, RW_RETRY) < 0 && alloc_cycle(a) < 0;
+  endfunction
+
+  task release_wbs();
+    for (int i = 0; i < 4; i++) env.cl[1 + i].release_cb_data();
+  endtask
+endclass
+
+// =============================================================================
+// Domain reset while heads wait in both lanes
+// =============================================================================
+class blr_test_admit_heads_reset extends blr_test_admit_heads_base;
+  virtual task body();
+    line_addr_t after = line_of(0, 3002);
+    int         a_after;
+    longint     t_reset, resets0, al;
+    start();
+    setup_heads();
+    env.cycles(RETRY_WAIT / 2);
+    check(undecided(a_head) && undecided(a_evict), "setup: a head was decided before the reset");
+    check(rsp_cycle(a_owed, RW_GRANT) < 0, "setup: the owed credit was granted before the reset");
+
+    // The held CBWriteData is dropped with the agents
+    t_reset = tb_cycle;
+    resets0 = env.reset_count;
+    env.reset_domain(3);
+    check(env.reset_count == resets0 + 1, "setup: no reset");
+    env.wait_ready();
+    env.cycles(4 * RETRY_WAIT);
+    foreach (rw_log[0][i])
+      if (rw_log[0][i].cycle > t_reset && rw_log[0][i].kind inside {RW_RETRY, RW_GRANT, RW_COMP})
+        tb_error($sformatf("%s in cycle %0d after the reset",
+                           rw_log[0][i].kind == RW_GRANT ? "PCrdGrant" : "response", rw_log[0][i].cycle));
+    check(env.mesh.crd_req[0] == REQ_SLOTS,
+          $sformatf("%0d REQ credits after the reset, expected %0d", env.mesh.crd_req[0], REQ_SLOTS));
+
+    // Every tracker free again
+    rw_log[0].delete();
+    cfg.rd_lat = RD_SHORT;
+    load(1, after, 0);
+    wait_arrival(after, 1, a_after);
+    env.cycles(RSP_SLACK + 4);
+    al = alloc_cycle(a_after);
+    check(rsp_cycle(a_after, RW_RETRY) < 0, "first request after the reset got RetryAck");
+    if (al < 0) tb_error("first request after the reset not admitted");
+    else check(al <= rw_log[0][a_after].cycle + 2 + RSP_SLACK,
+               $sformatf("first request after the reset admitted %0d cycles after arrival", al - rw_log[0][a_after].cycle));
+    wait_line(1, after);
+    drain();
+  endtask
+endclass
+
+// =============================================================================
+// RETENTION and OFF requested while heads wait in both lanes
+// =============================================================================
+// The fill trackers are live as well, so the denial cannot be traced to the
+// waiting heads or the owed credit alone.
+class blr_test_admit_heads_pmu extends blr_test_admit_heads_base;
+  virtual task body();
+    bit     ok;
+    longint answered[2];
+    pwr_state_e to[2] = '{PWR_RETENTION, PWR_OFF};
+    start();
+    setup_heads();
+    for (int i = 0; i < 2; i++) begin
+      env.pmu[0].request_checked(to[i], PMU_DENY, ok);
+      answered[i] = tb_cycle;
+      check(!ok, $sformatf("%s accepted while heads wait in both lanes", to[i].name()));
+    end
+    check(env.pmu[0].state == PWR_ON, "power state left ON");
+
+    // Both heads still wait out their own counts
+    env.cycles(RETRY_WAIT + 2 * RSP_SLACK);
+    expect_held(a_head, "new-lane head during the PMU requests");
+    expect_held(a_evict, "priority-lane head during the PMU requests");
+    for (int i = 0; i < 2; i++) begin
+      longint r = rsp_cycle(a_head, RW_RETRY);
+      check(r < 0 || answered[i] <= r,
+            $sformatf("setup: %s answered in cycle %0d, after the head's RetryAck in %0d", to[i].name(), answered[i], r));
+    end
+    release_wbs();
+    drain();
+  endtask
+endclass
+
+// =============================================================================
+// Scrub repairs while new requests are admitted with five trackers free
+// =============================================================================
+// 91 normal trackers are held, so a new head passes with exactly five free.
+// Single-bit flips in resident lines make the patrol scrub ask for repairs
+// throughout, one new read at a time is sent, and each retires quickly. A
+// repair that takes a tracker in the cycle a head is admitted must leave the
+// head to take the next free one, so no new normal request may ever be
+// admitted with four or fewer free beyond the claims, and every head must be
+// decided within its wait. Whether a repair and an admission met in one
+// cycle is not visible at the ingress, so the test counts rounds with a
+// repair in flight instead.
+class blr_test_retry_wait_scrub_repair extends blr_test_retry_wait_claims;
+  localparam int unsigned ROUNDS   = 120;
+  localparam int unsigned RESIDENT = 32;
+  localparam int unsigned FILL_LAT = 20000;
+
+  blr_scrub_kit kit;
+  line_addr_t   resident[$];
+  bit           flipping;
+  longint       flips;
+
+  task automatic flipper();
+    while (flipping) begin
+      line_addr_t la = resident[urand(0, resident.size() - 1)];
+      set_t       set = set_of(la);
+      int         w;
+      env.cycles(urand(4, 16));
+      if (!flipping) break;
+      arrays_read(env, 0, set);
+      w = llc_way_of(0, la);
+      if (w >= 0) begin
+        kit.flip(kit.data_ram(0, set, w), kit.data_row(set, w), GRAN_CW * urand(0, GRANULES - 1) + urand(0, 63));
+        flips++;
+      end
+    end
+  endtask
+
+  virtual task body();
+    logic [31:0] d0, d1;
+    int          a;
+    longint      r, al;
+    int unsigned admitted = 0, retried = 0;
+    start();
+    kit = new(env);
+    if (!arrays_found(1)) begin
+      tb_error("RAM backdoor not found, no error can be injected");
+      env.final_check();
+      return;
+    end
+    for (int i = 0; i < RESIDENT; i++) begin
+      resident.push_back(line_of(0, 5000 + i));
+      io_write(resident[i], '1);
+    end
+    fill(FILL - 1, 1000, 0, FILL_LAT);
+    cfg.rd_lat = RD_SHORT;
+    for (int k = 0; k < 3; k++) kit.wr(0, 12'h300 + 12'(16 * k), 32'h1);
+    kit.rd(0, 12'h300, d0);
+    kit.scrub_on(0, 8);
+    flipping = 1;
+    fork flipper(); join_none
+
+    for (int i = 0; i < ROUNDS; i++) begin
+      line_addr_t la = line_of(0, 6000 + i);
+      load(i % CLUSTERS, la, 0);
+      wait_arrival(la, 1, a);
+      wait_line(i % CLUSTERS, la, RETRY_WAIT + 2000);
+      r  = rsp_cycle(a, RW_RETRY);
+      al = alloc_cycle(a);
+      if (al >= 0) admitted++;
+      if (r >= 0) begin
+        retried++;
+        check(r <= rw_log[0][a].cycle + RETRY_WAIT + RSP_SLACK,
+              $sformatf("round %0d: head answered %0d cycles after arrival", i, r - rw_log[0][a].cycle));
+      end
+      check(al >= 0 || r >= 0, $sformatf("round %0d: head neither admitted nor retried", i));
+    end
+    flipping = 0;
+    env.cycles(64);
+    kit.rd(0, 12'h300, d1);
+    void'(check_claims());
+    $display("scrub repair: %0d flips, corrected-error count %0d, %0d heads admitted at once, %0d retried",
+             flips, d1[31:16], admitted, retried);
+    check(d1[0] && d1[31:16] > 0, "setup: the scrub logged no corrected data error, so no repair was asked for");
+    check(admitted > ROUNDS / 2, $sformatf("setup: only %0d of %0d heads admitted", admitted, ROUNDS));
+    kit.wr(0, 12'h004, 32'h3);
+    drain();
+  endtask
+endclass
