@@ -39,7 +39,9 @@ The components are listed below.
        to a snoop with a cancelled CBWriteData, silent E to M, clean lines
        dropped silently or with Evict (``+evict_notice``), stash pulled only
        when no request for the line is outstanding and a way is free, RetryAck
-       and PCrdGrant per class and home, a PCrdGrant that arrives first kept.
+       and PCrdGrant per class and home, a PCrdGrant that arrives first kept,
+       and a retried request outstanding until its resend completes. A test
+       can hold a cluster's CBWriteData to keep a WriteBack's tracker busy.
    * - I/O agent (``blr_io_agent``)
      - Node ID 40. Full and partial WriteUnique and StashWrite, with stash
        targets that are clusters or node 41 (not a cluster).
@@ -126,6 +128,18 @@ The scoreboard and agents check the items below.
        gets Comp only while the requester still holds S. Responses go to the
        request's node and echo its TxnID, ``dbid`` is below 96, ``resp_err`` is
        DERR exactly when poison is returned.
+   * - Requester rule 1
+     - A monitor (``blr_rule1_monitor``) at the fabric ports of every slice,
+       in every test. A cluster's request is outstanding from its arrival on
+       REQ in until the slice sends its last response (CompData, Comp or
+       CompDBIDResp). RetryAck does not end it, and its resend takes it over.
+       A second request of the cluster for the line in that time fails the
+       test, and so does a resend with no PCrdGrant of its class received,
+       one of a line that got no RetryAck, or a TxnID reused while live.
+       Because the fabric delays both directions, a request that arrives
+       before the last response has left the slice was sent before the
+       cluster could have seen it. The cluster agents also check the rule
+       when they issue.
    * - Snoop ordering
      - No snoop reaches a cluster while a CompData or CleanUnique Comp of the
        same line from the same home is still in the mesh.
@@ -398,6 +412,23 @@ listed below.
    * - ``dir_retry``
      - 192 reads to one slice at once: RetryAck, one PCrdGrant per RetryAck,
        WriteBacks behind the backlog.
+   * - ``dir_retry_wait_evict_behind_head``
+     - WriteBacks at slots 2 and 16 of the REQ queue behind waiting new
+       requests, admitted within 10 cycles of arrival on a reserved tracker.
+       Each new request is answered only when its own wait count runs out,
+       32 to 40 cycles after the head before it (RW-1, under the two lanes).
+   * - ``dir_retry_wait_resend_behind_head``
+     - A resend that arrives behind a waiting new request takes its held
+       tracker within 4 cycles, and the new request still waits out its own
+       count (RW-2, under the two lanes).
+   * - ``dir_retry_wait_stalled_queue``
+     - 16 new requests fill the queue while a WriteBack and a seventeenth
+       request wait at the mesh stop. No credit while the first head waits,
+       each later head answered 32 to 40 cycles after the one before, and the
+       WriteBack admitted past the heads once a slot frees (RW-3, RW-7).
+   * - ``dir_retry_wait_bad_req``
+     - An illegal request alone at the head and behind a waiting head is
+       completed with ``RESP_NDERR``, never retried or granted (RW-5).
    * - ``dir_retry_wait_evict_claim``
      - Two WriteBacks at the head with ten normal credits owed and three or
        four trackers free, admitted at once under the eviction claim (RW-6).
@@ -416,6 +447,62 @@ listed below.
    * - ``dir_retry_wait_pmu``
      - RETENTION and OFF requested while a head waits are denied before the
        head's RetryAck, and the head still waits out the count (RW-14).
+   * - ``dir_retry_wait_order_io``
+     - Two full WriteUniques of one line from the I/O agent. The first is
+       retried, the second is admitted while the first one's resend is in the
+       fabric, and a cluster read afterwards must return the data of the
+       write accepted last (RW-4).
+   * - ``dir_retry_wait_writeback_snoop``
+     - A ReadUnique's SnpUnique held in the slice by spent SNP credits while
+       the holder's WriteBack of the line waits at the head of the priority
+       lane with every tracker taken. Once the snoop is let go the ReadUnique
+       completes with the WriteBack's data (rule 7), the WriteBack is answered
+       within its wait and its CBWriteData is cancelled (RW-8).
+   * - ``dir_retry_wait_trk_wait``
+     - A miss in a set whose BIs cannot snoop finds the 16 BI entries and the
+       four reserved trackers taken, and its pass waits for a BI tracker.
+       Three new reads and a WriteBack that arrive meanwhile get RetryAck
+       within 20 cycles, no PCrdGrant is sent and nothing new is admitted.
+       Once the snoops are let go, every RetryAck is granted, and a head after
+       the wait waits out its own count (RW-9).
+   * - ``dir_retry_wait_scrub_repair``
+     - Patrol scrub repairs of single-bit flips while 91 normal trackers are
+       held and 120 new reads are sent one at a time. Every head is decided
+       within its wait and no new request is admitted against the claims
+       (RW-11).
+   * - ``dir_rule1_monitor``
+     - The requester rule 1 monitor of section 2 fed with made-up flits: a
+       second request for a line, a read while an Evict waits for its resend,
+       a resend with no grant or with no RetryAck before it, a stash CompData
+       whose ``txn_id`` matches a live request, a TxnID reused while live.
+       Each must raise exactly its flag, and the legal steps none.
+   * - ``dir_admit_pass_head``
+     - A resend and a WriteBack that arrive behind a waiting new request are
+       admitted within 4 and 10 cycles of arrival, in different cycles, and
+       the new request is answered only when its own count runs out.
+   * - ``dir_admit_owed_drain``
+     - New reads every other cycle while the fill holds every normal tracker
+       for 800 cycles, so heads time out and credits are owed. Once the fill
+       retires the owed credits must drain to zero within 1,000 cycles of the
+       first PCrdGrant with the reads continuing, no RetryAck may follow, and
+       every RetryAck is granted.
+   * - ``dir_admit_evict_read``
+     - An Evict retried with every tracker taken, while its cluster asks for
+       the line in every cycle. The read reaches the slice only after the
+       Evict's resend has completed (rule 1), and a ReadUnique from another
+       cluster then snoops the reader.
+   * - ``dir_admit_bi_overflow``
+     - Two new requests wait at the head when a resend is decided past them
+       and its pass finds no BI tracker. Both get RetryAck within 20 cycles of
+       the start of that wait, before their counts run out, and no PCrdGrant
+       is sent during it.
+   * - ``dir_admit_heads_reset``
+     - Domain reset while a new request and an Evict wait at the two lane
+       heads and a credit is owed. No response or PCrdGrant after it, 16
+       credits, and the first request admitted at once.
+   * - ``dir_admit_heads_pmu``
+     - RETENTION and OFF requested in the same state are denied, and both
+       heads still wait out their own counts.
    * - ``dir_errors``
      - Bad opcode and ReadShared from the I/O node (``ERR_BAD_REQ``), poison
        in WriteData forwarded and logged (``ERR_POISON_IN``), BRESP error
