@@ -96,9 +96,8 @@ virtual class blr_requester extends blr_node;
     if (node_id < CLUSTERS)
       foreach (by_txn[t])
         if (by_txn[t].la == r.la)
-          tb_error($sformatf("%s: %s for 0x%011h issued while its %s (txn %0d%s) is outstanding, against requester rule 1",
-                             name, r.op.name(), r.la, by_txn[t].op.name(), t,
-                             by_txn[t].retried ? ", retried" : ""));
+          tb_error($sformatf("%s: %s for 0x%011h issued while its %s (txn %0d, retried %0b) is outstanding, against requester rule 1",
+                             name, r.op.name(), r.la, by_txn[t].op.name(), t, by_txn[t].retried));
     r.txn     = free_txn.pop_front();
     r.t_issue = tb_cycle;
     by_txn[r.txn] = r;
@@ -890,10 +889,11 @@ class blr_rule1_monitor;
         flag($sformatf("cluster %0d resent %s for 0x%011h, which received no RetryAck", f.src_id,
                        f.opcode.name(), f.addr));
     end else if (by_line.exists(lk)) begin
+      string how = "outstanding";
       e = by_line[lk];
+      if (e.retried) how = "retried and not yet resent";
       flag($sformatf("cluster %0d sent %s for 0x%011h to slice %0d while its %s since %0d is %s",
-                     f.src_id, f.opcode.name(), f.addr, s, e.op.name(), e.t_arrive,
-                     e.retried ? "retried and not yet resent" : "outstanding"));
+                     f.src_id, f.opcode.name(), f.addr, s, e.op.name(), e.t_arrive, how));
     end
 
     e          = new();

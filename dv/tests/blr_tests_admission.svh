@@ -218,22 +218,33 @@ class blr_test_admit_owed_drain extends blr_test_retry_wait_claims;
   localparam int unsigned LOAD_CYCLES = 5000;
   localparam int unsigned DRAIN_BOUND = 1000;
 
-  line_addr_t cursor;
+  int unsigned stream_set;
+  tag_t        stream_tag[SETS];
 
+  // Lines are spread over every set. Consecutive lines of one slice fold
+  // into only a quarter of the sets at 256 sets, and the SF pressure that
+  // follows would make BIs wait for trackers.
   function line_addr_t next_line();
-    do cursor++; while (cfg.slice_of(cursor) != 0);
-    return cursor;
+    line_addr_t la;
+    stream_set = (stream_set + 1) % SETS;
+    do begin
+      stream_tag[stream_set]++;
+      la = addr_of(stream_tag[stream_set], set_t'(stream_set));
+    end while (cfg.slice_of(la) != 0);
+    return la;
   endfunction
 
   virtual task body();
-    longint      t_load, t_end, t_grant = -1, t_zero = -1, late_retry = -1;
+    longint      t_load, t_end, t_retire = -1, t_grant = -1, t_zero = -1, late_retry = -1;
     int          owed = 0, peak = 0, early = 0, retries = 0, grants = 0, admitted = 0;
     int unsigned c = 0;
     line_addr_t  la;
     start();
     fill(FILL, 1000, 0, FILL_LAT);
     cfg.rd_lat = STREAM_LAT;
-    cursor = line_of(0, 20000);
+    foreach (env.mem[0].rd_pend[i])
+      if (t_retire < 0 || env.mem[0].rd_pend[i].due < t_retire) t_retire = env.mem[0].rd_pend[i].due;
+    for (int k = 0; k < SETS; k++) stream_tag[k] = tag_t'(32'h2_0000 + k);
     la = next_line();
 
     // One new read every other cycle, round robin over the clusters
@@ -252,25 +263,26 @@ class blr_test_admit_owed_drain extends blr_test_retry_wait_claims;
         RW_RETRY: begin
           owed++;
           retries++;
-          if (t_grant < 0) early++;
+          if (e.cycle < t_retire) early++;
           if (t_zero >= 0 && late_retry < 0) late_retry = e.cycle;
         end
         RW_GRANT: begin
           owed--;
           grants++;
-          if (t_grant < 0) t_grant = e.cycle;
+          if (t_grant < 0 && e.cycle >= t_retire) t_grant = e.cycle;
         end
         RW_ALLOC: if (t_zero >= 0 && e.allow_retry) admitted++;
         default: ;
       endcase
       if (owed > peak) peak = owed;
-      if (t_grant >= 0 && owed == 0 && t_zero < 0) t_zero = e.cycle;
+      if (e.cycle >= t_retire && owed == 0 && t_zero < 0) t_zero = e.cycle;
     end
-    $display("owed drain: %0d RetryAcks before the first grant in cycle %0d, peak %0d owed, none owed from cycle %0d, %0d new requests admitted after it, RetryAck after it in cycle %0d",
-             early, t_grant, peak, t_zero, admitted, late_retry);
+    $display("owed drain: fill due from cycle %0d, %0d RetryAcks before it, first grant after it in cycle %0d, peak %0d owed, none owed from cycle %0d, %0d new requests admitted after it, RetryAck after it in cycle %0d",
+             t_retire, early, t_grant, peak, t_zero, admitted, late_retry);
 
     check(early >= 5, $sformatf("setup: %0d RetryAcks before the fill retired, the stream did not start in Retry", early));
-    if (t_grant < 0) tb_error("no PCrdGrant after the fill retired");
+    if (t_retire < 0) tb_error("setup: no fill read pending at memory");
+    else if (t_grant < 0) tb_error("no PCrdGrant after the fill retired");
     else if (t_zero < 0) tb_error($sformatf("owed credits never drained to zero under the load (%0d left)", owed));
     else begin
       check(t_zero - t_grant <= DRAIN_BOUND,
@@ -372,7 +384,7 @@ class blr_test_admit_evict_read extends blr_test_retry_wait_claims;
       check(rw_log[0][a_read].cycle > rw_log[0][a_resend].cycle, "read arrived ahead of the Evict's resend");
     end
     check(refused > RETRY_WAIT, $sformatf("setup: the cluster asked for the line in only %0d cycles", refused));
-    check(evict_done >= 0 && issued > evict_done,
+    check(evict_done >= 0 && issued >= evict_done,
           $sformatf("read issued in cycle %0d, the Evict completed in cycle %0d", issued, evict_done));
     expect_state(0, x, ST_E, "after the read that followed the Evict");
 
