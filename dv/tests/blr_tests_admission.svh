@@ -736,7 +736,9 @@ class blr_test_retry_wait_writeback_snoop extends blr_test_retry_wait_claims;
     env.cl[1].evict_line(x);
     wait_arrival(x, 1, a_wb);
     env.cycles(8);
-    check(rsp_cycle(a_wb, RW_RETRY) < 0 && alloc_cycle(a_wb) < 0, "setup: WriteBack decided before the snoop was let go");
+    check(rsp_cycle(a_wb, RW_RETRY) < 0 && alloc_cycle(a_wb) < 0,
+          $sformatf("WriteBack at the priority-lane head decided within 8 cycles of its arrival in cycle %0d (RetryAck in cycle %0d, admitted in cycle %0d, %0d trackers free)",
+                    rw_log[0][a_wb].cycle, rsp_cycle(a_wb, RW_RETRY), alloc_cycle(a_wb), rw_free[0]));
     env.mesh.hold_snp_crd[0] = 0;
 
     t0 = tb_cycle;
@@ -912,6 +914,7 @@ class blr_test_retry_wait_scrub_repair extends blr_test_retry_wait_claims;
   line_addr_t   resident[$];
   bit           flipping;
   longint       flips;
+  logic [GRANULES-1:0] flipped[int unsigned];
 
   task automatic flipper();
     while (flipping) begin
@@ -923,8 +926,18 @@ class blr_test_retry_wait_scrub_repair extends blr_test_retry_wait_claims;
       arrays_read(env, 0, set);
       w = llc_way_of(0, la);
       if (w >= 0) begin
-        kit.flip(kit.data_ram(0, set, w), kit.data_row(set, w), GRAN_CW * urand(0, GRANULES - 1) + urand(0, 63));
-        flips++;
+        int unsigned g = urand(0, GRANULES - 1);
+        int unsigned key = set * WAYS + unsigned'(w);
+
+        // One flip per granule of a way for the whole test, so that no
+        // granule ever holds two and every error stays correctable
+        if (!flipped.exists(key)) flipped[key] = '0;
+        for (int k = 0; k < GRANULES && flipped[key][g]; k++) g = (g + 1) % GRANULES;
+        if (!flipped[key][g]) begin
+          kit.flip(kit.data_ram(0, set, w), kit.data_row(set, w), GRAN_CW * g + urand(0, 63));
+          flipped[key][g] = 1'b1;
+          flips++;
+        end
       end
     end
   endtask
