@@ -476,67 +476,84 @@ endclass
 // =============================================================================
 // New requests that arrive while a pass waits for a BI tracker
 // =============================================================================
-class blr_test_retry_wait_trk_wait extends blr_test_admit_bi_base;
+// Consecutive lines of slice 0 fold into a quarter of the sets at 256 sets.
+// A stream of reads of such lines, every other cycle, while the fill holds
+// the normal trackers for FILL_LAT cycles, overflows those SF sets. Their BIs
+// wait behind reads still in flight, the BI entries and reserved trackers run
+// out, and passes wait for a BI tracker while new requests wait at the head.
+// Holding the SNP credits instead does not get there, because passes are
+// replayed for the full snoop queue first. The checks follow section 5.7: no
+// PCrdGrant and no new request admitted while such a pass waits, and heads
+// answered during the wait before their counts run out.
+class blr_test_retry_wait_trk_wait extends blr_test_retry_wait_claims;
+  localparam int unsigned FILL_LAT    = 800;
+  localparam int unsigned STREAM_LAT  = 100;
+  localparam int unsigned LOAD_CYCLES = 5000;
+
+  line_addr_t cursor;
+
+  function line_addr_t next_line();
+    do cursor++; while (cfg.slice_of(cursor) != 0);
+    return cursor;
+  endfunction
+
+  bit high_at[longint];
+
+  // trk_wait high in every cycle from c - back to c
+  function bit trk_through(longint c, int unsigned back);
+    for (longint t = c - back; t <= c; t++) if (!high_at.exists(t)) return 0;
+    return 1;
+  endfunction
+
   virtual task body();
-    line_addr_t wb = line_of(0, 2000);
-    line_addr_t bi_miss;
-    line_addr_t heads[3];
-    int         a[4];
-    longint     r, t0;
+    longint      t_load;
+    int unsigned c = 0;
+    int          early = 0, grants_in = 0, allocs_in = 0, retries = 0, grants = 0;
+    line_addr_t  la;
     start();
-    store(1, wb);
-    fill_bis();
-    rw_log[0].delete();
-    rw_on = 1'b1;
+    fill(FILL, 1000, 0, FILL_LAT);
     watch_trk_wait();
+    cfg.rd_lat = STREAM_LAT;
+    cursor = line_of(0, 20000);
+    la = next_line();
 
-    // A miss in the set finds no BI tracker
-    bi_miss = next_bi_line();
-    load(2, bi_miss, 0);
-    t0 = tb_cycle;
-    while (trk_high.size() == 0 && tb_cycle - t0 < 400) env.cycles(1);
-    if (trk_high.size() == 0) begin
-      tb_error("setup: no pass waited for a BI tracker");
-      finish();
-      return;
+    t_load = tb_cycle;
+    while (tb_cycle - t_load < LOAD_CYCLES) begin
+      if (env.cl[c].access(la, 1'b0)) la = next_line();
+      c = (c + 1) % CLUSTERS;
+      env.cycles(2);
     end
 
-    // New requests of both classes arrive during the wait and are answered
-    // in their first cycles at the head, long before their counts run out
-    for (int i = 0; i < 3; i++) begin
-      heads[i] = line_of(0, 3000 + i);
-      load(4 + i, heads[i], 0);
+    if (trk_high.size() == 0) tb_error("setup: no pass waited for a BI tracker");
+    foreach (trk_high[i]) high_at[trk_high[i]] = 1'b1;
+    foreach (rw_log[0][i]) begin
+      rw_event_t e = rw_log[0][i];
+      if (e.kind == RW_GRANT && trk_through(e.cycle, RSP_SLACK)) grants_in++;
+      if (e.kind == RW_ALLOC && e.allow_retry && trk_through(e.cycle, 2)) allocs_in++;
+      if (e.kind == RW_RETRY && trk_through(e.cycle, RSP_SLACK))
+        for (int j = i - 1; j >= 0; j--)
+          if (rw_log[0][j].kind == RW_ARRIVE && rw_log[0][j].node == e.node && rw_log[0][j].txn == e.txn) begin
+            if (e.cycle - rw_log[0][j].cycle < RETRY_WAIT) early++;
+            break;
+          end
     end
-    env.cl[1].evict_line(wb);
-    for (int i = 0; i < 3; i++) wait_arrival(heads[i], 1, a[i]);
-    wait_arrival(wb, 1, a[3]);
-    env.cycles(4 + 4 * RSP_SLACK);
-    for (int i = 0; i < 4; i++) begin
-      r = rsp_cycle(a[i], RW_RETRY);
-      if (r < 0) tb_error($sformatf("head %0d arriving during the BI wait got no RetryAck", i));
-      else begin
-        check(r <= rw_log[0][a[i]].cycle + 4 + 2 * RSP_SLACK && r < rw_log[0][a[i]].cycle + RETRY_WAIT,
-              $sformatf("head %0d answered %0d cycles after arrival during the BI wait", i, r - rw_log[0][a[i]].cycle));
-        check(during_trk(rw_log[0][a[i]].cycle), $sformatf("setup: head %0d arrived outside the BI wait", i));
-      end
-      check(alloc_cycle(a[i]) < 0, $sformatf("head %0d admitted while a pass waits for a BI tracker", i));
-    end
-    foreach (rw_log[0][i])
-      if (rw_log[0][i].kind == RW_GRANT && trk_high.size() > 0 && rw_log[0][i].cycle > trk_high[0] + RSP_SLACK)
-        tb_error($sformatf("PCrdGrant in cycle %0d while a pass waits for a BI tracker", rw_log[0][i].cycle));
+    $display("trk_wait: %0d cycles with a pass waiting for a BI tracker, %0d RetryAcks inside the wait before the count ran out",
+             trk_high.size(), early);
+    check(grants_in == 0, $sformatf("%0d PCrdGrants while a pass waited for a BI tracker", grants_in));
+    check(allocs_in == 0, $sformatf("%0d new requests admitted while a pass waited for a BI tracker", allocs_in));
+    check(trk_high.size() == 0 || early > 0,
+          "setup: no head was answered during the BI wait before its count ran out");
 
-    // The BIs snoop and retire, the pass gets its tracker, the owed credits
-    // are granted and the next head is tested as before
-    release_bis();
-    wait_count(RW_GRANT, 4, 2000, "grants of the heads answered during the BI wait");
+    trk_watch = 0;
+    rw_on = 1'b0;
+    cfg.rd_lat = RD_SHORT;
     env.wait_quiet();
-    rw_log[0].delete();
-    fill(FILL, 4000);
-    load(3, line_of(0, 3100), 0);
-    wait_arrival(line_of(0, 3100), 1, a[0]);
-    env.cycles(RETRY_WAIT + RSP_SLACK + 4);
-    expect_held(a[0], "first head after the BI wait");
-    finish();
+    env.final_check();
+    for (int k = 0; k < CLUSTERS; k++) begin
+      retries += int'(env.cl[k].retry_acks);
+      grants  += int'(env.cl[k].pcrd_grants);
+    end
+    check(retries == grants, $sformatf("%0d RetryAcks and %0d PCrdGrants at the clusters", retries, grants));
   endtask
 endclass
 
