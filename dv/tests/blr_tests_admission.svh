@@ -314,13 +314,6 @@ endclass
 // another cluster must then snoop it.
 class blr_test_admit_evict_read extends blr_test_retry_wait_claims;
 
-  function int find_req(line_addr_t la, int unsigned node, req_op_e op, bit allow_retry);
-    foreach (rw_log[0][i])
-      if (rw_log[0][i].kind == RW_ARRIVE && rw_log[0][i].addr == la && rw_log[0][i].node == NODE_W'(node) &&
-          rw_log[0][i].op == 4'(op) && rw_log[0][i].allow_retry == allow_retry) return i;
-    return -1;
-  endfunction
-
   virtual task body();
     line_addr_t x = line_of(0, 2500);
     line_addr_t wb[4];
@@ -751,7 +744,19 @@ class blr_test_retry_wait_writeback_snoop extends blr_test_retry_wait_claims;
     // X written back while the snoop waits
     cancels0 = env.cl[1].wb_cancelled;
     env.cl[1].evict_line(x);
-    wait_arrival(x, 1, a_wb);
+    t0 = tb_cycle;
+    a_wb = find_req(x, 1, REQ_WRITE_BACK, 1);
+    while (a_wb < 0 && tb_cycle - t0 < 500) begin
+      env.cycles(1);
+      a_wb = find_req(x, 1, REQ_WRITE_BACK, 1);
+    end
+    if (a_wb < 0) begin
+      tb_error("WriteBack of X never reached slice 0");
+      env.mesh.hold_snp_crd[0] = 0;
+      for (int i = 0; i < 4; i++) env.cl[2 + i].release_cb_data();
+      drain();
+      return;
+    end
     env.cycles(8);
     check(rsp_cycle(a_wb, RW_RETRY) < 0 && alloc_cycle(a_wb) < 0,
           $sformatf("WriteBack at the priority-lane head decided within 8 cycles of its arrival in cycle %0d (RetryAck in cycle %0d, admitted in cycle %0d, %0d trackers free)",
@@ -771,7 +776,7 @@ class blr_test_retry_wait_writeback_snoop extends blr_test_retry_wait_claims;
     check(r >= 0 || al >= 0, "WriteBack neither retried nor admitted");
     if (r >= 0) check(r <= rw_log[0][a_wb].cycle + RETRY_WAIT + RSP_SLACK,
                       $sformatf("WriteBack answered %0d cycles after arrival", r - rw_log[0][a_wb].cycle));
-    a_resend = find_arrival(x, 0);
+    a_resend = find_req(x, 1, REQ_WRITE_BACK, 0);
     if (r >= 0) check(a_resend >= 0 && alloc_cycle(a_resend) >= 0, "retried WriteBack not resent and admitted");
     check(env.cl[1].wb_cancelled == cancels0 + 1, "WriteBack's data not taken by the snoop (rule 7)");
     expect_state(0, x, ST_M, "after the ReadUnique and its store");

@@ -96,6 +96,14 @@ class blr_test_retry_wait_base extends blr_test;
     return -1;
   endfunction
 
+  // Arrival of one node's request of one opcode for a line, -1 if none
+  function int find_req(line_addr_t la, int unsigned node, req_op_e op, bit allow_retry);
+    foreach (rw_log[0][i])
+      if (rw_log[0][i].kind == RW_ARRIVE && rw_log[0][i].addr == la && rw_log[0][i].node == NODE_W'(node) &&
+          rw_log[0][i].op == 4'(op) && rw_log[0][i].allow_retry == allow_retry) return i;
+    return -1;
+  endfunction
+
   task wait_arrival(line_addr_t la, bit allow_retry, output int idx, input int unsigned limit = 500);
     longint t0 = tb_cycle;
     idx = find_arrival(la, allow_retry);
