@@ -412,8 +412,12 @@ and Registers, section 2.4, Bolster-LLC Slice Microarchitecture, sections 5 to
 7, and Bolster-LLC Tracker Table). No RTL, testbench or model was read or run
 in the review. The tests of RW-1, RW-2, RW-3, RW-5 and RW-7 were written with
 the RTL afterwards, and those of RW-6, RW-10, RW-12, RW-13 and RW-14 later,
-all run in ``make test``. The other tests named below are
-still to be written (Bolster-LLC Known Issues). Unless a case says
+all run in ``make test``. The two-lane admission of Bolster-LLC Slice
+Interface Specification, section 5.7, later replaced the fixes of RW-1 to
+RW-3: a resend or an eviction request is decided past a waiting head, and
+each new head waits its own count. Their tests were brought to those rules,
+and the tests of RW-4, RW-8, RW-9 and RW-11 were written to them. Where each
+was run is given in Bolster-LLC Slice Verification, section 7. Unless a case says
 otherwise, 92 normal trackers are busy, the four reserved trackers are free, no
 credit is held and no tracker retires during the case (every busy tracker waits
 for memory data under a long programmed memory latency). The findings, and the
@@ -442,7 +446,8 @@ the specification.
        queued behind it (an OR over the class bits of the 16 flop slots).
      - ``dir_retry_wait_evict_behind_head`` (WriteBack at slots 2 and 16,
        admission on a reserved tracker within 16 cycles expected; ``make
-       test``)
+       test``). Under the two lanes the WriteBack is expected within 10
+       cycles of its arrival and each new head after its own count.
    * - RW-2
      - Five trackers are free and one of them is held for a resend of node A
        (``held_cnt`` 1, nothing owed). A new ReadShared of node B at the head
@@ -455,7 +460,9 @@ the specification.
      - A failing head gets RetryAck at once while a resend (``allow_retry``
        clear) is queued behind it, because a held tracker never serves it.
      - ``dir_retry_wait_resend_behind_head`` (resend allocated within two
-       cycles of the head's first failure expected; ``make test``)
+       cycles of the head's first failure expected; ``make test``). Under the
+       two lanes the resend is expected within 4 cycles of its arrival and the
+       head is answered after its own count.
    * - RW-3
      - The queue holds 16 new normal requests and a WriteBack and a resend
        wait at the mesh stop with no REQ credit, where the rules of RW-1 and
@@ -471,7 +478,8 @@ the specification.
        head is answered in its first cycle, so the case above ends with 15
        RetryAcks in cycles 32 to 46.
      - ``dir_retry_wait_stalled_queue`` (RetryAck times and credit returns
-       checked; ``make test``)
+       checked; ``make test``). Under the two lanes every head is expected
+       32 to 40 cycles after the one before it.
    * - RW-4
      - The I/O agent sends WriteUnique W1 and then W2 for line X. W1 fails
        for 32 cycles and gets RetryAck, a tracker frees in that cycle and W2
@@ -482,8 +490,9 @@ the specification.
      - Medium
      - The sentence is replaced by the rule that a request receiving RetryAck
        takes its place in its line's order when its resend is accepted.
-     - ``dir_retry_wait_order_io`` (scoreboard on the order of acceptance;
-       not yet written)
+     - ``dir_retry_wait_order_io`` (W2 admitted while W1's resend is in the
+       fabric, and the line read back with the data of the write accepted
+       last)
    * - RW-5
      - The I/O agent sends a ReadShared, which is illegal for a node that is
        not a cluster, while no tracker is free. The written section 5.7 holds
@@ -524,7 +533,11 @@ the specification.
        wait.
      - None
      - No fault found.
-     - ``dir_retry_wait_writeback_snoop`` (not yet written)
+     - ``dir_retry_wait_writeback_snoop`` (the WriteBack waits at the head of
+       the priority lane with every tracker taken while the ReadUnique's
+       SnpUnique is held in the slice, then the ReadUnique completes, the
+       WriteBack is answered within its wait and its CBWriteData is
+       cancelled)
    * - RW-9
      - ``trk_wait`` rising and falling. A head waiting since cycle 0 gets
        RetryAck in the first cycle ``trk_wait`` is high, and every head after
@@ -535,8 +548,12 @@ the specification.
        one entry) keeps the BI from waiting on the queue.
      - None
      - No fault found.
-     - ``dir_retry_wait_trk_wait`` (not yet written); ``tracker_exhaust``
-       (not run in this review)
+     - ``dir_retry_wait_trk_wait`` (a miss stream over a quarter of the sets
+       makes passes wait for a BI tracker; no PCrdGrant and no admission of a
+       new request during the wait, heads answered in it before their counts
+       run out, the cover property ``RetryForTrkWait_C``);
+       ``dir_admit_bi_overflow`` (heads already waiting when the wait
+       starts); ``tracker_exhaust`` (not run in this review)
    * - RW-10
      - Owed credits and grants while the head waits. A freed tracker goes to
        a grant first, and the head's claim counts every owed credit, so a
@@ -556,8 +573,11 @@ the specification.
        owed credit. The wait adds nothing, and repairs are rare.
      - None
      - No fault found.
-     - ``dir_retry_wait_scrub_repair`` (not yet written); ``tracker_repair``
-       (not run in this review)
+     - ``dir_retry_wait_scrub_repair`` (repairs throughout 120 admissions with
+       91 normal trackers held, every head decided within its wait and every
+       admission against the claims; a repair and an admission in the same
+       cycle cannot be seen from the ingress, so it is not known whether the
+       case occurred); ``tracker_repair`` (not run in this review)
    * - RW-12
      - Inbound credits. The held head keeps its slot, so at most 16 REQ flits
        are ever held, no credit is returned while it waits and one is returned

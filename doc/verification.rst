@@ -459,12 +459,13 @@ listed below.
        completes with the WriteBack's data (rule 7), the WriteBack is answered
        within its wait and its CBWriteData is cancelled (RW-8).
    * - ``dir_retry_wait_trk_wait``
-     - A miss in a set whose BIs cannot snoop finds the 16 BI entries and the
-       four reserved trackers taken, and its pass waits for a BI tracker.
-       Three new reads and a WriteBack that arrive meanwhile get RetryAck
-       within 20 cycles, no PCrdGrant is sent and nothing new is admitted.
-       Once the snoops are let go, every RetryAck is granted, and a head after
-       the wait waits out its own count (RW-9).
+     - New reads every other cycle of consecutive slice-0 lines, which fold
+       into 64 of the 256 sets, while the fill holds every normal tracker for
+       800 cycles. The SF sets overflow, BIs wait behind reads in flight, and
+       passes wait for a BI tracker. No PCrdGrant may be sent and no new
+       request admitted during such a wait, at least one head must be
+       answered in it before its count runs out (``RetryForTrkWait_C``), and
+       every RetryAck is granted in the end (RW-9).
    * - ``dir_retry_wait_scrub_repair``
      - Patrol scrub repairs of single-bit flips while 91 normal trackers are
        held and 120 new reads are sent one at a time. Every head is decided
@@ -1437,6 +1438,90 @@ the arbitration through the array's internal return valid and pop signals.
 Report syndromes are checked only to be nonzero, because the testbench has no
 SECDED model of its own. Gated way groups and the early bank wake are not
 exercised.
+
+7.3 Two-lane admission tests
+----------------------------
+
+The tests of the two-lane REQ admission and the Retry wait tests were run
+once each, seed 1, on the 256-set coverage build of the RTL with the two
+lanes, built with ``-O0``. They were not run on the RTL before the two lanes,
+because a second four-slice build did not fit in the time. The tests that
+check the per-head count or a request decided past a waiting head are
+expected to fail there, which was reasoned, not run. The results are listed
+below.
+
+.. list-table:: Admission test results on the two-lane RTL
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Test
+     - Result
+     - Note
+   * - ``dir_rule1_monitor``, ``dir_admit_pass_head``,
+       ``dir_admit_heads_reset``, ``dir_admit_heads_pmu``,
+       ``dir_retry_wait_order_io``, and the nine ``dir_retry_wait_*`` tests
+       of RW-1 to RW-3, RW-5, RW-6, RW-10, RW-12, RW-13 and RW-14
+     - Pass
+     - In ``dir_retry_wait_order_io`` W2 was admitted before W1's resend,
+       the case of the review.
+   * - ``dir_retry_wait_writeback_snoop``
+     - Fail, then fixed in the test
+     - The test took the first arrival of the line with ``allow_retry`` set
+       as the WriteBack's, which was the ReadUnique of the same line, so its
+       setup check saw the ReadUnique's admission. It now looks the WriteBack
+       up by node and opcode. The fixed test was not run.
+   * - ``dir_admit_evict_read``
+     - Fail, then fixed in the test
+     - The read reached the slice after the Evict's resend and the snoop
+       checks passed. The test then compared the cycle in which the cluster
+       issued the read with the cycle in which it saw the Evict's Comp as
+       strictly later, and both were the same cycle. The check now accepts
+       the same cycle. The fixed test was not run.
+   * - ``dir_admit_owed_drain``
+     - Fail, then changed in the test
+     - Its stream of consecutive slice-0 lines filled a quarter of the SF
+       sets, so BIs waited for trackers and heads were retried for that
+       reason, and a reserved tracker freed by a BI was granted before the
+       fill retired. The stream now walks every set. The changed test was
+       not run.
+   * - ``dir_retry_wait_trk_wait``
+     - Fail, then rewritten
+     - Holding the SNP credits filled the snoop queue, so the next miss in
+       the set was replayed and never made a pass wait for a BI tracker, and
+       the watchdog stopped the test. The first ``dir_admit_owed_drain``
+       stimulus, a stream over a quarter of the sets, hit
+       ``RetryForTrkWait_C`` 85 times on this RTL, and the test now uses it.
+       The rewritten test was not run.
+   * - ``dir_admit_bi_overflow``
+     - Not run to the end
+     - It fills the BI table the same way as the first
+       ``dir_retry_wait_trk_wait`` and was stopped.
+   * - ``dir_retry_wait_scrub_repair``
+     - Fail
+     - No corrected data error was logged in about 13,000 cycles with a scrub
+       interval of 8 while 91 normal trackers were held, so no repair was
+       asked for. The test had also flipped granules more than once, which
+       made the read-back mismatches it reported, and now flips each granule
+       once. The cause of the missing log was not found, and the changed
+       test was not run.
+
+   * - ``top_part_random_1``
+     - Pass
+     - No RetryAck was drawn, so the rule 1 monitor saw no retried request.
+   * - ``top_random``
+     - Fail
+     - Three home-model errors. The first was traced to the model, not the
+       slice: an Evict that arrived 10 cycles after another cluster's
+       ReadShared of the line was decided past it in the priority lane and
+       completed first, so the ReadShared was rightly granted E, but the
+       model orders a line's requests by arrival and expected S. Section 5.7
+       orders them by acceptance. The second error fits the same pattern with
+       a resend, and the third was not traced. The model must place eviction
+       requests and resends at their acceptance. Listed in Bolster-LLC Known
+       Issues.
+
+The rule 1 monitor raised no flag in any of these runs. In ``top_random`` it
+followed 3,268 cluster requests, 61 of them retried and resent.
 
 8 Mutant rows
 =============
