@@ -1508,6 +1508,11 @@ below.
    * - ``top_part_random_1``
      - Pass
      - No RetryAck was drawn, so the rule 1 monitor saw no retried request.
+   * - ``top_miss_rate``
+     - Fail
+     - 0.469 lines per cycle per slice against the 0.50 target, the known
+       failure. The rule 1 monitor followed 29,260 cluster requests, 2,189 of
+       them retried and resent, with no flag.
    * - ``top_random``
      - Fail
      - Three home-model errors. The first was traced to the model, not the
