@@ -492,6 +492,13 @@ class blr_test_retry_wait_trk_wait extends blr_test_retry_wait_claims;
 
   bit high_at[longint];
 
+  // trk_wait high in some cycle from c - back to c. A BI wait can be
+  // shorter than the lag of a RetryAck to the ingress output.
+  function bit trk_within(longint c, int unsigned back);
+    for (longint t = c - back; t <= c; t++) if (high_at.exists(t)) return 1;
+    return 0;
+  endfunction
+
   // trk_wait high in every cycle from c - back to c
   function bit trk_through(longint c, int unsigned back);
     for (longint t = c - back; t <= c; t++) if (!high_at.exists(t)) return 0;
@@ -523,7 +530,7 @@ class blr_test_retry_wait_trk_wait extends blr_test_retry_wait_claims;
       rw_event_t e = rw_log[0][i];
       if (e.kind == RW_GRANT && trk_through(e.cycle, RSP_SLACK)) grants_in++;
       if (e.kind == RW_ALLOC && e.allow_retry && trk_through(e.cycle, 2)) allocs_in++;
-      if (e.kind == RW_RETRY && trk_through(e.cycle, RSP_SLACK))
+      if (e.kind == RW_RETRY && trk_within(e.cycle, RSP_SLACK))
         for (int j = i - 1; j >= 0; j--)
           if (rw_log[0][j].kind == RW_ARRIVE && rw_log[0][j].node == e.node && rw_log[0][j].txn == e.txn) begin
             if (e.cycle - rw_log[0][j].cycle < RETRY_WAIT) early++;
