@@ -1464,34 +1464,27 @@ below.
      - Pass
      - In ``dir_retry_wait_order_io`` W2 was admitted before W1's resend,
        the case of the review.
-   * - ``dir_retry_wait_writeback_snoop``
-     - Fail, then fixed in the test
-     - The test took the first arrival of the line with ``allow_retry`` set
-       as the WriteBack's, which was the ReadUnique of the same line, so its
-       setup check saw the ReadUnique's admission. It now looks the WriteBack
-       up by node and opcode. The fixed test was not run.
-   * - ``dir_admit_evict_read``
-     - Fail, then fixed in the test
-     - The read reached the slice after the Evict's resend and the snoop
-       checks passed. The test then compared the cycle in which the cluster
-       issued the read with the cycle in which it saw the Evict's Comp as
-       strictly later, and both were the same cycle. The check now accepts
-       the same cycle. The fixed test was not run.
-   * - ``dir_admit_owed_drain``
-     - Fail, then changed in the test
-     - Its stream of consecutive slice-0 lines filled a quarter of the SF
-       sets, so BIs waited for trackers and heads were retried for that
-       reason, and a reserved tracker freed by a BI was granted before the
-       fill retired. The stream now walks every set. The changed test was
-       not run.
+   * - ``dir_retry_wait_writeback_snoop``, ``dir_admit_evict_read``,
+       ``dir_admit_owed_drain``
+     - Fail, then fixed in the test, then pass
+     - The first runs failed on test faults. writeback_snoop took the
+       ReadUnique of the same line for the WriteBack, evict_read compared
+       two equal cycles as strictly ordered, and owed_drain streamed
+       consecutive lines, which fill a quarter of the SF sets, so BIs waited
+       for trackers. On the rerun owed_drain had 18 RetryAcks while the fill
+       held the trackers, no credit owed 33 cycles after the fill was due,
+       no RetryAck afterwards and 2,469 new requests admitted.
    * - ``dir_retry_wait_trk_wait``
-     - Fail, then rewritten
-     - Holding the SNP credits filled the snoop queue, so the next miss in
-       the set was replayed and never made a pass wait for a BI tracker, and
-       the watchdog stopped the test. The first ``dir_admit_owed_drain``
-       stimulus, a stream over a quarter of the sets, hit
-       ``RetryForTrkWait_C`` 85 times on this RTL, and the test now uses it.
-       The rewritten test was not run.
+     - Fail
+     - The first version held the SNP credits, which filled the snoop queue,
+       so the next miss in the set was replayed and never waited for a BI
+       tracker, and the watchdog stopped it. Rewritten with a stream over a
+       quarter of the sets, it hit ``RetryForTrkWait_C`` 85 times, sent no
+       PCrdGrant and admitted no new request during the BI waits, but failed
+       its own check that a head was answered inside a wait, because it
+       required the wait through the whole lag of the RetryAck to the ingress
+       output and the waits were shorter. The check was relaxed to a wait
+       within that lag, and that version was not run.
    * - ``dir_admit_bi_overflow``
      - Not run to the end
      - It fills the BI table the same way as the first
