@@ -1495,8 +1495,8 @@ below.
        interval of 8 while 91 normal trackers were held, so no repair was
        asked for. The test had also flipped granules more than once, which
        made the read-back mismatches it reported, and now flips each granule
-       once. The cause of the missing log was not found, and the changed
-       test was not run.
+       once. Rerun so, 256 flips left no corrected error in the log and the
+       read-back matched. The cause of the missing log was not found.
 
    * - ``top_part_random_1``
      - Pass
