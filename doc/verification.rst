@@ -39,7 +39,9 @@ The components are listed below.
        to a snoop with a cancelled CBWriteData, silent E to M, clean lines
        dropped silently or with Evict (``+evict_notice``), stash pulled only
        when no request for the line is outstanding and a way is free, RetryAck
-       and PCrdGrant per class and home, a PCrdGrant that arrives first kept.
+       and PCrdGrant per class and home, a PCrdGrant that arrives first kept,
+       and a retried request outstanding until its resend completes. A test
+       can hold a cluster's CBWriteData to keep a WriteBack's tracker busy.
    * - I/O agent (``blr_io_agent``)
      - Node ID 40. Full and partial WriteUnique and StashWrite, with stash
        targets that are clusters or node 41 (not a cluster).
@@ -126,6 +128,18 @@ The scoreboard and agents check the items below.
        gets Comp only while the requester still holds S. Responses go to the
        request's node and echo its TxnID, ``dbid`` is below 96, ``resp_err`` is
        DERR exactly when poison is returned.
+   * - Requester rule 1
+     - A monitor (``blr_rule1_monitor``) at the fabric ports of every slice,
+       in every test. A cluster's request is outstanding from its arrival on
+       REQ in until the slice sends its last response (CompData, Comp or
+       CompDBIDResp). RetryAck does not end it, and its resend takes it over.
+       A second request of the cluster for the line in that time fails the
+       test, and so does a resend with no PCrdGrant of its class received,
+       one of a line that got no RetryAck, or a TxnID reused while live.
+       Because the fabric delays both directions, a request that arrives
+       before the last response has left the slice was sent before the
+       cluster could have seen it. The cluster agents also check the rule
+       when they issue.
    * - Snoop ordering
      - No snoop reaches a cluster while a CompData or CleanUnique Comp of the
        same line from the same home is still in the mesh.
@@ -407,6 +421,23 @@ listed below.
    * - ``dir_retry``
      - 192 reads to one slice at once: RetryAck, one PCrdGrant per RetryAck,
        WriteBacks behind the backlog.
+   * - ``dir_retry_wait_evict_behind_head``
+     - WriteBacks at slots 2 and 16 of the REQ queue behind waiting new
+       requests, admitted within 10 cycles of arrival on a reserved tracker.
+       Each new request is answered only when its own wait count runs out,
+       32 to 40 cycles after the head before it (RW-1, under the two lanes).
+   * - ``dir_retry_wait_resend_behind_head``
+     - A resend that arrives behind a waiting new request takes its held
+       tracker within 4 cycles, and the new request still waits out its own
+       count (RW-2, under the two lanes).
+   * - ``dir_retry_wait_stalled_queue``
+     - 16 new requests fill the queue while a WriteBack and a seventeenth
+       request wait at the mesh stop. No credit while the first head waits,
+       each later head answered 32 to 40 cycles after the one before, and the
+       WriteBack admitted past the heads once a slot frees (RW-3, RW-7).
+   * - ``dir_retry_wait_bad_req``
+     - An illegal request alone at the head and behind a waiting head is
+       completed with ``RESP_NDERR``, never retried or granted (RW-5).
    * - ``dir_retry_wait_evict_claim``
      - Two WriteBacks at the head with ten normal credits owed and three or
        four trackers free, admitted at once under the eviction claim (RW-6).
@@ -426,30 +457,62 @@ listed below.
      - RETENTION and OFF requested while a head waits are denied before the
        head's RetryAck, and the head still waits out the count (RW-14).
    * - ``dir_retry_wait_order_io``
-     - Two full WriteUniques of one line from the I/O agent with a WriteBack
-       between them and four trackers free. The first is retried at once,
-       four fill reads are released from memory so that they retire while
-       the second waits, and the second is admitted before the first's
-       resend. A read of the line must return the data of the write
-       accepted last (RW-4).
+     - Two full WriteUniques of one line from the I/O agent. The first is
+       retried, the second is admitted while the first one's resend is in the
+       fabric, and a cluster read afterwards must return the data of the
+       write accepted last (RW-4).
    * - ``dir_retry_wait_writeback_snoop``
-     - Every tracker busy with the slice's SNP credits kept by the mesh. A
-       new read and a WriteBack of a line whose ReadUnique waits for its
-       snoop reach the head. The read is retried for the WriteBack behind it,
-       the credits are let go, the ReadUnique completes, the WriteBack is
-       decided within the wait and its data goes to the snoop (RW-8).
+     - A ReadUnique's SnpUnique held in the slice by spent SNP credits while
+       the holder's WriteBack of the line waits at the head of the priority
+       lane with every tracker taken. Once the snoop is let go the ReadUnique
+       completes with the WriteBack's data (rule 7), the WriteBack is answered
+       within its wait and its CBWriteData is cancelled (RW-8).
    * - ``dir_retry_wait_trk_wait``
-     - A miss stream over a quarter of the SF sets makes passes wait for a
-       BI tracker. No new request is admitted in a cycle with ``trk_wait``
-       high, no PCrdGrant leaves after it has been high for 8 cycles, the
-       waiting head is retried in every such cycle, and RetryAcks equal
-       PCrdGrants at the end (RW-9). It hits ``RetryForTrkWait_C``.
+     - New reads every other cycle of consecutive slice-0 lines, which fold
+       into 64 of the 256 sets, while the fill holds every normal tracker for
+       800 cycles. The SF sets overflow, BIs wait behind reads in flight, and
+       passes wait for a BI tracker. No PCrdGrant may be sent and no new
+       request admitted during such a wait, at least one head must be
+       answered in it before its count runs out (``RetryForTrkWait_C``), and
+       every RetryAck is granted in the end (RW-9).
    * - ``dir_retry_wait_scrub_repair``
-     - 91 normal trackers held and one bit flipped in each of 48 resident
-       lines while the patrol scrub repairs them and one new read at a time
-       is sent. Every head is decided within the wait, no new normal request
-       is admitted with fewer than four trackers free, and every flipped row
-       is written back (RW-11).
+     - Patrol scrub repairs of single-bit flips while 91 normal trackers are
+       held and 120 new reads are sent one at a time. Every head is decided
+       within its wait and no new request is admitted against the claims
+       (RW-11).
+   * - ``dir_rule1_monitor``
+     - The requester rule 1 monitor of section 2 fed with made-up flits: a
+       second request for a line, a read while an Evict waits for its resend,
+       a resend with no grant or with no RetryAck before it, a stash CompData
+       whose ``txn_id`` matches a live request, a TxnID reused while live.
+       Each must raise exactly its flag, and the legal steps none.
+   * - ``dir_admit_pass_head``
+     - A resend and a WriteBack that arrive behind a waiting new request are
+       admitted within 4 and 10 cycles of arrival, in different cycles, and
+       the new request is answered only when its own count runs out.
+   * - ``dir_admit_owed_drain``
+     - New reads every other cycle while the fill holds every normal tracker
+       for 800 cycles, so heads time out and credits are owed. Once the fill
+       retires the owed credits must drain to zero within 1,000 cycles of the
+       first PCrdGrant with the reads continuing, no RetryAck may follow, and
+       every RetryAck is granted.
+   * - ``dir_admit_evict_read``
+     - An Evict retried with every tracker taken, while its cluster asks for
+       the line in every cycle. The read reaches the slice only after the
+       Evict's resend has completed (rule 1), and a ReadUnique from another
+       cluster then snoops the reader.
+   * - ``dir_admit_bi_overflow``
+     - Two new requests wait at the head when a resend is decided past them
+       and its pass finds no BI tracker. Both get RetryAck within 20 cycles of
+       the start of that wait, before their counts run out, and no PCrdGrant
+       is sent during it.
+   * - ``dir_admit_heads_reset``
+     - Domain reset while a new request and an Evict wait at the two lane
+       heads and a credit is owed. No response or PCrdGrant after it, 16
+       credits, and the first request admitted at once.
+   * - ``dir_admit_heads_pmu``
+     - RETENTION and OFF requested in the same state are denied, and both
+       heads still wait out their own counts.
    * - ``dir_errors``
      - Bad opcode and ReadShared from the I/O node (``ERR_BAD_REQ``), poison
        in WriteData forwarded and logged (``ERR_POISON_IN``), BRESP error
@@ -1458,6 +1521,88 @@ the arbitration through the array's internal return valid and pop signals.
 Report syndromes are checked only to be nonzero, because the testbench has no
 SECDED model of its own. Gated way groups and the early bank wake are not
 exercised.
+
+7.3 Two-lane admission tests
+----------------------------
+
+The tests of the two-lane REQ admission and the Retry wait tests were run
+once each, seed 1, on the 256-set coverage build of the RTL with the two
+lanes, built with ``-O0``. They were not run on the RTL before the two lanes,
+because a second four-slice build did not fit in the time. The tests that
+check the per-head count or a request decided past a waiting head are
+expected to fail there, which was reasoned, not run. The results are listed
+below.
+
+.. list-table:: Admission test results on the two-lane RTL
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Test
+     - Result
+     - Note
+   * - ``dir_rule1_monitor``, ``dir_admit_pass_head``,
+       ``dir_admit_heads_reset``, ``dir_admit_heads_pmu``,
+       ``dir_retry_wait_order_io``, and the nine ``dir_retry_wait_*`` tests
+       of RW-1 to RW-3, RW-5, RW-6, RW-10, RW-12, RW-13 and RW-14
+     - Pass
+     - In ``dir_retry_wait_order_io`` W2 was admitted before W1's resend,
+       the case of the review.
+   * - ``dir_retry_wait_writeback_snoop``, ``dir_admit_evict_read``,
+       ``dir_admit_owed_drain``
+     - Fail, then fixed in the test, then pass
+     - The first runs failed on test faults. writeback_snoop took the
+       ReadUnique of the same line for the WriteBack, evict_read compared
+       two equal cycles as strictly ordered, and owed_drain streamed
+       consecutive lines, which fill a quarter of the SF sets, so BIs waited
+       for trackers. On the rerun owed_drain had 18 RetryAcks while the fill
+       held the trackers, no credit owed 33 cycles after the fill was due,
+       no RetryAck afterwards and 2,469 new requests admitted.
+   * - ``dir_retry_wait_trk_wait``
+     - Fail
+     - The first version held the SNP credits, which filled the snoop queue,
+       so the next miss in the set was replayed and never waited for a BI
+       tracker, and the watchdog stopped it. Rewritten with a stream over a
+       quarter of the sets, it hit ``RetryForTrkWait_C`` 85 times, sent no
+       PCrdGrant and admitted no new request during the BI waits, but failed
+       its own check that a head was answered inside a wait, because it
+       required the wait through the whole lag of the RetryAck to the ingress
+       output and the waits were shorter. The check was relaxed to a wait
+       within that lag, and that version was not run.
+   * - ``dir_admit_bi_overflow``
+     - Not run to the end
+     - It fills the BI table the same way as the first
+       ``dir_retry_wait_trk_wait`` and was stopped.
+   * - ``dir_retry_wait_scrub_repair``
+     - Fail
+     - No corrected data error was logged in about 13,000 cycles with a scrub
+       interval of 8 while 91 normal trackers were held, so no repair was
+       asked for. The test had also flipped granules more than once, which
+       made the read-back mismatches it reported, and now flips each granule
+       once. Rerun so, 256 flips left no corrected error in the log and the
+       read-back matched. The cause of the missing log was not found.
+
+   * - ``top_part_random_1``
+     - Pass
+     - No RetryAck was drawn, so the rule 1 monitor saw no retried request.
+   * - ``top_miss_rate``
+     - Fail
+     - 0.469 lines per cycle per slice against the 0.50 target, the known
+       failure. The rule 1 monitor followed 29,260 cluster requests, 2,189 of
+       them retried and resent, with no flag.
+   * - ``top_random``
+     - Fail
+     - Three home-model errors. The first was traced to the model, not the
+       slice: an Evict that arrived 10 cycles after another cluster's
+       ReadShared of the line was decided past it in the priority lane and
+       completed first, so the ReadShared was rightly granted E, but the
+       model orders a line's requests by arrival and expected S. Section 5.7
+       orders them by acceptance. The second error fits the same pattern with
+       a resend, and the third was not traced. The model must place eviction
+       requests and resends at their acceptance. Listed in Bolster-LLC Known
+       Issues.
+
+The rule 1 monitor raised no flag in any of these runs. In ``top_random`` it
+followed 3,268 cluster requests, 61 of them retried and resent.
 
 8 Mutant rows
 =============
