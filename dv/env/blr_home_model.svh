@@ -7,11 +7,13 @@ class blr_home_entry;
   req_op_e             op;
   int                  cluster;
   line_addr_t          la;
+  bit                  in_priority;
   bit                  decided;
   bit                  retried;
   bit                  done;
   int                  dbid = -1;
   longint              t_arrive;
+  longint              t_answer = -1;
   longint              t_done;
   longint              t_sync = -1;
   bit                  got_data;
@@ -45,6 +47,16 @@ class blr_home_line;
     foreach (hist[i]) s = {s, "\n", hist[i]};
     return s;
   endfunction
+
+  function blr_home_line copy();
+    blr_home_line c = new();
+    c.held       = held;
+    c.grace      = grace;
+    c.q          = q;
+    c.snp        = snp;
+    c.stash_sent = stash_sent;
+    return c;
+  endfunction
 endclass
 
 class blr_home_model;
@@ -64,6 +76,12 @@ class blr_home_model;
   longint              bi_snoops_checked;
   longint              grant_flags;
   longint              snoop_flags;
+  longint              lane_pairs;
+  longint              lane_swaps;
+
+  // Trial resolution counts its findings instead of reporting them
+  bit                  trial;
+  int unsigned         trial_flags;
 
   function new(blr_tb_cfg cfg);
     this.cfg = cfg;
@@ -127,6 +145,7 @@ class blr_home_model;
     e.op       = f.opcode;
     e.cluster  = c;
     e.la       = f.addr;
+    e.in_priority = !f.allow_retry || f.opcode inside {REQ_WRITE_BACK, REQ_EVICT};
     e.decided  = !f.allow_retry;
     e.t_arrive = tb_cycle;
     if (f.opcode == REQ_STASH_WRITE && f.stash_tgt < CLUSTERS) e.stash_tgt = int'(f.stash_tgt);
@@ -142,6 +161,7 @@ class blr_home_model;
     if (f.opcode == RSP_PCRD_GRANT || !open.exists(k)) return;
     e = open[k];
     e.decided = 1'b1;
+    if (f.opcode != RSP_RETRY_ACK && e.t_answer < 0) e.t_answer = tb_cycle;
     lines[e.la].note($sformatf("%s to node %0d txn %0d dbid %0d for %s", f.opcode.name(), f.tgt_id, f.txn_id, f.dbid, e.op.name()));
     case (f.opcode)
       RSP_RETRY_ACK: begin
@@ -194,6 +214,7 @@ class blr_home_model;
     e = open[k];
     lines[e.la].note($sformatf("CompData %s to node %0d txn %0d dbid %0d for %s", f.grant.name(), f.tgt_id, f.txn_id, f.dbid, e.op.name()));
     e.decided  = 1'b1;
+    if (e.t_answer < 0) e.t_answer = tb_cycle;
     e.done     = 1'b1;
     e.got_data = 1'b1;
     e.grant    = f.grant;
@@ -265,8 +286,53 @@ class blr_home_model;
     return lim;
   endfunction
 
+  // First request of the other lane that arrived while the head was still
+  // queued, -1 if none. Either may have been accepted first.
+  function int rival(blr_home_line l);
+    blr_home_entry h = l.q[0];
+    for (int i = 1; i < l.q.size(); i++) begin
+      blr_home_entry e = l.q[i];
+      if (e.in_priority == h.in_priority || e.retried) continue;
+      if (h.t_answer >= 0 && e.t_arrive >= h.t_answer) return -1;
+      return i;
+    end
+    return -1;
+  endfunction
+
+  // Findings of resolving two requests in one order, on a copy of the line
+  function int unsigned try_order(blr_home_line l, int first, int second);
+    blr_home_line  c = l.copy();
+    blr_home_entry a = l.q[first];
+    blr_home_entry b = l.q[second];
+    trial       = 1'b1;
+    trial_flags = 0;
+    c.q.delete(first > second ? first : second);
+    c.q.delete(first > second ? second : first);
+    c.q.push_front(b);
+    c.q.push_front(a);
+    resolve(c, a);
+    void'(c.q.pop_front());
+    resolve(c, b);
+    trial = 1'b0;
+    return trial_flags;
+  endfunction
+
+  // Order of the head and its rival. Two answers that each need a reply
+  // before the transaction retires give it directly, because the later
+  // request cannot become active before the earlier one retires. Otherwise
+  // the ports do not show it, and the order that explains the answers is
+  // taken, arrival order if both do.
+  function bit rival_first(blr_home_line l, int r);
+    blr_home_entry h = l.q[0];
+    blr_home_entry e = l.q[r];
+    if (h.t_sync >= 0 && e.t_sync >= 0) return e.t_sync < h.t_sync;
+    if (try_order(l, 0, r) == 0) return 1'b0;
+    return try_order(l, r, 0) == 0;
+  endfunction
+
   function void process(line_addr_t la);
     blr_home_line l;
+    int           r;
     if (!lines.exists(la)) return;
     l = lines[la];
     while (l.q.size()) begin
@@ -275,6 +341,22 @@ class blr_home_model;
         void'(l.q.pop_front());
         continue;
       end
+
+      // Head and a request of the other lane queued with it
+      r = rival(l);
+      if (r > 0) begin
+        blr_home_entry e = l.q[r];
+        if (!e.decided || !l.q[0].done || !e.done) break;
+        lane_pairs++;
+        if (rival_first(l, r)) begin
+          lane_swaps++;
+          l.note($sformatf("%s of cluster %0d taken as accepted ahead of %s of cluster %0d",
+                           e.op.name(), e.cluster, l.q[0].op.name(), l.q[0].cluster));
+          l.q.delete(r);
+          l.q.push_front(e);
+        end
+      end
+
       if (!resolvable(l)) break;
       resolve(l, l.q[0]);
       void'(l.q.pop_front());
@@ -323,9 +405,10 @@ class blr_home_model;
     case (e.op)
       REQ_READ_SHARED: begin
         line_state_e want = ((l.held & ~me) != '0) ? ST_S : ST_E;
-        grants_checked++;
-        if (want == ST_S) grants_shared++;
-        if (e.got_data && e.grant != want) begin
+        if (!trial) grants_checked++;
+        if (!trial && want == ST_S) grants_shared++;
+        if (e.got_data && e.grant != want && trial) trial_flags++;
+        else if (e.got_data && e.grant != want) begin
           grant_flags++;
           tb_error($sformatf("home model: ReadShared of 0x%011h by cluster %0d granted %s, expected %s (granted %016b)%s",
                              e.la, e.cluster, e.grant.name(), want.name(), l.held, l.history()));
@@ -334,14 +417,15 @@ class blr_home_model;
         l.grace  = '0;
       end
       REQ_READ_UNIQUE: begin
-        grants_checked++;
+        if (!trial) grants_checked++;
         l.held  = me;
         l.grace = '0;
       end
       REQ_CLEAN_UNIQUE: begin
         bit present = (l.held & me) != '0;
-        clean_unique_checked++;
-        if (present == e.got_data) begin
+        if (!trial) clean_unique_checked++;
+        if (present == e.got_data && trial) trial_flags++;
+        else if (present == e.got_data) begin
           grant_flags++;
           tb_error($sformatf("home model: CleanUnique of 0x%011h by cluster %0d answered with %s, expected %s (granted %016b)%s",
                              e.la, e.cluster, e.got_data ? "CompData" : "Comp",
@@ -374,8 +458,9 @@ class blr_home_model;
   // carries it.
   function void bi_snoop(blr_home_line l, line_addr_t la, blr_home_snoop x);
     logic [CLUSTERS-1:0] b = bit_of(x.cluster);
-    bi_snoops_checked++;
-    if (((l.held | l.grace) & b) == '0) begin
+    if (!trial) bi_snoops_checked++;
+    if (((l.held | l.grace) & b) == '0 && trial) trial_flags++;
+    else if (((l.held | l.grace) & b) == '0) begin
       snoop_flags++;
       tb_error($sformatf("home model: BI %s of 0x%011h home ID %0d to cluster %0d at %0d, which holds no grant of the line (granted %016b)%s",
                          x.op.name(), la, x.home_id, x.cluster, x.t, l.held, l.history()));
@@ -388,8 +473,9 @@ class blr_home_model;
 
   function void own_snoop(blr_home_line l, blr_home_entry e, blr_home_snoop x);
     logic [CLUSTERS-1:0] b = bit_of(x.cluster);
-    snoops_checked++;
-    if ((l.held & b) == '0 || (x.cluster == e.cluster)) begin
+    if (!trial) snoops_checked++;
+    if (((l.held & b) == '0 || x.cluster == e.cluster) && trial) trial_flags++;
+    else if ((l.held & b) == '0 || (x.cluster == e.cluster)) begin
       snoop_flags++;
       tb_error($sformatf("home model: %s of 0x%011h by %s sent %s to cluster %0d at %0d, which %s (granted %016b)%s",
                          e.op.name(), e.la, e.cluster < 0 ? "the io agent" : $sformatf("cluster %0d", e.cluster),
@@ -423,6 +509,7 @@ class blr_home_model;
     $display("MODEL grants %0d (S %0d), CleanUnique %0d, request snoops %0d, BI snoops %0d, grant flags %0d, snoop flags %0d",
              grants_checked, grants_shared, clean_unique_checked, snoops_checked, bi_snoops_checked,
              grant_flags, snoop_flags);
+    $display("MODEL lane pairs %0d, taken out of arrival order %0d", lane_pairs, lane_swaps);
   endfunction
 
 endclass
