@@ -469,9 +469,9 @@ endclass
 // =============================================================================
 // New requests that arrive while a pass waits for a BI tracker
 // =============================================================================
-// Consecutive lines of slice 0 fold into a quarter of the sets at 256 sets.
-// A stream of reads of such lines, every other cycle, while the fill holds
-// the normal trackers for FILL_LAT cycles, overflows those SF sets. Their BIs
+// A stream of reads of slice-0 lines in a quarter of the sets, every other
+// cycle, while the fill holds the normal trackers for FILL_LAT cycles,
+// overflows those SF sets. Their BIs
 // wait behind reads still in flight, the BI entries and reserved trackers run
 // out, and passes wait for a BI tracker while new requests wait at the head.
 // Holding the SNP credits instead does not get there, because passes are
@@ -483,11 +483,18 @@ class blr_test_retry_wait_trk_wait extends blr_test_retry_wait_claims;
   localparam int unsigned STREAM_LAT  = 100;
   localparam int unsigned LOAD_CYCLES = 5000;
 
-  line_addr_t cursor;
+  int unsigned stream_set;
+  tag_t        stream_tag[SETS / 4];
 
+  // Round robin over the first quarter of the sets, a new tag each time
   function line_addr_t next_line();
-    do cursor++; while (cfg.slice_of(cursor) != 0);
-    return cursor;
+    line_addr_t la;
+    stream_set = (stream_set + 1) % (SETS / 4);
+    do begin
+      stream_tag[stream_set]++;
+      la = addr_of(stream_tag[stream_set], set_t'(stream_set));
+    end while (cfg.slice_of(la) != 0);
+    return la;
   endfunction
 
   bit high_at[longint];
@@ -514,7 +521,7 @@ class blr_test_retry_wait_trk_wait extends blr_test_retry_wait_claims;
     fill(FILL, 1000, 0, FILL_LAT);
     watch_trk_wait();
     cfg.rd_lat = STREAM_LAT;
-    cursor = line_of(0, 20000);
+    for (int k = 0; k < SETS / 4; k++) stream_tag[k] = tag_t'(32'h3_0000 + k);
     la = next_line();
 
     t_load = tb_cycle;
