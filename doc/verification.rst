@@ -214,6 +214,27 @@ until the Comp has been seen. A StashWrite is applied after its stash
 CompData, or once a later request for the line has been answered, because the
 home answers no later request before the StashWrite retires.
 
+The ports do not show when a request is accepted, and two requests of a line
+in different REQ lanes may be accepted in either order while both are queued
+(section 5.2). The model therefore takes a request as queued from its arrival
+until its first answer other than RetryAck. When the head of a line's queue
+has a request of the other lane behind it that arrived before the head's first
+answer, the two are ordered once both have been answered. If both sent an
+answer that needs a reply before the transaction retires (CompData, the Comp
+of a CleanUnique, CompDBIDResp), the earlier of those answers goes first,
+because the later request cannot become active before the earlier one
+retires. Otherwise the ports do not show the order, and both orders are
+checked on a copy of the line. Arrival order is kept unless only the other
+order explains the grants and snoops seen. Requests of one lane keep their
+arrival order. The model prints how many such pairs it met and how many it
+took out of arrival order (``MODEL lane pairs``).
+
+Where the ports do not show the order, a slice that served one order but
+answered as for the other is not caught for that pair. A request that arrived
+after the head was accepted but before its first answer left the slice is
+also treated as queued with it, which allows an order the slice cannot
+produce.
+
 A snoop is matched to the request whose home ID it carries, from the
 request's arrival on REQ in to its answer. A snoop with a home ID of 96 or
 more is a BI, as is one with a lower home ID that matches no request (a BI held
@@ -468,9 +489,9 @@ listed below.
        completes with the WriteBack's data (rule 7), the WriteBack is answered
        within its wait and its CBWriteData is cancelled (RW-8).
    * - ``dir_retry_wait_trk_wait``
-     - New reads every other cycle of consecutive slice-0 lines, which fold
-       into 64 of the 256 sets, while the fill holds every normal tracker for
-       800 cycles. The SF sets overflow, BIs wait behind reads in flight, and
+     - New reads every other cycle of slice-0 lines taken round robin from 64
+       of the 256 sets, while the fill holds every normal tracker for 800
+       cycles. The SF sets overflow, BIs wait behind reads in flight, and
        passes wait for a BI tracker. No PCrdGrant may be sent and no new
        request admitted during such a wait, at least one head must be
        answered in it before its count runs out (``RetryForTrkWait_C``), and
