@@ -1625,6 +1625,110 @@ below.
 The rule 1 monitor raised no flag in any of these runs. In ``top_random`` it
 followed 3,268 cluster requests, 61 of them retried and resent.
 
+7.4 Two-lane admission with the folded set index
+------------------------------------------------
+
+The two-lane admission was then run with the set index of Bolster-LLC Slice
+Interface Specification, section 1.1, which folds the upper index bits in a
+second time, shifted by one, and with the home model that orders the two
+lanes by the answers (section 2). Each test ran once, with the seed of its
+line in ``dv/tests.txt``, from one 256-set coverage build compiled with
+``-O0``, with the binary started directly rather than through ``make test``.
+The miss figures are listed below for slice 0. The other three slices gave
+the same figures within 0.002 lines per cycle and 0.5 cycles of miss
+life.
+
+.. list-table:: Miss stream with two lanes and the folded set index
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Figure
+     - ``top_miss_rate``
+     - ``top_miss_rate_slots24``
+   * - Lines per cycle per slice (target 0.50)
+     - 0.546
+     - 0.549
+   * - Pick busy, passes, replays (fraction of cycles)
+     - 0.980, 0.543, 0.437
+     - 0.978, 0.548, 0.430
+   * - Replays for a memory read slot, for a WBB entry
+     - 0.171, 0.266
+     - 0.170, 0.260
+   * - Trackers busy, AXI reads in flight, BI entries held
+     - 91.3, 57.4, 9.3
+     - 91.3, 57.8, 9.2
+   * - Normal class closed, REQ in without credit
+     - 0.453, 0.220
+     - 0.451, 0.212
+   * - RetryAck and PCrdGrant per cycle, RetryAcks in the window
+     - 0.000, 0.000, 0
+     - 0.000, 0.000, 0
+   * - Miss tracker life (allocation to pass, pass to AR, AR to last R,
+       last R to CompData, CompData to CompAck, CompAck to free)
+     - 165.7 (28.7, 2.3, 100.0, 5.0, 27.6, 2.0)
+     - 164.1 (27.0, 2.4, 100.0, 5.0, 27.6, 2.0)
+
+The set index spreads the stream over every set, so the BIs no longer pile
+up in a quarter of the sets, and requests are almost never retried. The
+target is met in ``top_miss_rate`` with a margin of 9 %, but the pick is busy
+in 0.98 of cycles, the trackers are nearly all taken and the normal class is
+closed in 45 % of cycles, so the tag pipeline's pick and the tracker count
+are the stages that would limit next.
+
+The other tests run on this build are listed below.
+
+.. list-table:: Test results with two lanes and the folded set index
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Test
+     - Result
+     - Note
+   * - ``top_miss_rate``, ``top_miss_rate_slots24``
+     - Pass
+     - 0.546 and 0.549 lines per cycle per slice (table above). The rule 1
+       monitor followed 29,504 and 29,553 cluster requests, 4 of them retried
+       in each, with no flag.
+   * - ``top_random``, ``top_random_bp``, ``top_random_reset``,
+       ``top_part_random_3``
+     - Pass
+     - No home-model flag. The model met 325, 318, 296 and 472 lane pairs and
+       took 8, 9, 6 and 0 of them out of arrival order.
+   * - ``scrub_random``
+     - Fail
+     - The test's count check found no RetryAck. Its storm runs without the
+       slow memory reads (``+storm_rd_lat=1500``) that the other random tests
+       use to reach Retry, and with the two lanes and the folded set index it
+       no longer reaches it. The home model raised no flag (329 lane pairs,
+       none out of arrival order). The stimulus was not changed or rerun.
+   * - ``pwr_drain``
+     - Pass
+     - 4,531 cycles against 6,000, 48 writes in flight at most, hits at
+       0.525 of their unloaded rate.
+   * - ``dir_rule1_monitor``, ``dir_admit_pass_head``,
+       ``dir_admit_owed_drain``, ``dir_admit_evict_read``,
+       ``dir_admit_heads_reset``, ``dir_admit_heads_pmu``
+     - Pass
+     - owed_drain had 19 RetryAcks, all granted.
+   * - ``dir_retry_wait_trk_wait``
+     - Pass
+     - With the stream over 64 sets, 19 cycles had a pass waiting for a BI
+       tracker, and 10 RetryAcks fell inside such a wait before their counts
+       ran out.
+   * - The other eleven ``dir_retry_wait_*`` tests, without
+       ``dir_retry_wait_scrub_repair``
+     - Pass
+     - RetryAcks and PCrdGrants were equal at the end of each.
+   * - ``dir_admit_bi_overflow``
+     - Fail
+     - Stopped by the cycle watchdog (no request completed for 20,000
+       cycles), as on the earlier build, where it was stopped by hand. Not
+       traced.
+   * - ``dir_retry_wait_scrub_repair``, ``top_hit_rate``
+     - Not run to the end
+     - ``top_hit_rate`` was still running when the results were written, and
+       ``dir_retry_wait_scrub_repair`` was not started for time.
+
 8 Mutant rows
 =============
 
