@@ -1724,10 +1724,12 @@ The other tests run on this build are listed below.
      - Stopped by the cycle watchdog (no request completed for 20,000
        cycles), as on the earlier build, where it was stopped by hand. Not
        traced.
-   * - ``dir_retry_wait_scrub_repair``, ``top_hit_rate``
-     - Not run to the end
-     - ``top_hit_rate`` was still running when the results were written, and
-       ``dir_retry_wait_scrub_repair`` was not started for time.
+   * - ``top_hit_rate``
+     - Pass
+     - 0.999 hits per cycle per slice against the 0.85 target.
+   * - ``dir_retry_wait_scrub_repair``
+     - Not run
+     - Not started for time.
 
 8 Mutant rows
 =============
