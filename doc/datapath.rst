@@ -517,16 +517,34 @@ enables are used for ``FILL_WRITE`` only.
 4.3 Timing
 ----------
 
-The write region takes every ``FILL_WRITE`` at once. Each bank's fill region
-takes one write per cycle, round robin over the three write ports. Each bank
-takes one read per cycle, round robin over the three read ports, and a read
-waits while a write to its line is requested in the same cycle. A write is
-seen by any read accepted in a later cycle. Read data is valid exactly two
-cycles after the read handshake, with ``*_rd_data_valid_o`` high for that cycle.
-``dat_wr_done_o`` is pulsed in the cycle after each handshake on the DAT port.
-Writes are never dropped. A port waits for ready, and because the fill region
-arbiter is round robin over three ports, a waiting port is served within
+The DAT port feeds a two-entry DAT-in stage, so the RAM enables and
+``dat_wr_ready_o`` start at flops. A ``FILL_WRITE`` at the head of the stage
+goes to the write region at once, and a ``FILL_SNOOP`` waits there until its
+bank's fill region takes it. ``dat_wr_ready_o`` is low while the stage is full,
+which lasts at most two cycles in a row, whatever the source of the waiting
+write. A DAT write is written to its region in the cycle before its
+``dat_wr_done_o`` pulse, and the pulse comes two to six cycles after the
+handshake. There is one pulse per DAT write, in handshake order.
+
+Each bank's fill region takes one write per cycle, round robin over the stage
+head, the array port and the memory port, so the array and memory ports
+together take at most one write per bank and cycle. The write region can be
+written in the same cycle as the fill region of its bank. Writes are never
+dropped. A port waits for ready, and every waiting write port is served within
 three cycles.
+
+Each bank takes one read per cycle, round robin over the three read ports. A
+read waits while an array or memory write to its line is requested, and while a
+DAT write to its line has been taken in an earlier cycle and has not had its
+done pulse. A write is seen by any read accepted in a later cycle than its
+handshake, so a read accepted in the cycle of a DAT handshake to its line
+returns the line without that write. Read data is valid exactly two cycles
+after the read handshake, with ``*_rd_data_valid_o`` high for that cycle.
+
+A clear acts after every DAT write to its line whose done pulse comes in the
+cycle of the clear or earlier, and before every other one. A clear that comes
+before the done pulse of a ``FILL_WRITE`` therefore does not allow a second
+``FILL_WRITE`` to the line (section 4.2).
 
 4.4 Ports
 ---------
@@ -549,8 +567,7 @@ sets the number of clear lanes.
    * - ``dat_wr_valid_i`` / ``dat_wr_ready_o``
      - in / out
      - valid/ready
-     - Inbound DAT from the ingress. Ready is always high for
-       ``FILL_WRITE``.
+     - Inbound DAT from the ingress, into the DAT-in stage (section 4.3).
    * - ``dat_wr_i``
      - in
      - ``dbuf_wr_t``
@@ -559,7 +576,8 @@ sets the number of clear lanes.
    * - ``dat_wr_done_o``
      - out
      - ``dbuf_wr_done_t``
-     - Pulse per DAT write taken: home ID and source.
+     - Pulse per DAT write, in the cycle after it reaches the buffer:
+       home ID and source.
    * - ``array_wr_valid_i`` / ``array_wr_ready_o``, ``array_wr_i``
      - in / out
      - valid/ready, ``dbuf_wr_t``

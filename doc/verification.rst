@@ -1016,16 +1016,19 @@ Engine, section 3). The tests are listed below.
        cycle of a write to their line on every pair of ports. Every read must
        return the merge of section 4.2 of the writes taken before it, exactly
        two cycles after its handshake. Each DAT write must get one done pulse,
-       in order, with its home ID and source, and a waiting fill-region write
-       must be taken within three cycles. A line is cleared only after the
-       done pulse of its last DAT write, as in the slice.
+       in order, with its home ID and source, and a waiting write must be
+       taken within three cycles. The model applies a DAT write at its done
+       pulse. A line is cleared only when no access to it waits on a port,
+       so some clears come before the done pulse of a DAT write to the line,
+       and the run fails if none does.
    * - ``dbuf_strict``
-     - The same with the port timing of section 4.3 checked as written: the
-       DAT done pulse in the cycle after the handshake, ``FILL_WRITE`` taken
-       at once, no read taken while a write to its line is requested, and one
-       fill-region write per bank and cycle. It fails, because the DAT-in
-       stage delays the done pulse by up to six cycles and takes a DAT write
-       and a fill of the same bank in one cycle (Bolster-LLC Known Issues).
+     - The same with the rest of the port timing of section 4.3 checked: each
+       DAT done pulse two to six cycles after its handshake, DAT ready low
+       for at most two cycles in a row, at most one array or memory write per
+       bank and cycle and none in the cycle a ``FILL_SNOOP`` from the DAT port
+       is written to that bank, and no read taken while an array or memory
+       write to its line is requested or a DAT write to it awaits its done
+       pulse.
    * - ``memport_wbb_s1``, ``_s2``
      - 48 rounds in which lane 0 reserves an entry for a dirty LLC victim and
        lane 1 reserves the same line for a BI one to three cycles later. The

@@ -15,9 +15,14 @@ module tb_dbuf;
   localparam int unsigned Parities = 2;
   localparam int unsigned DoneLimit = 16;
 
-  // Fill-region writes: a waiting port is served within three cycles
-  // (Bolster-LLC Snoop Engine, Data Array and Data Buffer, section 4.3)
+  // Port timing (Bolster-LLC Snoop Engine, Data Array and Data Buffer,
+  // section 4.3): a waiting write port is served within three cycles, DAT
+  // ready is low for at most two cycles in a row, and the DAT done pulse
+  // comes two to six cycles after the handshake
   localparam int unsigned ServeBound = 3;
+  localparam int unsigned ReadyLowMax = 2;
+  localparam int unsigned DoneMin = 2;
+  localparam int unsigned DoneMax = 6;
 
   // Port numbers of both directions
   localparam int unsigned PortDat = 0;
@@ -101,15 +106,19 @@ module tb_dbuf;
   logic                  flit_taken  [HOME_IDS];
 
   // Read data due in later cycles, by cycle, and DAT writes waiting for
-  // their done pulse, in handshake order
+  // their done pulse, in handshake order. A DAT write enters the model at
+  // its done pulse, because it reaches the buffer in the cycle before it.
   line_t                 read_due    [Ports][longint unsigned];
   int unsigned           read_id_due [Ports][longint unsigned];
   dbuf_wr_done_t         done_q      [$];
   longint unsigned       done_taken  [$];
+  dbuf_wr_t              dat_q       [$];
 
   longint unsigned cycle;
   int unsigned     errors;
   int unsigned     wait_cycles[Ports];
+  int unsigned     ready_low_cycles;
+  int unsigned     fills_before[Parities];
 
   // Stimulus controls
   int unsigned     pool        [$];
@@ -118,6 +127,7 @@ module tb_dbuf;
   int unsigned     clear_percent;
   logic            stimulus_on;
   logic            strict;
+  int unsigned     done_latency_min;
   int unsigned     done_latency_max;
   id_pulse_t       directed_clear;
   logic [Ports-1:0] held_read;
@@ -131,6 +141,7 @@ module tb_dbuf;
   int unsigned     partial_merges;
   int unsigned     reads_held;
   int unsigned     held_reads_served;
+  int unsigned     clears_before_dat;
 
   int          trace_id = -1;
   int unsigned max_errors = 10;
@@ -208,9 +219,9 @@ module tb_dbuf;
   endfunction
 
   // A line with a FILL_WRITE on the DAT port, taken or waiting, gets no
-  // second one before its clear. A line is cleared only when no access to
-  // it waits and every DAT write to it has had its done pulse, as in the
-  // slice, where a home ID is allocated again only after its last data.
+  // second one before a clear that acts after it. A line is cleared only
+  // when no access to it waits on a port. DAT writes still in the buffer's
+  // DAT-in stage may be pending, and land after the clear.
   function automatic logic write_pending(int unsigned id);
     return wr_valid[PortDat] && wr[PortDat].src == FILL_WRITE && int'(wr[PortDat].id) == id;
   endfunction
@@ -227,7 +238,12 @@ module tb_dbuf;
       if (wr_valid[p] && int'(wr[p].id) == id) return 1'b1;
       if (rd_valid[p] && int'(rd_id[p]) == id) return 1'b1;
     end
-    foreach (done_q[n]) if (int'(done_q[n].id) == id) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic logic dat_pending(int unsigned id, logic only_fill_write);
+    foreach (dat_q[n])
+      if (int'(dat_q[n].id) == id && (!only_fill_write || dat_q[n].src == FILL_WRITE)) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -309,9 +325,9 @@ module tb_dbuf;
       end
     end
 
-    // DAT done pulses in handshake order. Section 4.3 gives the cycle after
-    // the handshake, and the DAT-in stage can delay it, so that cycle is
-    // checked only with +strict=1 (Bolster-LLC Known Issues).
+    // DAT done pulses in handshake order, each two to six cycles after its
+    // handshake (checked with +strict=1). The write reached the buffer in
+    // the previous cycle, when its bank's fill region took no other write.
     if (dat_done.valid) begin
       if (done_q.size() == 0) begin
         fail("DAT done pulse with no DAT write taken");
@@ -320,12 +336,18 @@ module tb_dbuf;
         if (dat_done.id != done_q[0].id || dat_done.src != done_q[0].src)
           fail($sformatf("DAT done for ID %0d %s, expected ID %0d %s", dat_done.id, dat_done.src.name(),
                          done_q[0].id, done_q[0].src.name()));
-        if (strict && latency != 1)
-          fail($sformatf("DAT done for ID %0d %0d cycles after the handshake, expected 1", dat_done.id,
-                         latency));
+        if (strict && (latency < DoneMin || latency > DoneMax))
+          fail($sformatf("DAT done for ID %0d %0d cycles after the handshake, expected %0d to %0d",
+                         dat_done.id, latency, DoneMin, DoneMax));
+        if (strict && dat_q[0].src == FILL_SNOOP && fills_before[parity(int'(dat_q[0].id))] != 0)
+          fail($sformatf("DAT snoop data for ID %0d written beside another fill of bank %0d",
+                         dat_q[0].id, parity(int'(dat_q[0].id))));
+        if (latency < done_latency_min) done_latency_min = latency;
         if (latency > done_latency_max) done_latency_max = latency;
+        apply_write(PortDat, dat_q[0]);
         void'(done_q.pop_front());
         void'(done_taken.pop_front());
+        void'(dat_q.pop_front());
       end
     end
     if (done_q.size() > 0 && cycle - done_taken[0] > DoneLimit)
@@ -346,11 +368,16 @@ module tb_dbuf;
       fills_per_bank[b] = 0;
     end
 
-    // DAT ready for every FILL_WRITE (section 4.4), with +strict=1
-    if (strict && wr_valid[PortDat] && wr[PortDat].src == FILL_WRITE && !wr_ready[PortDat])
-      fail($sformatf("DAT FILL_WRITE for ID %0d not taken at once", wr[PortDat].id));
+    // DAT ready low for at most two cycles in a row, with +strict=1
+    if (!wr_ready[PortDat]) begin
+      if (strict && ++ready_low_cycles > ReadyLowMax)
+        fail($sformatf("DAT ready low for %0d cycles", ready_low_cycles));
+    end else begin
+      ready_low_cycles = 0;
+    end
 
-    // Fill-region service bound and one fill-region write per bank and cycle
+    // Write service bound, and one array or memory fill per bank and cycle
+    // (with +strict=1). The DAT port feeds the stage, not a bank.
     for (int p = 0; p < Ports; p++) begin
       if (wr_valid[p] && !write_taken[p]) begin
         if (++wait_cycles[p] >= ServeBound)
@@ -358,23 +385,26 @@ module tb_dbuf;
       end else begin
         wait_cycles[p] = 0;
       end
-      if (write_taken[p] && wr[p].src != FILL_WRITE) fills_per_bank[parity(int'(wr[p].id))]++;
+      if (write_taken[p] && p != PortDat) fills_per_bank[parity(int'(wr[p].id))]++;
       if (read_taken[p]) reads_per_bank[parity(int'(rd_id[p]))]++;
     end
     for (int b = 0; b < Parities; b++) begin
       if (strict && fills_per_bank[b] > 1) fail($sformatf("bank %0d took %0d fills in one cycle", b, fills_per_bank[b]));
       if (reads_per_bank[b] > 1) fail($sformatf("bank %0d took %0d reads in one cycle", b, reads_per_bank[b]));
+      fills_before[b] = fills_per_bank[b];
     end
 
-    // Reads: a read waits while a write to its line is requested in the
-    // same cycle (checked with +strict=1), and sees every write taken in an
-    // earlier cycle
+    // Reads: a read waits while an array or memory write to its line is
+    // requested and while a DAT write to it awaits its done pulse (checked
+    // with +strict=1), and sees every write taken in an earlier cycle
     for (int p = 0; p < Ports; p++) begin
       if (!rd_valid[p]) continue;
       id = int'(rd_id[p]);
       if (write_requested(id, write_taken)) reads_held++;
-      if (strict && read_taken[p] && write_requested(id, wr_valid))
-        fail($sformatf("read port %0d took ID %0d beside a write to it", p, id));
+      if (strict && read_taken[p] && write_requested(id, wr_valid & ~(Ports'(1) << PortDat)))
+        fail($sformatf("read port %0d took ID %0d beside a fill of it", p, id));
+      if (strict && read_taken[p] && dat_pending(id, 1'b0))
+        fail($sformatf("read port %0d took ID %0d before the done pulse of a DAT write to it", p, id));
       if (read_taken[p]) begin
         note(id, $sformatf("read on port %0d, mask %h", p, write_mask[id]));
         read_due[p][cycle+2]    = merged(id);
@@ -385,41 +415,27 @@ module tb_dbuf;
     end
 
     // Clears, then the writes of this cycle (section 4.2)
+    // A FILL_WRITE still in the DAT-in stage lands after the clear
     for (int k = 0; k < Clears; k++) begin
       if (clear[k].valid) begin
         note(clear[k].id, "clear");
+        if (dat_pending(clear[k].id, 1'b0)) clears_before_dat++;
         write_mask[clear[k].id] = '0;
         snoop_flag[clear[k].id] = 1'b0;
-        flit_taken[clear[k].id] = 1'b0;
+        flit_taken[clear[k].id] = dat_pending(clear[k].id, 1'b1);
       end
     end
     for (int p = 0; p < Ports; p++) begin
       if (!write_taken[p]) continue;
       id = int'(wr[p].id);
       note(id, $sformatf("write on port %0d, %s, be %h, data %h", p, wr[p].src.name(), wr[p].be, wr[p].data[63:0]));
-      case (wr[p].src)
-        FILL_WRITE: begin
-          write_region[id] = '{data: wr[p].data, poison: wr[p].poison};
-          write_mask[id]   = wr[p].be;
-          flit_taken[id]   = 1'b1;
-        end
-        FILL_SNOOP: begin
-          fill_region[id] = '{data: wr[p].data, poison: wr[p].poison};
-          snoop_flag[id]  = 1'b1;
-          fill_known[id]  = 1'b1;
-        end
-        default: begin
-          if (snoop_flag[id]) begin
-            fills_dropped++;
-          end else begin
-            fill_region[id] = '{data: wr[p].data, poison: wr[p].poison};
-            fill_known[id]  = 1'b1;
-          end
-        end
-      endcase
       if (p == PortDat) begin
+        if (wr[p].src == FILL_WRITE) flit_taken[id] = 1'b1;
         done_q.push_back('{valid: 1'b1, id: wr[p].id, src: wr[p].src});
         done_taken.push_back(cycle);
+        dat_q.push_back(wr[p]);
+      end else begin
+        apply_write(p, wr[p]);
       end
       writes_done++;
     end
@@ -432,6 +448,31 @@ module tb_dbuf;
     wr_taken = write_taken;
     rd_taken = read_taken;
   endtask
+
+  // Write and fill regions (section 4.2)
+  function automatic void apply_write(int unsigned port, dbuf_wr_t write);
+    int unsigned id = int'(write.id);
+    note(id, $sformatf("%s from port %0d lands", write.src.name(), port));
+    case (write.src)
+      FILL_WRITE: begin
+        write_region[id] = '{data: write.data, poison: write.poison};
+        write_mask[id]   = write.be;
+      end
+      FILL_SNOOP: begin
+        fill_region[id] = '{data: write.data, poison: write.poison};
+        snoop_flag[id]  = 1'b1;
+        fill_known[id]  = 1'b1;
+      end
+      default: begin
+        if (snoop_flag[id]) begin
+          fills_dropped++;
+        end else begin
+          fill_region[id] = '{data: write.data, poison: write.poison};
+          fill_known[id]  = 1'b1;
+        end
+      end
+    endcase
+  endfunction
 
   function automatic logic write_requested(int unsigned id, logic [Ports-1:0] writes);
     for (int p = 0; p < Ports; p++) if (writes[p] && int'(wr[p].id) == id) return 1'b1;
@@ -507,6 +548,10 @@ module tb_dbuf;
     partial_merges    = 0;
     reads_held        = 0;
     held_reads_served = 0;
+    clears_before_dat = 0;
+    ready_low_cycles  = 0;
+    done_latency_min  = DoneMax + 1;
+    foreach (fills_before[b]) fills_before[b] = 0;
     stimulus_on       = 1'b0;
     directed_clear    = '0;
     held_read         = '0;
@@ -559,10 +604,11 @@ module tb_dbuf;
     drain("wide");
     $display("random: %0d reads, %0d writes, %0d fills dropped behind snoop data, %0d partial merges",
              reads_done, writes_done, fills_dropped, partial_merges);
-    $display("random: %0d read cycles beside a write to the line, DAT done at most %0d cycles after its write",
-             reads_held, done_latency_max);
-    if (fills_dropped == 0 || partial_merges == 0 || reads_held == 0)
-      fail("the random phase dropped no fill, merged no partial line or held no read");
+    $display("random: %0d read cycles beside a write to the line, DAT done %0d to %0d cycles after its write",
+             reads_held, done_latency_min, done_latency_max);
+    $display("random: %0d clears before the done pulse of a DAT write to the line", clears_before_dat);
+    if (fills_dropped == 0 || partial_merges == 0 || reads_held == 0 || clears_before_dat == 0)
+      fail("the random phase dropped no fill, merged no partial line, held no read or cleared no line ahead of its DAT write");
 
     // Directed reads beside a write, every pair of ports
     held_before = held_reads_served;
