@@ -650,6 +650,22 @@ listed below.
      - A SnpRespData for home ID 50 with no snoop outstanding, which section
        11 of the specification logs as ``ERR_BAD_DAT``. Checks as in
        ``dir_bad_flits``.
+   * - ``dir_two_bad_snp``
+     - Snoop answers for home IDs with no snoop outstanding, sent to slice 0
+       so that they reach its snoop engine in one cycle: SnpResps for home
+       IDs 40 and 41 on the two RSP lanes, then a SnpResp with a SnpRespData
+       for home ID 50 at every offset from 12 cycles ahead to 12 behind, then
+       all three at the offset that brought the pair together. A probe on
+       the snoop engine's error ports must see exactly one cycle with the
+       expected ports for the lane pair and the triple, and for at least one
+       offset. After each group, log 2 must hold ``ERR_BAD_RSP`` (or
+       ``ERR_BAD_DAT`` when a SnpRespData is in the group) with a count of
+       every answer sent, zero address and location and ``IRQ_STATUS[2]``,
+       and ``EVT_CNT[8]`` must rise by the same number. The overflow bit is
+       not compared, because the specification does not say whether errors
+       of one cycle set it. Every inbound credit must then come back, and
+       reads and writes of 12 lines must return the right data and leave the
+       log empty.
    * - ``dir_axi_bad_id``
      - With a read held 3,000 cycles at the memory, one R beat on each of
        the other 63 IDs; then, with allocation off and B responses held, one B

@@ -18,3 +18,4 @@ formal/blr_egress_credit_check.sv
 formal/blr_ingress_retry_check.sv
 formal/blr_mem_wbb_check.sv
 dv/tests/blr_retry_probe.sv
+dv/tests/blr_snoop_err_probe.sv

@@ -232,6 +232,13 @@ module blr_tb_top;
     .trk_wait_i    (trk_wait_i)
   );
 
+  // Snoop answers dropped in one cycle
+  bind blr_snoop_collect blr_snoop_err_probe u_tb_err_probe (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .err_i  (err_o)
+  );
+
   bind blr_tracker_entry blr_perf_entry_probe u_tb_perf_probe (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),

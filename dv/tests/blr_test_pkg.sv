@@ -126,6 +126,7 @@ package blr_test_pkg;
       "scrub_retry_storm":     begin blr_test_scrub_retry_storm     t = new(); return t; end
       "bad_flits":       begin blr_test_bad_flits          t = new(); return t; end
       "bad_snp_dat":     begin blr_test_bad_snp_dat        t = new(); return t; end
+      "two_bad_snp":     begin blr_test_two_bad_snp        t = new(); return t; end
       "axi_bad_id":      begin blr_test_axi_bad_id         t = new(); return t; end
       "axi_bad_id_idle": begin blr_test_axi_bad_id_idle    t = new(); return t; end
       "err_count_saturate": begin blr_test_err_count_saturate t = new(); return t; end

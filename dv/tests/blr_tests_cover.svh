@@ -214,6 +214,128 @@ class blr_test_bad_snp_dat extends blr_test_err_log;
 endclass
 
 // =============================================================================
+// Snoop answers dropped in one cycle
+// =============================================================================
+// Cycles in which a snoop collector of slice s reported two or more dropped
+// answers, and the ports of the latest one (blr_snoop_err_probe)
+longint                   snp_bad_cycles[4];
+logic [SNP_ERR_PORTS-1:0] snp_bad_ports [4];
+
+// Answers for home IDs with no snoop outstanding reach the snoop engine of
+// slice 0 together: two SnpResps on the two RSP lanes, a SnpResp with a
+// SnpRespData, then all three. The DAT path through the ingress is longer
+// than the RSP path, so the SnpRespData is sent at every offset of a sweep
+// and the probe tells which offset brought the two together.
+class blr_test_two_bad_snp extends blr_test_err_log;
+
+  localparam int    MaxOffset = 12;
+  localparam int    DataPort  = RSP_IN_LANES;
+  localparam logic [SNP_ERR_PORTS-1:0] LanePorts = '1 >> 1;
+
+  // Log 2 after n answers dropped together. When the answers differ in
+  // type, either may be logged as the first error. The specification does
+  // not say whether errors of one cycle set overflow, so it is not compared.
+  task expect_together(int unsigned n, bit rsp_only, string what);
+    logic [31:0] d;
+    err_type_e   t;
+    env.wait_quiet();
+    env.cycles(16);
+    env.apb[0].read(ErrStatus, d);
+    t = err_type_e'(d[7:4]);
+    check(d[0] === 1'b1, $sformatf("%s: log 2 not valid (%08h)", what, d));
+    check(d[3:2] === 2'b00, $sformatf("%s: reserved bits of the log set (%08h)", what, d));
+    check(d[31:16] === 16'(n), $sformatf("%s: log 2 counts %0d, expected %0d", what, d[31:16], n));
+    check(t == ERR_BAD_RSP || (!rsp_only && t == ERR_BAD_DAT),
+          $sformatf("%s: log 2 holds %s", what, t.name()));
+    env.apb[0].expect_read(ErrAddrLo, 32'h0);
+    env.apb[0].expect_read(ErrAddrHi, 32'h0);
+    env.apb[0].expect_read(ErrLoc, 32'h0);
+    env.apb[0].expect_read(IrqStatus, 32'h4, 32'h4);
+    expect_error_events(what);
+    clear_log();
+    mark_error_events();
+  endtask
+
+  // SnpResps for home IDs 40 and 41 and a SnpRespData for home ID 50. A
+  // positive offset sends the SnpRespData that many cycles ahead of the
+  // SnpResps, a negative one behind them.
+  task drop(int unsigned rsps, bit with_dat, int offset);
+    logic [NODE_W-1:0] n0 = NODE_W'(env.cl[0].node_id);
+    logic [NODE_W-1:0] n1 = NODE_W'(env.cl[1].node_id);
+    if (with_dat && offset >= 0) begin
+      send_dat(0, 2'(DATI_SNP_RESP_DATA), n0, 50);
+      if (offset > 0) env.cycles(offset);
+    end
+    for (int k = 0; k < rsps; k++) send_rsp(0, 2'(RSPI_SNP_RESP), k == 0 ? n0 : n1, 40 + k);
+    if (with_dat && offset < 0) begin
+      env.cycles(-offset);
+      send_dat(0, 2'(DATI_SNP_RESP_DATA), n0, 50);
+    end
+  endtask
+
+  virtual task body();
+    int unsigned jitter = cfg.jitter;
+    int unsigned bp_pm = cfg.bp_pm;
+    int          hit = MaxOffset + 1;
+    longint      base;
+    start();
+    traffic_after(20);
+    env.wait_quiet();
+    clear_log();
+    mark_error_events();
+
+    // Flits sent in one cycle reach the slice in one cycle
+    cfg.jitter = 0;
+    cfg.bp_pm  = 0;
+
+    // Two SnpResps on the two lanes
+    base = snp_bad_cycles[0];
+    drop(2, 1'b0, 0);
+    expect_together(2, 1'b1, "two SnpResps in one cycle");
+    check(snp_bad_cycles[0] == base + 1 && snp_bad_ports[0] == LanePorts,
+          $sformatf("two SnpResps: %0d cycles with two drops, ports %b", snp_bad_cycles[0] - base,
+                    snp_bad_ports[0]));
+
+    // A SnpResp and a SnpRespData, at every offset
+    for (int offset = -MaxOffset; offset <= MaxOffset; offset++) begin
+      base = snp_bad_cycles[0];
+      drop(1, 1'b1, offset);
+      expect_together(2, 1'b0, $sformatf("SnpResp and SnpRespData at offset %0d", offset));
+      if (snp_bad_cycles[0] != base) begin
+        check(snp_bad_cycles[0] == base + 1 && snp_bad_ports[0][DataPort] &&
+              $countones(snp_bad_ports[0]) == 2,
+              $sformatf("offset %0d: %0d cycles with two drops, ports %b", offset,
+                        snp_bad_cycles[0] - base, snp_bad_ports[0]));
+        if (hit > MaxOffset) hit = offset;
+      end
+    end
+    check(hit <= MaxOffset, "no offset brought a SnpResp and a SnpRespData to the snoop engine together");
+    $display("NOTE [%0d] SnpResp and SnpRespData dropped together at offset %0d", tb_cycle, hit);
+
+    // All three at that offset
+    if (hit <= MaxOffset) begin
+      base = snp_bad_cycles[0];
+      drop(2, 1'b1, hit);
+      expect_together(3, 1'b0, "two SnpResps and a SnpRespData in one cycle");
+      check(snp_bad_cycles[0] == base + 1 && snp_bad_ports[0] == '1,
+            $sformatf("three answers: %0d cycles with two drops, ports %b", snp_bad_cycles[0] - base,
+                      snp_bad_ports[0]));
+    end
+
+    cfg.jitter = jitter;
+    cfg.bp_pm  = bp_pm;
+    expect_credits_back("after the dropped answers");
+
+    // Reads and writes continue with the right data, and leave the log empty
+    traffic_after(60);
+    env.wait_quiet();
+    env.apb[0].expect_read(ErrStatus, 32'h0, 32'h1);
+    expect_error_events("traffic after the dropped answers");
+    env.final_check();
+  endtask
+endclass
+
+// =============================================================================
 // R and B beats whose ID has nothing outstanding
 // =============================================================================
 virtual class blr_test_axi_stray extends blr_test_err_log;
