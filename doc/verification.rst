@@ -2231,3 +2231,7 @@ build (``SIM_COVERAGE=1``) and the property read from its data file with
      - A data-buffer read requested in the same cycle as a write to its line.
        The slice's ports give no control over that cycle.
      - ``dbuf_s1``, hit (6,020 times).
+   * - ``blr_snoop_collect.TwoBadOneCycle``
+     - Two snoop answers for home IDs with no snoop outstanding that reach
+       the snoop engine in the same cycle.
+     - ``dir_two_bad_snp``, hit (3 times at seed 1, the run passing).
