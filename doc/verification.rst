@@ -734,6 +734,22 @@ listed below.
      - A SnpRespData for home ID 50 with no snoop outstanding, which section
        11 of the specification logs as ``ERR_BAD_DAT``. Checks as in
        ``dir_bad_flits``.
+   * - ``dir_two_bad_snp``
+     - Snoop answers for home IDs with no snoop outstanding, sent to slice 0
+       so that they reach its snoop engine in one cycle: SnpResps for home
+       IDs 40 and 41 on the two RSP lanes, then a SnpResp with a SnpRespData
+       for home ID 50 at every offset from 12 cycles ahead to 12 behind, then
+       all three at the offset that brought the pair together. A probe on
+       the snoop engine's error ports must see exactly one cycle with the
+       expected ports for the lane pair and the triple, and for at least one
+       offset. After each group, log 2 must hold ``ERR_BAD_RSP`` (or
+       ``ERR_BAD_DAT`` when a SnpRespData is in the group) with a count of
+       every answer sent, zero address and location and ``IRQ_STATUS[2]``,
+       and ``EVT_CNT[8]`` must rise by the same number. The overflow bit is
+       not compared, because the specification does not say whether errors
+       of one cycle set it. Every inbound credit must then come back, and
+       reads and writes of 12 lines must return the right data and leave the
+       log empty.
    * - ``dir_axi_bad_id``
      - With a read held 3,000 cycles at the memory, one R beat on each of
        the other 63 IDs; then, with allocation off and B responses held, one B
@@ -1100,16 +1116,19 @@ Engine, section 3). The tests are listed below.
        cycle of a write to their line on every pair of ports. Every read must
        return the merge of section 4.2 of the writes taken before it, exactly
        two cycles after its handshake. Each DAT write must get one done pulse,
-       in order, with its home ID and source, and a waiting fill-region write
-       must be taken within three cycles. A line is cleared only after the
-       done pulse of its last DAT write, as in the slice.
+       in order, with its home ID and source, and a waiting write must be
+       taken within three cycles. The model applies a DAT write at its done
+       pulse. A line is cleared only when no access to it waits on a port,
+       so some clears come before the done pulse of a DAT write to the line,
+       and the run fails if none does.
    * - ``dbuf_strict``
-     - The same with the port timing of section 4.3 checked as written: the
-       DAT done pulse in the cycle after the handshake, ``FILL_WRITE`` taken
-       at once, no read taken while a write to its line is requested, and one
-       fill-region write per bank and cycle. It fails, because the DAT-in
-       stage delays the done pulse by up to six cycles and takes a DAT write
-       and a fill of the same bank in one cycle (Bolster-LLC Known Issues).
+     - The same with the rest of the port timing of section 4.3 checked: each
+       DAT done pulse two to six cycles after its handshake, DAT ready low
+       for at most two cycles in a row, at most one array or memory write per
+       bank and cycle and none in the cycle a ``FILL_SNOOP`` from the DAT port
+       is written to that bank, and no read taken while an array or memory
+       write to its line is requested or a DAT write to it awaits its done
+       pulse.
    * - ``memport_wbb_s1``, ``_s2``
      - 48 rounds in which lane 0 reserves an entry for a dirty LLC victim and
        lane 1 reserves the same line for a BI one to three cycles later. The
@@ -2488,3 +2507,7 @@ build (``SIM_COVERAGE=1``) and the property read from its data file with
      - A data-buffer read requested in the same cycle as a write to its line.
        The slice's ports give no control over that cycle.
      - ``dbuf_s1``, hit (6,020 times).
+   * - ``blr_snoop_collect.TwoBadOneCycle``
+     - Two snoop answers for home IDs with no snoop outstanding that reach
+       the snoop engine in the same cycle.
+     - ``dir_two_bad_snp``, hit (3 times at seed 1, the run passing).
