@@ -941,6 +941,11 @@ endclass
 // decided within its wait. Whether a repair and an admission met in one
 // cycle is not visible at the ingress, so the test counts rounds with a
 // repair in flight instead.
+//
+// The fill reads are made with CTRL.alloc_en clear. An allocated way stays
+// busy until its fill data arrives, and a scrub pass repeats on a busy way, so
+// fills that allocate would hold the walk for FILL_LAT cycles at the first set
+// that holds one, and no repair would meet an admission.
 class blr_test_retry_wait_scrub_repair extends blr_test_retry_wait_claims;
   localparam int unsigned ROUNDS   = 120;
   localparam int unsigned RESIDENT = 32;
@@ -994,6 +999,9 @@ class blr_test_retry_wait_scrub_repair extends blr_test_retry_wait_claims;
       resident.push_back(line_of(0, 5000 + i));
       io_write(resident[i], '1);
     end
+
+    // Fill without allocation, then the scrub with allocation back on
+    kit.wr(0, 12'h004, 32'h2);
     fill(FILL - 1, 1000, 0, FILL_LAT);
     cfg.rd_lat = RD_SHORT;
     for (int k = 0; k < 3; k++) kit.wr(0, 12'h300 + 12'(16 * k), 32'h1);
