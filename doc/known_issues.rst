@@ -22,16 +22,6 @@ suite. Each keeps its checks unchanged.
    * - ``top_miss_rate``, ``top_miss_rate_slots24``
      - The streaming miss target is missed (section 2). The slice is at
        fault: the tracker table's admission is the stage that limits.
-   * - ``dbuf_strict``
-     - The data buffer unit test run with the port timing of Bolster-LLC
-       Snoop Engine, Data Array and Data Buffer, section 4.3, checked as
-       written. Since the DAT-in stage was added, the DAT done pulse comes up
-       to six cycles after the handshake instead of one, a ``FILL_WRITE`` is
-       not always taken at once, a read is taken while a write to its line is
-       requested, and a DAT write and a fill can land in one bank in the same
-       cycle. No data error results (``dbuf_s1`` and ``dbuf_s2`` run the same
-       stimulus and compare every line with the reference). The datasheet is
-       behind the RTL and must be corrected. It has not been yet.
    * - ``dir_retry_wait_scrub_repair``
      - The Retry wait review's scrub-repair race (RW-11). Its first version
        printed nothing for 11 minutes, most likely because its fill reads
@@ -508,16 +498,19 @@ caches scaled in proportion.
        valid opens the gate by itself, so these cycles are spent for nothing.
        At 20 % load the gate is off in 0.30 to 0.33 of the core cycles
        (``pwr_bank_idle``).
-   * - The enables of the snoop-engine and memory-port clock gates are
-       combinational from other units.
-     - They include the P1 match, the P5 requests, the tracker table's
-       snoop request and the AXI response valids. In the snoop engine alone
-       (``make synth SYNTH_TOP=blr_snoop_engine``) the enable meets the
-       clock-gate cell's setup with 1,753 ps to spare before placement. The
-       memory port's enable and both enables in the slice, with the other
-       units' logic in front of them, were not timed. A registered enable
-       would need the units that drive these inputs to announce them a cycle
-       early.
+   * - The enables of the snoop-engine and memory-port clock gates combine
+       terms from other units.
+     - Read from the RTL, every such term leaves a flop in the unit that
+       drives it (the tracker table's pick register and snoop and WBB FIFOs,
+       the P5 flags of the tag pipeline, the data array's WBB output register
+       and the ingress answer registers), except the AXI R and B valids,
+       which are slice inputs. The P5 requests arrive at the tag pipeline's
+       ports by 501 ps and the data array's WBB fill valid by 110 ps, within
+       the 521 ps input delay of the unit constraints, measured in unit
+       synthesis runs. In the snoop engine alone (``make synth
+       SYNTH_TOP=blr_snoop_engine``) the enable meets the clock-gate cell's
+       setup with 1,753 ps to spare before placement. The memory port's
+       enable was not timed.
    * - Mutant row M24 (memory port) is proved equivalent, not killed.
      - The proof starts registers without a reset at zero in both copies and
        reads the out-of-range select as a warning (limits in
@@ -616,9 +609,12 @@ caches scaled in proportion.
    * - ``dir_stash_order`` has not been shown to fail.
      - It was written to reproduce a suspected ordering fault that turned out
        to be the home model's. The RTL keeps the order, so the test passed
-       from its first run, and no copy with a planted fault was made.
-       ``dir_stash_decline_txn_reuse`` rebuilds the real case but was not run
-       with the old home model.
+       from its first run. A copy with a planted fault (the StashWrite leaves
+       the line's chain after its first pass) was made and built, but neither
+       stash test was run against it in time. By reasoning only,
+       ``dir_stash_order`` should fail on its check that the reader got the
+       line while the SnpStash was held, and ``dir_stash_decline_txn_reuse``
+       may not catch the fault.
    * - The WBB's one entry per line is proved at two entries only.
      - ``make formal`` (``mem_wbb_entries2``) proves it for every depth by
        induction at 2 entries with all 18 lanes. At 3 and 4 entries the proof
@@ -631,11 +627,12 @@ caches scaled in proportion.
        memory-port unit test.
      - Through the slice's ports, ``dir_victim_after_bi`` did not reach
        ``VictimDropped`` in 32 rounds on seed 1.
-   * - A clear of a data-buffer line one cycle after a DAT ``FILL_WRITE`` to
-       it is overtaken by the staged write.
-     - The write then lands after the clear. The slice clears a line only
-       after its last DAT done pulse, and ``dbuf_s1`` and ``dbuf_s2`` do the
-       same, so no test produces the case.
+   * - A clear of a data-buffer line before the done pulse of a DAT
+       ``FILL_WRITE`` to it acts before that write.
+     - The datasheet now states this (Bolster-LLC Snoop Engine, Data Array
+       and Data Buffer, section 4.3). The slice clears a line only after its
+       last DAT done pulse, and ``dbuf_strict`` produces the case only in the
+       unit testbench.
    * - The tracker table raises its BI-wait signal also while a pass waits
        for a BI entry with the four overflow trackers in use.
      - The ingress then answers every failing new head at once and stops
@@ -644,11 +641,12 @@ caches scaled in proportion.
        review of the two-lane admission, whose tracker-side signal is the
        same as in this RTL. Not produced by a test.
    * - A node's owed-credit count holds ``TXN_W`` + 1 bits.
-     - A retried request frees its TxnID at RetryAck, so a node that keeps
-       sending new requests while no credit can be granted could overflow
-       it and lose a PCrdGrant. The specification does not bound a node's
-       retried requests. Found by reasoning in the same review. Not produced
-       by a test.
+     - Requester rule 1 now counts a retried request as outstanding until its
+       resend completes, so a node that keeps the rule has at most 256
+       retried requests waiting for a credit and cannot overflow the count.
+       The cluster agents keep the rule and ``dir_rule1_monitor`` checks it
+       at the ports, but a requester that breaks it could still overflow the
+       count and lose a PCrdGrant. The slice does not check the rule.
    * - ``make formal`` can reach its 900 s limit on the two Retry proofs.
      - ``ingress_retry_nodes4`` and ``ingress_retry_nodes4_freed`` took 573
        to 592 s alone on a loaded machine and timed out when run beside other
@@ -666,3 +664,73 @@ caches scaled in proportion.
        read of the rewritten line would lawfully wait for a B response that
        the held AW never lets through, and the test would fail on its
        cycle limit.
+   * - A WriteBack, Evict or resend still in the fabric can be locked out
+       while the new REQ lane holds every slot (AR-1).
+     - The two lanes share one credit pool, and the mesh stop's order
+       between sources is free, so it may fill every freed slot with another
+       new request. A cap of 12 slots on the new lane, with a new request
+       beyond it answered by RetryAck at its arrival, was proposed and not
+       built. It would return a credit within a few cycles of each refused
+       arrival but would still not bound the wait behind a mesh stop that
+       always prefers new requests. Only a REQ credit per lane would, which
+       changes the port.
+   * - The home model orders two requests of a line that were queued in
+       different REQ lanes by the answers it sees.
+     - A request counts as queued from its arrival to its first answer other
+       than RetryAck. Where both requests got an answer that needs a reply,
+       the earlier answer goes first. Otherwise both orders are tried on a
+       copy of the line, and arrival order is kept unless only the swapped
+       order explains the grants and snoops seen. A slice that served one
+       order but answered as for the other is not caught where the ports
+       do not show the order, and a request that arrives after the head was
+       accepted but before its first answer is treated as queued with it.
+   * - ``scrub_random`` slows its storm's memory reads (``+storm_rd_lat=1500``).
+     - With the two-lane admission retries are rare, and its storm at the
+       normal memory latency reached no RetryAck, which the test's own count
+       check requires. The other random tests had the same setting already.
+       This changes a setting of a random test.
+   * - The specification does not say whether two errors of one class in one
+       cycle set ``ERR_STATUS.overflow``.
+     - The RTL sets it, and ``dir_two_bad_snp`` does not compare it.
+   * - The ingress writes any in-range SnpRespData from a cluster into the
+       data buffer as snoop data.
+     - The Slice Interface Specification, section 11, says such data is
+       dropped. For a live home ID with no snoop outstanding, the stray data
+       would set the snoop flag and win over the line's array or memory fill.
+       For a free home ID that is allocated while the write is still in the
+       DAT-in stage, the write lands after the allocation's clear. Found by
+       reading the RTL, not produced by a test. Only a requester that breaks
+       the protocol sends such data.
+   * - The set index was changed to the shifted second fold late in this
+       release.
+     - The RTL rebuilds every address through the one package function, and
+       every four-slice test now checks that function against the
+       specification's formula at its start. Tests that place lines in
+       named sets use the same function, so they follow the new rule. Lines
+       below 2^(``SET_W`` + 1) rebuild the same under both rules, so a test
+       confined to them could not tell the rules apart (Bolster-LLC Design
+       Review, SX-2). The tag pipeline's and the tracker table's timing was
+       not measured again with the three-input XOR (SX-8), and the two
+       documents disagree on which address is logged for tag and SF errors
+       (SX-5).
+   * - The scrub tests' walk bound assumes that no way the walk reaches stays
+       busy.
+     - A scrub pass repeats on a busy way, as specified, so a stimulus that
+       holds ways with long reads breaks the bound with no fault in the
+       slice. ``dir_retry_wait_scrub_rows`` failed for this reason and was
+       corrected.
+   * - The memory-port unit testbench ties ``mem_rd_i`` to zero.
+     - The read side and its clock-gate terms are not exercised at unit
+       level. A copy with ``rd_busy`` dropped from the gate enable passed
+       ``memport_wbb_s1``. Mutant row M31 also survives ``memport_wbb_s1``
+       and stays on ``dir_wbb_full``.
+   * - ``build_sim.sh`` reuses a finished build folder whatever its compile
+       level.
+     - Changing ``SIM_OPT`` has no effect until the folder is removed. A clean
+       clone, as in CI, is not affected.
+   * - The data array's return arbiter picks a bank before it knows whether
+       that bank's output register has room.
+     - A pick whose register is busy waits a cycle, where the earlier RTL
+       let another bank go. This took the output readies off the arbiter's
+       path (Bolster-LLC Synthesis and Timing). Its throughput effect is
+       seen only in the figures of ``make test``.
