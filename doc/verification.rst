@@ -1745,8 +1745,17 @@ The other tests run on this build are listed below.
    * - ``dir_admit_bi_overflow``
      - Fail
      - Stopped by the cycle watchdog (no request completed for 20,000
-       cycles), as on the earlier build, where it was stopped by hand. Not
-       traced.
+       cycles) on seeds 1, 2 and 3, as on the earlier build, where it was
+       stopped by hand. The stop is in the setup and is a test fault. On
+       seed 1 the 26th miss after the set's 16 ways (cycle 4436) slept with
+       ``RES_WBB``, while 15 BI entries and two trackers lent as overflow
+       BIs waited for SNP credits that the test held. Each BI of a unique
+       victim that is not in the LLC reserves a WBB entry, and the WBB has
+       16, so the WBB runs out before the BI entries and the four reserved
+       trackers do, and the miss that the setup waits for cannot complete
+       while the credits are held. Which WBB entries were taken was
+       inferred from the BI states and was not printed. The test has not
+       been changed.
    * - ``top_hit_rate``
      - Pass
      - 0.999 hits per cycle per slice against the 0.85 target.
