@@ -34,6 +34,20 @@ suite. Each keeps its checks unchanged.
        The run also sent no RetryAck and admitted no head with only four
        trackers free, so the race that the row names was not reached. Which
        side is wrong for the two rows was not found.
+   * - ``dir_admit_bi_overflow``
+     - Stopped by the testbench's cycle watchdog in its setup, a test fault.
+       With the SNP credits held, the back-invalidations of exclusive victims
+       that are not in the LLC each reserve a WBB entry (Bolster-LLC Tracker
+       Table, section 3), so they take all 16 WBB entries before the 16 BI
+       entries and the four overflow trackers run out. The setup's next miss
+       then sleeps for a WBB entry and never completes, which the
+       specification allows while the credits are held. Traced on seed 1
+       (its tracker asleep on the WBB from cycle 4,480, BI entries 0 to 14
+       and trackers 94 and 95 busy with BIs, no SNP credit). That every WBB
+       entry was held by those BIs is inferred from the BI states. The BI
+       overflow case that the test aims at has not been reached. The test
+       must make victims that reserve no WBB entry (shared, or kept in the
+       LLC).
 
 2 Targets not met or not measured
 =================================
@@ -734,3 +748,11 @@ caches scaled in proportion.
        let another bank go. This took the output readies off the arbiter's
        path (Bolster-LLC Synthesis and Timing). Its throughput effect is
        seen only in the figures of ``make test``.
+   * - The tracker table can lend an overflow tracker while one BI entry is
+       free, in the cycle after that entry was offered.
+     - ``blr_tracker_alloc`` masks the BI entry offered in the previous cycle,
+       so with one BI entry free the offers can alternate between that entry
+       and an overflow tracker. Bolster-LLC Tracker Table, section 5, offers
+       the overflow trackers only when all 16 BI entries are busy. Found by
+       reading the RTL while tracing ``dir_admit_bi_overflow``, where entry 15
+       was free while trackers 94 and 95 were lent. Not confirmed by a test.
