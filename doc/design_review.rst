@@ -582,7 +582,14 @@ the specification.
        91 normal trackers held, every head decided within its wait and every
        admission against the claims; a repair and an admission in the same
        cycle cannot be seen from the ingress, so it is not known whether the
-       case occurred); ``tracker_repair`` (not run in this review)
+       case occurred); ``dir_retry_wait_scrub_rows`` (48 flipped rows written
+       back while 80 heads are sent one at a time; it failed on seed 1 with 2
+       of 48 rows not written back and no Retry reached, because its fill
+       reads allocated ways in the walked sets and the scrub pass repeated on
+       the first busy way, set 0 way 2, for about 20,000 cycles, as
+       Bolster-LLC Tag Pipeline and Partitions, section 9.4, specifies; the
+       fills are now made with ``CTRL.alloc_en`` clear); ``tracker_repair``
+       (not run in this review)
    * - RW-12
      - Inbound credits. The held head keeps its slot, so at most 16 REQ flits
        are ever held, no credit is returned while it waits and one is returned
