@@ -501,6 +501,14 @@ listed below.
        held and 120 new reads are sent one at a time. Every head is decided
        within its wait and no new request is admitted against the claims
        (RW-11).
+   * - ``dir_retry_wait_scrub_rows``
+     - The flipped-row form of RW-11. One bit is flipped in each of 48
+       resident lines while 91 normal trackers hold fill reads (made with
+       ``CTRL.alloc_en`` clear, so that no way stays busy under the scrub
+       walk), the patrol scrub repairs them while 80 new reads are sent one
+       at a time, and every flipped row must be written back as it was
+       within one walk bound. Heads are decided within their wait and none
+       is admitted with fewer than four trackers free.
    * - ``dir_rule1_monitor``
      - The requester rule 1 monitor of section 2 fed with made-up flits: a
        second request for a line, a read while an Evict waits for its resend,
