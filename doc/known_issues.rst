@@ -19,21 +19,19 @@ suite. Each keeps its checks unchanged.
 
    * - Test
      - Reason
-   * - ``top_miss_rate``, ``top_miss_rate_slots24``
-     - The streaming miss target is missed (section 2). The slice is at
-       fault: the tracker table's admission is the stage that limits.
-   * - ``dir_retry_wait_scrub_repair``
-     - The Retry wait review's scrub-repair race (RW-11). Its first version
-       printed nothing for 11 minutes, most likely because its fill reads
-       took every AXI read slot for 20,000 cycles (reasoned, not traced), and
-       its second turned the patrol scrub off before it checked the flipped
-       rows, so no row could be repaired after the rounds. With both
-       corrected, seed 1 logged all 48 corrected errors and found 46 of the
-       48 rows written back as they were, but the rows of 0x104e22 and
-       0x104e27 were not written back within the walk bound of 8,392 cycles.
-       The run also sent no RetryAck and admitted no head with only four
-       trackers free, so the race that the row names was not reached. Which
-       side is wrong for the two rows was not found.
+   * - ``top_random_s8``
+     - The home model flags a snoop as sent to a cluster that holds no
+       grant, a test fault. On line 0x5cac16 of slice 0 a ReadUnique of
+       cluster 0 (new lane, arrival 5,438) and, behind it in the other lane,
+       a WriteUnique resend (5,443) and a ReadShared resend of cluster 13
+       (5,446) were queued together. The slice served the WriteUnique, then
+       the ReadShared (CompData E to cluster 13 at 5,684), then the
+       ReadUnique, which snooped cluster 13 at 5,736. The specification
+       lets two requests of a line queued in different lanes be served in
+       either order, so this order is allowed. The home model tried only
+       the first request of the other lane against the head, so it resolved
+       the ReadUnique before the ReadShared and flagged the snoop, and the
+       two later flags on the line follow from it.
    * - ``dir_admit_bi_overflow``
      - Stopped by the testbench's cycle watchdog in its setup, a test fault.
        With the SNP credits held, the back-invalidations of exclusive victims
