@@ -62,47 +62,25 @@ caches scaled in proportion.
    * - Target
      - State
    * - At least 0.5 lines per cycle of streaming misses per slice
-     - Missed after three attempts. This release gives 0.483 (``top_miss_rate``)
-       and 0.478 with 24 mesh-stop slots (``top_miss_rate_slots24``), both
-       from ``make test``, which is the best figure so far. The tracker
-       table's admission is the stage that limits: every request is retried
-       once (0.485 RetryAck and 0.485 PCrdGrant per cycle per slice, REQ in
-       at 0.97 flits per cycle with half of them resends), credits are owed
-       in every cycle, the normal class is closed in 25 % to 29 % of cycles,
-       and 15 trackers are held for resends while 75 are busy, 54 of them
-       gathering memory data. A read miss lives 150 cycles: 11 to 14 from
+     - Met on this release: 0.547 on every slice (``top_miss_rate``) and
+       0.547 to 0.549 with 24 mesh-stop slots (``top_miss_rate_slots24``),
+       from ``make test``. Two changes gave it. The REQ queue has two lanes
+       behind one credit pool, with a Retry wait for each new head, so
+       retries are rare (no RetryAck in the measurement window, against one
+       per request before). The set index folds its upper bits in a second
+       time, shifted by one, so that a slice reaches all of its sets under
+       the testbench's XOR-chunk hash (it reached 64 of 256 before). Either
+       change alone missed the target: the two lanes gave 0.469 and 0.475
+       with the old set index, and the new set index gave 0.460 with the
+       old admission (both measured by running the two tests on their
+       branches' builds). A read miss now lives 166 cycles: 28 from
        allocation to its pass, 2 to the AXI AR, 100 to the last R beat, 5 to
-       CompData, 27 to CompAck and 2 to retirement, and a granted resend is
-       allocated 28 to 29 cycles after its PCrdGrant. The tag pipeline does
-       not limit here: the pick is used in 0.62 of cycles, and its replays
-       (0.13) are for WBB and BI entries. The first attempt let passes on one
-       set run two or three cycles apart with forwarding, and made the pick
-       skip the set picked the cycle before, which raised the figure from
-       0.449 to 0.481. The second held a request that finds no tracker at the
-       REQ head for up to ``RETRY_WAIT`` cycles before RetryAck. Resends
-       arrive at 0.485 per cycle, so a failing head nearly always has a
-       resend queued behind it and is answered at once (Bolster-LLC Design
-       Review, RW-2), which keeps the stream in Retry. This is inferred from
-       the rates. Which condition answered each head was not counted.
-       A third attempt split the REQ queue into a lane for new requests and
-       a lane for eviction requests and resends behind the one credit pool,
-       with a Retry wait that restarts for each head and no answer for what
-       is queued behind it. It made retries rare (0.013 to 0.026 RetryAck
-       per cycle per slice, 1 to 2 trackers held for resends) but gave
-       0.469 and 0.475, measured by the two tests run alone on its build,
-       and it was not merged: it lowered the figure, its review found a
-       WriteBack or resend still in the fabric that can be locked out while
-       the new lane is full (only a REQ credit per lane would bound it, a
-       port change), and the home model orders a line's requests by arrival,
-       which the two lanes no longer keep, so three random tests flagged
-       false errors. Its measurement names the next stage that limits: the
-       tag pipeline's pick was busy in 0.99 of cycles, and 0.48 to 0.53 of
-       cycles were passes replayed for a WBB entry while BIs held 14 of the
-       16 BI entries. A miss tracker then lived 185 cycles, 48 of them from
-       allocation to its pass, and 0.5 lines per cycle would need 93
-       trackers. At 256 sets the default hash puts the consecutive lines of
-       one slice into 64 of its 256 sets, which concentrates the streams'
-       SF victims and BIs. This was found by reasoning and not measured.
+       CompData, 28 to CompAck and 2 to retirement. The margin is about 9 %.
+       The pick is busy in 0.98 of cycles, 0.43 of them replays (0.27 for a
+       WBB entry, 0.17 for a memory read slot), 91 trackers are busy and the
+       normal class is closed in 45 % of cycles, so the pick and the tracker
+       count would limit next. AR-1 of the admission review stays open (see
+       section 4).
    * - Drain of 16,384 dirty lines within 48,000 cycles at full size, at
        most 48 writes in flight, hits to the other ways at half their
        unloaded rate
