@@ -76,7 +76,7 @@ caches scaled in proportion.
        branches' builds). A read miss now lives 166 cycles: 28 from
        allocation to its pass, 2 to the AXI AR, 100 to the last R beat, 5 to
        CompData, 28 to CompAck and 2 to retirement. The margin is about 9 %.
-       The pick is busy in 0.98 of cycles, 0.43 of them replays (0.27 for a
+       The pick is busy in 0.98 of cycles, 0.43 of them replays (0.26 for a
        WBB entry, 0.17 for a memory read slot), 91 trackers are busy and the
        normal class is closed in 45 % of cycles, so the pick and the tracker
        count would limit next. AR-1 of the admission review stays open (see
