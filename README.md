@@ -186,15 +186,15 @@ otherwise.
 | Check | Result | Target that ran it |
 | --- | --- | --- |
 | Lint and elaboration at 2,048 and 256 sets | clean | `make lint`, `make elab` |
-| Unit tests: common library, tracker table (with the set-aware pick and the repair and PCrdGrant count), tag pipeline (with 18 same-set forwarding tests written from the specification), data array (with drains behind writes), data buffer (fill priority and merge against a reference), memory port (BI and drain lanes meeting WBB entries), power controller, maintenance engine | pass, except `dbuf_strict`: the data buffer's DAT port timing no longer matches its datasheet (`doc/known_issues.rst`) | `make test` |
+| Unit tests: common library, tracker table (with the set-aware pick and the repair and PCrdGrant count), tag pipeline (with 18 same-set forwarding tests written from the specification), data array (with drains behind writes), data buffer (fill priority and merge against a reference), memory port (BI and drain lanes meeting WBB entries), power controller, maintenance engine | pass (`dbuf_strict` checks the data buffer's corrected port timing) | `make test` |
 | Top-level directed flows at full size: every request type, Retry, errors, APB map, reset, DR-1, DR-3, DR-6, DR-15, DR-16, DR-17, SR-3, `top_smoke` | pass | `make test` |
-| Random tests with backpressure, Evict notices, errors, reset and a second hash, with the home model's grant, snoop and stash checks, the quota and stash scoreboards read through the RAM backdoor, and the partition monitors | pass | `make test` |
+| Random tests with backpressure, Evict notices, errors, reset and a second hash, with the home model's grant, snoop and stash checks, the quota and stash scoreboards read through the RAM backdoor, and the partition monitors | pass, except `top_random_s8`, where the home model flags an order of two REQ lanes that the specification allows (`doc/known_issues.rst`) | `make test` |
 | Maintenance and scrub meeting OFF, WAYS_REDUCED and Retry, a stash decline behind a BI, operation 4 under background traffic | pass; `pwr_maint_off_flush`, `maint_flush_done_mem` and `scrub_off_pending` fail on the RTL before their fixes | `make test` |
-| Retry wait at the REQ head (`dir_retry_wait_*`, nine tests), protocol errors and queue-full cases (`dir_bad_flits`, `dir_bad_snp_dat`, `dir_axi_bad_id`, `dir_axi_bad_id_idle`, `dir_err_count_saturate`, `dir_snp_queue_full`), scrub offers under a full REQ queue (`dir_scrub_offer`) | pass | `make test` |
+| Two-lane REQ admission with the Retry wait of each head (`dir_admit_*`, `dir_rule1_monitor`, `dir_retry_wait_*`), protocol errors and queue-full cases (`dir_bad_flits`, `dir_bad_snp_dat`, `dir_axi_bad_id`, `dir_axi_bad_id_idle`, `dir_err_count_saturate`, `dir_snp_queue_full`), scrub offers under a full REQ queue (`dir_scrub_offer`), two snoop answers dropped in one cycle (`dir_two_bad_snp`) | pass, except `dir_admit_bi_overflow`, whose setup stalls on a test fault (`doc/known_issues.rst`) | `make test` |
 | Power transitions, RETENTION, OFF, way gating with drain, PMU random sequences, maintenance operations, ECC injection, patrol scrub and its repair | pass | `make test` |
-| Read hits per cycle per slice, target 0.85 | 0.988 or more per slice, met (second hash 0.983 or more) | `make test` (`top_hit_rate`, `top_hit_rate_hash1`) |
-| Streaming miss lines per cycle per slice, 100-cycle memory, target 0.5 | 0.483, and 0.478 with 24 mesh-stop slots, missed after three attempts; every request is retried once, and the tracker table's admission limits (`doc/known_issues.rst`) | `make test` (`top_miss_rate`, `top_miss_rate_slots24`) |
-| Same with Evict notices (figures only) | 0.463 hits, 0.483 misses (worst slice) | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
+| Read hits per cycle per slice, target 0.85 | 0.991 or more per slice, met (second hash 1.000) | `make test` (`top_hit_rate`, `top_hit_rate_hash1`) |
+| Streaming miss lines per cycle per slice, 100-cycle memory, target 0.5 | 0.547, and 0.547 to 0.549 with 24 mesh-stop slots, met, with the two-lane REQ admission and the shifted second fold of the set index; no RetryAck in the measurement window | `make test` (`top_miss_rate`, `top_miss_rate_slots24`) |
+| Same with Evict notices (figures only) | 0.470 hits, 0.548 misses (slice 0) | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
 | A read hit enables one data macro, a miss none before its fill (full size) | 1 and 0, met | `make test` (`dir_energy`) |
 | Data-bank clock enables off at 20 % load, target 0.70 | 0.837 or more, met | `make test` (`pwr_bank_idle`) |
 | Gated ways see zero enables with 8 ways gated | 0, met | `make test` (`pwr_gated`) |
