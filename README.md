@@ -194,7 +194,7 @@ otherwise.
 | Power transitions, RETENTION, OFF, way gating with drain, PMU random sequences, maintenance operations, ECC injection, patrol scrub and its repair | pass | `make test` |
 | Read hits per cycle per slice, target 0.85 | 0.991 or more per slice, met (second hash 1.000) | `make test` (`top_hit_rate`, `top_hit_rate_hash1`) |
 | Streaming miss lines per cycle per slice, 100-cycle memory, target 0.5 | 0.547, and 0.547 to 0.549 with 24 mesh-stop slots, met, with the two-lane REQ admission and the shifted second fold of the set index; no RetryAck in the measurement window | `make test` (`top_miss_rate`, `top_miss_rate_slots24`) |
-| Same with Evict notices (figures only) | 0.470 hits, 0.548 misses (slice 0) | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
+| Same with Evict notices (figures only) | 0.470 hits, 0.548 misses (worst slice) | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
 | A read hit enables one data macro, a miss none before its fill (full size) | 1 and 0, met | `make test` (`dir_energy`) |
 | Data-bank clock enables off at 20 % load, target 0.70 | 0.837 or more, met | `make test` (`pwr_bank_idle`) |
 | Gated ways see zero enables with 8 ways gated | 0, met | `make test` (`pwr_gated`) |
