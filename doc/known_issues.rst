@@ -97,6 +97,8 @@ caches scaled in proportion.
        256-set form in ``make test`` scales the drain to 2,048 lines and
        6,000 cycles and gave 4,538 cycles and 0.508 with one line per pass, and
        4,559 cycles and 0.518 with the multi-line drain pass (``pwr_drain``).
+       On this release, with the two-lane admission and the new set index,
+       it gave 4,552 cycles and 0.520. The full-size run was not repeated.
    * - Tracker table under 40,000 cells
      - Missed: 136,709 cells (13,658 flops) in the hierarchical synthesis of
        the slice (``make synth``) and 135,558 alone (``make synth
