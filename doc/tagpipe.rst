@@ -643,7 +643,7 @@ for a full flush, or the row had an error. Both rows are written by ``PASS_INIT`
 7 Timing
 ========
 
-The pick set is one XOR level from the pick flop before the bank address mux, and the
+The pick set is one level of three-input XOR from the pick flop before the bank address mux, and the
 write row comes from the P5 flops through the SECDED encoders. P3 holds the SECDED
 decode, tag compare and SF victim choice. P4 is the deepest stage: the compare of Y's
 tag with 16 LLC tags, the candidate mask, the victim choice, and the reservation
