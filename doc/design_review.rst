@@ -106,9 +106,12 @@ Microarchitecture. The findings are listed below.
      - With a plain-bit slice hash (for example slice = a[7:6]) every line of
        a slice falls in one bank and a quarter of the sets.
      - High
-     - The set index is a[16:6] XOR a[27:17].
+     - The set index folds the next index bits in twice, the second time
+       shifted by one (a[16:6] ^ a[27:17] ^ a[27:18] at 2,048 sets), because
+       the plain fold a[16:6] ^ a[27:17] left a slice a quarter of its sets
+       under an XOR-chunk hash (section 6).
      - ``top_hit_rate`` and ``top_hit_rate_hash1`` report bank balance of
-       0.86 to 0.97 with two hashes (``make test``); ``top_random_hash1``
+       0.90 to 0.98 with two hashes (``make test``); ``top_random_hash1``
        (pass)
    * - DR-12
      - Under backlog, normal requests hold all 92 general trackers and BIs are
