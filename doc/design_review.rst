@@ -111,7 +111,7 @@ Microarchitecture. The findings are listed below.
        the plain fold a[16:6] ^ a[27:17] left a slice a quarter of its sets
        under an XOR-chunk hash (section 6).
      - ``top_hit_rate`` and ``top_hit_rate_hash1`` report bank balance of
-       0.90 to 0.98 with two hashes (``make test``); ``top_random_hash1``
+       0.89 to 0.97 with two hashes (``make test``); ``top_random_hash1``
        (pass)
    * - DR-12
      - Under backlog, normal requests hold all 92 general trackers and BIs are
