@@ -1100,13 +1100,16 @@ cases found sound, are listed below.
      - Every figure is measured again on the new RTL before the merge, and
        the DR-11 row and the known issue take the new results.
      - ``top_hit_rate``, ``top_hit_rate_hash1``, ``top_miss_rate``,
-       ``top_random_hash1`` and ``make drain-full`` (not run in this review)
+       ``top_random_hash1`` and ``make drain-full`` (not run in this review).
+       After the merge, ``make test`` gave hits of 0.991 and 1.000 with bank
+       balance of 0.89 to 0.97, misses of 0.547, and the 256-set drain in
+       4,552 cycles at a hit ratio of 0.520. ``make drain-full`` was not
+       run.
    * - SX-12
      - The fix column of DR-11 still gives the set index as a[16:6] XOR
        a[27:17].
      - Low
-     - The row refers to the set index rule of the specification, section
-       1.1.
+     - The row gives the new rule and why the plain fold was left.
      - None, a document change
    * - SX-13
      - Operation 2 names a set, and so does ``ERR_LOC``. Software that cleans
