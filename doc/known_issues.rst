@@ -140,19 +140,15 @@ caches scaled in proportion.
        the test package is in the precompiled header. None of this was
        changed on this release.
    * - Every RTL cover property hit
-     - Missed by one (``make coverage``). ``TwoBadOneCycle``, added with the
-       snoop engine's per-port error reports, is hit by no test, because no
-       test drops two snoop answers in one cycle. It is listed in
-       ``dv/coverage/known_shortfalls.txt``, so it does not fail CI. The six
-       properties missed on the last release are now hit:
-       ``DrainBehindWrite`` (``data_array_s1`` to ``s3``),
-       ``ReadHeldByWrite`` (``dbuf_s1``, ``dbuf_s2``), ``VictimDropped``
-       (``memport_wbb_s1``, ``memport_wbb_s2``), ``DrainLaneRedirected``
-       (the same and ``dir_drain_wbb_line``), ``SkidFull_C``
-       (``dir_dat_burst``) and ``RetryForTrkWait_C``
-       (``dir_retry_wait_trk_wait``), each seen in the test's own coverage
-       data. A full ``make coverage`` with all of these tests has not run
-       on this release.
+     - Missed by one of 133 (``make coverage`` on this release, with
+       99.9 % of lines, 99.7 % of branches and every test-plan cover point
+       hit). ``HeadRspQueueFull_C`` of the two-lane admission, the queue of
+       head RetryAcks and error Comps full while a head wants to answer, is
+       hit by no test, because none holds that queue back at the egress for
+       ``HEAD_RSP_DEPTH`` answers. It is listed in
+       ``dv/coverage/known_shortfalls.txt``, so it does not fail CI.
+       ``TwoBadOneCycle``, missed on the last release, is now hit by
+       ``dir_two_bad_snp``.
 
 3 Features not built
 ====================
