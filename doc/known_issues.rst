@@ -118,10 +118,19 @@ caches scaled in proportion.
        worst slack, with no P5 flag left on a path into P4. The data array
        path is not fixed: a registered buffer read request was tried and
        withdrawn, because it lowered ``top_miss_rate`` from 0.483 to 0.478
-       and ``top_random_err`` then sent no RetryAck. The full-size run on
-       this release was started twice and stopped both times before its
-       technology mapping ended, so the slice's timing on it is not
-       measured. The earlier runs before placement gave -706 ps and -240 ps.
+       and ``top_random_err`` then sent no RetryAck. This release fixes that
+       path without a cycle: the bank queue's head is a register loaded one
+       cycle ahead, the data buffer looks up the region flags of its three
+       read ports before its arbiter, and the data array's return arbiter
+       picks before it knows the output readies. In a synthesis of the data
+       array and the data buffer joined as in the slice (the wrapper
+       ``blr_syn_array_dbuf`` through ``syn/synth.sh``, 2,048 sets), the
+       bank queue to fill RAM read path went from +138 ps to +1,088 ps and
+       the worst slack of the pair from +48 ps to +453 ps. ``make synth
+       SYNTH_TOP=blr_syn_array_dbuf`` itself was not run. The full-size run
+       of the slice was started again on this release (before these fixes)
+       and was stopped for time after four hours in the technology mapping
+       of the hazard chains, so the slice's timing is still not measured. The earlier runs before placement gave -706 ps and -240 ps.
        After routing, only the egress, the power controller, the maintenance
        engine and the snoop issue queues have been laid out and timed
        (``make pnr``, both corners, all met).
