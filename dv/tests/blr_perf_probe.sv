@@ -67,6 +67,13 @@ module blr_perf_probe
     end
 
   // ===========================================================================
+  // BI entries holding a BI
+  // ===========================================================================
+  always @(posedge clk_i)
+    if (slice >= 0 && rst_ni === 1'b1)
+      blr_test_pkg::rw_bi_busy[slice] = BI_ENTRIES - $countones(bi_free_i);
+
+  // ===========================================================================
   // Memory read stamps
   // ===========================================================================
   // Read by blr_perf_entry_probe when the tracker retires

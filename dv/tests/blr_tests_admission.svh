@@ -396,39 +396,74 @@ endclass
 // =============================================================================
 // Back-invalidation table full
 // =============================================================================
-// WAYS lines of one set, held by the clusters, fill its SF set. With the SNP
-// credits of slice 0 held, the BI of each further miss in the set cannot
-// snoop once the slice has spent the credits it holds, and stays live. Misses
-// are sent one at a time until the BI entries and the four reserved trackers
-// are all taken, which the free count shows with nothing else live. The next
-// miss in the set then makes a pass that waits for a BI tracker.
+// WAYS lines of one set, each read by two clusters, fill its SF set with
+// shared entries. With the SNP credits of slice 0 held, the BI of each further
+// miss in the set cannot snoop once the slice has spent the credits it holds,
+// and stays live. Misses are sent one at a time until the 16 BI entries and
+// the four reserved trackers are all taken, which the free count shows with
+// nothing else live. The next miss in the set then makes a pass that waits for
+// a BI tracker.
+//
+// The first WAYS victims are made shared because the BI of a unique victim
+// that is not in the LLC reserves a WBB entry. Unique victims alone would take
+// all 16 WBB entries first, and the next miss would sleep for one while the
+// credits are held. Later victims are setup misses and unique, but fewer of
+// them stay live than the WBB holds.
+//
+// BI_SET is a set that none of the fill reads, the short read or the heads of
+// the test below falls in. A fill read in the BI set would wait for a BI
+// tracker and stop admission before the case is set up.
 class blr_test_admit_bi_base extends blr_test_retry_wait_claims;
-  localparam int unsigned BI_SET = 37;
+  localparam int unsigned BI_SET     = 41;
+  localparam int unsigned MISS_BOUND = 2000;
 
   line_addr_t  set_lines[$];
   int unsigned next_set_line;
 
-  task fill_bis();
+  task fill_bis(output bit ok);
     int unsigned cap;
+    longint      t0;
+    ok = 0;
     lines_in_set(0, set_t'(BI_SET), 2 * WAYS + BI_ENTRIES + 3 * RSVD_TRACKERS + cfg.out_slots, set_lines);
     cap = set_lines.size() - 2;
     cfg.rd_lat = RD_SHORT;
-    for (int i = 0; i < WAYS; i++) load(i % CLUSTERS, set_lines[i]);
+
+    // Shared SF entries
+    for (int i = 0; i < WAYS; i++) begin
+      load(i % CLUSTERS, set_lines[i]);
+      load((i + CLUSTERS / 2) % CLUSTERS, set_lines[i]);
+      expect_state(i % CLUSTERS, set_lines[i], ST_S, "setup, first reader");
+      expect_state((i + CLUSTERS / 2) % CLUSTERS, set_lines[i], ST_S, "setup, second reader");
+    end
     env.cycles(32);
     next_set_line = WAYS;
     env.mesh.hold_snp_crd[0] = 1;
-    while (rw_free[0] > TRACKERS - RSVD_TRACKERS) begin
+
+    // One miss at a time until every BI entry and reserved tracker is taken
+    while (rw_bi_busy[0] < BI_ENTRIES || rw_free[0] > TRACKERS - RSVD_TRACKERS) begin
+      int unsigned c = next_set_line % CLUSTERS;
+      line_addr_t  la = set_lines[next_set_line];
       if (next_set_line >= cap) begin
         tb_error($sformatf("setup: %0d misses in set %0d left %0d trackers free", next_set_line - WAYS, BI_SET, rw_free[0]));
         return;
       end
-      load(next_set_line % CLUSTERS, set_lines[next_set_line]);
+      load(c, la, 0);
+      t0 = tb_cycle;
+      while (env.cl[c].by_line.exists(la) && tb_cycle - t0 < MISS_BOUND) env.cycles(1);
+      if (env.cl[c].by_line.exists(la)) begin
+        tb_error($sformatf("setup: miss %0d in set %0d not done within %0d cycles with %0d of %0d BI entries and %0d of %0d reserved trackers busy, so the BI table cannot be filled",
+                           next_set_line - WAYS + 1, BI_SET, MISS_BOUND, rw_bi_busy[0], BI_ENTRIES,
+                           TRACKERS - rw_free[0], RSVD_TRACKERS));
+        return;
+      end
       next_set_line++;
       env.cycles(32);
     end
     check(rw_free[0] == TRACKERS - RSVD_TRACKERS,
           $sformatf("setup: %0d trackers free with the BI table full", rw_free[0]));
-    $display("BI table full after %0d misses in set %0d", next_set_line - WAYS, BI_SET);
+    $display("BI table full after %0d misses in set %0d: %0d BI entries and %0d trackers busy",
+             next_set_line - WAYS, BI_SET, rw_bi_busy[0], TRACKERS - rw_free[0]);
+    ok = 1;
   endtask
 
   function line_addr_t next_bi_line();
@@ -578,8 +613,13 @@ class blr_test_admit_bi_overflow extends blr_test_admit_bi_base;
     line_addr_t h[2];
     int         a_miss, a_resend, a_h[2];
     longint     reads0, t0, grant_at = -1, r[2], al;
+    bit         ok;
     start();
-    fill_bis();
+    fill_bis(ok);
+    if (!ok) begin
+      finish();
+      return;
+    end
 
     cfg.rd_lat = 500;
     reads0 = env.mem[0].reads;

@@ -29,6 +29,7 @@ bit        rw_on = 1'b0;
 rw_event_t rw_log[4][$];
 int        rw_free[4];
 int        rw_held[4];
+int        rw_bi_busy[4];
 longint    rw_trk_wait[4];
 
 // =============================================================================
