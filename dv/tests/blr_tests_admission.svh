@@ -602,10 +602,15 @@ endclass
 // =============================================================================
 // BI overflow while new requests already wait
 // =============================================================================
-// The fill leaves no tracker free. A miss in the full BI set is retried, and a
-// short read's tracker is granted to it. Two new requests reach the head ahead
-// of the resend and wait. The resend is decided past them, and its pass finds
-// no BI tracker, so both waiting heads must be answered at once.
+// The fill leaves no tracker free. A read of a line of the full BI set is
+// retried, and a short read's tracker is granted to it. Two new requests reach
+// the head ahead of the resend and wait. The resend is decided past them, and
+// its pass finds no BI tracker, so both waiting heads must be answered at once.
+//
+// The line is first written by the I/O agent, so it is in the LLC and in no
+// cluster and the read hits in the LLC and misses in the SF. The fill holds
+// all 64 memory read trackers, and a read that missed in the LLC would be
+// replayed for one of them before it asked for a BI tracker.
 class blr_test_admit_bi_overflow extends blr_test_admit_bi_base;
   virtual task body();
     line_addr_t timer = line_of(0, 999);
@@ -620,6 +625,8 @@ class blr_test_admit_bi_overflow extends blr_test_admit_bi_base;
       finish();
       return;
     end
+    bi_miss = next_bi_line();
+    io_write(bi_miss, '1);
 
     cfg.rd_lat = 500;
     reads0 = env.mem[0].reads;
@@ -630,8 +637,7 @@ class blr_test_admit_bi_overflow extends blr_test_admit_bi_base;
     fill(FILL - 1, 1000, 1 + RSVD_TRACKERS);
     watch_trk_wait();
 
-    // Miss in the set, retried after its own wait
-    bi_miss = next_bi_line();
+    // Read in the set, retried after its own wait
     load(2, bi_miss, 0);
     wait_arrival(bi_miss, 1, a_miss);
     env.cycles(RETRY_WAIT + RSP_SLACK + 4);
