@@ -526,7 +526,14 @@ listed below.
      - Two new requests wait at the head when a resend is decided past them
        and its pass finds no BI tracker. Both get RetryAck within 20 cycles of
        the start of that wait, before their counts run out, and no PCrdGrant
-       is sent during it.
+       is sent during it. The setup fills one SF set with lines read by two
+       clusters, so that the BIs of those victims reserve no WBB entry, and
+       then holds the SNP credits and sends one miss at a time in that set
+       until all 16 BI entries and the four reserved trackers hold BIs. It
+       fails with its own message when a miss is not done within 2,000
+       cycles. The retried read is of a line of that set that the I/O agent
+       wrote, so it hits in the LLC and needs no memory read tracker while
+       the fill holds all 64. None of the fill reads falls in the set.
    * - ``dir_admit_heads_reset``
      - Domain reset while a new request and an Evict wait at the two lane
        heads and a credit is owed. No response or PCrdGrant after it, 16
