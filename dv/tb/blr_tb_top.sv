@@ -240,10 +240,11 @@ module blr_tb_top;
   );
 
   bind blr_tracker_entry blr_perf_entry_probe u_tb_perf_probe (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .state_i (state_q),
-    .ack_i   (hit_i.ack)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .state_i     (state_q),
+    .sleep_res_i (sleep_res_q),
+    .ack_i       (hit_i.ack)
   );
 
   // ===========================================================================

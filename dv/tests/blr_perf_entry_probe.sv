@@ -10,6 +10,7 @@ module blr_perf_entry_probe
     input logic       clk_i,
     input logic       rst_ni,
     input trk_state_e state_i,
+    input res_e       sleep_res_i,
     input logic       ack_i
 );
 
@@ -33,6 +34,15 @@ module blr_perf_entry_probe
           index = index * 10 + int'(path.getc(j) - "0");
       end
   end
+
+  // ===========================================================================
+  // Current state, for setup messages
+  // ===========================================================================
+  always @(posedge clk_i)
+    if (slice >= 0 && index >= 0 && rst_ni === 1'b1) begin
+      blr_test_pkg::rw_trk_state[slice][index] = int'(state_i);
+      blr_test_pkg::rw_trk_res[slice][index]   = int'(sleep_res_i);
+    end
 
   // ===========================================================================
   // State occupancy

@@ -451,9 +451,18 @@ class blr_test_admit_bi_base extends blr_test_retry_wait_claims;
       t0 = tb_cycle;
       while (env.cl[c].by_line.exists(la) && tb_cycle - t0 < MISS_BOUND) env.cycles(1);
       if (env.cl[c].by_line.exists(la)) begin
-        tb_error($sformatf("setup: miss %0d in set %0d not done within %0d cycles with %0d of %0d BI entries and %0d of %0d reserved trackers busy, so the BI table cannot be filled",
+        tb_error($sformatf("setup: miss %0d in set %0d not done within %0d cycles with %0d of %0d BI entries and %0d trackers busy, so the BI table cannot be filled",
                            next_set_line - WAYS + 1, BI_SET, MISS_BOUND, rw_bi_busy[0], BI_ENTRIES,
-                           TRACKERS - rw_free[0], RSVD_TRACKERS));
+                           TRACKERS - rw_free[0]));
+        for (int k = 0; k < TRACKERS; k++)
+          if (rw_trk_state[0][k] != 0) begin
+            blr_tracker_pkg::trk_state_e state;
+            res_e                        res;
+            state = blr_tracker_pkg::trk_state_e'(rw_trk_state[0][k]);
+            res   = res_e'(rw_trk_res[0][k]);
+            $display("  tracker %0d: %s, sleep resource %s", k, state.name(), res.name());
+          end
+        env.dump_outstanding();
         return;
       end
       next_set_line++;

@@ -30,6 +30,8 @@ rw_event_t rw_log[4][$];
 int        rw_free[4];
 int        rw_held[4];
 int        rw_bi_busy[4];
+int        rw_trk_state[4][TRACKERS];
+int        rw_trk_res[4][TRACKERS];
 longint    rw_trk_wait[4];
 
 // =============================================================================
