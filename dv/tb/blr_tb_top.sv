@@ -207,6 +207,8 @@ module blr_tb_top;
     .snp_valid_i       (snp_valid_o),
     .rspo_valid_i      (rsp_valid_o),
     .bi_free_i         (u_tracker_table.bi_entry_free),
+    .ovf_valid_i       (u_tracker_table.ovf_valid),
+    .ovf_id_i          (u_tracker_table.ovf_id),
     .ar_fire_i         (u_mem_port.u_rd.m_axi_arvalid_o && u_mem_port.u_rd.m_axi_arready_i),
     .ar_home_i         (u_mem_port.u_rd.home_q[u_mem_port.u_rd.m_axi_arid_o]),
     .r_last_fire_i     (u_mem_port.u_rd.m_axi_rvalid_i && u_mem_port.u_rd.m_axi_rready_o &&

@@ -39,6 +39,8 @@ module blr_perf_probe
     input logic                           snp_valid_i,
     input logic                           rspo_valid_i,
     input logic         [ BI_ENTRIES-1:0] bi_free_i,
+    input logic         [RSVD_TRACKERS-1:0] ovf_valid_i,
+    input logic         [RSVD_TRACKERS-1:0][TRK_W-1:0] ovf_id_i,
     input logic                           ar_fire_i,
     input logic         [  HOME_ID_W-1:0] ar_home_i,
     input logic                           r_last_fire_i,
@@ -67,11 +69,16 @@ module blr_perf_probe
     end
 
   // ===========================================================================
-  // BI entries holding a BI
+  // BI entries and overflow slots
   // ===========================================================================
   always @(posedge clk_i)
-    if (slice >= 0 && rst_ni === 1'b1)
+    if (slice >= 0 && rst_ni === 1'b1) begin
       blr_test_pkg::rw_bi_busy[slice] = BI_ENTRIES - $countones(bi_free_i);
+      for (int k = 0; k < RSVD_TRACKERS; k++) begin
+        blr_test_pkg::rw_ovf_valid[slice][k] = ovf_valid_i[k];
+        blr_test_pkg::rw_ovf_id[slice][k]    = int'(ovf_id_i[k]);
+      end
+    end
 
   // ===========================================================================
   // Memory read stamps

@@ -462,6 +462,8 @@ class blr_test_admit_bi_base extends blr_test_retry_wait_claims;
             res   = res_e'(rw_trk_res[0][k]);
             $display("  tracker %0d: %s, sleep resource %s", k, state.name(), res.name());
           end
+        for (int k = 0; k < RSVD_TRACKERS; k++)
+          $display("  overflow slot %0d: %s, tracker %0d", k, rw_ovf_valid[0][k] ? "valid" : "free", rw_ovf_id[0][k]);
         env.dump_outstanding();
         return;
       end

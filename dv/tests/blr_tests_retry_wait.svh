@@ -32,6 +32,8 @@ int        rw_held[4];
 int        rw_bi_busy[4];
 int        rw_trk_state[4][TRACKERS];
 int        rw_trk_res[4][TRACKERS];
+int        rw_ovf_id[4][RSVD_TRACKERS];
+bit        rw_ovf_valid[4][RSVD_TRACKERS];
 longint    rw_trk_wait[4];
 
 // =============================================================================
