@@ -802,6 +802,19 @@ class blr_test_pwr_gated extends blr_test_random;
     longint          t0;
     start();
     make_pool();
+
+    // Six lines in one set of every bank of every slice, so that the mix
+    // reaches the second ungated way group everywhere. The pool alone puts
+    // about one line in each set, which fills only the first group.
+    for (int s = 0; s < cfg.slices; s++)
+      for (int b = 0; b < BANKS; b++) begin
+        line_addr_t group[$];
+        set_t       set = set_t'(urand(0, SETS - 1));
+        set[BANK_W-1:0] = bank_t'(b);
+        lines_in_set(s, set, 6, group, urand(16'h2000, 16'h3000));
+        foreach (group[i]) hot.push_back(group[i]);
+      end
+    use_pool(hot);
     check(ram_count != 0, "no data-array RAM wrapper found by the power probe");
     for (int s = 0; s < cfg.slices; s++) begin
       env.pmu[s].request_checked(PWR_WAYS_REDUCED, PMU_ACCEPT, ok);
