@@ -33,19 +33,34 @@ suite. Each keeps its checks unchanged.
        the ReadUnique before the ReadShared and flagged the snoop, and the
        two later flags on the line follow from it.
    * - ``dir_admit_bi_overflow``
-     - Stopped by the testbench's cycle watchdog in its setup, a test fault.
-       With the SNP credits held, the back-invalidations of exclusive victims
-       that are not in the LLC each reserve a WBB entry (Bolster-LLC Tracker
-       Table, section 3), so they take all 16 WBB entries before the 16 BI
-       entries and the four overflow trackers run out. The setup's next miss
-       then sleeps for a WBB entry and never completes, which the
-       specification allows while the credits are held. Traced on seed 1
-       (its tracker asleep on the WBB from cycle 4,480, BI entries 0 to 14
-       and trackers 94 and 95 busy with BIs, no SNP credit). That every WBB
-       entry was held by those BIs is inferred from the BI states. The BI
-       overflow case that the test aims at has not been reached. The test
-       must make victims that reserve no WBB entry (shared, or kept in the
-       LLC).
+     - Stopped by its own setup bound on seeds 1, 2 and 3, so the BI
+       overflow case that it aims at has not been reached. Its first version
+       was stopped by the watchdog in its setup, a test fault: with the SNP
+       credits held, the BIs of exclusive victims took all 16 WBB entries.
+       The setup now fills the SF set with lines held shared by two
+       clusters, whose BIs reserve no WBB entry (Bolster-LLC Tracker Table,
+       section 3), uses a set that no fill read falls in, and makes the
+       retried read hit in the LLC, because a read that misses waits for a
+       memory read tracker before a BI. With all 16 BI entries and three
+       overflow trackers busy, one overflow slot and 92 trackers free, the
+       24th miss then replays for a BI tracker for more than 2,000 cycles.
+       Bolster-LLC Tracker Table, section 5, offers an overflow tracker in
+       this state, so the slice appears to be at fault. The offer in
+       ``blr_tracker_alloc`` is masked in the cycle after each offer, so with
+       one slot free it is made every other cycle, and the waiting pass
+       appears to reach P4 each time in the masked cycle. This was inferred
+       from the RTL and was not traced cycle by cycle. The pass would go on
+       once a BI completes, so this delays the pass and does not hang the
+       slice.
+   * - ``pwr_gated``
+     - Some ungated data macros see no enable during the traffic mix, which
+       the test requires. With the balanced set index the test's pool of
+       1,024 lines puts about one line in each set of a slice, which fills
+       only the first of the two ungated way groups. Six lines in one set of
+       every bank were added to the mix, which passed seed 1 and left two
+       macros of slice 3 without an enable on seed 2 (the seed of ``make
+       test``). A test fault, inferred from the line counts and not traced.
+       The check that gated macros see no enable passed.
 
 2 Targets not met or not measured
 =================================
@@ -738,4 +753,6 @@ caches scaled in proportion.
        and an overflow tracker. Bolster-LLC Tracker Table, section 5, offers
        the overflow trackers only when all 16 BI entries are busy. Found by
        reading the RTL while tracing ``dir_admit_bi_overflow``, where entry 15
-       was free while trackers 94 and 95 were lent. Not confirmed by a test.
+       was free while trackers 94 and 95 were lent. The same mask is the
+       likely cause of the pass in ``dir_admit_bi_overflow`` that never gets
+       the last overflow tracker.
