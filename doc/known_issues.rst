@@ -31,7 +31,10 @@ suite. Each keeps its checks unchanged.
        either order, so this order is allowed. The home model tried only
        the first request of the other lane against the head, so it resolved
        the ReadUnique before the ReadShared and flagged the snoop, and the
-       two later flags on the line follow from it.
+       two later flags on the line follow from it. A model that lets any
+       leading run of the other lane's queued requests go ahead of the head
+       was tried and raised seven flags on this seed, four of them on other
+       lines, so it was not kept.
    * - ``dir_admit_bi_overflow``
      - Stopped by its own setup bound on seeds 1, 2 and 3, so the BI
        overflow case that it aims at has not been reached. Its first version
