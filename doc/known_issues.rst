@@ -155,17 +155,26 @@ caches scaled in proportion.
    * - CI within half an hour (lint, elab, test, coverage, formal and
        mutants on 8 cores)
      - Missed. ``.ci/run`` on a clean clone of this release (before its last
-       test corrections), with a cold compiler cache and a layout and a
-       synthesis running beside it, took 5,464 s: lint 180 s, elab 81 s,
-       test 4,183 s (the four-slice builds 2,482 s, and one test that hung
-       until its 900 s limit, since corrected), coverage 11 s, formal 112 s
-       and mutants 897 s. It used 239 CPU minutes, so a machine with 2 cores
-       would need about 120 minutes or more for the same run, at or over
-       CI's limit. The four-slice models compile one copy of the slice's
-       logic per instance, every four-slice mutant row rebuilds one, and a
-       change to any test class recompiles every file of the model because
-       the test package is in the precompiled header. None of this was
-       changed on this release.
+       test and list corrections), with the compiler cache of earlier runs,
+       on the 8-core machine while a synthesis, two layouts and other builds
+       ran beside it, took 5,322 s: lint 106 s, elab 94 s, test 3,328 s (the
+       four-slice builds 1,961 s), coverage 37 s, formal 428 s and mutants
+       1,329 s. Its test and coverage stages failed. The failures were then
+       triaged and corrected or listed: three random tests whose storms sent
+       no RetryAck now slow their storms' memory reads (each rerun alone and
+       passing), ``top_random_s8``, ``pwr_gated`` and
+       ``dir_admit_bi_overflow`` are listed in section 1, and
+       ``HeadRspQueueFull_C`` is listed as not hit (``make coverage`` rerun
+       on the same data, passing). ``.ci/run`` was not rerun after these
+       corrections. This release compiles the short unit models at
+       ``-O0``, runs two mutant rows against unit tests instead of four-slice
+       rebuilds and takes the mutant and formal parallelism from the core
+       count. A run on 2 cores is estimated at 205 to 220 CPU minutes, or
+       105 to 115 minutes, which is within the 120-minute limit by a small
+       margin only, and was not measured. The four-slice models compile one
+       copy of the slice's logic per instance and load a precompiled header
+       of 147 MB in each of their 643 files, and the test classes compile at
+       ``-O1``. None of this was changed.
    * - Every RTL cover property hit
      - Missed by one of 133 (``make coverage`` on this release, with
        99.9 % of lines, 99.7 % of branches and every test-plan cover point
