@@ -155,7 +155,8 @@ caches scaled in proportion.
    * - CI within half an hour (lint, elab, test, coverage, formal and
        mutants on 8 cores)
      - Missed. ``.ci/run`` on a clean clone of this release (before its last
-       test and list corrections), with the compiler cache of earlier runs,
+       test and list corrections), with a compiler cache that earlier runs had
+       filled in part,
        on the 8-core machine while a synthesis, two layouts and other builds
        ran beside it, took 5,322 s: lint 106 s, elab 94 s, test 3,328 s (the
        four-slice builds 1,961 s), coverage 37 s, formal 428 s and mutants
