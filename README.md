@@ -205,7 +205,7 @@ otherwise.
 | Protocol and pipeline models (the pipeline model with the same-set pass rule), every old rule failing on its own property | pass, 14 variants | `make model` |
 | Unit proofs: FIFO, link credits and Retry credits unbounded, Retry grant within a bound, hazard chains unbounded at 4 nodes and to 6 cycles at 6 nodes, the WBB's one entry per line unbounded at 2 entries | pass, 10 proofs | `make formal` |
 | Mutant rows, each applied to a copy and run against its test | 40 rows: 29 killed against tests that pass on the unmutated RTL, M01, M13 and M16 proved equivalent, M27 waived, M05 and M39 gone; the five rows run against `top_smoke` (M04, M08, M21, M24, M25) were reported killed, but `top_smoke` failed on the unmutated RTL in that run (its storm sent no RetryAck, corrected since), so they were not judged; on the last release M08, M21 and M25 were killed, M24 proved equivalent and M04 waived | `make mutants` |
-| 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | missed on the RTL before this release (WNS -287 ps, 428 endpoints, worst from P5 into the P4 decision); this release takes P5 off that path (tag pipeline alone +373 ps, `make synth SYNTH_TOP=blr_tag_pipe`), and the slice run on it was stopped for time twice, so it is not measured (`doc/known_issues.rst`) | `make synth` |
+| 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | not measured on this release: the slice run was stopped for time after four hours in the technology mapping of the hazard chains; the last finished run, on older RTL, gave WNS -287 ps (P5 into the P4 decision, since taken off that path: tag pipeline alone +373 ps, `make synth SYNTH_TOP=blr_tag_pipe`) and -37 ps (data array bank queue into the data buffer's fill RAM read, fixed on this release without a cycle: +1,088 ps in a synthesis of the two units joined, wrapper `blr_syn_array_dbuf` through `syn/synth.sh`) (`doc/known_issues.rst`) | `make synth` |
 | Data buffer alone at 2,604 ps, slow corner, before placement | +426 ps worst slack, 26,518 cells and 3,771 flops (were +100 ps, 61,831 and 9,650) | `make synth SYNTH_TOP=blr_dbuf` |
 | Units laid out at 256 sets: egress, power controller, array sleep, maintenance engine, snoop issue queues, partition unit: routed, no DRC violation, setup and hold met at both corners | pass; the registers missed after two attempts (pins, then router memory); no other unit laid out | `make pnr` (section Physical design) |
 | Tracker table under 40,000 cells | missed: 136,709 cells in the slice on an earlier RTL | `make synth` |
