@@ -198,7 +198,15 @@ caches scaled in proportion.
      - State
    * - Layout of the units other than the egress, the power controller, the
        maintenance engine, the snoop issue queues and the partition unit
-     - The registers missed after two attempts (``make pnr``): their 4,565
+     - The data buffer's first layout stopped in clock-tree synthesis on
+       input hold paths (4,086 endpoints, worst -361 ps, the flow's buffer
+       limit reached), because the unit constraints did not count the
+       neighbour's clock insertion delay in the early input delay. They now
+       add 300 ps for it, an estimate below the insertion delay of the unit
+       trees, and the second layout passed clock-tree synthesis but had not
+       finished routing at the release, nor had the snoop engine's. Reduced
+       forms for the other large units are chosen (README, Physical design)
+       and not laid out. The registers missed after two attempts (``make pnr``): their 4,565
        port bits did not fit a die sized for 40 % utilization, and on a die
        sized for the pins the detailed router was killed by the machine's
        out-of-memory handler at 9.9 GB. The snoop engine's run was stopped in
