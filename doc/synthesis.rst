@@ -73,9 +73,11 @@ The SDC has no timing exception.
      - Basis
    * - Inputs
      - 521 ps
-     - 130 ps
-     - A fifth of the cycle late, the neighbour's clock-to-output at the
-       fast corner early
+     - 430 ps
+     - A fifth of the cycle late. Early, the neighbour's clock-to-output at
+       the fast corner (130 ps) plus 300 ps for the insertion delay of the
+       clock tree that the neighbour's flops sit behind, an estimate below
+       the unit trees seen after clock-tree synthesis
    * - Outputs
      - 521 ps
      - -52 ps
