@@ -43,7 +43,7 @@ What is built and connected at the top level (`rtl/top/blr_slice.sv`):
 
 | Unit | Built |
 | --- | --- |
-| Ingress | Credited REQ, RSP (two lanes) and DAT queues; classification; Retry after a bounded wait at the REQ head, owed credits, PCrdGrant and held trackers; error completion |
+| Ingress | Credited REQ (a lane for new requests and a lane for eviction requests and resends behind one credit pool), RSP (two lanes) and DAT queues; classification; Retry after each head's own bounded wait, owed credits, PCrdGrant and held trackers; error completion |
 | Tracker table | 96 trackers for all seven request types and the scrub repair, 16-entry BI table, hazard CAM with same-line chains, busy-way CAM, pick arbiter that skips the set picked the cycle before, payload RAM |
 | Tag pipeline | P0 to P5 over four banks of tag and snoop-filter macros, SECDED, partition-aware SRRIP, SF victim and BI creation, reservation and replay, rows and reserved ways forwarded to a pass two or three cycles behind on the same set, stage clock gates |
 | Snoop engine | One SNP flit per target cluster, response collection per home ID, clock gate |
@@ -132,7 +132,7 @@ on a 256-set build of this release's RTL.
 | Memory port test | 2 | 0.35 s at `-O1` | Same |
 | Unit mutant row, warm cache, `-O1` | 33 | 39 s (M20), 17 s (M30) | `mutants/run_one.sh` |
 | Four-slice mutant row, warm cache | 6 | Not measured | |
-| Formal proofs | 10 | Not measured: `ingress_retry_nodes4` reached its 900 s wall-clock limit at a load of 24, and the run was stopped after 271 s of CPU time | `make formal` with `FORMAL_JOBS=1` |
+| Formal proofs | 10 | Not measured in CPU time: `ingress_retry_nodes4` reached its 900 s wall-clock limit at a load of 24 in a run with `FORMAL_JOBS=1`, and in `.ci/run` on this release the stage took 428 s of wall time, the two Retry proofs 424 s and 376 s | `make formal` |
 | Coverage merge | 1 | Not measured | |
 
 In the four-slice builds, two costs were measured that this release does not
@@ -190,8 +190,8 @@ otherwise.
 | Top-level directed flows at full size: every request type, Retry, errors, APB map, reset, DR-1, DR-3, DR-6, DR-15, DR-16, DR-17, SR-3, `top_smoke` | pass | `make test` |
 | Random tests with backpressure, Evict notices, errors, reset and a second hash, with the home model's grant, snoop and stash checks, the quota and stash scoreboards read through the RAM backdoor, and the partition monitors | pass, except `top_random_s8`, where the home model flags an order of two REQ lanes that the specification allows (`doc/known_issues.rst`) | `make test` |
 | Maintenance and scrub meeting OFF, WAYS_REDUCED and Retry, a stash decline behind a BI, operation 4 under background traffic | pass; `pwr_maint_off_flush`, `maint_flush_done_mem` and `scrub_off_pending` fail on the RTL before their fixes | `make test` |
-| Two-lane REQ admission with the Retry wait of each head (`dir_admit_*`, `dir_rule1_monitor`, `dir_retry_wait_*`), protocol errors and queue-full cases (`dir_bad_flits`, `dir_bad_snp_dat`, `dir_axi_bad_id`, `dir_axi_bad_id_idle`, `dir_err_count_saturate`, `dir_snp_queue_full`), scrub offers under a full REQ queue (`dir_scrub_offer`), two snoop answers dropped in one cycle (`dir_two_bad_snp`) | pass, except `dir_admit_bi_overflow`, whose setup stalls on a test fault (`doc/known_issues.rst`) | `make test` |
-| Power transitions, RETENTION, OFF, way gating with drain, PMU random sequences, maintenance operations, ECC injection, patrol scrub and its repair | pass | `make test` |
+| Two-lane REQ admission with the Retry wait of each head (`dir_admit_*`, `dir_rule1_monitor`, `dir_retry_wait_*`), protocol errors and queue-full cases (`dir_bad_flits`, `dir_bad_snp_dat`, `dir_axi_bad_id`, `dir_axi_bad_id_idle`, `dir_err_count_saturate`, `dir_snp_queue_full`), scrub offers under a full REQ queue (`dir_scrub_offer`), two snoop answers dropped in one cycle (`dir_two_bad_snp`) | pass, except `dir_admit_bi_overflow`, whose setup stops before the BI overflow because the last overflow tracker is not lent (`doc/known_issues.rst`) | `make test` |
+| Power transitions, RETENTION, OFF, way gating with drain, PMU random sequences, maintenance operations, ECC injection, patrol scrub and its repair | pass, except `pwr_gated`, whose traffic mix leaves some ungated data macros without an enable (`doc/known_issues.rst`) | `make test` |
 | Read hits per cycle per slice, target 0.85 | 0.991 or more per slice, met (second hash 1.000) | `make test` (`top_hit_rate`, `top_hit_rate_hash1`) |
 | Streaming miss lines per cycle per slice, 100-cycle memory, target 0.5 | 0.547, and 0.547 to 0.549 with 24 mesh-stop slots, met, with the two-lane REQ admission and the shifted second fold of the set index; no RetryAck in the measurement window | `make test` (`top_miss_rate`, `top_miss_rate_slots24`) |
 | Same with Evict notices (figures only) | 0.470 hits, 0.548 misses (worst slice) | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
