@@ -124,10 +124,12 @@ package blr_pkg;
   // The upper index bits are folded in twice, the second time shifted by one,
   // because a plain fold cancels against XOR-chunk slice hashes and leaves a
   // slice a quarter or half of its sets.
+  function automatic set_t set_fold(input set_t upper);
+    return upper ^ (upper >> 1);
+  endfunction
+
   function automatic set_t set_of(input line_addr_t addr);
-    set_t upper;
-    upper = addr[2*SET_W-1:SET_W];
-    return addr[SET_W-1:0] ^ upper ^ (upper >> 1);
+    return addr[SET_W-1:0] ^ set_fold(addr[2*SET_W-1:SET_W]);
   endfunction
 
   function automatic tag_t tag_of(input line_addr_t addr);
@@ -135,9 +137,7 @@ package blr_pkg;
   endfunction
 
   function automatic line_addr_t addr_of(input tag_t tag, input set_t set);
-    set_t upper;
-    upper = tag[SET_W-1:0];
-    return {tag, set ^ upper ^ (upper >> 1)};
+    return {tag, set ^ set_fold(tag[SET_W-1:0])};
   endfunction
 
   function automatic bank_t bank_of(input set_t set);
