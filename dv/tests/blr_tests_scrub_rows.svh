@@ -18,21 +18,6 @@ class blr_test_scrub_rows_timed extends blr_test_retry_wait_claims;
     return k;
   endfunction
 
-  // Cycles from the release of one fill read to the rise of the free count
-  task measure_release(output longint took);
-    longint t0;
-    int     free0 = rw_free[0];
-    took = -1;
-    if (release_reads(1) != 1) begin
-      tb_error("setup: no fill read left to release");
-      return;
-    end
-    t0 = tb_cycle;
-    while (rw_free[0] == free0 && tb_cycle - t0 < 500) env.cycles(1);
-    if (rw_free[0] == free0) tb_error("setup: a released fill read never retired");
-    else took = tb_cycle - t0;
-  endtask
-
   task settle();
     trk_watch = 0;
     rw_on = 1'b0;
