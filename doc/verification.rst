@@ -216,24 +216,39 @@ home answers no later request before the StashWrite retires.
 
 The ports do not show when a request is accepted, and two requests of a line
 in different REQ lanes may be accepted in either order while both are queued
-(section 5.2). The model therefore takes a request as queued from its arrival
-until its first answer other than RetryAck. When the head of a line's queue
-has a request of the other lane behind it that arrived before the head's first
-answer, the two are ordered once both have been answered. If both sent an
-answer that needs a reply before the transaction retires (CompData, the Comp
-of a CleanUnique, CompDBIDResp), the earlier of those answers goes first,
-because the later request cannot become active before the earlier one
-retires. Otherwise the ports do not show the order, and both orders are
-checked on a copy of the line. Arrival order is kept unless only the other
-order explains the grants and snoops seen. Requests of one lane keep their
-arrival order. The model prints how many such pairs it met and how many it
-took out of arrival order (``MODEL lane pairs``).
+(section 5.2). Each lane keeps its own order, and the two lanes may interleave
+freely. The model therefore builds the line's order one request at a time.
+The head of a line's queue is compared with the first request of the other
+lane behind it, and the two are ordered once both have been answered, by the
+first of the rules below that applies.
 
-Where the ports do not show the order, a slice that served one order but
-answered as for the other is not caught for that pair. A request that arrived
-after the head was accepted but before its first answer left the slice is
-also treated as queued with it, which allows an order the slice cannot
-produce.
+1. A request that arrived after the head's first answer other than RetryAck
+   goes behind the head, because the head had been accepted by then.
+2. An answer that needs a reply before the transaction retires (CompData, the
+   Comp of a CleanUnique, CompDBIDResp, stash CompData) leaves while its
+   request is active, and every answer of a later request leaves after that
+   reply. A request answered no later than such an answer of the other
+   request therefore went first, however long its own answer was held at the
+   port.
+3. Otherwise both orders are tried on a copy of the line. The order in which
+   the two answers left is kept unless only the other order explains the
+   grants and snoops seen.
+
+The request placed first is applied, and the next comparison is made with
+the requests that remain, so a run of one lane can go ahead of the other
+lane's head. Rule 2 decides every pair of two answers that need a reply. Rule
+3 is left with pairs in which the Comp of a WriteUnique, Evict or StashWrite,
+which needs no reply, left after the other request's answer, because that
+Comp may have been held at the port. The model prints how many pairs it met
+and how many it took out of arrival order (``MODEL lane pairs``).
+
+Where rule 3 decides, a slice that served one order but answered as for the
+other is not caught for that pair. A request that arrived after the head was
+accepted but before its first answer left the slice is also treated as queued
+with it, which allows an order the slice cannot produce. The model does not
+check that the answers agree with the order it builds, so two requests of one
+lane served out of arrival order are caught only through the grant and snoop
+checks.
 
 A snoop is matched to the request whose home ID it carries, from the
 request's arrival on REQ in to its answer. A snoop with a home ID of 96 or

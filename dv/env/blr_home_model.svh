@@ -317,17 +317,22 @@ class blr_home_model;
     return trial_flags;
   endfunction
 
-  // Order of the head and its rival. Two answers that each need a reply
-  // before the transaction retires give it directly, because the later
-  // request cannot become active before the earlier one retires. Otherwise
-  // the ports do not show it, and the order that explains the answers is
-  // taken, arrival order if both do.
+  // Order of the head and its rival. An answer that needs a reply before
+  // the transaction retires (t_sync) leaves while its request is active, and
+  // every answer of a later request leaves after that reply. A request
+  // answered no later than the other's t_sync therefore went first, however
+  // long its own answer was held at the port. Otherwise the ports do not
+  // show the order, and the order that explains the answers is taken,
+  // trying first the order in which the two answers left.
   function bit rival_first(blr_home_line l, int r);
     blr_home_entry h = l.q[0];
     blr_home_entry e = l.q[r];
-    if (h.t_sync >= 0 && e.t_sync >= 0) return e.t_sync < h.t_sync;
-    if (try_order(l, 0, r) == 0) return 1'b0;
-    return try_order(l, r, 0) == 0;
+    bit            rival_sync = h.t_sync >= 0 && e.t_done <= h.t_sync;
+    bit            head_sync  = e.t_sync >= 0 && h.t_done <= e.t_sync;
+    bit            rival_pref = e.t_done < h.t_done;
+    if (rival_sync || head_sync) return rival_sync;
+    if (try_order(l, r * int'(rival_pref), r * int'(!rival_pref)) == 0) return rival_pref;
+    return (try_order(l, r * int'(!rival_pref), r * int'(rival_pref)) == 0) ^ rival_pref;
   endfunction
 
   function void process(line_addr_t la);
