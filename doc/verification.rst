@@ -1793,6 +1793,65 @@ The other tests run on this build are listed below.
      - Not run
      - Not started for time.
 
+7.5 Home model line order
+-------------------------
+
+The home model's order rule of section 2.1 was run on the tests whose lines
+queue requests in both REQ lanes. Each test ran once, with the seed of its line
+in ``dv/tests.txt``, from one 256-set coverage build of this release, with the
+binary started directly rather than through ``make test``. ``top_smoke`` was
+run on that 256-set build with seed 1, not on the full-size build that its
+line names. ``top_random`` was also run on seeds 1 to 10. The results are
+listed below.
+
+.. list-table:: Home model line order results
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Test (seed)
+     - Result
+     - Lane pairs, taken out of arrival order, home-model flags
+   * - ``top_random_s8`` (8)
+     - Pass
+     - 273, 18, none
+   * - ``top_random`` (7)
+     - Pass
+     - 316, 4, none
+   * - ``top_random`` on seeds 1 to 6, 9 and 10
+     - Pass
+     - 331, 296, 319, 351, 282, 309, 293 and 310 pairs, 17, 8, 6, 16, 3, 9,
+       12 and 11 out of arrival order, none
+   * - ``top_random_err`` (4), ``top_random_hash1`` (6)
+     - Pass
+     - 310 and 366, 10 and 26, none
+   * - ``top_random_bp`` (2), ``top_random_bp400`` (2),
+       ``top_random_evict`` (3), ``top_random_reset`` (5)
+     - Pass
+     - 323, 298, 387 and 302, 11, 6, 4 and 9, none
+   * - ``top_part_random_1`` to ``_3`` (1 to 3)
+     - Pass
+     - 443, 429 and 436, none out of arrival order, none
+   * - ``scrub_random`` (11)
+     - Pass
+     - 330, 10, none
+   * - ``top_smoke`` (1, 256 sets)
+     - Pass
+     - 181, 14, none
+   * - ``top_miss_rate`` (1), ``dir_rule1_monitor`` (1), the fourteen
+       ``dir_retry_wait_*`` tests and five ``dir_admit_*`` tests (1)
+     - Pass
+     - No pair, none
+   * - ``dir_admit_bi_overflow`` (1)
+     - Fail
+     - Stopped by its own setup bound as listed among the known issues. No
+       pair, no home-model flag.
+
+On ``top_random_s8`` the earlier model flagged three snoops on line
+0x5cac16, where a WriteUnique resend and a ReadShared resend of the priority
+lane were served ahead of a ReadUnique at the head of the new lane. With the
+new rule the run raised no flag. The order that the model built for that
+line was not printed, so it was not traced request by request.
+
 8 Mutant rows
 =============
 
