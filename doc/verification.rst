@@ -320,6 +320,10 @@ they gave on ``top_random`` (seed 7) are listed below.
        ``top_random_err``, seed 4)
      - 6 reads skipped against the bound of zero, test failed at its final
        check
+   * - Rule 2 of the lane order inverted, so that the pair it decides is
+       taken in the other order (edited in a scratch copy of the model, no
+       plusarg, on ``top_random_s8``, seed 8)
+     - Snoop and grant flags from cycle 504 on, test failed
 
 2.2 Skipped reads
 -----------------
