@@ -25,9 +25,17 @@ mkdir -p "$obj"
 # The four-slice, tracker and tag-pipeline models run for minutes, so they are
 # compiled at -O1, which builds faster than Verilator's -Os and ran the tracker
 # testbench faster too. The other unit tests run for seconds, and their models
-# are compiled at -O0 to save compile time. SIM_OPT overrides both.
+# are compiled at -O0 to save compile time. SIM_OPT overrides both. The test and
+# testbench classes of the four-slice models are compiled without optimization
+# all the same (tb_classes.mk), because at -O1 they took twice the compile time
+# and the tests ran only a few per cent faster.
+mk_extra=()
 case $key in
-  top | top256 | tracker | tagpipe) opt=${SIM_OPT:--O1} ;;
+  top | top256)
+    opt=${SIM_OPT:--O1}
+    mk_extra=(-f "$PWD/dv/scripts/tb_classes.mk")
+    ;;
+  tracker | tagpipe) opt=${SIM_OPT:--O1} ;;
   *) opt=${SIM_OPT:--O0} ;;
 esac
 
@@ -45,7 +53,7 @@ if verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style
     -Mdir "$obj" -o "V$top" --output-groups 0 $cov_flags ${VFLAGS:-} \
     >"$obj/build.log" 2>&1 &&
   verilated=$(date +%s) &&
-  make -C "$obj" -f "V$top.mk" -j "${BUILD_JOBS:-2}" OPT_FAST="$opt" >>"$obj/build.log" 2>&1; then
+  make -C "$obj" -f "V$top.mk" "${mk_extra[@]}" -j "${BUILD_JOBS:-2}" OPT_FAST="$opt" >>"$obj/build.log" 2>&1; then
   now=$(date +%s)
   touch "$obj/built"
   echo "BUILT $key ($(( now - start )) s: verilate $(( verilated - start )) s, compile $(( now - verilated )) s)"
