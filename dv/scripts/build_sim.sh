@@ -25,15 +25,16 @@ mkdir -p "$obj"
 # The four-slice, tracker and tag-pipeline models run for minutes, so they are
 # compiled at -O1, which builds faster than Verilator's -Os and ran the tracker
 # testbench faster too. The other unit tests run for seconds, and their models
-# are compiled at -O0 to save compile time. SIM_OPT overrides both. The test and
-# testbench classes of the four-slice models are compiled without optimization
-# all the same (tb_classes.mk), because at -O1 they took twice the compile time
-# and the tests ran only a few per cent faster.
+# are compiled at -O0 to save compile time. SIM_OPT overrides both. The test
+# classes of the four-slice models are compiled without optimization all the
+# same (test_classes.mk), which halves their compile time and left the run time
+# of the tests unchanged. The testbench packages stay at -O1, because with them
+# at -O0 the tests ran up to 10 % slower.
 mk_extra=()
 case $key in
   top | top256)
     opt=${SIM_OPT:--O1}
-    mk_extra=(-f "$PWD/dv/scripts/tb_classes.mk")
+    mk_extra=(-f "$PWD/dv/scripts/test_classes.mk")
     ;;
   tracker | tagpipe) opt=${SIM_OPT:--O1} ;;
   *) opt=${SIM_OPT:--O0} ;;
