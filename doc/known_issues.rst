@@ -19,22 +19,6 @@ suite. Each keeps its checks unchanged.
 
    * - Test
      - Reason
-   * - ``top_random_s8``
-     - The home model flags a snoop as sent to a cluster that holds no
-       grant, a test fault. On line 0x5cac16 of slice 0 a ReadUnique of
-       cluster 0 (new lane, arrival 5,438) and, behind it in the other lane,
-       a WriteUnique resend (5,443) and a ReadShared resend of cluster 13
-       (5,446) were queued together. The slice served the WriteUnique, then
-       the ReadShared (CompData E to cluster 13 at 5,684), then the
-       ReadUnique, which snooped cluster 13 at 5,736. The specification
-       lets two requests of a line queued in different lanes be served in
-       either order, so this order is allowed. The home model tried only
-       the first request of the other lane against the head, so it resolved
-       the ReadUnique before the ReadShared and flagged the snoop, and the
-       two later flags on the line follow from it. A model that lets any
-       leading run of the other lane's queued requests go ahead of the head
-       was tried and raised seven flags on this seed, four of them on other
-       lines, so it was not kept.
    * - ``dir_admit_bi_overflow``
      - Stopped by its own setup bound on seeds 1, 2 and 3, so the BI
        overflow case that it aims at has not been reached. Its first version

@@ -188,7 +188,7 @@ otherwise.
 | Lint and elaboration at 2,048 and 256 sets | clean | `make lint`, `make elab` |
 | Unit tests: common library, tracker table (with the set-aware pick and the repair and PCrdGrant count), tag pipeline (with 18 same-set forwarding tests written from the specification), data array (with drains behind writes), data buffer (fill priority and merge against a reference), memory port (BI and drain lanes meeting WBB entries), power controller, maintenance engine | pass (`dbuf_strict` checks the data buffer's corrected port timing) | `make test` |
 | Top-level directed flows at full size: every request type, Retry, errors, APB map, reset, DR-1, DR-3, DR-6, DR-15, DR-16, DR-17, SR-3, `top_smoke` | pass | `make test` |
-| Random tests with backpressure, Evict notices, errors, reset and a second hash, with the home model's grant, snoop and stash checks, the quota and stash scoreboards read through the RAM backdoor, and the partition monitors | pass, except `top_random_s8`, where the home model flags an order of two REQ lanes that the specification allows (`doc/known_issues.rst`) | `make test` |
+| Random tests with backpressure, Evict notices, errors, reset and a second hash, with the home model's grant, snoop and stash checks, the quota and stash scoreboards read through the RAM backdoor, and the partition monitors | pass | `make test` |
 | Maintenance and scrub meeting OFF, WAYS_REDUCED and Retry, a stash decline behind a BI, operation 4 under background traffic | pass; `pwr_maint_off_flush`, `maint_flush_done_mem` and `scrub_off_pending` fail on the RTL before their fixes | `make test` |
 | Two-lane REQ admission with the Retry wait of each head (`dir_admit_*`, `dir_rule1_monitor`, `dir_retry_wait_*`), protocol errors and queue-full cases (`dir_bad_flits`, `dir_bad_snp_dat`, `dir_axi_bad_id`, `dir_axi_bad_id_idle`, `dir_err_count_saturate`, `dir_snp_queue_full`), scrub offers under a full REQ queue (`dir_scrub_offer`), two snoop answers dropped in one cycle (`dir_two_bad_snp`) | pass, except `dir_admit_bi_overflow`, whose setup stops before the BI overflow because the last overflow tracker is not lent (`doc/known_issues.rst`) | `make test` |
 | Power transitions, RETENTION, OFF, way gating with drain, PMU random sequences, maintenance operations, ECC injection, patrol scrub and its repair | pass, except `pwr_gated`, whose traffic mix leaves some ungated data macros without an enable (`doc/known_issues.rst`) | `make test` |
