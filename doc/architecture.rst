@@ -38,7 +38,7 @@ The slice is divided into the units below.
    * - Unit
      - Job
    * - Ingress
-     - Credited queues for REQ (two lanes behind one credit pool), both RSP
+     - Credited queues for REQ (two lanes, each with its own credits), both RSP
        lanes and DAT in. Request classification, the Retry policy, owed
        credits and PCrdGrant, and routing of inbound responses and data by
        home ID.
@@ -235,8 +235,10 @@ stated in Bolster-LLC Slice Interface Specification.
     pass waits, no PCrdGrant is issued and no new request is admitted. A new
     request is admitted while credits are owed only when a tracker remains
     after every owed credit has one. The REQ queue has a new lane for normal
-    first sends and a priority lane for eviction requests and resends, behind
-    one credit pool. A new request that cannot be admitted waits at the head
+    first sends and a priority lane for eviction requests and resends, each
+    with its own slots and credits, so an eviction request or a resend never
+    waits for a credit behind new requests (Bolster-LLC Design Review, AR-1).
+    A new request that cannot be admitted waits at the head
     of its lane, and the other lane is served past it. It gets RetryAck after
     ``RETRY_WAIT`` failed cycles of its own wait, or while such a pass waits,
     and never because of what is queued behind it. The priority lane replaces

@@ -56,8 +56,8 @@ The ingress (``blr_ingress``) has the following ports.
      - NODE_MAP registers
    * - ``req_valid_i``, ``req_flit_i``, ``req_crd_o``
      - in, in, out
-     - 1, ``req_flit_t``, 1
-     - Fabric REQ in and its credit return pulse
+     - 1, ``req_flit_t``, ``REQ_LANES``
+     - Fabric REQ in, one credit pulse per lane (``req_lane_e``)
    * - ``rspi_valid_i``, ``rspi_flit_i``, ``rspi_crd_o``
      - in, in, out
      - ``RSP_IN_LANES`` each
@@ -125,12 +125,13 @@ The ingress (``blr_ingress``) has the following ports.
 -------------------
 
 Each channel returns one credit pulse per buffer slot, at most one per cycle (per lane
-on RSP), once reset has ended and ``init_done_i`` is high. After that it returns one
-credit for each flit that leaves its queue. The two REQ lanes share one credit
-counter. A REQ flit leaves its slot only when it is decided at the head of its lane
-(allocated, answered with RetryAck or completed with an error), so both head
-registers are among the ``REQ_SLOTS`` slots and a waiting head keeps its credit. The
-slot counts are listed below.
+on REQ and RSP), once reset has ended and ``init_done_i`` is high. After that it
+returns one credit for each flit that leaves its queue. Each REQ lane has a credit
+counter of its own, and an arriving flit is counted against the lane that its opcode
+and AllowRetry select. A REQ flit leaves its slot only when it is decided at the head
+of its lane (allocated, answered with RetryAck or completed with an error), so each
+head register is among its lane's slots and a waiting head keeps its credit. The slot
+counts are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -138,9 +139,12 @@ slot counts are listed below.
    * - Channel
      - Slots
      - Storage
-   * - REQ
-     - ``REQ_SLOTS`` (16), shared by both lanes
-     - One flop FIFO of ``REQ_SLOTS`` entries and a head register per lane
+   * - REQ, new lane
+     - ``REQ_NEW_SLOTS`` (16)
+     - Flop FIFO of ``REQ_NEW_SLOTS`` entries and a head register
+   * - REQ, priority lane
+     - ``REQ_PRIORITY_SLOTS`` (8)
+     - Flop FIFO of ``REQ_PRIORITY_SLOTS`` entries and a head register
    * - RSP, per lane
      - ``RSP_IN_SLOTS`` (8)
      - Flop FIFO
@@ -148,8 +152,8 @@ slot counts are listed below.
      - ``DAT_IN_SLOTS`` (8)
      - 1R1W RAM wrapper, then a three-entry skid FIFO
 
-A flit that arrives while the sender holds no credit is a protocol error. An assertion
-fires and the flit is dropped. The DAT skid entries are extra to the credited slots, so
+A flit that arrives while the sender holds no credit (for REQ, no credit of the
+flit's lane) is a protocol error. An assertion fires and the flit is dropped. The DAT skid entries are extra to the credited slots, so
 a DAT slot's credit is returned when the flit is read from the RAM.
 
 The route of a DAT flit (tracker write data, snoop data, cancel or drop) and its source
@@ -171,13 +175,13 @@ request with an unknown opcode, is completed by the ingress with Comp and
 2.4 Retry policy
 ----------------
 
-The REQ queue has two lanes behind the one credit counter. A flit with AllowRetry set
-and a normal-class opcode goes to the new lane, and an eviction-class flit or a resend
-(AllowRetry clear) goes to the priority lane. The lane is chosen from the opcode and
-AllowRetry as the flit arrives. Each lane is a FIFO of ``REQ_SLOTS`` entries, because
-the sender holds credits of the pool and not of a lane, so either lane can receive
-every slot. Each lane loads its head register from its FIFO, and the source and stash
-target are looked up in the node map on the way in.
+The REQ queue has two lanes, each behind its own credit counter. A flit with
+AllowRetry set and a normal-class opcode goes to the new lane, and an eviction-class
+flit or a resend (AllowRetry clear) goes to the priority lane. The lane is chosen from
+the opcode and AllowRetry as the flit arrives, and the sender has spent a credit of
+that lane on it. Each lane is a FIFO as deep as its slot count. Each lane loads its
+head register from its FIFO, and the source and stash target are looked up in the
+node map on the way in.
 
 The tracker availability is ``free_cnt_i - held_cnt_o``, taken as a signed value. The
 class test passes for the normal class when availability exceeds ``RSVD_TRACKERS``
@@ -219,9 +223,10 @@ Trackers freed meanwhile still go to owed credits first. A waiting normal head i
 therefore admitted only once every owed credit has been granted, and a waiting
 eviction head once every owed eviction credit has been granted. Under a sustained
 overload the trackers free at the rate of the stream, each freed tracker goes to
-the waiting head, and the head's wait stays far below ``RETRY_WAIT``. The lanes fill,
-inbound REQ credits stop, and requests wait in the mesh instead of holding a tracker
-idle for each resend.
+the waiting head, and the head's wait stays far below ``RETRY_WAIT``. The new lane
+fills, its credits stop, and new requests wait in the mesh instead of holding a
+tracker idle for each resend. Eviction requests and resends keep entering on the
+priority lane's credits.
 
 A PCrdGrant is issued for an owed (node, class) pair whose class test passes. The pairs
 are served round robin over all 64 nodes and both classes. The grant moves the owed

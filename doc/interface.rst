@@ -47,7 +47,7 @@ Clusters                       16, cluster index 0 to 15
 Node ID                        6 bits
 Requester TxnID                8 bits
 Partitions                     32 (PartID 5 bits)
-REQ in slots                   16
+REQ in slots                   16 in the new lane, 8 in the priority lane
 Retry wait (``RETRY_WAIT``)    32 failed cycles
 RSP in slots                   8 per lane, 2 lanes
 DAT in slots                   8
@@ -109,7 +109,8 @@ Port                   Dir  Width or type         Description
 =====================  ===  ====================  ==========================================
 ``req_valid_i``        in   1                     REQ flit valid
 ``req_flit_i``         in   ``req_flit_t`` (73)   Request
-``req_crd_o``          out  1                     REQ credit return pulse
+``req_crd_o``          out  2                     REQ credit return pulse, one per lane
+                                                  (bit 0 new lane, bit 1 priority lane)
 ``snp_valid_o``        out  1                     SNP flit valid
 ``snp_flit_o``         out  ``snp_flit_t`` (63)   Snoop
 ``snp_crd_i``          in   1                     SNP credit return pulse
@@ -221,21 +222,34 @@ Port                  Dir  Width or type    Description
 Every fabric channel carries a valid bit, a flit and a credit-return pulse in
 the opposite direction. A flit is transferred in every cycle in which its valid
 is high. There is no ready signal. A sender may send a flit only while it holds a
-credit for that channel (for RSP in, for that lane), and each flit uses one
-credit. Each cycle in which a credit-return pulse is high returns exactly one
-credit.
+credit for that channel (for REQ in and RSP in, for that lane), and each flit
+uses one credit. Each cycle in which a credit-return pulse is high returns
+exactly one credit.
 
 The inbound channels have the slot counts below. The slice returns one credit
-per slot after reset, at most one per cycle per channel (and per lane on RSP in),
-and returns a further credit each time a slot is freed.
+per slot after reset, at most one per cycle per channel (and per lane on REQ in
+and RSP in), and returns a further credit each time a slot is freed. After the
+initialization sweep the sender therefore holds 16 new-lane and 8 priority-lane
+REQ credits, 8 credits per RSP in lane and 8 DAT in credits.
 
-==========  =============  ====================================================
-Channel     Slots          Use of the slots
-==========  =============  ====================================================
-REQ in      16             Requests of both REQ lanes (section 5.7)
-RSP in      8 per lane     SnpResp and CompAck, on either lane
-DAT in      8              WriteData, CBWriteData and SnpRespData
-==========  =============  ====================================================
+=======================  ===========  =========================================
+Channel                  Slots        Use of the slots
+=======================  ===========  =========================================
+REQ in, new lane         16           Normal requests with ``allow_retry`` set
+REQ in, priority lane    8            WriteBack, Evict and every request with
+                                      ``allow_retry`` clear (section 5.7)
+RSP in                   8 per lane   SnpResp and CompAck, on either lane
+DAT in                   8            WriteData, CBWriteData and SnpRespData
+=======================  ===========  =========================================
+
+REQ in has one valid and one flit per cycle, and the lane of a request is set
+by its opcode and ``allow_retry`` as the table gives. The sender keeps one
+credit count per REQ lane and sends a request only while it holds a credit of
+that request's lane. A WriteBack, an Evict or a resend is therefore never sent
+on a new-lane credit, and a normal first send never on a priority-lane credit.
+Because the new lane's requests never hold a priority-lane slot, a request
+that waits at the sender for a priority-lane credit waits only for requests of
+the priority lane.
 
 The following rules apply to credits.
 
@@ -249,15 +263,17 @@ The following rules apply to credits.
    while it holds a credit for it.
 4. Inbound RSP and DAT flits are always sunk without waiting for any other
    channel, because every one of them targets a home ID that reserved its
-   resources before asking for it. REQ in can back up while trackers are busy,
-   and then the slice holds back REQ credits instead of answering with RetryAck
-   (section 5.7).
+   resources before asking for it. Either REQ lane can back up while trackers
+   are busy, and then the slice holds back that lane's credits instead of
+   answering with RetryAck (section 5.7). The credits of the other lane are
+   not held back by it.
 5. Both RSP in lanes can carry a flit in the same cycle. Either lane can carry
    either opcode, and the slice places no order between the two lanes.
 6. Credits are held by an always-on link front, so they survive the RETENTION
    and OFF states. Leaving RETENTION or OFF returns no extra credits.
-7. A flit sent without a credit overflows the slice's buffer. The slice does not
-   guard against it and the outcome is undefined.
+7. A flit sent without a credit, or a request sent without a credit of its
+   REQ lane, overflows the slice's buffer. The slice does not guard against it
+   and the outcome is undefined.
 
 The fabric delivers flits of different channels in any order. This
 specification relies on no order between channels and no order within a
@@ -672,24 +688,24 @@ tracker stays live until the CompAck.
 ------------------------------
 
 Requests fall in two classes: eviction (WriteBack, Evict) and normal (all
-others). The home queues REQ flits in two lanes behind the one pool of 16 REQ
-slots. The new lane takes normal requests with ``allow_retry`` set. The
-priority lane takes eviction requests and every request with ``allow_retry``
-clear (a resend). Each lane can hold all 16 slots, so a lane is never full
-while the sender holds a credit, and the sender sees only the pool. Each lane
-is served in order from its head, and a head keeps its slot until it is
-decided.
+others). The home queues REQ flits in two lanes, each with its own slots and
+its own credits (section 3). The new lane has 16 slots and takes normal
+requests with ``allow_retry`` set. The priority lane has 8 slots and takes
+eviction requests and every request with ``allow_retry`` clear (a resend). The
+sender sends each request only on a credit of its lane, so a lane never holds
+a slot of the other. Each lane is served in order from its head, and a head
+keeps its slot until it is decided. The slot's credit is returned to its lane
+when the head is decided.
 
 At most one head is decided per cycle, and a decided head is replaced by the
 next request of its lane in the same cycle, so the home can decide one request
 in every cycle. When both heads can be decided, the lanes take turns. When one
-head waits for a tracker, the other lane's head is decided past it, so a resend
-or an eviction request that is already queued never waits behind a new normal
-request, and the reverse. A resend or an eviction request still in the fabric
-waits for a REQ credit like any other request. While the new lane holds every
-slot and its heads fail, a credit is returned at least once every
-``RETRY_WAIT`` + 1 cycles, and which request takes it depends on the order of
-the mesh stop.
+head waits for a tracker, the other lane's head is decided past it. A resend or
+an eviction request therefore never waits behind a new normal request, whether
+it is queued in the slice or waits at the sender for a credit, and the reverse.
+While the new lane holds every slot and its heads fail, no new-lane credit is
+returned until a head is decided, and priority-lane requests still enter on
+their own credits.
 
 A request with ``allow_retry`` set is accepted when a tracker of its class is
 free. Four of the 96 trackers serve only the eviction class and BI overflow.
@@ -707,8 +723,9 @@ either of the following holds:
 * a pass waits for a BI tracker.
 
 A head is never answered because of what is queued behind it, and a request is
-never answered at its arrival. When every REQ slot is taken, the home returns
-no REQ credit, and further requests wait in the fabric. An illegal request is
+never answered at its arrival. When every slot of a lane is taken, the home
+returns no credit of that lane, and further requests of that lane wait in the
+fabric. An illegal request is
 never held or retried. It is completed as section 11 states as soon as it
 reaches the head of its lane.
 
@@ -722,8 +739,11 @@ waits for a BI tracker, no PCrdGrant is sent, no new request is accepted, and
 every waiting new request gets RetryAck.
 
 For each PCrdGrant the node must send exactly one request of that class with
-``allow_retry`` clear. It can be any request of that class that received
-RetryAck, and it may use a new TxnID. A resend takes the tracker held for it
+``allow_retry`` clear, on a priority-lane credit. It can be any request of
+that class that received RetryAck, and it may use a new TxnID. The slot of a
+retried request is freed when it is answered, so a retried normal request
+returns a new-lane credit and its resend takes a priority-lane credit. A
+resend takes the tracker held for it
 and is never retried. A request with ``allow_retry`` clear for which no
 PCrdGrant of its class was received is a protocol violation. The slice logs it
 as ``ERR_BAD_REQ`` when it takes a tracker (section 11), and until then it
@@ -786,6 +806,7 @@ specification.
    keeps at most 256 requests outstanding, retried requests included, so that
    its owed credits of one class never exceed 511.
 3. Every first send has ``allow_retry`` set. Resends follow section 5.7.
+   Every request is sent on a credit of its REQ lane (section 3).
 4. A cluster answers every snoop without waiting for its own outstanding
    requests, and answers each snoop exactly once.
 5. SnpShared: a line in M is kept in S and returned with SnpRespData
@@ -1395,8 +1416,8 @@ Every error is logged in the log of its class (section 8.3) and counted by
        from a node that is not a cluster
      - ``ERR_BAD_REQ``
      - 2
-     - Completed by Comp with ``RESP_NDERR`` without a tracker. The REQ credit
-       is returned. No data may follow.
+     - Completed by Comp with ``RESP_NDERR`` without a tracker. The credit of
+       its REQ lane is returned. No data may follow.
    * - Resend (``allow_retry`` clear) from a node that holds no PCrdGrant of
        its class
      - ``ERR_BAD_REQ``
@@ -1585,11 +1606,11 @@ must accept both.
        RetryAck and an owed credit as section 5.7 states. A freed tracker goes
        first to a pass waiting for a BI tracker, then to PCrdGrants round robin
        over nodes and classes, then to the waiting request.
-   * - A resend or a WriteBack arrives while a new normal request waits at the
-       head of the new lane
-     - It is queued in the priority lane and decided past the waiting head.
-       The waiting head keeps its wait count and is not answered because of
-       it.
+   * - A resend or a WriteBack is sent while a new normal request waits at
+       the head of the new lane
+     - It is sent on a priority-lane credit, queued in the priority lane and
+       decided past the waiting head. The waiting head keeps its wait count
+       and is not answered because of it.
    * - A new normal request and an eviction request or a resend of another
        node for the same line, both queued at once
      - Free. The one accepted first is ordered first on the line, whatever
@@ -1604,13 +1625,12 @@ must accept both.
        accepted or answered. Each failing eviction request ahead adds up to
        ``RETRY_WAIT`` + 1 cycles. The resends keep their held trackers
        meanwhile, and an eviction request can fail on exactly those trackers.
-   * - Every REQ slot taken, or every slot held by one lane
-     - No REQ credit is returned until a head is decided. No RetryAck is sent
-       for it. A lane cannot overflow, because each lane holds all 16 slots.
-       A WriteBack, Evict or resend that waits in the fabric meanwhile enters
-       only when a credit returns and the mesh stop sends it, so while the
-       new lane is full of failing heads it can wait without a bound that the
-       slice sets, even though reserved or held trackers are free.
+   * - Every slot of one REQ lane taken
+     - No credit of that lane is returned until one of its heads is decided.
+       No RetryAck is sent for it. The other lane's credits are returned as
+       before, so a WriteBack, Evict or resend sent while the new lane is
+       full of failing heads enters on a priority-lane credit and takes a
+       reserved or held tracker past them.
    * - A pass waits for a BI tracker while new requests wait at the lane heads
      - Each waiting new request gets RetryAck in the first cycle of that wait
        in which its lane is served, whatever its wait count. No PCrdGrant is sent and no

@@ -887,7 +887,7 @@ the following.
    so the RTL's skip of the set picked the cycle before is covered as one of the
    orders but not checked on its own.
 10. The REQ lanes are modelled by their heads. The queues behind them are the
-    unordered REQ slots, so the order within a lane, the shared credit pool and a
+    unordered REQ slots, so the order within a lane, the credits of each lane and a
     full lane are not modelled, and neither is a request that waits in the
     fabric for a credit. ``RETRY_WAIT`` is one step. Two heads can be decided in
     any order, so the turns the RTL takes are covered as one of the orders but
