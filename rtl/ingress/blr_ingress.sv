@@ -15,9 +15,9 @@ module blr_ingress
     input node_map_t [CLUSTERS-1:0] node_map_i,
 
     // Fabric REQ in
-    input  logic      req_valid_i,
-    input  req_flit_t req_flit_i,
-    output logic      req_crd_o,
+    input  logic                 req_valid_i,
+    input  req_flit_t            req_flit_i,
+    output logic [REQ_LANES-1:0] req_crd_o,
 
     // Fabric RSP in
     input  logic       [RSP_IN_LANES-1:0] rspi_valid_i,

@@ -15,9 +15,9 @@ module blr_ingress_req
     input node_map_t [CLUSTERS-1:0] node_map_i,
 
     // Fabric REQ in
-    input  logic      req_valid_i,
-    input  req_flit_t req_flit_i,
-    output logic      req_crd_o,
+    input  logic                 req_valid_i,
+    input  req_flit_t            req_flit_i,
+    output logic [REQ_LANES-1:0] req_crd_o,
 
     // Tracker allocation
     output logic                   alloc_valid_o,
@@ -39,7 +39,7 @@ module blr_ingress_req
     output logic        busy_o
 );
 
-  localparam int unsigned QUEUE_COUNT_W = $clog2(REQ_SLOTS + 1);
+  localparam int unsigned QUEUE_COUNT_W = $clog2(REQ_NEW_SLOTS + REQ_PRIORITY_SLOTS + 1);
   localparam int unsigned GRANT_DEPTH = 2;
   localparam int unsigned GRANT_COUNT_W = $clog2(GRANT_DEPTH + 1);
   localparam int unsigned HEAD_RSP_DEPTH = 4;
@@ -48,9 +48,9 @@ module blr_ingress_req
   localparam logic [WAIT_W-1:0] WAIT_FULL = WAIT_W'(RETRY_WAIT);
 
   // Lanes: normal first sends, and eviction requests with every resend
-  localparam int unsigned LANES = 2;
-  localparam logic LANE_NEW = 1'b0;
-  localparam logic LANE_PRIORITY = 1'b1;
+  localparam int unsigned LANES = REQ_LANES;
+  localparam logic LANE_NEW = REQ_LANE_NEW;
+  localparam logic LANE_PRIORITY = REQ_LANE_PRIORITY;
 
   // Syndrome of ERR_BAD_REQ: reason in [7:6], source node in [5:0]
   typedef enum logic [1:0] {
@@ -69,7 +69,6 @@ module blr_ingress_req
   // ===========================================================================
   // Signals
   // ===========================================================================
-  logic                                          accept;
   logic                                          arrive_priority;
   logic       [           LANES-1:0]             lane_accept;
   logic       [           LANES-1:0]             queue_ready;
@@ -147,28 +146,35 @@ module blr_ingress_req
   // ===========================================================================
   // Link credits and lanes
   // ===========================================================================
-  // The two lanes share one credit pool, so each lane must hold every slot.
-  blr_ingress_credit #(
-      .SLOTS(REQ_SLOTS)
-  ) u_credit (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .init_done_i(init_done_i),
-      .arrive_i   (req_valid_i),
-      .dequeue_i  (|head_done),
-      .accept_o   (accept),
-      .credit_o   (req_crd_o)
-  );
-
+  // The sender spends a credit of the lane that the flit's opcode and
+  // AllowRetry select, so each lane counts its own arrivals.
   assign arrive_priority = req_flit_i.opcode inside {REQ_WRITE_BACK, REQ_EVICT} ||
       !req_flit_i.allow_retry;
-  assign lane_accept[LANE_NEW] = accept && !arrive_priority;
-  assign lane_accept[LANE_PRIORITY] = accept && arrive_priority;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    localparam int unsigned SLOTS = (lane == LANE_PRIORITY) ? REQ_PRIORITY_SLOTS : REQ_NEW_SLOTS;
+    localparam int unsigned COUNT_W = $clog2(SLOTS + 1);
+
+    logic               arrive;
+    logic [COUNT_W-1:0] count;
+
+    assign arrive = req_valid_i && (arrive_priority == (lane == LANE_PRIORITY));
+
+    blr_ingress_credit #(
+        .SLOTS(SLOTS)
+    ) u_credit (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .init_done_i(init_done_i),
+        .arrive_i   (arrive),
+        .dequeue_i  (head_done[lane]),
+        .accept_o   (lane_accept[lane]),
+        .credit_o   (req_crd_o[lane])
+    );
+
     blr_fifo #(
         .WIDTH($bits(req_flit_t)),
-        .DEPTH(REQ_SLOTS)
+        .DEPTH(SLOTS)
     ) u_queue (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -178,8 +184,16 @@ module blr_ingress_req
         .out_valid_o(queue_valid[lane]),
         .out_ready_i(queue_pop[lane]),
         .out_data_o (queue_flit[lane]),
-        .count_o    (queue_count[lane])
+        .count_o    (count)
     );
+
+    assign queue_count[lane] = QUEUE_COUNT_W'(count);
+
+    // Slots of this lane, the head included
+    /* verilator lint_off SYNCASYNCNET */
+    `BLR_ASSERT(HeadKeepsSlot_A, 32'(count) + 32'(head_valid_q[lane]) <= SLOTS)
+    `BLR_ASSERT(LaneHasRoom_A, !lane_accept[lane] || queue_ready[lane])
+    /* verilator lint_on SYNCASYNCNET */
 
     // Classification
     blr_ingress_node_lookup u_src_lookup (
@@ -494,8 +508,7 @@ module blr_ingress_req
   // The macros read rst_ni in disable iff, which Verilator counts as a
   // synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
-  `BLR_ASSERT(NewLaneHasRoom_A, !lane_accept[LANE_NEW] || queue_ready[LANE_NEW])
-  `BLR_ASSERT(PriorityLaneHasRoom_A, !lane_accept[LANE_PRIORITY] || queue_ready[LANE_PRIORITY])
+  `BLR_ASSERT(OneLaneArrives_A, !(lane_accept[LANE_NEW] && lane_accept[LANE_PRIORITY]))
   `BLR_ASSERT(AllocHeld_A, alloc_valid_o && !alloc_ready_i |=> alloc_valid_o)
   `BLR_ASSERT(AllocStable_A, alloc_valid_o && !alloc_ready_i |=> $stable(alloc_req_o))
   `BLR_ASSERT(ResendHoldsCredit_A, !(alloc_fire && served_resend && !alloc_req_o.held))
@@ -516,9 +529,9 @@ module blr_ingress_req
   `BLR_COVER(OfferWaits_C, offered_q)
 
   // Lanes
-  `BLR_ASSERT(HeadKeepsSlot_A, 32'(queue_count[LANE_NEW]) + 32'(queue_count[LANE_PRIORITY]) +
-                               32'(head_valid_q[LANE_NEW]) + 32'(head_valid_q[LANE_PRIORITY])
-                               <= REQ_SLOTS)
+  `BLR_COVER(PriorityEntersNewFull_C, lane_accept[LANE_PRIORITY] &&
+             32'(queue_count[LANE_NEW]) + 32'(head_valid_q[LANE_NEW]) == REQ_NEW_SLOTS)
+  `BLR_COVER(BothLaneCredits_C, req_crd_o[LANE_NEW] && req_crd_o[LANE_PRIORITY])
   `BLR_ASSERT(NewLaneFirstSends_A, !head_valid_q[LANE_NEW] ||
               (head_q[LANE_NEW].flit.allow_retry && head_q[LANE_NEW].cls == CLASS_NORMAL))
   `BLR_ASSERT(PriorityLaneUrgent_A, !head_valid_q[LANE_PRIORITY] ||

@@ -73,11 +73,13 @@ package blr_pkg;
   // ===========================================================================
   // Link buffers (credits returned after reset, one per slot)
   // ===========================================================================
-  localparam int unsigned REQ_SLOTS    = 16;
-  localparam int unsigned RSP_IN_LANES = 2;
-  localparam int unsigned RSP_IN_SLOTS = 8;
-  localparam int unsigned DAT_IN_SLOTS = 8;
-  localparam int unsigned CREDIT_W     = 5;
+  localparam int unsigned REQ_LANES          = 2;
+  localparam int unsigned REQ_NEW_SLOTS      = 16;
+  localparam int unsigned REQ_PRIORITY_SLOTS = 8;
+  localparam int unsigned RSP_IN_LANES       = 2;
+  localparam int unsigned RSP_IN_SLOTS       = 8;
+  localparam int unsigned DAT_IN_SLOTS       = 8;
+  localparam int unsigned CREDIT_W           = 5;
 
   // ===========================================================================
   // Memory port
@@ -212,6 +214,12 @@ package blr_pkg;
     CLASS_NORMAL   = 1'b0,
     CLASS_EVICTION = 1'b1
   } req_class_e;
+
+  // REQ lane, also the bit of req_crd_o that returns its credits
+  typedef enum logic {
+    REQ_LANE_NEW      = 1'b0,
+    REQ_LANE_PRIORITY = 1'b1
+  } req_lane_e;
 
   // ===========================================================================
   // Flits

@@ -11,10 +11,10 @@ module blr_slice
     input logic              rst_ni,
     input logic [NODE_W-1:0] node_id_i,
 
-    // Fabric REQ in
-    input  logic      req_valid_i,
-    input  req_flit_t req_flit_i,
-    output logic      req_crd_o,
+    // Fabric REQ in, one credit return per lane
+    input  logic                 req_valid_i,
+    input  req_flit_t            req_flit_i,
+    output logic [REQ_LANES-1:0] req_crd_o,
 
     // Fabric SNP out
     output logic      snp_valid_o,
