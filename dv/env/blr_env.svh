@@ -163,8 +163,9 @@ class blr_env;
       $display("  io txn %0d %s 0x%011h slice %0d since %0d dbid %0b", t, io.by_txn[t].op.name(),
                io.by_txn[t].la, io.by_txn[t].slice, io.by_txn[t].t_issue, io.by_txn[t].got_dbid);
     for (int s = 0; s < cfg.slices; s++)
-      $display("  slice %0d: req queue %0d credits req %0d rsp %0d/%0d dat %0d, memory reads %0d writes %0d",
-               s, mesh.req_q[s].size(), mesh.crd_req[s], mesh.crd_rspi[s][0], mesh.crd_rspi[s][1],
+      $display("  slice %0d: req queues %0d/%0d credits req %0d/%0d rsp %0d/%0d dat %0d, memory reads %0d writes %0d",
+               s, mesh.req_q[s][0].size(), mesh.req_q[s][1].size(), mesh.crd_req[s][0],
+               mesh.crd_req[s][1], mesh.crd_rspi[s][0], mesh.crd_rspi[s][1],
                mesh.crd_dati[s], mem[s].rd_pend.size(), mem[s].wr_pend.size());
   endfunction
 
@@ -193,7 +194,7 @@ class blr_env;
   task wait_ready(int unsigned limit = 100000);
     longint start = tb_cycle;
     for (int s = 0; s < cfg.slices; s++)
-      while (mesh.crd_req[s] == 0) begin
+      while (mesh.crd_req[s][blr_mesh::LANE_NEW] == 0) begin
         @(posedge vif[0].clk_i);
         if (tb_cycle - start > limit) begin
           tb_error($sformatf("slice %0d returned no REQ credit in %0d cycles", s, limit));

@@ -12,7 +12,7 @@ endclass
 
 class blr_mesh;
 
-  typedef struct { longint due; req_flit_t  f; } req_m_t;
+  typedef struct { longint due; longint seq; req_flit_t f; } req_m_t;
   typedef struct { longint due; rspi_flit_t f; } rspi_m_t;
   typedef struct { longint due; dati_flit_t f; } dati_m_t;
   typedef struct { longint due; snp_flit_t  f; } snp_m_t;
@@ -26,15 +26,22 @@ class blr_mesh;
   localparam int unsigned CH_RSP  = 4;
   localparam int unsigned CH_DATO = 5;
 
+  // REQ lanes and their slots, as the specification gives them
+  localparam int unsigned LANE_NEW            = 0;
+  localparam int unsigned LANE_PRIORITY       = 1;
+  localparam int unsigned NEW_LANE_SLOTS      = 16;
+  localparam int unsigned PRIORITY_LANE_SLOTS = 8;
+
   blr_tb_cfg              cfg;
   virtual blr_slice_if    vif[4];
   blr_node                nodes[64];
 
-  // Toward the slices
-  req_m_t                 req_q[4][$];
+  // Toward the slices, one REQ queue and credit count per lane
+  req_m_t                 req_q[4][2][$];
   rspi_m_t                rspi_q[4][$];
   dati_m_t                dati_q[4][$];
-  int                     crd_req[4];
+  int                     crd_req[4][2];
+  longint                 req_seq;
   int                     crd_rspi[4][2];
   int                     crd_dati[4];
 
@@ -69,7 +76,10 @@ class blr_mesh;
 
   function void reset();
     for (int s = 0; s < 4; s++) begin
-      req_q[s].delete();
+      for (int l = 0; l < 2; l++) begin
+        req_q[s][l].delete();
+        crd_req[s][l] = 0;
+      end
       rspi_q[s].delete();
       dati_q[s].delete();
       snp_stop[s].delete();
@@ -78,7 +88,6 @@ class blr_mesh;
       snp_q[s].delete();
       rsp_q[s].delete();
       dato_q[s].delete();
-      crd_req[s] = 0;
       crd_rspi[s][0] = 0;
       crd_rspi[s][1] = 0;
       crd_dati[s] = 0;
@@ -112,7 +121,7 @@ class blr_mesh;
 
   function bit busy();
     for (int s = 0; s < cfg.slices; s++)
-      if (req_q[s].size() || rspi_q[s].size() || dati_q[s].size() || snp_stop[s].size()
+      if (req_q[s][LANE_NEW].size() || req_q[s][LANE_PRIORITY].size() || rspi_q[s].size() || dati_q[s].size() || snp_stop[s].size()
           || rsp_stop[s].size() || dato_stop[s].size() || snp_q[s].size() || rsp_q[s].size()
           || dato_q[s].size()) return 1;
     return 0;
@@ -123,7 +132,24 @@ class blr_mesh;
   // ===========================================================================
   function void send_req(req_flit_t f);
     int unsigned s = cfg.slice_of(f.addr);
-    req_q[s].push_back('{due(s, CH_REQ), f});
+    req_q[s][lane_of(f)].push_back('{due(s, CH_REQ), req_seq++, f});
+  endfunction
+
+  // Eviction requests and resends go on the priority lane
+  function int unsigned lane_of(req_flit_t f);
+    if (f.opcode inside {REQ_WRITE_BACK, REQ_EVICT} || !f.allow_retry) return LANE_PRIORITY;
+    return LANE_NEW;
+  endfunction
+
+  // The lane whose head is due and holds a credit, the older head when both
+  // do, -1 when neither. A head without a credit never holds back the other
+  // lane.
+  function int req_pick(int unsigned s);
+    int pick = -1;
+    for (int l = 0; l < 2; l++)
+      if (req_q[s][l].size() && req_q[s][l][0].due <= tb_cycle && crd_req[s][l] > 0 &&
+          (pick < 0 || req_q[s][l][0].seq < req_q[s][pick][0].seq)) pick = l;
+    return pick;
   endfunction
 
   function void send_rspi(int unsigned s, rspi_flit_t f);
@@ -145,16 +171,19 @@ class blr_mesh;
       rspi_flit_t lanes[2];
       logic [1:0] lane_valid;
 
-      // Requests
+      // Requests, one per cycle on a credit of the request's own lane
       v.req_valid = 1'b0;
-      if (req_q[s].size() && req_q[s][0].due <= tb_cycle && crd_req[s] > 0 && !stall()) begin
-        v.req_flit  = req_q[s][0].f;
-        v.req_valid = 1'b1;
-        if (measure && v.req_flit.opcode == REQ_READ_SHARED)
-          bank_reads[s][bank_of(set_of(v.req_flit.addr))]++;
-        crd_req[s]--;
-        void'(req_q[s].pop_front());
-        flits++;
+      begin
+        int l = req_pick(s);
+        if (l >= 0 && !stall()) begin
+          v.req_flit  = req_q[s][l][0].f;
+          v.req_valid = 1'b1;
+          if (measure && v.req_flit.opcode == REQ_READ_SHARED)
+            bank_reads[s][bank_of(set_of(v.req_flit.addr))]++;
+          crd_req[s][l]--;
+          void'(req_q[s][l].pop_front());
+          flits++;
+        end
       end
 
       // Responses, two lanes in random order
@@ -210,13 +239,15 @@ class blr_mesh;
       virtual blr_slice_if v = vif[s];
 
       // Inbound credits
-      if (v.rst_ni !== 1'b1 && (v.req_crd === 1'b1 || v.dati_crd === 1'b1 || v.rspi_crd !== 2'b00))
+      if (v.rst_ni !== 1'b1 && (v.req_crd !== 2'b00 || v.dati_crd === 1'b1 || v.rspi_crd !== 2'b00))
         tb_error($sformatf("slice %0d returns a credit in reset", s));
-      if (v.req_crd === 1'b1) crd_req[s]++;
+      if (v.req_crd[LANE_NEW] === 1'b1) crd_req[s][LANE_NEW]++;
+      if (v.req_crd[LANE_PRIORITY] === 1'b1) crd_req[s][LANE_PRIORITY]++;
       if (v.rspi_crd[0] === 1'b1) crd_rspi[s][0]++;
       if (v.rspi_crd[1] === 1'b1) crd_rspi[s][1]++;
       if (v.dati_crd === 1'b1) crd_dati[s]++;
-      if (crd_req[s] > REQ_SLOTS || crd_rspi[s][0] > RSP_IN_SLOTS || crd_rspi[s][1] > RSP_IN_SLOTS
+      if (crd_req[s][LANE_NEW] > NEW_LANE_SLOTS || crd_req[s][LANE_PRIORITY] > PRIORITY_LANE_SLOTS
+          || crd_rspi[s][0] > RSP_IN_SLOTS || crd_rspi[s][1] > RSP_IN_SLOTS
           || crd_dati[s] > DAT_IN_SLOTS)
         tb_error($sformatf("slice %0d returned more credits than it has slots", s));
 

@@ -18,7 +18,7 @@ interface blr_slice_if
   // ===========================================================================
   logic                                req_valid;
   req_flit_t                           req_flit;
-  logic                                req_crd;
+  logic [REQ_LANES-1:0]                req_crd;
   logic                                snp_valid;
   snp_flit_t                           snp_flit;
   logic                                snp_crd;

@@ -190,7 +190,7 @@ module blr_tb_top;
     .crd_snp_i         (u_egress.u_snp_credit.count_q),
     .crd_rsp_i         (u_egress.u_rsp_credit.count_q),
     .crd_dato_i        (u_egress.u_dato_credit.count_q),
-    .crd_req_zero_i    (u_ingress.u_req.u_credit.link_q == '0),
+    .crd_req_zero_i    (u_ingress.u_req.g_lane[REQ_LANE_NEW].u_credit.link_q == '0),
     .crd_rspi0_zero_i  (u_ingress.g_rsp[0].u_rsp.u_credit.link_q == '0),
     .crd_rspi1_zero_i  (u_ingress.g_rsp[1].u_rsp.u_credit.link_q == '0),
     .crd_dati_zero_i   (u_ingress.u_dat.u_credit.link_q == '0),

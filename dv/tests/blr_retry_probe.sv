@@ -12,7 +12,7 @@ module blr_retry_probe
     input logic                   rst_ni,
     input logic                   req_valid_i,
     input req_flit_t              req_flit_i,
-    input logic                   req_crd_o,
+    input logic   [REQ_LANES-1:0] req_crd_o,
     input logic                   alloc_valid_o,
     input alloc_req_t             alloc_req_o,
     input logic                   alloc_ready_i,
@@ -123,9 +123,12 @@ module blr_retry_probe
               rsp_flit_o.opcode == RSP_PCRD_GRANT ? blr_test_pkg::RW_GRANT : blr_test_pkg::RW_COMP,
               rsp_flit_o.tgt_id, rsp_flit_o.txn_id, '0, '0, 1'b0, rsp_flit_o.resp_err,
               int'(free_cnt_i)});
-        if (req_crd_o)
+        if (req_crd_o[REQ_LANE_NEW])
           blr_test_pkg::rw_log[s].push_back('{blr_tb_pkg::tb_cycle, blr_test_pkg::RW_CREDIT, '0,
               '0, '0, '0, 1'b0, RESP_OK, int'(free_cnt_i)});
+        if (req_crd_o[REQ_LANE_PRIORITY])
+          blr_test_pkg::rw_log[s].push_back('{blr_tb_pkg::tb_cycle,
+              blr_test_pkg::RW_CREDIT_PRIORITY, '0, '0, '0, '0, 1'b0, RESP_OK, int'(free_cnt_i)});
         if (trk_wait_i) begin
           blr_test_pkg::rw_trk_wait[s]++;
           blr_test_pkg::rw_log[s].push_back('{blr_tb_pkg::tb_cycle, blr_test_pkg::RW_TRK, '0,

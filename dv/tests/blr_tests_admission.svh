@@ -934,8 +934,7 @@ class blr_test_admit_heads_reset extends blr_test_admit_heads_base;
       if (rw_log[0][i].cycle > t_reset && rw_log[0][i].kind inside {RW_RETRY, RW_GRANT, RW_COMP})
         tb_error($sformatf("%s in cycle %0d after the reset",
                            rw_log[0][i].kind == RW_GRANT ? "PCrdGrant" : "response", rw_log[0][i].cycle));
-    check(env.mesh.crd_req[0] == REQ_SLOTS,
-          $sformatf("%0d REQ credits after the reset, expected %0d", env.mesh.crd_req[0], REQ_SLOTS));
+    check_credits("after the reset");
 
     // Every tracker free again
     rw_log[0].delete();

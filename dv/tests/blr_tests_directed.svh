@@ -547,7 +547,7 @@ class blr_test_reset extends blr_test_random;
             tb_error($sformatf("slice %0d: APB transfer completed in reset", s));
           continue;
         end
-        if (first_credit[s] < 0 && {v.req_crd, v.rspi_crd, v.dati_crd} !== 4'b0000)
+        if (first_credit[s] < 0 && {v.req_crd, v.rspi_crd, v.dati_crd} !== 5'b00000)
           first_credit[s] = tb_cycle;
         if (first_credit[s] < 0 && {v.arvalid, v.awvalid, v.wvalid} !== 3'b000)
           tb_error($sformatf("slice %0d: AXI valid high before the sweep ended", s));

@@ -199,7 +199,7 @@ class blr_test_perf extends blr_test;
                real'(perf_bank_q[s][1]) / perf_cnt[s][PC_CYCLE],
                real'(perf_bank_q[s][2]) / perf_cnt[s][PC_CYCLE],
                real'(perf_bank_q[s][3]) / perf_cnt[s][PC_CYCLE]);
-      $display("RESULT credit_zero_slice%0d in req %0.3f rsp0 %0.3f rsp1 %0.3f dat %0.3f out snp %0.3f rsp %0.3f dat %0.3f",
+      $display("RESULT credit_zero_slice%0d in req_new %0.3f rsp0 %0.3f rsp1 %0.3f dat %0.3f out snp %0.3f rsp %0.3f dat %0.3f",
                s, frac(s, PC_ZERO_REQ), frac(s, PC_ZERO_RSPI0), frac(s, PC_ZERO_RSPI1),
                frac(s, PC_ZERO_DATI), frac(s, PC_ZERO_SNP), frac(s, PC_ZERO_RSP),
                frac(s, PC_ZERO_DATO));

@@ -1118,7 +1118,7 @@ class blr_test_pwr_reset_drain extends blr_test_power;
 
         // APB transfer started in the first cycle after reset
         env.apb[0].expect_read(R_STATUS, 32'h0, 32'h0000_001C);
-        while (env.mesh.crd_req[0] == 0) env.cycles(1);
+        while (env.mesh.crd_req[0][blr_mesh::LANE_NEW] == 0) env.cycles(1);
         t_credit = tb_cycle;
       end
     join

@@ -95,7 +95,7 @@ class blr_test_random extends blr_test;
       $display("RESULT storm_slice%0d not measured (no stage counter bound)", storm_slice);
       return;
     end
-    $display("RESULT storm_slice%0d cycles %0d trackers %0.1f normal_closed %0.3f req_flit %0.3f credit_zero_req %0.3f retry_ack %0d",
+    $display("RESULT storm_slice%0d cycles %0d trackers %0.1f normal_closed %0.3f req_flit %0.3f credit_zero_req_new %0.3f retry_ack %0d",
              storm_slice, n, real'(perf_cnt[storm_slice][PC_TRK_OCC]) / n,
              real'(perf_cnt[storm_slice][PC_NO_ADMIT]) / n, real'(perf_cnt[storm_slice][PC_REQ]) / n,
              real'(perf_cnt[storm_slice][PC_ZERO_REQ]) / n, perf_cnt[storm_slice][PC_RETRY]);
