@@ -452,10 +452,20 @@ listed below.
        tracker within 4 cycles, and the new request still waits out its own
        count (RW-2, under the two lanes).
    * - ``dir_retry_wait_stalled_queue``
-     - 16 new requests fill the queue while a WriteBack and a seventeenth
-       request wait at the mesh stop. No credit while the first head waits,
-       each later head answered 32 to 40 cycles after the one before, and the
-       WriteBack admitted past the heads once a slot frees (RW-3, RW-7).
+     - 16 new requests fill the new lane while a seventeenth waits at the
+       mesh stop, and a WriteBack is sent behind them. No new-lane credit
+       while the first head waits, each later head answered 32 to 40 cycles
+       after the one before, the WriteBack entered on a priority-lane credit
+       and admitted before the first head is answered, and the seventeenth
+       entered only after a new-lane slot frees (RW-3, RW-7, AR-1).
+   * - ``dir_retry_wait_lane_full``
+     - 16 ReadShared first sends fill the new lane and 8 more wait at the
+       mesh stop. A WriteBack, and a resend after the PCrdGrant of a freed
+       tracker, are sent while the mesh stop holds no new-lane credit. Each
+       must reach the slice within the mesh latency and 2 cycles, be
+       allocated within 10 cycles of arrival, and be allocated before the
+       last queued new request is answered and before any new request is
+       allocated. The new requests still get RetryAck (AR-1).
    * - ``dir_retry_wait_bad_req``
      - An illegal request alone at the head and behind a waiting head is
        completed with ``RESP_NDERR``, never retried or granted (RW-5).
@@ -467,12 +477,13 @@ listed below.
        The grant, the head's admission or RetryAck within the wait, and every
        admission of a new request against the claims (RW-10).
    * - ``dir_retry_wait_credits``
-     - 16 REQ credits after the sweep, none while the head waits, at most 16
-       flits in the slice with 20 sent, one credit per decided head, and all
-       16 back after the resends (RW-12).
+     - 16 new-lane and 8 priority-lane REQ credits after the sweep, no
+       new-lane credit while the head waits, at most 16 flits in the slice
+       with 20 new requests sent, one new-lane credit per decided head, and
+       every credit back after the resends (RW-12).
    * - ``dir_retry_wait_reset``
      - Domain reset in the middle of a head's wait. No response after it,
-       16 credits, the first request admitted at once, and a full wait again
+       16 new-lane and 8 priority-lane credits, the first request admitted at once, and a full wait again
        once the trackers are busy (RW-13).
    * - ``dir_retry_wait_pmu``
      - RETENTION and OFF requested while a head waits are denied before the
@@ -1331,9 +1342,11 @@ cycle is a test error.
        ``u_data_array.g_bank[b].u_bank.queue_count``
      - Average trackers in use, memory read slots in use, bank-queue entries
    * - ``credit_zero`` in
-     - ``link_q`` of ``u_ingress.u_req.u_credit``,
-       ``u_ingress.g_rsp[l].u_rsp.u_credit`` and ``u_ingress.u_dat.u_credit``
-     - Cycles in which the sender holds no credit
+     - ``link_q`` of ``u_ingress.u_req.g_lane[0].u_credit`` (the new REQ
+       lane), ``u_ingress.g_rsp[l].u_rsp.u_credit`` and
+       ``u_ingress.u_dat.u_credit``
+     - Cycles in which the sender holds no credit (for REQ, no new-lane
+       credit)
    * - ``credit_zero`` out
      - ``count_q`` of ``u_egress.u_snp_credit``, ``u_rsp_credit`` and
        ``u_dato_credit``

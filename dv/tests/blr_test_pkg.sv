@@ -50,6 +50,8 @@ package blr_test_pkg;
         begin blr_test_retry_wait_resend_behind_head t = new(); return t; end
       "retry_wait_stalled_queue":
         begin blr_test_retry_wait_stalled_queue t = new(); return t; end
+      "retry_wait_lane_full":
+        begin blr_test_retry_wait_lane_full t = new(); return t; end
       "retry_wait_bad_req":
         begin blr_test_retry_wait_bad_req t = new(); return t; end
       "retry_wait_evict_claim":

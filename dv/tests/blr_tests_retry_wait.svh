@@ -12,6 +12,7 @@ localparam int RW_GRANT  = 3;
 localparam int RW_COMP   = 4;
 localparam int RW_CREDIT = 5;
 localparam int RW_TRK    = 6;
+localparam int RW_CREDIT_PRIORITY = 7;
 
 typedef struct {
   longint            cycle;
@@ -52,6 +53,10 @@ class blr_test_retry_wait_base extends blr_test;
 
   // Cycles from a head's decision to its response at the ingress output
   localparam int unsigned RSP_SLACK = 8;
+
+  // REQ slots of each lane in the specification
+  localparam int unsigned NEW_SLOTS = 16;
+  localparam int unsigned PRIORITY_SLOTS = 8;
 
   virtual function void configure(blr_tb_cfg cfg);
     cfg.c_sets     = 64;
@@ -185,6 +190,15 @@ class blr_test_retry_wait_base extends blr_test;
     check(rsp_cycle(a, RW_RETRY) < 0, $sformatf("%s: got RetryAck", what));
   endfunction
 
+  // Every REQ credit of slice 0 back at the mesh stop
+  function void check_credits(string when);
+    int n = env.mesh.crd_req[0][blr_mesh::LANE_NEW];
+    int p = env.mesh.crd_req[0][blr_mesh::LANE_PRIORITY];
+    check(n == NEW_SLOTS && p == PRIORITY_SLOTS,
+          $sformatf("%0d new-lane and %0d priority-lane REQ credits at the mesh stop %s, expected %0d and %0d",
+                    n, p, when, NEW_SLOTS, PRIORITY_SLOTS));
+  endfunction
+
   task drain();
     rw_on = 1'b0;
     check(rw_trk_wait[0] == 0, "trk_wait rose, which no case here provokes");
@@ -233,7 +247,7 @@ class blr_test_retry_wait_evict_behind_head extends blr_test_retry_wait_base;
     check(r < 0 || al < 0 || al < r, "head answered before the WriteBack behind it was admitted");
 
     // WriteBack in slot 16 behind fifteen new requests
-    for (int i = 0; i < REQ_SLOTS - 1; i++) news.push_back(line_of(0, 3100 + i));
+    for (int i = 0; i < NEW_SLOTS - 1; i++) news.push_back(line_of(0, 3100 + i));
     foreach (news[i]) load(4 + i % 12, news[i], 0);
     env.cl[2].evict_line(wb[1]);
     wait_arrival(wb[1], 1, a_wb1);
@@ -340,11 +354,11 @@ class blr_test_retry_wait_stalled_queue extends blr_test_retry_wait_base;
 
     // Sixteen new requests fill the queue. A WriteBack and one more new
     // request wait at the mesh stop with no REQ credit.
-    for (int i = 0; i < REQ_SLOTS; i++) news.push_back(line_of(0, 3100 + i));
+    for (int i = 0; i < NEW_SLOTS; i++) news.push_back(line_of(0, 3100 + i));
     foreach (news[i]) load(4 + i % 12, news[i], 0);
     env.cl[1].evict_line(wb);
     load(3, late, 0);
-    wait_count(RW_RETRY, REQ_SLOTS + 1, (REQ_SLOTS + 1) * (RETRY_WAIT + RSP_SLACK) + cfg.lat + 200,
+    wait_count(RW_RETRY, NEW_SLOTS + 1, (NEW_SLOTS + 1) * (RETRY_WAIT + RSP_SLACK) + cfg.lat + 200,
                "RetryAcks of the seventeen new requests");
 
     foreach (news[i]) a.push_back(find_arrival(news[i], 1));
@@ -353,7 +367,7 @@ class blr_test_retry_wait_stalled_queue extends blr_test_retry_wait_base;
       drain();
       return;
     end
-    last_arrival = rw_log[0][a[REQ_SLOTS-1]].cycle;
+    last_arrival = rw_log[0][a[NEW_SLOTS-1]].cycle;
 
     // The first head waits out the count, and no credit leaves meanwhile
     expect_held(a[0], "first of sixteen queued requests");
@@ -365,24 +379,152 @@ class blr_test_retry_wait_stalled_queue extends blr_test_retry_wait_base;
 
     // Every later head waits its own count
     prev = first_r;
-    for (int i = 1; i < REQ_SLOTS; i++) begin
+    for (int i = 1; i < NEW_SLOTS; i++) begin
       r = rsp_cycle(a[i], RW_RETRY);
       expect_own_wait(prev, r, $sformatf("queued request %0d", i));
       if (r >= 0) prev = r;
     end
 
-    // The flits held at the mesh stop enter only once slots free. The
-    // WriteBack is decided past the waiting heads, and the late request
-    // waits its own count after the last of the sixteen.
+    // The WriteBack enters on a priority-lane credit while the new lane is
+    // full and is decided past the waiting heads. The late request enters
+    // only once a new-lane slot frees and waits its own count after the
+    // last of the sixteen.
     a_wb = find_arrival(wb, 1);
     a_late = find_arrival(late, 1);
     if (a_wb < 0 || a_late < 0) tb_error("WriteBack or late request never arrived");
     else begin
-      check(rw_log[0][a_wb].cycle > first_r, "WriteBack entered before a slot was freed");
+      check(rw_log[0][a_wb].cycle < first_r, "WriteBack waited for a new-lane slot to free");
       expect_passed(a_wb, "WriteBack from the mesh stop");
-      check(alloc_cycle(a_wb) < rsp_cycle(a[1], RW_RETRY), "WriteBack admitted after the second head was answered");
+      check(alloc_cycle(a_wb) < first_r, "WriteBack admitted after the first head was answered");
+      check(rw_log[0][a_late].cycle > first_r, "late request entered before a new-lane slot was freed");
       expect_own_wait(prev, rsp_cycle(a_late, RW_RETRY), "late request");
     end
+    drain();
+  endtask
+endclass
+
+// =============================================================================
+// WriteBack and resend at the mesh stop while the new lane is full
+// =============================================================================
+// Sixteen ReadShared first sends hold every new-lane slot and eight more wait
+// at the mesh stop behind them. A WriteBack and a resend whose tracker is held
+// are sent in that state. Each must enter on a priority-lane credit without
+// waiting and be allocated while every new-lane head still waits.
+class blr_test_retry_wait_lane_full extends blr_test_retry_wait_base;
+  localparam int unsigned EXTRA = 8;
+  localparam int unsigned TIMER_LAT = 600;
+
+  // The mesh stop's new lane is full: no credit and requests waiting
+  function bit new_lane_full();
+    return env.mesh.crd_req[0][blr_mesh::LANE_NEW] == 0 &&
+           env.mesh.req_q[0][blr_mesh::LANE_NEW].size() != 0;
+  endfunction
+
+  function bit resend_at_stop(line_addr_t la);
+    foreach (env.mesh.req_q[0][blr_mesh::LANE_PRIORITY][i])
+      if (env.mesh.req_q[0][blr_mesh::LANE_PRIORITY][i].f.addr == la &&
+          !env.mesh.req_q[0][blr_mesh::LANE_PRIORITY][i].f.allow_retry) return 1;
+    return 0;
+  endfunction
+
+  // Allocation of a new request before cycle c
+  function int new_allocs_before(longint c);
+    int n = 0;
+    foreach (rw_log[0][i])
+      if (rw_log[0][i].kind == RW_ALLOC && rw_log[0][i].cycle < c && rw_log[0][i].allow_retry &&
+          !(rw_log[0][i].op inside {4'(REQ_WRITE_BACK), 4'(REQ_EVICT)})) n++;
+    return n;
+  endfunction
+
+  // Enters without a wait at the mesh stop and is allocated past the heads
+  function void expect_entered(int a, longint sent, longint last_head, string what);
+    longint al;
+    if (a < 0) begin
+      tb_error($sformatf("%s never reached slice 0", what));
+      return;
+    end
+    check(rw_log[0][a].cycle <= sent + cfg.lat + 2,
+          $sformatf("%s arrived %0d cycles after it was sent, so it waited for a credit", what,
+                    rw_log[0][a].cycle - sent));
+    expect_passed(a, what);
+    al = alloc_cycle(a);
+    if (al < 0) return;
+    check(new_allocs_before(al + 1) == 0,
+          $sformatf("%s: a new-lane request was allocated before it", what));
+    check(last_head < 0 || al < last_head,
+          $sformatf("%s allocated in cycle %0d, after the last queued head was answered in %0d", what, al,
+                    last_head));
+  endfunction
+
+  virtual task body();
+    line_addr_t timer = line_of(0, 999);
+    line_addr_t wb = line_of(0, 2000);
+    line_addr_t first = line_of(0, 3000);
+    line_addr_t news[$];
+    int         a_first, a_last, a_wb, a_resend;
+    longint     reads0, t0, sent_wb, sent_resend = -1, last_head;
+    start();
+    store(1, wb);
+
+    // One read with a shorter memory latency frees the tracker that is
+    // granted to the first request while the new lane is full
+    cfg.rd_lat = TIMER_LAT;
+    reads0 = env.mem[0].reads;
+    load(4, timer, 0);
+    t0 = tb_cycle;
+    while (env.mem[0].reads == reads0 && tb_cycle - t0 < 500) env.cycles(1);
+    check(env.mem[0].reads > reads0, "setup: the timer read never reached memory");
+    fill(FILL - 1, 1000, 1);
+
+    // One normal credit owed to cluster 0
+    load(0, first, 0);
+    wait_arrival(first, 1, a_first);
+    env.cycles(RETRY_WAIT + RSP_SLACK + 4);
+    expect_held(a_first, "first request");
+
+    // New lane full, more first sends waiting at the mesh stop
+    for (int i = 0; i < NEW_SLOTS + EXTRA; i++) news.push_back(line_of(0, 3100 + i));
+    foreach (news[i]) load(4 + i % 12, news[i], 0);
+    wait_arrival(news[NEW_SLOTS-1], 1, a_last);
+    env.cycles(2);
+    check(new_lane_full(), $sformatf("setup: new lane not full, %0d new-lane credits and %0d requests at the mesh stop",
+                                     env.mesh.crd_req[0][blr_mesh::LANE_NEW],
+                                     env.mesh.req_q[0][blr_mesh::LANE_NEW].size()));
+    check(count(RW_GRANT) == 0, "setup: PCrdGrant before the new lane was full");
+
+    // WriteBack sent while the lane is full
+    sent_wb = tb_cycle;
+    env.cl[1].evict_line(wb);
+
+    // The resend follows the PCrdGrant when the timer read retires
+    t0 = tb_cycle;
+    while (sent_resend < 0 && tb_cycle - t0 < 2 * TIMER_LAT) begin
+      if (resend_at_stop(first) || find_arrival(first, 0) >= 0) begin
+        sent_resend = tb_cycle;
+        check(new_lane_full(), "setup: new lane no longer full when the resend was sent");
+      end else env.cycles(1);
+    end
+    if (sent_resend < 0) begin
+      tb_error("no resend of the first request");
+      drain();
+      return;
+    end
+    wait_arrival(first, 0, a_resend);
+    env.cycles(RSP_SLACK + 4);
+
+    // Both allocated while every new-lane head still waits
+    a_wb = find_arrival(wb, 1);
+    last_head = rsp_cycle(find_arrival(news[news.size()-1], 1), RW_RETRY);
+    expect_entered(a_wb, sent_wb, last_head, "WriteBack");
+    expect_entered(a_resend, sent_resend, last_head, "resend");
+    $display("lane_full: WriteBack sent %0d arrived %0d allocated %0d, resend sent %0d arrived %0d allocated %0d",
+             sent_wb, a_wb < 0 ? -1 : rw_log[0][a_wb].cycle, alloc_cycle(a_wb), sent_resend,
+             a_resend < 0 ? -1 : rw_log[0][a_resend].cycle, alloc_cycle(a_resend));
+
+    // The new-lane heads still get RetryAck after their own wait
+    wait_count(RW_RETRY, 1 + news.size(), news.size() * (RETRY_WAIT + RSP_SLACK) + 400,
+               "RetryAcks of the new requests");
+    check(new_allocs_before(tb_cycle + 1) == 0, "a new-lane request was allocated with no tracker beyond the claims");
     drain();
   endtask
 endclass
@@ -677,13 +819,12 @@ class blr_test_retry_wait_credits extends blr_test_retry_wait_claims;
     int         a_first;
     int         inside_slice, peak;
     longint     r, last_arrival;
-    int unsigned n_news = REQ_SLOTS + 4;
+    int unsigned n_news = NEW_SLOTS + 4;
     start();
     env.cycles(64);
-    check(env.mesh.crd_req[0] == REQ_SLOTS,
-          $sformatf("%0d REQ credits at the mesh stop after the sweep, expected %0d", env.mesh.crd_req[0], REQ_SLOTS));
+    check_credits("after the sweep");
     fill(FILL);
-    check(env.mesh.crd_req[0] == REQ_SLOTS, "setup: REQ credits not all back after the fill");
+    check_credits("after the fill (setup)");
 
     // Twenty new requests, four more than the slots
     for (int i = 0; i < n_news; i++) news.push_back(line_of(0, 3100 + i));
@@ -708,17 +849,16 @@ class blr_test_retry_wait_credits extends blr_test_retry_wait_claims;
       if (rw_log[0][i].kind == RW_ARRIVE) inside_slice++;
       if (rw_log[0][i].kind == RW_CREDIT) inside_slice--;
       if (inside_slice > peak) peak = inside_slice;
-      if (inside_slice > int'(REQ_SLOTS))
+      if (inside_slice > int'(NEW_SLOTS))
         tb_error($sformatf("%0d REQ flits in the slice in cycle %0d", inside_slice, rw_log[0][i].cycle));
     end
-    check(peak == REQ_SLOTS, $sformatf("setup: at most %0d REQ flits queued, the case needs %0d", peak, REQ_SLOTS));
+    check(peak == NEW_SLOTS, $sformatf("setup: at most %0d REQ flits queued, the case needs %0d", peak, NEW_SLOTS));
 
     // One credit per decided head, and every credit back at the mesh stop
     check(count(RW_ARRIVE) == n_news, $sformatf("%0d of %0d requests arrived", count(RW_ARRIVE), n_news));
     check(count(RW_RETRY) == n_news, $sformatf("%0d RetryAcks for %0d requests", count(RW_RETRY), n_news));
     check(count(RW_CREDIT) == n_news, $sformatf("%0d REQ credits returned for %0d decided heads", count(RW_CREDIT), n_news));
-    check(env.mesh.crd_req[0] == REQ_SLOTS,
-          $sformatf("%0d REQ credits at the mesh stop after the wait, expected %0d", env.mesh.crd_req[0], REQ_SLOTS));
+    check_credits("after the wait");
 
     // Resends after the fill retires, then the count is whole again
     rw_on = 1'b0;
@@ -726,8 +866,7 @@ class blr_test_retry_wait_credits extends blr_test_retry_wait_claims;
     cfg.rd_lat = RD_SHORT;
     env.wait_quiet();
     env.cycles(16);
-    check(env.mesh.crd_req[0] == REQ_SLOTS,
-          $sformatf("%0d REQ credits at the mesh stop after the resends, expected %0d", env.mesh.crd_req[0], REQ_SLOTS));
+    check_credits("after the resends");
     env.final_check();
   endtask
 endclass
@@ -759,8 +898,7 @@ class blr_test_retry_wait_reset extends blr_test_retry_wait_claims;
     foreach (rw_log[0][i])
       if (rw_log[0][i].cycle > t_reset && rw_log[0][i].kind inside {RW_RETRY, RW_GRANT, RW_COMP})
         tb_error($sformatf("response in cycle %0d after the reset", rw_log[0][i].cycle));
-    check(env.mesh.crd_req[0] == REQ_SLOTS,
-          $sformatf("%0d REQ credits after the reset, expected %0d", env.mesh.crd_req[0], REQ_SLOTS));
+    check_credits("after the reset");
 
     // First access after reset: every tracker free, admitted at once
     rw_log[0].delete();
