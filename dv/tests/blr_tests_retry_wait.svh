@@ -406,13 +406,13 @@ endclass
 // =============================================================================
 // WriteBack and resend at the mesh stop while the new lane is full
 // =============================================================================
-// Sixteen ReadShared first sends hold every new-lane slot and eight more wait
+// Sixteen ReadShared first sends hold every new-lane slot and sixteen more wait
 // at the mesh stop behind them. A WriteBack and a resend whose tracker is held
 // are sent in that state. Each must enter on a priority-lane credit without
 // waiting and be allocated while every new-lane head still waits.
 class blr_test_retry_wait_lane_full extends blr_test_retry_wait_base;
-  localparam int unsigned EXTRA = 8;
-  localparam int unsigned TIMER_LAT = 600;
+  localparam int unsigned EXTRA = 16;
+  localparam int unsigned TIMER_LAT = 400;
 
   // The mesh stop's new lane is full: no credit and requests waiting
   function bit new_lane_full();
