@@ -734,14 +734,21 @@ measurement and the stage that it found limiting.
        the mesh stop, and the claim of section 5.7 that a resend or an
        eviction request never waits behind a new normal request is false.
      - High
-     - REQ in gets one credit return per lane, as RSP in has. A normal first
-       send is sent only on a new-lane credit, an eviction request or a
-       resend only on a priority-lane credit. This changes the fabric port. A
-       lane cap by RetryAck is no fix (AD-2). Until the port changes, the
-       claim is removed from sections 5.7 and 13.
-     - ``dir_retry_wait_lane_full`` (new lane full, WriteBack and resend at
-       the mesh stop, both allocated while every new-lane head still waits;
-       not yet written)
+     - Fixed. REQ in has one credit return per lane (``req_crd_o`` is two
+       bits), with 16 new-lane and 8 priority-lane slots, each returned after
+       the sweep and whenever one of that lane's heads is decided. A normal
+       first send is sent only on a new-lane credit, and an eviction request
+       or a resend only on a priority-lane credit (sections 3 and 5.7). A
+       lane cap by RetryAck is no fix (AD-2). The claim of sections 5.7 and
+       13 is restored for requests that wait at the sender. A resend can
+       still wait at the sender while the 8 priority-lane slots hold failing
+       eviction requests, which is AR-2 moved to the mesh stop.
+     - ``dir_retry_wait_lane_full`` (new lane full with 16 more new requests
+       at the mesh stop, WriteBack and resend both enter at once and are
+       allocated before the last queued head is answered and before any new
+       request; passed on the top256 build, not run on the RTL before the
+       change). ``dir_retry_wait_stalled_queue`` checks the WriteBack case
+       with one new request at the mesh stop.
    * - AR-2
      - One tracker is free and held for an eviction resend of node 7, and the
        priority lane holds WriteBacks of clusters 2 and 3 ahead of that

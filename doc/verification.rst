@@ -459,7 +459,7 @@ listed below.
        and admitted before the first head is answered, and the seventeenth
        entered only after a new-lane slot frees (RW-3, RW-7, AR-1).
    * - ``dir_retry_wait_lane_full``
-     - 16 ReadShared first sends fill the new lane and 8 more wait at the
+     - 16 ReadShared first sends fill the new lane and 16 more wait at the
        mesh stop. A WriteBack, and a resend after the PCrdGrant of a freed
        tracker, are sent while the mesh stop holds no new-lane credit. Each
        must reach the slice within the mesh latency and 2 cycles, be
