@@ -653,13 +653,14 @@ latency). Section numbers without a title are those of Bolster-LLC Slice
 Interface Specification. The findings, and the cases found sound, are listed
 below.
 
-The change was then built and measured, and it was not merged. Its RTL made
-retries rare but gave 0.469 and 0.475 lines per cycle in the two miss tests,
-below the 0.483 and 0.478 of the current admission, and AR-1 has no fix short
-of a REQ credit per lane. The slice therefore keeps the Retry wait of section
-4, and the rows below record what a later admission change must answer. Their
-tests are not in the test list. Bolster-LLC Known Issues gives the
-measurement and the stage that it found limiting.
+The change was then built and measured. Its first build made retries rare but
+gave 0.469 and 0.475 lines per cycle in the two miss tests and was not merged.
+Built again on the set index of section 6, it met the streaming miss target and
+was merged, and AR-1 was later fixed by a REQ credit per lane, which section 7
+reviews. Four of the tests named below (``dir_retry_wait_bad_resend``,
+``dir_retry_wait_bi_entry``, ``dir_retry_wait_pmu_grant_queued`` and
+``dir_retry_wait_resend_behind_evict``) are not written, and those rows are
+listed in Bolster-LLC Known Issues.
 
 .. list-table:: Admission review findings
    :header-rows: 1
@@ -1141,3 +1142,89 @@ cases found sound, are listed below.
      - None
      - No fault found.
      - The top-level tests at 256 and 2,048 sets (not run in this review)
+
+7 Lane credit review
+====================
+
+Before its RTL was merged, the change that gives each REQ lane its own slots
+and credit return (16 new-lane and 8 priority-lane slots, ``req_crd_o`` two
+bits wide) was reviewed against Bolster-LLC requirements, the written change
+and the changed Bolster-LLC Slice Interface Specification and Bolster-LLC
+Ingress, Egress and Registers. No RTL, testbench or model was read, and no make
+target was run in the review. The budgets of the change were recomputed and
+agree with it: 24 slots in all, reset returns of 16 and 8 cycles, and at most
+one credit pulse per lane per cycle. The cases found sound include a resend and
+a new request of one line in the two lanes, a WriteBack and a ReadUnique of one
+line while the new lane is full, both lanes full with every tracker busy or
+held, a slice reset with credits in flight in each lane, and RETENTION with a
+granted credit outstanding. The findings are listed below. Section numbers
+without a title are those of Bolster-LLC Slice Interface Specification.
+
+.. list-table:: Lane credit review findings
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - LC-1
+     - The specification asked the sender only to keep one credit count per
+       lane. A mesh stop with one in-order REQ queue was therefore legal, and
+       a resend and a WriteBack queued behind two ReadShared first sends
+       waited 33 cycles for each new-lane credit, with 8 priority-lane
+       credits unused, and without bound as more first sends arrived ahead
+       of them.
+     - High
+     - Section 3 makes the lanes independent channels from the requester to
+       the slice: a request that holds or can get a credit of its lane never
+       waits behind a request of the other lane. The testbench's mesh stop
+       keeps one queue per lane per slice.
+     - ``dir_retry_wait_lane_full`` (16 more new requests queued at the mesh
+       stop ahead of the WriteBack and the resend, both allocated before the
+       next new-lane RetryAck; passed on the 256-set build). The mirror case
+       and an assertion in the mesh stop are not written.
+   * - LC-2
+     - New eviction requests and resends share the priority lane, and the
+       sender's order between its sources is free. With the lane full of
+       WriteBacks failing their class test, each head is answered after 33
+       cycles, and the sender may spend each returned credit on another
+       WriteBack before a granted resend, whose held tracker then idles
+       without bound.
+     - Medium
+     - None in this change. Section 3 and section 13 now say that the slice
+       sets no bound on a resend's wait at the sender behind failing
+       eviction requests. A lane of its own for resends was proposed and not
+       built. Listed in Bolster-LLC Known Issues with AR-2.
+     - ``dir_lane_priority_full_resend`` (not written)
+   * - LC-3
+     - A WriteBack sent on a new-lane credit is sorted into the priority lane
+       by its opcode and accepted while that lane has room, so the sender's
+       counts drift and the assertion later drops a correct resend, whose
+       held tracker is then never used.
+     - Low
+     - A sender fault with an undefined outcome (section 3, rule 7).
+       Bolster-LLC Ingress, Egress and Registers, section 2.2, now says that
+       only a flit arriving at a lane with no credit out is caught.
+     - None written. The testbench's mesh stop chooses the credit from the
+       same opcode rule as the slice.
+   * - LC-4
+     - The front-end document allocated a resend without a granted credit
+       under its class test, and this specification under the test of a new
+       request, so the two gave different allocation orders while credits
+       were owed.
+     - Low
+     - The front-end document, section 2.4, now gives the test of a new
+       request, as this specification and the RTL do.
+     - None, a document change
+   * - LC-5
+     - Section 3 said the sender holds all 24 REQ credits after the
+       initialization sweep, when they arrive one per cycle per lane from the
+       cycle after the sweep ends, and it gave no first cycle.
+     - Low
+     - Section 3 gives the first cycle and the 16-cycle window.
+     - None, a document change. The mesh stop's check that no credit is
+       returned in reset and that no lane exceeds its slots runs in every
+       four-slice test.
+

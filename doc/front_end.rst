@@ -153,7 +153,12 @@ counts are listed below.
      - 1R1W RAM wrapper, then a three-entry skid FIFO
 
 A flit that arrives while the sender holds no credit (for REQ, no credit of the
-flit's lane) is a protocol error. An assertion fires and the flit is dropped. The DAT skid entries are extra to the credited slots, so
+flit's lane) is a protocol error. The ingress counts the credits of each REQ lane
+by the lane that the flit's opcode and AllowRetry select, because it cannot see
+which credit the sender spent. It therefore detects only a flit that arrives at
+a lane with no credit out: an assertion fires and that flit is dropped. A
+request sent on a credit of the other lane is found later, on a correct flit of
+that lane, or never. The DAT skid entries are extra to the credited slots, so
 a DAT slot's credit is returned when the flit is read from the RAM.
 
 The route of a DAT flit (tracker write data, snoop data, cancel or drop) and its source
@@ -209,7 +214,8 @@ in a cycle in which it fails and either of the following holds:
 * ``trk_wait_i`` is high.
 
 Nothing queued behind a head affects its decision. A resend is allocated when its
-node holds a granted credit of its class, and otherwise when its class test passes.
+node holds a granted credit of its class, and otherwise under the test of a new
+request of its class.
 An illegal request (section 2.3) is answered as soon as it is the head.
 
 One head uses the allocation port and the response queue per cycle. A head that
@@ -226,7 +232,8 @@ overload the trackers free at the rate of the stream, each freed tracker goes to
 the waiting head, and the head's wait stays far below ``RETRY_WAIT``. The new lane
 fills, its credits stop, and new requests wait in the mesh instead of holding a
 tracker idle for each resend. Eviction requests and resends keep entering on the
-priority lane's credits.
+priority lane's credits, though a resend can wait at its sender behind eviction
+requests that fail (Slice Interface Specification, section 13).
 
 A PCrdGrant is issued for an owed (node, class) pair whose class test passes. The pairs
 are served round robin over all 64 nodes and both classes. The grant moves the owed
@@ -249,8 +256,8 @@ the output when both hold a flit. A flit offered to the egress and not taken kee
 place on the output until it is taken.
 
 A resend that holds no granted credit is a protocol error. An assertion fires, it is
-reported as ``ERR_BAD_REQ`` when it is allocated, and it waits at the head until its
-class test passes, because it cannot be retried. Every request behind it in the
+reported as ``ERR_BAD_REQ`` when it is allocated, and it waits at the head until the
+test of a new request of its class passes, because it cannot be retried. Every request behind it in the
 priority lane waits too. An illegal request that holds a granted credit consumes
 it while it is completed with the error. The owed count is ``TXN_W`` + 1 bits per
 pair, so every transaction ID of a node can be retried at once.

@@ -228,9 +228,13 @@ exactly one credit.
 
 The inbound channels have the slot counts below. The slice returns one credit
 per slot after reset, at most one per cycle per channel (and per lane on REQ in
-and RSP in), and returns a further credit each time a slot is freed. After the
-initialization sweep the sender therefore holds 16 new-lane and 8 priority-lane
-REQ credits, 8 credits per RSP in lane and 8 DAT in credits.
+and RSP in), and returns a further credit each time a slot is freed. The first
+pulse of each channel and lane comes in the cycle after the initialization
+sweep ends (the internal flag behind ``STATUS.init_done`` is set), and the
+further reset credits of that channel or lane follow in consecutive cycles. The sender therefore holds every reset credit (16 new-lane
+and 8 priority-lane REQ credits, 8 credits per RSP in lane and 8 DAT in
+credits, less those it has spent) from 16 cycles after that on, plus the link
+latency.
 
 =======================  ===========  =========================================
 Channel                  Slots        Use of the slots
@@ -247,9 +251,15 @@ by its opcode and ``allow_retry`` as the table gives. The sender keeps one
 credit count per REQ lane and sends a request only while it holds a credit of
 that request's lane. A WriteBack, an Evict or a resend is therefore never sent
 on a new-lane credit, and a normal first send never on a priority-lane credit.
-Because the new lane's requests never hold a priority-lane slot, a request
-that waits at the sender for a priority-lane credit waits only for requests of
-the priority lane.
+The two lanes travel as independent channels from the requester to the
+slice: a request that holds a credit of its lane, or can get one, never waits
+behind a request of the other lane at the requester, in the mesh or at the
+mesh stop. Because the new lane's requests never hold a priority-lane slot, a
+request that waits at the sender for a priority-lane credit then waits only
+for requests of the priority lane. The order in which a sender offers its own
+eviction requests and resends on the priority lane is free, so a resend can
+wait at the sender behind eviction requests that fail at the slice, and the
+slice sets no bound on that wait (section 13).
 
 The following rules apply to credits.
 
@@ -1631,6 +1641,12 @@ must accept both.
        before, so a WriteBack, Evict or resend sent while the new lane is
        full of failing heads enters on a priority-lane credit and takes a
        reserved or held tracker past them.
+   * - A resend waits at the sender while the priority lane is full of
+       eviction requests that fail their class test
+     - Each failing eviction head is answered with RetryAck after
+       ``RETRY_WAIT`` + 1 cycles and frees one priority-lane slot. The sender
+       may spend that credit on another eviction request before the resend,
+       so the slice sets no bound on the resend's wait at the sender.
    * - A pass waits for a BI tracker while new requests wait at the lane heads
      - Each waiting new request gets RetryAck in the first cycle of that wait
        in which its lane is served, whatever its wait count. No PCrdGrant is sent and no
