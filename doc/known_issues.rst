@@ -681,16 +681,29 @@ caches scaled in proportion.
        read of the rewritten line would lawfully wait for a B response that
        the held AW never lets through, and the test would fail on its
        cycle limit.
-   * - A WriteBack, Evict or resend still in the fabric can be locked out
-       while the new REQ lane holds every slot (AR-1).
-     - The two lanes share one credit pool, and the mesh stop's order
-       between sources is free, so it may fill every freed slot with another
-       new request. A cap of 12 slots on the new lane, with a new request
-       beyond it answered by RetryAck at its arrival, was proposed and not
-       built. It would return a credit within a few cycles of each refused
-       arrival but would still not bound the wait behind a mesh stop that
-       always prefers new requests. Only a REQ credit per lane would, which
-       changes the port.
+   * - A resend can wait at its sender without a bound that the slice sets,
+       behind eviction requests that fail at the head of the priority lane
+       (LC-2 and AR-2 of Bolster-LLC Design Review).
+     - New eviction requests and resends share the 8 priority-lane slots, and
+       each failing eviction head frees its slot only after ``RETRY_WAIT`` + 1
+       cycles, so a sender that keeps sending eviction requests first holds a
+       granted resend back while its tracker idles. A lane of its own for
+       resends was proposed and not built, and no test was written
+       (``dir_lane_priority_full_resend`` is named in the review). The lockout
+       of eviction requests and resends behind new requests (AR-1) is fixed by
+       the credit per REQ lane (``dir_retry_wait_lane_full``).
+   * - The testbench's mesh stop sends the older of its two REQ lane heads.
+     - A mesh stop that always prefers one lane is allowed by the
+       specification and is not modelled. A request sent on a credit of the
+       other lane is undefined by the specification, is dropped under an
+       assertion in the RTL only when its own lane has no credit out, and is
+       never sent by the testbench.
+   * - Four tests named by rows of the admission review are not written.
+     - ``dir_retry_wait_bad_resend``, ``dir_retry_wait_bi_entry``,
+       ``dir_retry_wait_pmu_grant_queued`` and
+       ``dir_retry_wait_resend_behind_evict`` (Bolster-LLC Design Review,
+       section 5), and of the lane credit review the mirror case of LC-1 and
+       the LC-2 test.
    * - The home model orders two requests of a line that were queued in
        different REQ lanes by the answers it sees.
      - A request counts as queued from its arrival to its first answer other
