@@ -27,8 +27,7 @@ module blr_ram_power_probe
     string       path = $sformatf("%m");
     int          slice = -1;
     int unsigned kind;
-    for (int i = 0; i + 9 < path.len(); i++)
-      if (path.substr(i, i + 7) == "g_slice[") slice = path.getc(i + 8) - "0";
+    slice = blr_tb_pkg::slice_of_path(path);
     kind = WIDTH == LINE_CW   ? blr_tb_pkg::RAM_DATA
          : WIDTH == TAG_ROW_W ? blr_tb_pkg::RAM_TAG
          : WIDTH == SF_ROW_W  ? blr_tb_pkg::RAM_SF
@@ -68,8 +67,7 @@ module blr_bank_power_probe
 
   initial begin
     string path = $sformatf("%m");
-    for (int i = 0; i + 9 < path.len(); i++)
-      if (path.substr(i, i + 7) == "g_slice[") slice = path.getc(i + 8) - "0";
+    slice = blr_tb_pkg::slice_of_path(path);
     if (slice >= 0) blr_tb_pkg::bank_probe_found[slice] = 1'b1;
   end
 
@@ -97,11 +95,7 @@ module blr_unit_gate_probe #(
   longint unsigned cycles;
   longint unsigned off_cycles;
 
-  initial begin
-    string path = $sformatf("%m");
-    for (int i = 0; i + 9 < path.len(); i++)
-      if (path.substr(i, i + 7) == "g_slice[") slice = path.getc(i + 8) - "0";
-  end
+  initial slice = blr_tb_pkg::slice_of_path($sformatf("%m"));
 
   always @(posedge clk_i)
     if (rst_ni === 1'b1) begin

@@ -20,8 +20,7 @@ module blr_ram_probe
   initial begin
     string path = $sformatf("%m");
     int    slice = -1;
-    for (int i = 0; i + 9 < path.len(); i++)
-      if (path.substr(i, i + 7) == "g_slice[") slice = path.getc(i + 8) - "0";
+    slice = blr_tb_pkg::slice_of_path(path);
     if (WIDTH == LINE_CW && slice >= 0) id = blr_tb_pkg::probe_register(slice);
   end
 

@@ -27,8 +27,7 @@ module blr_read_log
   initial begin
     string path = $sformatf("%m");
     int    index[$];
-    for (int i = 0; i + 9 < path.len(); i++)
-      if (path.substr(i, i + 7) == "g_slice[") slice = path.getc(i + 8) - "0";
+    slice = blr_tb_pkg::slice_of_path(path);
     for (int i = 0; i + 2 < path.len(); i++)
       if (path.getc(i) == "[" && path.getc(i + 2) == "]" && path.getc(i + 1) >= "0"
           && path.getc(i + 1) <= "9")

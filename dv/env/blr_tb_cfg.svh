@@ -40,6 +40,14 @@ function automatic logic [LINE_W-1:0] be_bits(logic [LINE_BYTES-1:0] be);
   return mask;
 endfunction
 
+// Slice index of a bound probe, from g_slice[n] in its instance path, or -1
+function automatic int slice_of_path(string path);
+  int slice = -1;
+  for (int i = 0; i + 9 < path.len(); i++)
+    if (path.substr(i, i + 7) == "g_slice[") slice = path.getc(i + 8) - "0";
+  return slice;
+endfunction
+
 // Memory contents before any write: a fixed function of the line address
 function automatic logic [LINE_W-1:0] init_line(line_addr_t la);
   logic [LINE_W-1:0] line;

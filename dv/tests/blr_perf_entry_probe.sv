@@ -25,8 +25,7 @@ module blr_perf_entry_probe
 
   initial begin
     string path = $sformatf("%m");
-    for (int i = 0; i + 9 < path.len(); i++)
-      if (path.substr(i, i + 7) == "g_slice[") slice = path.getc(i + 8) - "0";
+    slice = blr_tb_pkg::slice_of_path(path);
     for (int i = 0; i + 6 < path.len(); i++)
       if (path.substr(i, i + 5) == "g_trk[") begin
         index = 0;

@@ -49,11 +49,7 @@ module blr_perf_probe
 
   int slice = -1;
 
-  initial begin
-    string path = $sformatf("%m");
-    for (int i = 0; i + 9 < path.len(); i++)
-      if (path.substr(i, i + 7) == "g_slice[") slice = path.getc(i + 8) - "0";
-  end
+  initial slice = blr_tb_pkg::slice_of_path($sformatf("%m"));
 
   // ===========================================================================
   // Held trackers
