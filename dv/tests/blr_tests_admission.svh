@@ -501,15 +501,6 @@ class blr_test_admit_bi_base extends blr_test_retry_wait_claims;
       end
     end
   endtask
-
-  task finish();
-    trk_watch = 0;
-    rw_on = 1'b0;
-    cfg.rd_lat = RD_SHORT;
-    env.mesh.hold_snp_crd[0] = 0;
-    env.wait_quiet();
-    env.final_check();
-  endtask
 endclass
 
 // =============================================================================

@@ -554,6 +554,20 @@ class blr_test_retry_wait_claims extends blr_test_retry_wait_base;
     foreach (trk_high[i]) if (trk_high[i] == c) return 1;
     return 0;
   endfunction
+
+  // End of a case: logs off, every hold let go, then the quiet wait
+  virtual task settle();
+    trk_watch = 0;
+    rw_on = 1'b0;
+    cfg.rd_lat = RD_SHORT;
+    env.mesh.hold_snp_crd[0] = 0;
+    env.wait_quiet();
+  endtask
+
+  task finish();
+    settle();
+    env.final_check();
+  endtask
 endclass
 
 // =============================================================================

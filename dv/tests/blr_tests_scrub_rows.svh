@@ -18,21 +18,11 @@ class blr_test_scrub_rows_timed extends blr_test_retry_wait_claims;
     return k;
   endfunction
 
-  task settle();
-    trk_watch = 0;
-    rw_on = 1'b0;
-    cfg.rd_lat = RD_SHORT;
+  virtual task settle();
     void'(release_reads(TRACKERS));
-    env.mesh.hold_snp_crd[0] = 0;
-    env.wait_quiet();
-  endtask
-
-  task finish();
-    settle();
-    env.final_check();
+    super.settle();
   endtask
 endclass
-
 
 // =============================================================================
 // Scrub repairs while new requests are admitted with five trackers free
