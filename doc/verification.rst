@@ -731,10 +731,13 @@ listed below.
        has passed, every flipped row that still holds a valid line must equal
        its last port write, and the corrected errors logged must be nonzero.
    * - ``scrub_gated``
-     - As ``pwr_gated``, with the scrub on at an interval of 16 in every
-       slice. The gated way groups must see no enable over the mix and over a
-       quiet window of one walk bound, and the ungated groups must see
-       enables in that window, where only the scrub reads.
+     - The random part of ``pwr_gated`` (2,000 operations, without the six
+       lines per bank and the directed part), with the scrub on at an
+       interval of 16 in every slice. The gated way groups must see no enable
+       over the mix and over a quiet window of one walk bound, and the
+       ungated macros of each slice together must see enables in that
+       window, where only the scrub reads. No single ungated macro is
+       required to see one.
    * - ``dir_bad_flits``
      - RSP and DAT flits sent straight into slice 0's mesh stop: CompAck for
        home ID 120, SnpResp for 125, an RSP with opcode 2, WriteData for 100,
@@ -1050,8 +1053,19 @@ listed below.
      - The drain target (section 5).
    * - ``pwr_random``
      - Random legal PMU sequences on every slice under cluster traffic.
-   * - ``pwr_gated``, ``pwr_bank_idle``
-     - The gated-way and bank clock-enable targets.
+   * - ``pwr_gated``
+     - The gated-way target. The mix is 4,000 cluster operations on the pool
+       of ``top_random`` widened to 1,024 lines, with six more lines in one
+       set of every bank, followed by a directed part. In one set of every
+       bank of every slice that no pool line falls in, eight new lines are
+       read one at a time. Each misses and must take the lowest invalid way
+       outside groups 2 and 3, so the eight must write exactly ways 0 to 7.
+       Over the whole mix the gated macros must see no enable and every
+       ungated macro at least one. After the random part the test prints,
+       per bank, the sets and the highest way written and the ungated
+       macros still without an enable.
+   * - ``pwr_bank_idle``
+     - The bank clock-enable target.
    * - ``maint_ops``
      - Each of operations 1 to 4 under cluster and I/O traffic on other
        lines, with memory compared with the reference model, the lines

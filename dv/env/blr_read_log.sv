@@ -1,5 +1,5 @@
 // =============================================================================
-// blr_read_log.sv : data-array reads seen at the wrapper ports
+// blr_read_log.sv : data-array reads and writes at the wrapper ports
 // =============================================================================
 
 // Bound into every blr_ram_sp. Only the data way groups (four rows per set
@@ -40,7 +40,10 @@ module blr_read_log
 
   if (IS_DATA) begin : g_data
     always @(posedge clk_i)
-      if (group >= 0 && req_i === 1'b1 && we_i === 1'b0) blr_tb_pkg::data_read_seen(slice, bank, group, int'(addr_i));
+      if (group >= 0 && req_i === 1'b1) begin
+        if (we_i === 1'b1) blr_tb_pkg::data_write_seen(slice, bank, group, int'(addr_i));
+        else if (we_i === 1'b0) blr_tb_pkg::data_read_seen(slice, bank, group, int'(addr_i));
+      end
   end
 
 endmodule

@@ -1,5 +1,5 @@
 // =============================================================================
-// blr_scrub_hooks.svh : RAM backdoor reads and the data-array read log
+// blr_scrub_hooks.svh : RAM backdoor reads and the data-array access logs
 // =============================================================================
 
 // =============================================================================
@@ -72,4 +72,14 @@ function automatic void data_read_seen(int slice, int bank, int group, int row);
   if (!data_read_log_on) return;
   data_read_log.push_back('{slice: slice, set: (row / 4) * BANKS + bank, way: group * 4 + row % 4,
                             cycle: tb_cycle});
+endfunction
+
+// Writes, in the same form
+bit         data_write_log_on;
+data_read_t data_write_log[$];
+
+function automatic void data_write_seen(int slice, int bank, int group, int row);
+  if (!data_write_log_on) return;
+  data_write_log.push_back('{slice: slice, set: (row / 4) * BANKS + bank, way: group * 4 + row % 4,
+                             cycle: tb_cycle});
 endfunction

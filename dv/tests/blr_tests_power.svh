@@ -786,8 +786,28 @@ endclass
 // =============================================================================
 // Energy: gated ways see zero enables over a random mix
 // =============================================================================
-// The mix is cluster traffic only, as in blr_test_pwr_random.
+// The mix is cluster traffic only, as in blr_test_pwr_random. With the
+// balanced set index the pool puts about one line in each set, so the random
+// part rarely fills a set beyond way group 0. The mix therefore ends with a
+// directed part that loads OPEN_WAYS new lines, one at a time, into one set of
+// every bank of every slice that no pool line falls in. Each of them misses
+// and takes the lowest invalid ungated way, so together they write every
+// ungated way of that set and enable every ungated macro.
 class blr_test_pwr_gated extends blr_test_random;
+
+  // Way groups 0 and 1 stay ungated with PWR_CFG at its reset value
+  localparam int unsigned OPEN_WAYS = WAYS / 2;
+  localparam int unsigned GROUP_LINES = 6;
+
+  set_t        open_set[4][BANKS];
+  line_addr_t  open_lines[4][BANKS][$];
+  set_t        group_set[4][BANKS];
+  int unsigned loads_left;
+
+  // Counts at the start of the window
+  longint unsigned acc0[RAM_MAX];
+  longint unsigned gated0[RAM_MAX];
+  longint          t0;
 
   virtual function void configure(blr_tb_cfg cfg);
     super.configure(cfg);
@@ -795,23 +815,115 @@ class blr_test_pwr_gated extends blr_test_random;
     cfg.ops   = 4000;
   endfunction
 
+  // One empty set per bank of every slice, with its new lines
+  function void pick_open_sets();
+    bit used[4][SETS];
+    foreach (hot[i]) used[cfg.slice_of(hot[i])][set_of(hot[i])] = 1'b1;
+    for (int s = 0; s < cfg.slices; s++)
+      for (int b = 0; b < BANKS; b++) begin
+        set_t empty[$];
+        for (int x = 0; x < SETS; x++)
+          if (bank_of(set_t'(x)) == bank_t'(b) && !used[s][x]) empty.push_back(set_t'(x));
+        if (empty.size() == 0) begin
+          tb_error($sformatf("slice %0d bank %0d: every set holds a pool line, so no set is left to fill", s, b));
+          continue;
+        end
+        open_set[s][b] = empty[urand(0, empty.size() - 1)];
+        lines_in_set(s, open_set[s][b], OPEN_WAYS, open_lines[s][b], 16'h3800);
+      end
+  endfunction
+
+  // One set's lines in turn, each from another cluster
+  task load_open_set(int unsigned s, int unsigned b);
+    foreach (open_lines[s][b][i]) load((s * BANKS + b + i) % CLUSTERS, open_lines[s][b][i]);
+    loads_left--;
+  endtask
+
+  task load_open_sets();
+    loads_left = cfg.slices * BANKS;
+    for (int s = 0; s < cfg.slices; s++)
+      for (int b = 0; b < BANKS; b++) begin
+        automatic int unsigned fs = s;
+        automatic int unsigned fb = b;
+        fork load_open_set(fs, fb); join_none
+      end
+    while (loads_left != 0) env.cycles(10);
+  endtask
+
+  // Ways written in one set over the window
+  function bit [WAYS-1:0] ways_written(int unsigned s, set_t set);
+    bit [WAYS-1:0] ways = '0;
+    foreach (data_write_log[i])
+      if (data_write_log[i].slice == s && data_write_log[i].set == set) ways[data_write_log[i].way] = 1'b1;
+    return ways;
+  endfunction
+
+  // Sets written in one bank, the highest way written, and the six-line set
+  function void report_bank(int unsigned s, int unsigned b);
+    bit [WAYS-1:0] ways[int unsigned];
+    int            top = -1;
+    int unsigned   top_set = 0;
+    int unsigned   held = 0;
+    line_addr_t    group[$];
+    foreach (data_write_log[i])
+      if (data_write_log[i].slice == s && bank_of(set_t'(data_write_log[i].set)) == bank_t'(b)) begin
+        if (!ways.exists(data_write_log[i].set)) ways[data_write_log[i].set] = '0;
+        ways[data_write_log[i].set][data_write_log[i].way] = 1'b1;
+        if (int'(data_write_log[i].way) > top) begin
+          top     = int'(data_write_log[i].way);
+          top_set = data_write_log[i].set;
+        end
+      end
+    foreach (hot[i])
+      if (cfg.slice_of(hot[i]) == s && set_of(hot[i]) == group_set[s][b]) group.push_back(hot[i]);
+    foreach (group[i])
+      for (int c = 0; c < CLUSTERS; c++)
+        if (env.cl[c].ever_held.exists(group[i])) begin
+          held++;
+          break;
+        end
+    $display("  slice %0d bank %0d: %0d sets written, highest way %0d (set %0d); six-line set %0d: %0d of its %0d pool lines held by a cluster, ways written %016b",
+             s, b, ways.size(), top, top_set, group_set[s][b], held, group.size(),
+             ways.exists(group_set[s][b]) ? ways[group_set[s][b]] : '0);
+  endfunction
+
+  // A macro gated over the whole window so far
+  function bit gated_since_t0(int unsigned i);
+    return ram_gated_cycles[i] - gated0[i] >= longint'(tb_cycle - t0) - 4;
+  endfunction
+
+  // Ungated data macros of one slice with no enable in the window so far,
+  // each named by its bank and group
+  function int unsigned idle_macros(int unsigned s);
+    int unsigned ids[$];
+    int unsigned n = 0;
+    ram_list(s, RAM_DATA, ids);
+    foreach (ids[k]) begin
+      int unsigned i = ids[k];
+      int          index[$];
+      if (gated_since_t0(i) || ram_access[i] != acc0[i]) continue;
+      n++;
+      ram_path_indices(i, index);
+      $display("  slice %0d bank %0d group %0d: no enable", s, index[index.size()-2], index[index.size()-1]);
+    end
+    return n;
+  endfunction
+
   virtual task body();
-    bit              ok;
-    longint unsigned acc0[RAM_MAX];
-    longint unsigned gated0[RAM_MAX];
-    longint          t0;
+    bit ok;
     start();
     make_pool();
 
-    // Six lines in one set of every bank of every slice, so that the mix
-    // reaches the second ungated way group everywhere. The pool alone puts
-    // about one line in each set, which fills only the first group.
+    // Six lines in one set of every bank of every slice. They reach way group
+    // 1 on most seeds, and the report after the random part shows how far
+    // each set got.
     for (int s = 0; s < cfg.slices; s++)
       for (int b = 0; b < BANKS; b++) begin
         line_addr_t group[$];
         set_t       set = set_t'(urand(0, SETS - 1));
         set[BANK_W-1:0] = bank_t'(b);
-        lines_in_set(s, set, 6, group, urand(16'h2000, 16'h3000));
+        group_set[s][b] = set;
+        lines_in_set(s, set, GROUP_LINES, group, urand(16'h2000, 16'h3000));
         foreach (group[i]) hot.push_back(group[i]);
       end
     use_pool(hot);
@@ -828,25 +940,50 @@ class blr_test_pwr_gated extends blr_test_random;
       gated0[i] = ram_gated_cycles[i];
     end
     t0 = tb_cycle;
+    data_write_log.delete();
+    data_write_log_on = 1;
+
+    // Random part
     for (int c = 0; c < CLUSTERS; c++) env.cl[c].mode = blr_cluster::MODE_RANDOM;
     begin
       longint target = total_completed() + cfg.ops;
       while (total_completed() < target) env.cycles(100);
     end
+    for (int c = 0; c < CLUSTERS; c++) env.cl[c].mode = blr_cluster::MODE_IDLE;
+    env.wait_quiet();
+    for (int s = 0; s < cfg.slices; s++) begin
+      int unsigned n = idle_macros(s);
+      $display("slice %0d: %0d ungated data macros without an enable after the random part", s, n);
+      for (int b = 0; b < BANKS; b++) report_bank(s, b);
+    end
+
+    // Directed part
+    pick_open_sets();
+    load_open_sets();
+    env.wait_quiet();
+    data_write_log_on = 0;
+    for (int s = 0; s < cfg.slices; s++)
+      for (int b = 0; b < BANKS; b++) begin
+        bit [WAYS-1:0] ways = ways_written(s, open_set[s][b]);
+        if (ways != WAYS'((1 << OPEN_WAYS) - 1))
+          tb_error($sformatf("slice %0d set %0d: %0d new lines wrote ways %016b, expected every ungated way",
+                             s, open_set[s][b], OPEN_WAYS, ways));
+      end
+
+    // Enables over the whole window
     for (int s = 0; s < cfg.slices; s++) begin
       int unsigned     ids[$];
       int unsigned     gated = 0;
-      int unsigned     idle_open = 0;
+      int unsigned     idle_open;
       longint unsigned gated_en = 0;
       ram_list(s, RAM_DATA, ids);
       foreach (ids[k]) begin
         int unsigned     i  = ids[k];
         longint unsigned en = ram_access[i] - acc0[i];
-        bit              g  = ram_gated_cycles[i] - gated0[i] >= longint'(tb_cycle - t0) - 4;
-        if (g) begin
+        if (gated_since_t0(i)) begin
           gated++;
           gated_en += en;
-        end else if (en == 0) idle_open++;
+        end
       end
       if (env.pmu[s].state != PWR_WAYS_REDUCED) begin
         $display("RESULT gated_way_enables_slice%0d not measured (slice in %s) target 0", s,
@@ -860,6 +997,7 @@ class blr_test_pwr_gated extends blr_test_random;
         tb_error($sformatf("slice %0d: %0d data way-group macros gated in WAYS_REDUCED, expected 8", s, gated));
       if (gated_en != 0)
         tb_error($sformatf("slice %0d: gated ways saw %0d enables", s, gated_en));
+      idle_open = idle_macros(s);
       if (idle_open != 0)
         tb_error($sformatf("slice %0d: %0d ungated data macros saw no enable over the mix", s, idle_open));
     end
