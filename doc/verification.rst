@@ -31,7 +31,7 @@ The components are listed below.
        between mesh stops, so SNP, RSP and DAT are delivered in no order
        between channels. Each slice has its own mesh stop (section 1.1).
        Delivery, injection and credit returns stall at random (``+bp``, per
-       mille). A test can stop the SNP credit returns of one slice.
+       mille). A test can stop the SNP or RSP credit returns of one slice.
    * - Cluster agents (``blr_cluster``, 16)
      - Node IDs 0 to 15. Each keeps a set-associative MESI cache of configurable
        size and follows the requester rules of the specification (section 6):
@@ -549,6 +549,16 @@ listed below.
    * - ``dir_admit_heads_pmu``
      - RETENTION and OFF requested in the same state are denied, and both
        heads still wait out their own counts.
+   * - ``dir_head_rsp_full``
+     - The mesh stop withholds slice 0's RSP credits while the fill holds
+       every normal tracker and 16 new reads wait at the head of the new
+       lane. The RetryAcks on the credits that the slice still holds must
+       leave, and the next four (``HEAD_RSP_DEPTH``) must stay in the queue
+       of head answers, so exactly that many more heads are decided (REQ
+       credits returned) and the head behind them waits. After the credits
+       are let go every RetryAck must leave in arrival order, and every read
+       must get its PCrdGrant, be resent, be admitted and complete with the
+       reference model's data.
    * - ``dir_errors``
      - Bad opcode and ReadShared from the I/O node (``ERR_BAD_REQ``), poison
        in WriteData forwarded and logged (``ERR_POISON_IN``), BRESP error

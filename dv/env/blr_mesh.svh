@@ -51,6 +51,7 @@ class blr_mesh;
 
   int                     since_reset;
   bit                     hold_snp_crd[4];
+  bit                     hold_rsp_crd[4];
   bit                     hold_dati[4];
   bit                     hold_snp_to[64];
 
@@ -197,6 +198,7 @@ class blr_mesh;
     // first credit it can count is the one sampled on the third
     if (since_reset < 3 || owed[s][ch] == 0 || stall()) return 1'b0;
     if (ch == 0 && hold_snp_crd[s]) return 1'b0;
+    if (ch == 1 && hold_rsp_crd[s]) return 1'b0;
     owed[s][ch]--;
     held[s][ch]++;
     return 1'b1;

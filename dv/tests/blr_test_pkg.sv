@@ -76,6 +76,8 @@ package blr_test_pkg;
         begin blr_test_admit_heads_reset t = new(); return t; end
       "admit_heads_pmu":
         begin blr_test_admit_heads_pmu t = new(); return t; end
+      "head_rsp_full":
+        begin blr_test_head_rsp_full t = new(); return t; end
       "retry_wait_order_io":
         begin blr_test_retry_wait_order_io t = new(); return t; end
       "retry_wait_writeback_snoop":

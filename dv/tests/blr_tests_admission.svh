@@ -1085,3 +1085,97 @@ class blr_test_retry_wait_scrub_repair extends blr_test_retry_wait_claims;
     drain();
   endtask
 endclass
+
+// =============================================================================
+// Head answers held back at the mesh stop
+// =============================================================================
+// The fill takes every normal tracker, then the mesh stop withholds slice 0's
+// RSP credits. Sixteen new reads wait out their counts at the head of the new
+// lane. The first RetryAcks spend the credits that the slice still holds, the
+// next HEAD_RSP_DEPTH fill the queue of head answers, and the head behind them
+// must wait with the queue full. Each decided head frees its lane slot, so the
+// REQ credits returned count the decided heads. Once the credits are let go,
+// every RetryAck leaves in arrival order, the fill reads retire, and each read
+// gets its PCrdGrant, is resent and completes.
+class blr_test_head_rsp_full extends blr_test_retry_wait_claims;
+
+  // Bolster-LLC Ingress, Egress and Registers, section 2.4
+  localparam int unsigned HEAD_RSP_DEPTH = 4;
+
+  virtual task body();
+    line_addr_t  news[$];
+    int          a[$];
+    int          resend;
+    int unsigned credits;
+    int unsigned decided;
+    int unsigned waited;
+    longint      retry0;
+    longint      prev = -1;
+    start();
+    fill(FILL);
+
+    // RSP credits withheld, then the heads
+    env.mesh.hold_rsp_crd[0] = 1;
+    env.cycles(4);
+    credits = env.mesh.held[0][1];
+    retry0  = env.mesh.rsp_count[0][RSP_RETRY_ACK];
+    rw_log[0].delete();
+    check(credits + HEAD_RSP_DEPTH < REQ_SLOTS,
+          $sformatf("setup: slice 0 holds %0d RSP credits, too many to fill the queue with %0d heads",
+                    credits, REQ_SLOTS));
+    for (int i = 0; i < REQ_SLOTS; i++) begin
+      news.push_back(line_of(0, 3000 + i));
+      load(i % CLUSTERS, news[i], 0);
+    end
+    foreach (news[i]) begin
+      int k;
+      wait_arrival(news[i], 1, k);
+      a.push_back(k);
+    end
+
+    // Answers past the credits stay in the slice
+    wait_count(RW_RETRY, credits, (credits + 1) * (RETRY_WAIT + RSP_SLACK) + 200,
+               "RetryAcks on the credits held");
+    env.cycles((HEAD_RSP_DEPTH + 3) * (RETRY_WAIT + RSP_SLACK));
+    decided = count(RW_CREDIT);
+    waited  = 0;
+    foreach (a[i]) if (rsp_cycle(a[i], RW_RETRY) < 0 && alloc_cycle(a[i]) < 0) waited++;
+    $display("held RSP credits: %0d credits, %0d RetryAcks sent, %0d heads decided, %0d still waiting",
+             credits, count(RW_RETRY), decided, waited);
+    check(count(RW_RETRY) == credits,
+          $sformatf("%0d RetryAcks left the ingress on %0d RSP credits", count(RW_RETRY), credits));
+    check(env.mesh.rsp_count[0][RSP_RETRY_ACK] - retry0 == credits,
+          $sformatf("%0d RetryAcks reached the mesh on %0d RSP credits",
+                    env.mesh.rsp_count[0][RSP_RETRY_ACK] - retry0, credits));
+    check(decided == credits + HEAD_RSP_DEPTH,
+          $sformatf("%0d heads decided with the RSP credits held, expected %0d on the credits and %0d queued",
+                    decided, credits, HEAD_RSP_DEPTH));
+    check(count(RW_ALLOC) == 0, "a new read was admitted with every normal tracker busy");
+    check(count(RW_GRANT) == 0, "setup: PCrdGrant sent before a fill read retired");
+
+    // Credits back: every RetryAck leaves, in arrival order
+    env.mesh.hold_rsp_crd[0] = 0;
+    wait_count(RW_RETRY, news.size(), news.size() * (RETRY_WAIT + RSP_SLACK) + 200, "RetryAcks after the release");
+    foreach (a[i]) begin
+      longint r = rsp_cycle(a[i], RW_RETRY);
+      if (r < 0) tb_error($sformatf("read %0d got no RetryAck", i));
+      else begin
+        check(r >= prev, $sformatf("RetryAck of read %0d sent before that of the read ahead of it", i));
+        prev = r;
+      end
+    end
+
+    // Grants, resends and completions once the fill reads retire
+    foreach (news[i]) wait_line(i % CLUSTERS, news[i], 2 * RD_LONG + 4000);
+    check(count(RW_GRANT) == news.size(),
+          $sformatf("%0d PCrdGrants for %0d RetryAcks", count(RW_GRANT), news.size()));
+    foreach (news[i]) begin
+      check(rsp_cycle(a[i], RW_GRANT) >= 0, $sformatf("read %0d got no PCrdGrant", i));
+      resend = find_arrival(news[i], 0);
+      if (resend < 0) tb_error($sformatf("read %0d was never resent", i));
+      else check(alloc_cycle(resend) >= 0, $sformatf("resend of read %0d not admitted", i));
+      check(env.cl[i % CLUSTERS].state_of(news[i]) != ST_I, $sformatf("read %0d left its cluster without the line", i));
+    end
+    finish();
+  endtask
+endclass

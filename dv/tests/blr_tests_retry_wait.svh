@@ -561,6 +561,7 @@ class blr_test_retry_wait_claims extends blr_test_retry_wait_base;
     rw_on = 1'b0;
     cfg.rd_lat = RD_SHORT;
     env.mesh.hold_snp_crd[0] = 0;
+    env.mesh.hold_rsp_crd[0] = 0;
     env.wait_quiet();
   endtask
 
