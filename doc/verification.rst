@@ -1802,6 +1802,49 @@ The other tests run on this build are listed below.
      - Not run
      - Not started for time.
 
+7.5 Gated-way mix and the queue of head answers
+-----------------------------------------------
+
+The tests below were run once each, with the seed given, from one 256-set
+coverage build compiled with ``-O0``, with the binary started directly rather
+than through ``make test``. ``top_smoke`` and ``dir_energy`` belong to the
+full-size build in ``dv/tests.txt`` and were run on the 256-set build.
+
+Before its directed part was added, ``pwr_gated`` failed on seed 2 because
+two ungated macros of slice 3 (group 1 of banks 2 and 3) saw no enable. The
+test's own report after the random part shows why. In each of those two
+banks the random mix requested only four of the six lines of the six-line
+set, so its fills wrote ways 0 to 3, and no set of the bank was written
+above way 3. In the sets whose ways were printed (the six-line sets and the
+directed sets) the fills took the lowest ways with no gap, as the
+replacement rule of Bolster-LLC Slice Interface Specification, section 5.9,
+requires. Seed 3 left group 1 of bank 3 of slice 2 without an enable after
+the random part. The directed part removes the dependence on the draw. The
+results are listed below.
+
+.. list-table:: Results of the gated-way and head-answer tests
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Test
+     - Result
+     - Note
+   * - ``pwr_gated``, seeds 1, 2 and 3
+     - Pass
+     - No gated enable in any slice. The directed lines wrote exactly ways 0
+       to 7 of their sets, and every ungated macro saw an enable. Ungated
+       macros without an enable after the random part: none (seed 1), two
+       (seed 2), one (seed 3).
+   * - ``dir_head_rsp_full``, seed 1
+     - Pass
+     - Slice 0 held 8 RSP credits. 8 RetryAcks left and 12 heads were
+       decided with the credits held, 16 RetryAcks and 16 PCrdGrants in all,
+       216 reads checked by the reference model.
+       ``HeadRspQueueFull_C`` was hit 120 times.
+   * - ``dir_energy``, seed 1
+     - Pass
+     - Run on the 256-set build.
+
 8 Mutant rows
 =============
 
@@ -2559,3 +2602,9 @@ build (``SIM_COVERAGE=1``) and the property read from its data file with
      - Two snoop answers for home IDs with no snoop outstanding that reach
        the snoop engine in the same cycle.
      - ``dir_two_bad_snp``, hit (3 times at seed 1, the run passing).
+   * - ``blr_ingress_req.HeadRspQueueFull_C``
+     - A head due for RetryAck while the queue of head answers holds
+       ``HEAD_RSP_DEPTH`` (4) flits that the egress cannot take, because
+       the slice has no RSP credit left.
+     - ``dir_head_rsp_full``, hit (120 times at seed 1, the run passing).
+       The build was compiled with ``-O0``.
