@@ -1808,7 +1808,9 @@ The other tests run on this build are listed below.
 The tests below were run once each, with the seed given, from one 256-set
 coverage build compiled with ``-O0``, with the binary started directly rather
 than through ``make test``. ``top_smoke`` and ``dir_energy`` belong to the
-full-size build in ``dv/tests.txt`` and were run on the 256-set build.
+full-size build in ``dv/tests.txt`` and were run on the 256-set build. The
+other tests that use the bound probes or the closing steps of the Retry
+tests, which were changed with them, were not run.
 
 Before its directed part was added, ``pwr_gated`` failed on seed 2 because
 two ungated macros of slice 3 (group 1 of banks 2 and 3) saw no enable. The
@@ -1829,21 +1831,43 @@ results are listed below.
    * - Test
      - Result
      - Note
-   * - ``pwr_gated``, seeds 1, 2 and 3
+   * - ``pwr_gated``, seeds 1 to 5
      - Pass
      - No gated enable in any slice. The directed lines wrote exactly ways 0
        to 7 of their sets, and every ungated macro saw an enable. Ungated
-       macros without an enable after the random part: none (seed 1), two
-       (seed 2), one (seed 3).
+       macros without an enable after the random part: none (seeds 1 and
+       4), two (seed 2), one (seeds 3 and 5).
    * - ``dir_head_rsp_full``, seed 1
      - Pass
      - Slice 0 held 8 RSP credits. 8 RetryAcks left and 12 heads were
        decided with the credits held, 16 RetryAcks and 16 PCrdGrants in all,
        216 reads checked by the reference model.
        ``HeadRspQueueFull_C`` was hit 120 times.
-   * - ``dir_energy``, seed 1
+   * - ``dir_energy``, ``top_smoke``, seed 1
      - Pass
-     - Run on the 256-set build.
+     - Run on the 256-set build. ``top_smoke`` had 76 RetryAcks and 76
+       PCrdGrants.
+   * - ``dir_two_bad_snp``, seed 1
+     - Pass
+     - ``TwoBadOneCycle`` hit 3 times.
+   * - ``dir_retry_wait_scrub_rows``, seed 1
+     - Pass
+     - 48 of 48 flipped rows repaired, 80 heads admitted at once.
+   * - ``top_miss_rate``, seed 1
+     - Pass
+     - 0.547 miss lines per cycle on slice 0, as before the change.
+   * - ``pwr_bank_idle``, seed 1
+     - Pass
+     - Bank clock enables off in at least 0.813 of cycles, against 0.70.
+   * - ``dir_retry_wait_scrub_repair``, seed 1
+     - Pass
+     - 256 flips, 72 corrected errors counted, 120 heads admitted at once.
+   * - ``scrub_walk``, ``dir_admit_bi_overflow``
+     - Not run
+     - Started and stopped by hand within seconds for time. ``scrub_walk``
+       reads the data-array read log, whose probe now also logs writes, and
+       ``dir_admit_bi_overflow`` ends through the closing steps now shared
+       in the claims base class.
 
 8 Mutant rows
 =============
