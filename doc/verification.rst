@@ -1859,6 +1859,8 @@ results are listed below.
    * - ``pwr_bank_idle``, seed 1
      - Pass
      - Bank clock enables off in at least 0.813 of cycles, against 0.70.
+       A build of the testbench before this change (``-O1``) gave the same
+       figure on the same seed.
    * - ``dir_retry_wait_scrub_repair``, seed 1
      - Pass
      - 256 flips, 72 corrected errors counted, 120 heads admitted at once.
