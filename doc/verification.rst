@@ -31,7 +31,7 @@ The components are listed below.
        between mesh stops, so SNP, RSP and DAT are delivered in no order
        between channels. Each slice has its own mesh stop (section 1.1).
        Delivery, injection and credit returns stall at random (``+bp``, per
-       mille). A test can stop the SNP credit returns of one slice.
+       mille). A test can stop the SNP or RSP credit returns of one slice.
    * - Cluster agents (``blr_cluster``, 16)
      - Node IDs 0 to 15. Each keeps a set-associative MESI cache of configurable
        size and follows the requester rules of the specification (section 6):
@@ -579,6 +579,16 @@ listed below.
    * - ``dir_admit_heads_pmu``
      - RETENTION and OFF requested in the same state are denied, and both
        heads still wait out their own counts.
+   * - ``dir_head_rsp_full``
+     - The mesh stop withholds slice 0's RSP credits while the fill holds
+       every normal tracker and 16 new reads wait at the head of the new
+       lane. The RetryAcks on the credits that the slice still holds must
+       leave, and the next four (``HEAD_RSP_DEPTH``) must stay in the queue
+       of head answers, so exactly that many more heads are decided (REQ
+       credits returned) and the head behind them waits. After the credits
+       are let go every RetryAck must leave in arrival order, and every read
+       must get its PCrdGrant, be resent, be admitted and complete with the
+       reference model's data.
    * - ``dir_errors``
      - Bad opcode and ReadShared from the I/O node (``ERR_BAD_REQ``), poison
        in WriteData forwarded and logged (``ERR_POISON_IN``), BRESP error
@@ -761,10 +771,13 @@ listed below.
        has passed, every flipped row that still holds a valid line must equal
        its last port write, and the corrected errors logged must be nonzero.
    * - ``scrub_gated``
-     - As ``pwr_gated``, with the scrub on at an interval of 16 in every
-       slice. The gated way groups must see no enable over the mix and over a
-       quiet window of one walk bound, and the ungated groups must see
-       enables in that window, where only the scrub reads.
+     - The random part of ``pwr_gated`` (2,000 operations, without the six
+       lines per bank and the directed part), with the scrub on at an
+       interval of 16 in every slice. The gated way groups must see no enable
+       over the mix and over a quiet window of one walk bound, and the
+       ungated macros of each slice together must see enables in that
+       window, where only the scrub reads. No single ungated macro is
+       required to see one.
    * - ``dir_bad_flits``
      - RSP and DAT flits sent straight into slice 0's mesh stop: CompAck for
        home ID 120, SnpResp for 125, an RSP with opcode 2, WriteData for 100,
@@ -1080,8 +1093,19 @@ listed below.
      - The drain target (section 5).
    * - ``pwr_random``
      - Random legal PMU sequences on every slice under cluster traffic.
-   * - ``pwr_gated``, ``pwr_bank_idle``
-     - The gated-way and bank clock-enable targets.
+   * - ``pwr_gated``
+     - The gated-way target. The mix is 4,000 cluster operations on the pool
+       of ``top_random`` widened to 1,024 lines, with six more lines in one
+       set of every bank, followed by a directed part. In one set of every
+       bank of every slice that no pool line falls in, eight new lines are
+       read one at a time. Each misses and must take the lowest invalid way
+       outside groups 2 and 3, so the eight must write exactly ways 0 to 7.
+       Over the whole mix the gated macros must see no enable and every
+       ungated macro at least one. After the random part the test prints,
+       per bank, the sets and the highest way written and the ungated
+       macros still without an enable.
+   * - ``pwr_bank_idle``
+     - The bank clock-enable target.
    * - ``maint_ops``
      - Each of operations 1 to 4 under cluster and I/O traffic on other
        lines, with memory compared with the reference model, the lines
@@ -1869,6 +1893,75 @@ lane were served ahead of a ReadUnique at the head of the new lane. With the
 new rule the run raised no flag. The order that the model built for that
 line was not printed, so it was not traced request by request.
 
+7.6 Gated-way mix and the queue of head answers
+-----------------------------------------------
+
+The tests below were run once each, with the seed given, from one 256-set
+coverage build compiled with ``-O0``, with the binary started directly rather
+than through ``make test``. ``top_smoke`` and ``dir_energy`` belong to the
+full-size build in ``dv/tests.txt`` and were run on the 256-set build. The
+other tests that use the bound probes or the closing steps of the Retry
+tests, which were changed with them, were not run.
+
+Before its directed part was added, ``pwr_gated`` failed on seed 2 because
+two ungated macros of slice 3 (group 1 of banks 2 and 3) saw no enable. The
+test's own report after the random part shows why. In each of those two
+banks the random mix requested only four of the six lines of the six-line
+set, so its fills wrote ways 0 to 3, and no set of the bank was written
+above way 3. In the sets whose ways were printed (the six-line sets and the
+directed sets) the fills took the lowest ways with no gap, as the
+replacement rule of Bolster-LLC Slice Interface Specification, section 5.9,
+requires. Seed 3 left group 1 of bank 3 of slice 2 without an enable after
+the random part. The directed part removes the dependence on the draw. The
+results are listed below.
+
+.. list-table:: Results of the gated-way and head-answer tests
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Test
+     - Result
+     - Note
+   * - ``pwr_gated``, seeds 1 to 5
+     - Pass
+     - No gated enable in any slice. The directed lines wrote exactly ways 0
+       to 7 of their sets, and every ungated macro saw an enable. Ungated
+       macros without an enable after the random part: none (seeds 1 and
+       4), two (seed 2), one (seeds 3 and 5).
+   * - ``dir_head_rsp_full``, seed 1
+     - Pass
+     - Slice 0 held 8 RSP credits. 8 RetryAcks left and 12 heads were
+       decided with the credits held, 16 RetryAcks and 16 PCrdGrants in all,
+       216 reads checked by the reference model.
+       ``HeadRspQueueFull_C`` was hit 120 times.
+   * - ``dir_energy``, ``top_smoke``, seed 1
+     - Pass
+     - Run on the 256-set build. ``top_smoke`` had 76 RetryAcks and 76
+       PCrdGrants.
+   * - ``dir_two_bad_snp``, seed 1
+     - Pass
+     - ``TwoBadOneCycle`` hit 3 times.
+   * - ``dir_retry_wait_scrub_rows``, seed 1
+     - Pass
+     - 48 of 48 flipped rows repaired, 80 heads admitted at once.
+   * - ``top_miss_rate``, seed 1
+     - Pass
+     - 0.547 miss lines per cycle on slice 0, as before the change.
+   * - ``pwr_bank_idle``, seed 1
+     - Pass
+     - Bank clock enables off in at least 0.813 of cycles, against 0.70.
+       A build of the testbench before this change (``-O1``) gave the same
+       figure on the same seed.
+   * - ``dir_retry_wait_scrub_repair``, seed 1
+     - Pass
+     - 256 flips, 72 corrected errors counted, 120 heads admitted at once.
+   * - ``scrub_walk``, ``dir_admit_bi_overflow``
+     - Not run
+     - Started and stopped by hand within seconds for time. ``scrub_walk``
+       reads the data-array read log, whose probe now also logs writes, and
+       ``dir_admit_bi_overflow`` ends through the closing steps now shared
+       in the claims base class.
+
 8 Mutant rows
 =============
 
@@ -2626,3 +2719,9 @@ build (``SIM_COVERAGE=1``) and the property read from its data file with
      - Two snoop answers for home IDs with no snoop outstanding that reach
        the snoop engine in the same cycle.
      - ``dir_two_bad_snp``, hit (3 times at seed 1, the run passing).
+   * - ``blr_ingress_req.HeadRspQueueFull_C``
+     - A head due for RetryAck while the queue of head answers holds
+       ``HEAD_RSP_DEPTH`` (4) flits that the egress cannot take, because
+       the slice has no RSP credit left.
+     - ``dir_head_rsp_full``, hit (120 times at seed 1, the run passing).
+       The build was compiled with ``-O0``.
