@@ -279,12 +279,12 @@ caches scaled in proportion.
    * - The ``dir_retry_wait_*`` tests allow the ingress 8 cycles from a
        head's decision to its flit at the ingress output, and run on the
        256-set build.
-     - Within the slot-16 case of RW-1 the WriteBack may take up to
-       ``REQ_SLOTS`` + 8 cycles from arrival to admission, not the 16 of
-       the review, and in RW-2 the resend arrives a few cycles after the new
-       head, so the test checks its admission within 4 cycles of its arrival
-       rather than of the head's first failure. The specification gives no
-       cycle figure for either.
+     - In RW-2 the resend arrives a few cycles after the new head, so the
+       test checks its admission within 4 cycles of its arrival rather than
+       of the head's first failure. The specification gives no cycle figure
+       for it. With a credit per REQ lane, the WriteBack of the slot-16 case
+       of RW-1 enters on a priority-lane credit, and the test checks that it
+       is admitted before the first new-lane head is answered.
    * - An illegal WriteBack or Evict (from a node that is not a cluster)
        behind a waiting head answers that head at once.
      - The flag that releases the head is set by the opcode and
