@@ -490,6 +490,19 @@ below were run two at a time, each with ``NUM_CORES=3``.
    * - ``CORNERS``
      - ``WC BC``
      - Setup and hold are timed and repaired at both corners
+   * - ``PRE_GLOBAL_ROUTE_TCL``
+     - ``syn/pnr_grt.tcl``
+     - Gives the legalizer of the global-route step a reach of 100 um, as
+       described below
+
+The repairs after global routing place each new buffer beside the pin it
+drives. When that pin belongs to a macro row along the core edge, the buffer
+lies outside every row, and the nearest free row is beyond the macro (28 um
+for a ``fakeregfile_64x64``). The legalizer's default reach is 100 rows
+vertically and 500 sites horizontally (27 um), so the step stopped with
+DPL-0036. ``syn/pnr_grt.tcl`` therefore gives every legalizer call of that
+step a reach of 100 um. A cell that fits within the default reach is placed
+as before.
 
 The pin placer puts the ports on M4 and M5 at two tracks apart, which gives
 about ten positions per micrometre of die edge. A unit with many ports does

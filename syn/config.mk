@@ -54,4 +54,5 @@ export CORE_MARGIN            = 2
 export PLACE_DENSITY_LB_ADDON = 0.20
 export TNS_END_PERCENT        = 100
 export SKIP_LAST_GASP         = 1
+export PRE_GLOBAL_ROUTE_TCL   = $(SYN_ROOT)/syn/pnr_grt.tcl
 endif
