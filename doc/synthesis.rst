@@ -584,8 +584,26 @@ of ``make pnr`` on the RTL of this release are listed below.
      - 36,523
      - Stopped for time in placement (453 port bits,
        40 % utilization). Not an attempt, and not run again.
+   * - Data buffer (``blr_dbuf``)
+     - 26,817
+     - The first attempt (3,403 port bits, 40 % utilization) passed
+       clock-tree synthesis with 831 hold buffers and stopped after 72
+       minutes in the global-route step. Its slew repair added 53 buffers,
+       and the legalizer could not place one of them (DPL-0036). The second
+       attempt, with ``syn/pnr_grt.tcl``, had not finished when this table
+       was written.
 
-The data buffer, the ingress and the units above 40,000 cells (tracker table,
+Two layouts of the data buffer were made on the RTL before its region flag
+lookup moved beside the read arbiter. The first stopped in clock-tree
+synthesis on the flow's limit of hold buffers, with the earlier early input
+delay. The second passed clock-tree synthesis with 2,768 hold buffers and
+stopped in the global-route step with DPL-0036 on five buffers. Its step was
+run again from the clock-tree database. The five buffers sat at the core's
+top edge beside the write data pins of the macro row there, 32.9 um from the
+nearest free row, and a legalizer reach of 100 um placed them. These are the
+findings behind ``syn/pnr_grt.tcl``.
+
+The ingress and the units above 40,000 cells (tracker table,
 data array, memory port and tag pipeline) have not been laid out. The forms
 chosen for them are listed below, with the full unit counted by ``make synth
 SYNTH_TOP=<unit> SYNTH_SETS=256`` and the chosen form by ``make pnr-synth``
@@ -719,3 +737,11 @@ derived four-slice testbench and slice selector pass a Verilator lint with a
 stand-in for the netlist that has the slice's ports. The Verilator build
 with the netlist has not been tried, so its run time and memory are not
 known.
+
+The reset check was also run by hand on the 2,048-set slice netlist of an
+earlier RTL (before the REQ queue was split into two lanes), with the steps
+of ``syn/gate/gate.sh``. Icarus built it in 3 minutes with a peak of 7.4 GB
+and ran the 408 cycles in 9 minutes with 2.6 GB. Each of the 16 control
+outputs was known in every cycle. This shows that the generator, the cell
+models and Icarus handle a whole slice, not that this release's netlist
+resets cleanly.
