@@ -7,7 +7,7 @@
 # the nearest free row is past the macro (28 um for a fakeregfile_64x64). The
 # legalizer's default reach of 100 rows and 500 sites (27 um) then fails the
 # step with DPL-0036, so its calls in this step are given 100 um.
-set pnr_grt_reach {100 100}
+set ::pnr_grt_reach {100 100}
 
 rename ::detailed_placement ::pnr_grt_detailed_placement
 proc ::detailed_placement {args} {
