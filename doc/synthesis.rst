@@ -501,8 +501,7 @@ lies outside every row, and the nearest free row is beyond the macro (28 um
 for a ``fakeregfile_64x64``). The legalizer's default reach is 100 rows
 vertically and 500 sites horizontally (27 um), so the step stopped with
 DPL-0036. ``syn/pnr_grt.tcl`` therefore gives every legalizer call of that
-step a reach of 100 um. A cell that fits within the default reach is placed
-as before.
+step a reach of 100 um.
 
 The pin placer puts the ports on M4 and M5 at two tracks apart, which gives
 about ten positions per micrometre of die edge. A unit with many ports does
@@ -598,10 +597,12 @@ lookup moved beside the read arbiter. The first stopped in clock-tree
 synthesis on the flow's limit of hold buffers, with the earlier early input
 delay. The second passed clock-tree synthesis with 2,768 hold buffers and
 stopped in the global-route step with DPL-0036 on five buffers. Its step was
-run again from the clock-tree database. The five buffers sat at the core's
-top edge beside the write data pins of the macro row there, 32.9 um from the
-nearest free row, and a legalizer reach of 100 um placed them. These are the
-findings behind ``syn/pnr_grt.tcl``.
+run again from the clock-tree database, and the database was saved where the
+legalizer failed. The five buffers sat at the core's top edge beside the write
+data pins of the macro row there, and the legalizer placed them 32.9 um away
+when it was given a reach of 100 um on that database, also through
+``syn/pnr_grt.tcl`` loaded as the flow loads it. These are the findings
+behind the script. No global-route step has yet run to its end with it.
 
 The ingress and the units above 40,000 cells (tracker table,
 data array, memory port and tag pipeline) have not been laid out. The forms
