@@ -39,15 +39,6 @@ suite. Each keeps its checks unchanged.
        from the RTL and was not traced cycle by cycle. The pass would go on
        once a BI completes, so this delays the pass and does not hang the
        slice.
-   * - ``pwr_gated``
-     - Some ungated data macros see no enable during the traffic mix, which
-       the test requires. With the balanced set index the test's pool of
-       1,024 lines puts about one line in each set of a slice, which fills
-       only the first of the two ungated way groups. Six lines in one set of
-       every bank were added to the mix, which passed seed 1 and left two
-       macros of slice 3 without an enable on seed 2 (the seed of ``make
-       test``). A test fault, inferred from the line counts and not traced.
-       The check that gated macros see no enable passed.
 
 2 Targets not met or not measured
 =================================
@@ -102,40 +93,26 @@ caches scaled in proportion.
        On this release, with the two-lane admission and the new set index,
        it gave 4,552 cycles and 0.520. The full-size run was not repeated.
    * - Tracker table under 40,000 cells
-     - Missed: 136,709 cells (13,658 flops) in the hierarchical synthesis of
-       the slice (``make synth``) and 135,558 alone (``make synth
-       SYNTH_TOP=blr_tracker_table``). The hazard CAM and chains take 55,171.
+     - Missed: 140,764 cells (13,669 flops) in the hierarchical synthesis of
+       the slice on this release's RTL before the per-lane REQ credits
+       (``make synth``), and 135,558 alone on an earlier RTL (``make synth
+       SYNTH_TOP=blr_tracker_table``). The hazard CAM and chains take 57,044.
        Storage is not the cause (Bolster-LLC Synthesis and Timing, section 5).
    * - 384 MHz on ASAP7
-     - Missed, before placement at the slow corner (``make synth``). The last
-       full-size run that finished, on the RTL before this release's
-       changes, gave WNS -287 ps, TNS -20,977 ps and 428 failing endpoints.
-       Nearly all ran from the completed pass in P5 into the registered
-       effect of the pass in P4 (-287 ps), and one family from the data
-       array's bank-queue read pointer into the data buffer's fill RAM read
-       (-37 ps). This release registers the P5 pass's occupancy change in
-       the partition of the pass behind it and chooses the LLC victim for
-       both outcomes of the quota test in P4. The tag pipeline alone
-       (``make synth SYNTH_TOP=blr_tag_pipe``) went from +314 ps to +373 ps
-       worst slack, with no P5 flag left on a path into P4. The data array
-       path is not fixed: a registered buffer read request was tried and
-       withdrawn, because it lowered ``top_miss_rate`` from 0.483 to 0.478
-       and ``top_random_err`` then sent no RetryAck. This release fixes that
-       path without a cycle: the bank queue's head is a register loaded one
-       cycle ahead, the data buffer looks up the region flags of its three
-       read ports before its arbiter, and the data array's return arbiter
-       picks before it knows the output readies. In a synthesis of the data
-       array and the data buffer joined as in the slice (the wrapper
-       ``blr_syn_array_dbuf`` through ``syn/synth.sh``, 2,048 sets), the
-       bank queue to fill RAM read path went from +138 ps to +1,088 ps and
-       the worst slack of the pair from +48 ps to +453 ps. ``make synth
-       SYNTH_TOP=blr_syn_array_dbuf`` itself was not run. The full-size run
-       of the slice was started again on this release (before these fixes)
-       and was stopped for time after four hours in the technology mapping
-       of the hazard chains, so the slice's timing is still not measured. The earlier runs before placement gave -706 ps and -240 ps.
-       After routing, only the egress, the power controller, the maintenance
-       engine and the snoop issue queues have been laid out and timed
-       (``make pnr``, both corners, all met).
+     - Met before placement at the slow corner (``make synth``, 2,048 sets),
+       on the RTL before this release's per-lane REQ credits: worst slack
+       +189 ps, no failing endpoint. The slice was not synthesized again
+       after that change, which touches only the ingress's REQ queues. The
+       run before it, on the RTL with the P5 effect registered but before the
+       data buffer's region flag lookup and the data array's bank queue head
+       register, finished after 4 hours with WNS -11 ps on one endpoint (the
+       bank queue read pointer into the fill RAM read flop). An earlier
+       record said that run had been stopped in technology mapping; it had
+       not, and its report was read afterwards. After routing, only the
+       egress, the power controller, the maintenance engine, the snoop issue
+       queues and the partition unit have been laid out and timed (``make
+       pnr``, both corners, all met), so the timing after placement of the
+       slice is not known.
    * - CI within half an hour (lint, elab, test, coverage, formal and
        mutants on 8 cores)
      - Missed. ``.ci/run`` on a clean clone of this release (before its last

@@ -126,13 +126,39 @@ rerun alone.
 4 Results
 =========
 
-``make synth`` on the RTL before the tag pipeline change below (2,048 sets)
-missed the clock by 287 ps (TNS -20,977 ps, 428 violating endpoints). Its worst
-family ran from ``p5_valid_q`` to ``p5_effect_q`` in the tag pipeline (427
-endpoints), followed by the data array's bank-queue read pointer into the data
-buffer's fill RAM read flop (-37 ps). The slice has not been timed on this RTL
-yet, so no slice figure is given for it. Two full-size runs on this RTL were
-stopped for time before Yosys finished its technology mapping.
+The full-size runs of ``make synth`` (2,048 sets, slow corner, before
+placement) are listed below, newest first. The cells of each unit in the last
+run are given in the README.
+
+.. list-table:: Full-size runs of make synth
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - RTL
+     - Worst slack
+     - Worst family and time
+   * - With the bank queue head register, the data buffer's flag lookup and
+       the return pick below, the two REQ lanes and the shifted set index;
+       before the per-lane REQ credits
+     - +189 ps, no failing endpoint, 663,508 cells
+     - Tracker table free count into itself. Tag pipeline P5 flags into
+       themselves +252 ps. 2 hours 3 minutes, 6,199 s of CPU
+   * - With the P5 change below, before the data array and data buffer
+       changes
+     - -11 ps, one failing endpoint, 654,053 cells
+     - Bank queue read pointer into the fill RAM read flop. 4 hours 3 minutes
+       on a loaded machine, 6,858 s of CPU. This run was first recorded as
+       stopped in technology mapping; it had finished, and its report was
+       read later
+   * - Before the P5 change below
+     - -287 ps, TNS -20,977 ps, 428 failing endpoints
+     - ``p5_valid_q`` to ``p5_effect_q`` in the tag pipeline (427
+       endpoints), then the bank queue read pointer into the fill RAM read
+       flop (-37 ps)
+
+The per-lane REQ credits, merged after the last run, replace the ingress's two
+16-entry REQ FIFOs with FIFOs of 16 and 8 entries and split its credit counter.
+The slice was not synthesized again with them.
 
 The tag pipeline no longer counts the P5 pass's evictions in the P4 pass's partition
 from the P5 flops. The per-way partition match is registered as the pass enters P5,

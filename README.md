@@ -205,10 +205,10 @@ otherwise.
 | Protocol and pipeline models (the protocol model with the two REQ lanes and the Retry wait of each head, the pipeline model with the same-set pass rule), every old rule failing on its own property | pass, 14 old variants, run on this release | `make model` |
 | Unit proofs: FIFO, link credits and Retry credits unbounded, Retry grant within a bound, hazard chains unbounded at 4 nodes and to 6 cycles at 6 nodes, the WBB's one entry per line unbounded at 2 entries | pass, 10 proofs | `make formal` |
 | Mutant rows, each applied to a copy and run against its test | 40 rows: 29 killed against tests that pass on the unmutated RTL, M01, M13 and M16 proved equivalent, M27 waived, M05 and M39 gone; the five rows run against `top_smoke` (M04, M08, M21, M24, M25) were reported killed, but `top_smoke` failed on the unmutated RTL in that run (its storm sent no RetryAck, corrected since), so they were not judged; on the last release M08, M21 and M25 were killed, M24 proved equivalent and M04 waived | `make mutants` |
-| 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | not measured on this release: the slice run was stopped for time after four hours in the technology mapping of the hazard chains; the last finished run, on older RTL, gave WNS -287 ps (P5 into the P4 decision, since taken off that path: tag pipeline alone +373 ps, `make synth SYNTH_TOP=blr_tag_pipe`) and -37 ps (data array bank queue into the data buffer's fill RAM read, fixed on this release without a cycle: +1,088 ps in a synthesis of the two units joined, wrapper `blr_syn_array_dbuf` through `syn/synth.sh`) (`doc/known_issues.rst`) | `make synth` |
+| 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | met on the RTL before this release's REQ lane and home-model changes: worst slack +189 ps, no failing endpoint; worst families the tracker table's free count into itself (+189 ps) and the tag pipeline's P5 flags into themselves (+252 ps); the slice was not synthesized again after the per-lane REQ credits | `make synth` |
 | Data buffer alone at 2,604 ps, slow corner, before placement | +426 ps worst slack, 26,518 cells and 3,771 flops (were +100 ps, 61,831 and 9,650) | `make synth SYNTH_TOP=blr_dbuf` |
 | Units laid out at 256 sets: egress, power controller, array sleep, maintenance engine, snoop issue queues, partition unit: routed, no DRC violation, setup and hold met at both corners | pass; the registers missed after two attempts (pins, then router memory); no other unit laid out | `make pnr` (section Physical design) |
-| Tracker table under 40,000 cells | missed: 136,709 cells in the slice on an earlier RTL | `make synth` |
+| Tracker table under 40,000 cells | missed: 140,764 cells in the slice (hazard CAM and chains 57,044) | `make synth` |
 
 `doc/known_issues.rst` lists every failing test, open target, missing feature and
 known weakness.
@@ -216,52 +216,52 @@ known weakness.
 ## Synthesis
 
 The table below gives the cells of each unit in the hierarchical synthesis of the
-2,048-set slice by `make synth` (ASAP7, slow corner). It was run before the main-path
-fixes of this release were merged (snoop engine rewrite, poison logging, bandwidth
-counters, register writes), so the units they touch may have moved since. The data buffer's figures predate its DAT-in stage
-and the move of its byte masks into the write RAM. The units that synthesis did
-not keep as modules (egress, snoop issue, power controller, maintenance engine and
-the unit top levels) are counted in the slice's own logic.
+2,048-set slice by `make synth` (ASAP7, slow corner), on the RTL before this
+release's per-lane REQ credits, which change only the ingress's REQ queues. The
+units that synthesis did not keep as modules (egress, snoop issue, power
+controller, maintenance engine and the unit top levels) are counted in the
+slice's own logic. Synthesis took 2 hours 3 minutes on the shared 8-core
+machine (6,199 s of CPU), most of it in ABC on the hazard chains, with a Yosys
+peak of 2.1 GB.
 
 | Unit | Cells | Flops | Macros |
 | --- | ---: | ---: | ---: |
-| Tracker table | 138,602 | 13,658 | 4 |
-| Data array | 111,374 | 19,537 | 240 |
-| Memory port (read, write, WBB) | 97,916 | 13,020 | 9 |
-| Tag pipeline | 90,455 | 10,729 | 56 |
-| Data buffer | 57,100 | 9,640 | 36 |
-| Ingress | 36,983 | 6,429 | 10 |
-| Snoop engine (collection) | 31,773 | 2,533 | 0 |
-| Partition unit | 24,902 | 2,700 | 0 |
-| Registers | 20,020 | 2,102 | 0 |
+| Tracker table | 140,764 | 13,669 | 4 |
+| Memory port (read 52,171, WBB 43,493, write 32,435) | 128,099 | 13,506 | 9 |
+| Data array | 115,963 | 20,115 | 240 |
+| Tag pipeline | 109,752 | 12,954 | 56 |
+| Ingress | 44,612 | 7,852 | 10 |
+| Partition unit | 33,001 | 2,828 | 0 |
+| Snoop engine (collection) | 31,948 | 2,557 | 0 |
+| Data buffer | 26,589 | 3,771 | 38 |
+| Registers | 21,702 | 2,103 | 0 |
+| Maintenance engine | 3,242 | 673 | 0 |
 | FIFO of a flattened unit | 2,831 | 548 | 0 |
-| Flattened into the slice | 8,126 | 983 | 0 |
-| Slice | 620,082 | 81,879 | 355 |
+| Flattened into the slice | 5,005 | 1,032 | 0 |
+| Slice | 663,508 | 81,608 | 357 |
 
-The tracker table's sub-modules in the slice run are listed below. The 96 tracker
-entries and the ID decoders were flattened into the table's own logic. Synthesized
-alone (`make synth SYNTH_TOP=blr_tracker_table`), the table has 135,558 cells and
-13,658 flops, its sub-modules are within 1,800 cells of these figures, and its worst
-slack is +594 ps.
+The tracker table's sub-modules in the same run are listed below. The 96 tracker
+entries and the ID decoders were flattened into the table's own logic.
 
 | Tracker sub-module | Cells | Flops | Macros |
 | --- | ---: | ---: | ---: |
-| Hazard CAM and chains (`blr_tracker_chain`) | 55,391 | 5,935 | 0 |
-| Pick (`blr_tracker_pick`) | 14,907 | 288 | 1 |
-| Responses and snoop requests (`blr_tracker_resp`) | 11,924 | 981 | 3 |
-| Data writes and WBB commands (`blr_tracker_write`) | 10,282 | 436 | 0 |
-| Busy-way CAM (`blr_tracker_busy_way`) | 5,195 | 16 | 0 |
-| BI table (`blr_tracker_bi_table`) | 4,720 | 856 | 0 |
-| Allocation (`blr_tracker_alloc`) | 2,577 | 109 | 0 |
-| Entries, decoders and status (own logic) | 33,606 | 5,037 | 0 |
+| Hazard CAM and chains (`blr_tracker_chain`) | 57,044 | 5,935 | 0 |
+| Pick (`blr_tracker_pick`) | 14,739 | 299 | 1 |
+| Responses and snoop requests (`blr_tracker_resp`) | 12,127 | 981 | 3 |
+| Data writes and WBB commands (`blr_tracker_write`) | 10,126 | 436 | 0 |
+| Busy-way CAM (`blr_tracker_busy_way`) | 5,233 | 16 | 0 |
+| BI table (`blr_tracker_bi_table`) | 4,745 | 856 | 0 |
+| Allocation (`blr_tracker_alloc`) | 3,030 | 109 | 0 |
+| Entries, decoders and status (own logic) | 33,720 | 5,037 | 0 |
 
-Every failing endpoint starts at the read pointer of the DAT-in skid buffer in the
-ingress and ends in the data buffer (299 endpoints, worst -706 ps), the data array
-(1,071, worst -492 ps) or the memory port (146, worst -319 ps). The tracker table and
-the tag pipeline have no failing endpoint, and the tag pipeline alone
-(`make synth SYNTH_TOP=blr_tag_pipe`) has 836 ps of slack. Before placement the nets
-that cross a kept module boundary are not buffered, and on the worst path five of
-them carry slews of 640 to 1,490 ps. `doc/synthesis.rst` describes the flow.
+No endpoint fails. The worst slack is +189 ps, from the tracker table's free
+count into itself, followed by the tag pipeline's P5 flags into themselves
+(+252 ps) and into the P5 effect (+400 ps). Among the worst path families
+that the report prints, the first to cross a unit boundary has +480 ps (18 % of
+the cycle), the tracker table's free count into the ingress's granted
+credits. Before placement the nets that cross a kept module
+boundary are not buffered and wires have no delay. `doc/synthesis.rst`
+describes the flow and the earlier runs.
 
 ## Physical design
 
