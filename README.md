@@ -280,18 +280,19 @@ hold slack are zero or better at both corners.
 | Partition unit (`blr_partition`) | 38,184 | 4,371 | 45 % | 571 / 0 | 72 / 0 | 1,192 / 0 | 47 / 0 | 0 | 0 | pass |
 
 The partition unit was laid out on the last release and the other rows on
-earlier ones. On this release the data buffer's first layout stopped in
-clock-tree synthesis: hold repair reached the flow's buffer limit after
-7,246 buffers with 4,086 endpoints failing by up to 361 ps, nearly all
-inputs that reach a flop or a RAM data pin through little logic. The unit
-constraints gave an input its earliest change 130 ps after the clock edge,
-while the unit's own clock tree (five to six buffer levels) delays the
-capturing edge by more, and a neighbour's flops sit behind the same tree.
-The early input delay now adds 300 ps for the neighbour's clock insertion
-delay (`syn/constraint.sdc`). The second layout of the data buffer then
-passed clock-tree synthesis with 2,768 hold buffers and was still routing
-when this release was made, as was the snoop engine's layout. The rows above
-were laid out with the earlier constraint. The registers missed after two attempts, first on pin placement and then
+earlier ones. The data buffer has had three layouts. The first, on an earlier
+RTL, stopped in clock-tree synthesis when hold repair reached the flow's buffer
+limit, because the unit constraints let an input change 130 ps after the clock
+edge while the unit's own clock tree delays the capturing edge by more. The
+early input delay now adds 300 ps for the neighbour's clock insertion delay
+(`syn/constraint.sdc`). The second passed clock-tree synthesis with 2,768 hold
+buffers and stopped in the global-route step (DPL-0036) on five repair buffers
+beside a macro row at the core edge, beyond the legalizer's default reach. The
+third, on this release's RTL, stopped the same way on one buffer after 72
+minutes. `syn/pnr_grt.tcl` now gives the legalizer of that step a reach of
+100 µm (Bolster-LLC Synthesis and Timing, section 7), and no layout has yet run
+through it. The snoop engine's detailed routing, on the RTL before this
+release's stray snoop data work, was still running at the release. The registers missed after two attempts, first on pin placement and then
 on the router's memory (Bolster-LLC Synthesis and Timing, section 7). The
 other units have not been laid out. About 30,000 cells route in an hour on
 the shared build machine, so each of the larger units takes hours.
