@@ -291,8 +291,8 @@ beside a macro row at the core edge, beyond the legalizer's default reach. The
 third, on this release's RTL, stopped the same way on one buffer after 72
 minutes. `syn/pnr_grt.tcl` now gives the legalizer of that step a reach of
 100 µm (Bolster-LLC Synthesis and Timing, section 7), and no layout has yet run
-through it. The snoop engine's detailed routing, on the RTL before this
-release's stray snoop data work, was still running at the release. The registers missed after two attempts, first on pin placement and then
+through it. The snoop engine's detailed routing was still running at the
+release. The registers missed after two attempts, first on pin placement and then
 on the router's memory (Bolster-LLC Synthesis and Timing, section 7). The
 other units have not been laid out. About 30,000 cells route in an hour on
 the shared build machine, so each of the larger units takes hours.
