@@ -21,24 +21,25 @@ suite. Each keeps its checks unchanged.
      - Reason
    * - ``dir_admit_bi_overflow``
      - Stopped by its own setup bound on seeds 1, 2 and 3, so the BI
-       overflow case that it aims at has not been reached. Its first version
-       was stopped by the watchdog in its setup, a test fault: with the SNP
-       credits held, the BIs of exclusive victims took all 16 WBB entries.
-       The setup now fills the SF set with lines held shared by two
-       clusters, whose BIs reserve no WBB entry (Bolster-LLC Tracker Table,
-       section 3), uses a set that no fill read falls in, and makes the
-       retried read hit in the LLC, because a read that misses waits for a
-       memory read tracker before a BI. With all 16 BI entries and three
+       overflow case that it aims at has not been reached. The setup fills
+       the SF set with lines held shared by two clusters, whose BIs reserve
+       no WBB entry, uses a set that no fill read falls in, and makes the
+       retried read hit in the LLC. With all 16 BI entries and three
        overflow trackers busy, one overflow slot and 92 trackers free, the
        24th miss then replays for a BI tracker for more than 2,000 cycles.
-       Bolster-LLC Tracker Table, section 5, offers an overflow tracker in
-       this state, so the slice appears to be at fault. The offer in
-       ``blr_tracker_alloc`` is masked in the cycle after each offer, so with
-       one slot free it is made every other cycle, and the waiting pass
-       appears to reach P4 each time in the masked cycle. This was inferred
-       from the RTL and was not traced cycle by cycle. The pass would go on
-       once a BI completes, so this delays the pass and does not hang the
-       slice.
+       Traced cycle by cycle on seed 1: ``blr_tracker_alloc`` holds back the
+       entry offered in the previous cycle, so with one slot left the offer
+       is made every other cycle, and the waiting pass came back to P4 every
+       6 cycles, 336 times, always in a cycle without an offer. Bolster-LLC
+       Tracker Table, section 5, offers an overflow tracker in this state,
+       so the slice is at fault. It delays the pass until a BI completes and
+       does not hang the slice. A fix that holds back the previous offer
+       only when P5 takes it was built and made the offer steady (the setup
+       then filled all 16 BI entries and four overflow trackers), but on the
+       256-set build with it ``top_random`` (seed 7, read data differs from
+       golden memory on a line after an AXI read error and a write error),
+       ``dir_admit_owed_drain`` and the test's next setup step failed. These
+       were not triaged, so the fix was not merged.
 
 2 Targets not met or not measured
 =================================
@@ -748,6 +749,6 @@ caches scaled in proportion.
        and an overflow tracker. Bolster-LLC Tracker Table, section 5, offers
        the overflow trackers only when all 16 BI entries are busy. Found by
        reading the RTL while tracing ``dir_admit_bi_overflow``, where entry 15
-       was free while trackers 94 and 95 were lent. The same mask is the
-       likely cause of the pass in ``dir_admit_bi_overflow`` that never gets
-       the last overflow tracker.
+       was free while trackers 94 and 95 were lent. The same hold was traced
+       as the cause of the pass in that test that does not get the last
+       overflow tracker (section 1).
