@@ -160,27 +160,32 @@ caches scaled in proportion.
      - State
    * - Layout of the units other than the egress, the power controller, the
        maintenance engine, the snoop issue queues and the partition unit
-     - The data buffer's first layout stopped in clock-tree synthesis on
-       input hold paths (4,086 endpoints, worst -361 ps, the flow's buffer
-       limit reached), because the unit constraints did not count the
-       neighbour's clock insertion delay in the early input delay. They now
-       add 300 ps for it, an estimate below the insertion delay of the unit
-       trees, and the second layout passed clock-tree synthesis but had not
-       finished routing at the release, nor had the snoop engine's. Reduced
-       forms for the other large units are chosen (README, Physical design)
-       and not laid out. The registers missed after two attempts (``make pnr``): their 4,565
-       port bits did not fit a die sized for 40 % utilization, and on a die
-       sized for the pins the detailed router was killed by the machine's
-       out-of-memory handler at 9.9 GB. The snoop engine's run was stopped in
-       placement. The data buffer, the ingress and the units above 40,000
-       cells (tracker table, data array, memory port, tag pipeline) have not
-       been laid out, and no reduced parameter values have been chosen.
+     - Not laid out. The data buffer's three layouts stopped: the first in
+       clock-tree synthesis on input hold paths (4,086 endpoints, worst
+       -361 ps), because the unit constraints did not count the neighbour's
+       clock insertion delay in the early input delay (now 300 ps is added),
+       and the second and third in the global-route step (DPL-0036), where
+       the legalizer could not place slew-repair buffers beside a macro row
+       at the core edge. ``syn/pnr_grt.tcl`` now widens the legalizer's reach
+       in that step, and a fourth layout with it was running at the release.
+       The snoop engine's first layout was killed by the machine's
+       out-of-memory handler at 12.3 GB in detailed routing, at 80 % of the
+       first pass with 16,237 violations, after 2 hours of routing; no second
+       attempt was made. The registers missed after two attempts (``make
+       pnr``): their 4,565 port bits did not fit a die sized for 40 %
+       utilization, and on a die sized for the pins the detailed router was
+       killed by the out-of-memory handler at 9.9 GB. The ingress and the
+       reduced forms of the units above 40,000 cells (README, Physical
+       design) have not been laid out.
    * - Gate-level runs (``make gate``)
-     - Written but not completed. The 256-set synthesis that they need was
-       stopped after 2.5 hours on the shared machine, in the technology
-       mapping of the hazard chains, so neither the Icarus reset check nor the
-       four-slice test with a netlist slice has run. A small test showed that
-       Verilator and Icarus both simulate the ASAP7 cell models used.
+     - The Icarus reset check passed on the 256-set netlist of the RTL before
+       this release's per-lane REQ credits: the 16 control outputs (REQ,
+       RSP-in and DAT-in credits, SNP, RSP and DAT-out valids, the AXI valids
+       and readies, ``apb_pready_o``, ``irq_o`` and the three PMU outputs)
+       were known in each of 408 cycles. The four-slice test with slice 0 as
+       the netlist had not finished building at the release, so it has not
+       run. The 256-set synthesis behind both (``make synth
+       SYNTH_SETS=256``) met 2,604 ps with +232 ps worst slack.
 
 4 Weaknesses
 ============
