@@ -135,13 +135,35 @@ on a 256-set build of this release's RTL.
 | Formal proofs | 10 | Not measured in CPU time: `ingress_retry_nodes4` reached its 900 s wall-clock limit at a load of 24 in a run with `FORMAL_JOBS=1`, and in `.ci/run` on this release the stage took 428 s of wall time, the two Retry proofs 424 s and 376 s | `make formal` |
 | Coverage merge | 1 | Not measured | |
 
-In the four-slice builds, two costs were measured that this release does not
-remove. Every one of the 643 C++ files loads the model's precompiled header of
-147 MB, which took 1.5 s of CPU time for a file of 2 kB. The test classes are
-compiled at `-O1` like the RTL, and one of them (1.8 MB of C++) took 44 s at
-`-O1` and 10 s at `-O0` against the `-O0` header. The test package has 113 such
-files. The slice's logic is also emitted once per instance, so each four-slice
-model compiles four copies of it.
+The compile time of a cold `top256` build was split by kind of file, each
+compile command timed through a make shell wrapper with a private, empty
+compiler cache, `BUILD_JOBS=4`, at a load of 8 to 27. The whole build took
+3,625 s of CPU and 4,535 s of wall time (205 s to verilate). The table below
+gives the compile CPU time of each kind.
+
+| Kind of file | Files | CPU at `-O1` | CPU at `-O0` |
+| --- | ---: | ---: | ---: |
+| Slice RTL | 144 | 1,370 s | |
+| Slice RTL, slow files (no `-O` flag) | 78 | 387 s | |
+| Test classes | 125 | 770 s | 372 s |
+| Test classes, slow files (no `-O` flag) | 230 | 374 s | |
+| Testbench packages | 29 | 238 s | 107 s |
+| Testbench packages, slow files (no `-O` flag) | 56 | 94 s | |
+| Model top, symbol table, runtime and link | | 173 s | |
+
+The four-slice models now compile their test classes at `-O0` against the
+unoptimized precompiled header (`dv/scripts/test_classes.mk`), while the RTL
+and the testbench packages stay at `-O1`. That takes about 398 s of CPU off
+each cold four-slice build, computed from the figures above; a cold build with
+the change was not measured. The three tests timed before and after
+(`top_random`, `top_miss_rate`, `pwr_random`, same seeds) ran in the same time
+within 1 % and printed the same results. With the testbench packages at
+`-O0` as well, the tests ran 2.5 % to 10 % slower, so they were left at `-O1`.
+Every compile loads the model's precompiled header of about 150 MB, about
+1.5 s of CPU each: 230 small test-class files joined into 8 took 20 s of CPU
+instead of 374 s, but fewer, larger files (`--output-groups`,
+`--output-split`) were not tried in a build, because a group can mix RTL and
+test classes and would make the mutant rebuilds larger.
 
 The measured effect of the changes of this release is listed below.
 
@@ -152,6 +174,7 @@ The measured effect of the changes of this release is listed below.
 | Mutant rows M20 and M30 run against `data_array_s1` and `memport_wbb_s1`, which kill them | 39 s and 17 s of CPU time each, against a four-slice verilation of 196 s plus the changed files and a four-slice test for each |
 | Mutant and formal parallelism from `nproc` | On 2 cores, one four-slice mutant row at a time instead of three, and two proofs instead of four |
 | Four-slice tests started first | Shorter tail of the test stage on 8 cores, not measured |
+| Four-slice test classes at `-O0` | About 398 s of CPU less per cold four-slice build (computed from the split above), test run times unchanged within 1 % |
 
 The whole run on 2 cores is estimated, not measured. The last complete cold run
 of `.ci/run` on 8 cores used 239 CPU minutes on an earlier release (5,464 s, with
