@@ -158,7 +158,13 @@ run are given in the README.
 
 The per-lane REQ credits, merged after the last run, replace the ingress's two
 16-entry REQ FIFOs with FIFOs of 16 and 8 entries and split its credit counter.
-The slice was not synthesized again with them.
+The slice was not synthesized again with them. The ingress alone (``make synth
+SYNTH_TOP=blr_ingress``, 2,048 sets) went from 44,619 cells and 7,852 flops
+with +216 ps worst slack to 41,283 cells and 7,274 flops with +199 ps. Its
+worst family is the same in both, ``free_cnt_i`` into the owed-credit class
+register of the Retry logic, timed against the SDC's input delay of 521 ps;
+in the slice run that input comes from a flop, and its path into the ingress
+had +480 ps.
 
 The tag pipeline no longer counts the P5 pass's evictions in the P4 pass's partition
 from the P5 flops. The per-way partition match is registered as the pass enters P5,
