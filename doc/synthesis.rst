@@ -163,8 +163,8 @@ SYNTH_TOP=blr_ingress``, 2,048 sets) went from 44,619 cells and 7,852 flops
 with +216 ps worst slack to 41,283 cells and 7,274 flops with +199 ps. Its
 worst family is the same in both, ``free_cnt_i`` into the owed-credit class
 register of the Retry logic, timed against the SDC's input delay of 521 ps;
-in the slice run that input comes from a flop, and its path into the ingress
-had +480 ps.
+in the slice run that input comes from a flop, and its paths into the ingress
+had +480 ps or more.
 
 The tag pipeline no longer counts the P5 pass's evictions in the P4 pass's partition
 from the P5 flops. The per-way partition match is registered as the pass enters P5,
