@@ -211,7 +211,10 @@ endclass
 // fill retires, freed trackers go to the owed credits first. The stream goes
 // on at a rate the trackers can serve, so once nothing is owed no head should
 // wait out its count again. DRAIN_BOUND is this test's bound, the
-// specification gives no figure.
+// specification gives no figure. The drain is timed from the first grant after
+// the fill is due, because the credits owed early in the stream can all be
+// granted before it, while the fill still holds the trackers and heads still
+// time out.
 class blr_test_admit_owed_drain extends blr_test_retry_wait_claims;
   localparam int unsigned FILL_LAT    = 800;
   localparam int unsigned STREAM_LAT  = 100;
@@ -275,7 +278,7 @@ class blr_test_admit_owed_drain extends blr_test_retry_wait_claims;
         default: ;
       endcase
       if (owed > peak) peak = owed;
-      if (e.cycle >= t_retire && owed == 0 && t_zero < 0) t_zero = e.cycle;
+      if (t_grant >= 0 && owed == 0 && t_zero < 0) t_zero = e.cycle;
     end
     $display("owed drain: fill due from cycle %0d, %0d RetryAcks before it, first grant after it in cycle %0d, peak %0d owed, none owed from cycle %0d, %0d new requests admitted after it, RetryAck after it in cycle %0d",
              t_retire, early, t_grant, peak, t_zero, admitted, late_retry);
