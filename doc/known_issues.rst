@@ -56,10 +56,12 @@ caches scaled in proportion.
    * - Target
      - State
    * - At least 0.5 lines per cycle of streaming misses per slice
-     - Met on this release: 0.547 on every slice (``top_miss_rate``) and
-       0.547 to 0.549 with 24 mesh-stop slots (``top_miss_rate_slots24``),
-       from ``make test``. Two changes gave it. The REQ queue has two lanes
-       behind one credit pool, with a Retry wait for each new head, so
+     - Met on this release: 0.549 to 0.551 (``top_miss_rate``) and 0.543 to
+       0.544 with 24 mesh-stop slots (``top_miss_rate_slots24``), from
+       ``make test`` with the credit per REQ lane. The previous release,
+       with one credit pool for both lanes, gave 0.547 and 0.547 to 0.549.
+       Two changes gave it. The REQ queue has two lanes, with a Retry wait
+       for each new head, so
        retries are rare (no RetryAck in the measurement window, against one
        per request before). The set index folds its upper bits in a second
        time, shifted by one, so that a slice reaches all of its sets under
@@ -73,8 +75,7 @@ caches scaled in proportion.
        The pick is busy in 0.98 of cycles, 0.43 of them replays (0.26 for a
        WBB entry, 0.17 for a memory read slot), 91 trackers are busy and the
        normal class is closed in 45 % of cycles, so the pick and the tracker
-       count would limit next. AR-1 of the admission review stays open (see
-       section 4).
+       count would limit next (figures of the previous release).
    * - Drain of 16,384 dirty lines within 48,000 cycles at full size, at
        most 48 writes in flight, hits to the other ways at half their
        unloaded rate
@@ -91,8 +92,9 @@ caches scaled in proportion.
        256-set form in ``make test`` scales the drain to 2,048 lines and
        6,000 cycles and gave 4,538 cycles and 0.508 with one line per pass, and
        4,559 cycles and 0.518 with the multi-line drain pass (``pwr_drain``).
-       On this release, with the two-lane admission and the new set index,
-       it gave 4,552 cycles and 0.520. The full-size run was not repeated.
+       On the previous release, with the two-lane admission and the new set
+       index, and on this one, it gave 4,552 cycles and 0.520. The full-size
+       run was not repeated.
    * - Tracker table under 40,000 cells
      - Missed: 140,764 cells (13,669 flops) in the hierarchical synthesis of
        the slice on this release's RTL before the per-lane REQ credits

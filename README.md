@@ -214,12 +214,12 @@ otherwise.
 | Random tests with backpressure, Evict notices, errors, reset and a second hash, with the home model's grant, snoop and stash checks, the quota and stash scoreboards read through the RAM backdoor, and the partition monitors | pass | `make test` |
 | Maintenance and scrub meeting OFF, WAYS_REDUCED and Retry, a stash decline behind a BI, operation 4 under background traffic | pass; `pwr_maint_off_flush`, `maint_flush_done_mem` and `scrub_off_pending` fail on the RTL before their fixes | `make test` |
 | Two-lane REQ admission with the Retry wait of each head (`dir_admit_*`, `dir_rule1_monitor`, `dir_retry_wait_*`), protocol errors and queue-full cases (`dir_bad_flits`, `dir_bad_snp_dat`, `dir_axi_bad_id`, `dir_axi_bad_id_idle`, `dir_err_count_saturate`, `dir_snp_queue_full`), scrub offers under a full REQ queue (`dir_scrub_offer`), two snoop answers dropped in one cycle (`dir_two_bad_snp`) | pass, except `dir_admit_bi_overflow`, whose setup stops before the BI overflow because the last overflow tracker is not lent (`doc/known_issues.rst`) | `make test` |
-| Power transitions, RETENTION, OFF, way gating with drain, PMU random sequences, maintenance operations, ECC injection, patrol scrub and its repair | pass, except `pwr_gated`, whose traffic mix leaves some ungated data macros without an enable (`doc/known_issues.rst`) | `make test` |
-| Read hits per cycle per slice, target 0.85 | 0.991 or more per slice, met (second hash 1.000) | `make test` (`top_hit_rate`, `top_hit_rate_hash1`) |
-| Streaming miss lines per cycle per slice, 100-cycle memory, target 0.5 | 0.547, and 0.547 to 0.549 with 24 mesh-stop slots, met, with the two-lane REQ admission and the shifted second fold of the set index; no RetryAck in the measurement window | `make test` (`top_miss_rate`, `top_miss_rate_slots24`) |
-| Same with Evict notices (figures only) | 0.470 hits, 0.548 misses (worst slice) | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
+| Power transitions, RETENTION, OFF, way gating with drain, PMU random sequences, maintenance operations, ECC injection, patrol scrub and its repair | pass | `make test` |
+| Read hits per cycle per slice, target 0.85 | 1.000 per slice, met (second hash 0.996 to 1.000) | `make test` (`top_hit_rate`, `top_hit_rate_hash1`) |
+| Streaming miss lines per cycle per slice, 100-cycle memory, target 0.5 | 0.549 to 0.551, and 0.543 to 0.544 with 24 mesh-stop slots, met, with the two REQ lanes (each with its own credits) and the shifted second fold of the set index; no RetryAck in the measurement window | `make test` (`top_miss_rate`, `top_miss_rate_slots24`) |
+| Same with Evict notices (figures only) | 0.459 hits, 0.541 misses (worst slice) | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
 | A read hit enables one data macro, a miss none before its fill (full size) | 1 and 0, met | `make test` (`dir_energy`) |
-| Data-bank clock enables off at 20 % load, target 0.70 | 0.837 or more, met | `make test` (`pwr_bank_idle`) |
+| Data-bank clock enables off at 20 % load, target 0.70 | 0.813 or more, met | `make test` (`pwr_bank_idle`) |
 | Gated ways see zero enables with 8 ways gated | 0, met | `make test` (`pwr_gated`) |
 | Snoop-engine and memory-port clock gates off at 20 % load (figures) | 0.31 to 0.32 and 0.41 to 0.49 of core cycles | `make test` (`pwr_bank_idle`) |
 | Drain of 8 dirty ways, 256-set form: 2,048 lines within 6,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | 4,552 cycles, 48 writes, ratio 0.520, met | `make test` (`pwr_drain`) |
