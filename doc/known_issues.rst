@@ -141,15 +141,11 @@ caches scaled in proportion.
        of 147 MB in each of their 643 files, and the test classes compile at
        ``-O1``. None of this was changed.
    * - Every RTL cover property hit
-     - Missed by one of 133 (``make coverage`` on this release, with
-       99.9 % of lines, 99.7 % of branches and every test-plan cover point
-       hit). ``HeadRspQueueFull_C`` of the two-lane admission, the queue of
-       head RetryAcks and error Comps full while a head wants to answer, is
-       hit by no test, because none holds that queue back at the egress for
-       ``HEAD_RSP_DEPTH`` answers. It is listed in
-       ``dv/coverage/known_shortfalls.txt``, so it does not fail CI.
-       ``TwoBadOneCycle``, missed on the last release, is now hit by
-       ``dir_two_bad_snp``.
+     - Met on this release: 135 of 135 (``make coverage``, with 99.9 % of
+       lines, 99.7 % of branches and every test-plan cover point hit).
+       ``HeadRspQueueFull_C``, missed on the last release, is hit by
+       ``dir_head_rsp_full``, and ``dv/coverage/known_shortfalls.txt`` lists
+       nothing.
 
 3 Features not built
 ====================

@@ -224,7 +224,7 @@ otherwise.
 | Snoop-engine and memory-port clock gates off at 20 % load (figures) | 0.31 to 0.32 and 0.41 to 0.49 of core cycles | `make test` (`pwr_bank_idle`) |
 | Drain of 8 dirty ways, 256-set form: 2,048 lines within 6,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | 4,552 cycles, 48 writes, ratio 0.520, met | `make test` (`pwr_drain`) |
 | Drain of 8 dirty ways at full size (the target measurement): 16,384 lines within 48,000 cycles | 36,272 cycles, 48 writes in flight, ratio 0.516, met on the RTL before this release's changes; not rerun | `make drain-full` (`pwr_drain`, 2,048 sets) |
-| RTL coverage over `dv/tests.txt`, targets 90 % of lines and of branches, every cover point hit | 99.9 % of lines and 99.7 % of branches, met; every test-plan cover point hit; 132 of 133 RTL cover properties hit, `HeadRspQueueFull_C` not, listed in `dv/coverage/known_shortfalls.txt` | `make coverage` |
+| RTL coverage over `dv/tests.txt`, targets 90 % of lines and of branches, every cover point hit | 99.9 % of lines and 99.7 % of branches, met; every test-plan cover point and all 135 RTL cover properties hit | `make coverage` |
 | Protocol and pipeline models (the protocol model with the two REQ lanes and the Retry wait of each head, the pipeline model with the same-set pass rule), every old rule failing on its own property | pass, 14 old variants, run on this release | `make model` |
 | Unit proofs: FIFO, link credits and Retry credits unbounded, Retry grant within a bound, hazard chains unbounded at 4 nodes and to 6 cycles at 6 nodes, the WBB's one entry per line unbounded at 2 entries | pass, 10 proofs | `make formal` |
 | Mutant rows, each applied to a copy and run against its test | 40 rows: 29 killed against tests that pass on the unmutated RTL, M01, M13 and M16 proved equivalent, M27 waived, M05 and M39 gone; the five rows run against `top_smoke` (M04, M08, M21, M24, M25) were reported killed, but `top_smoke` failed on the unmutated RTL in that run (its storm sent no RetryAck, corrected since), so they were not judged; on the last release M08, M21 and M25 were killed, M24 proved equivalent and M04 waived | `make mutants` |
