@@ -118,28 +118,28 @@ caches scaled in proportion.
        slice is not known.
    * - CI within half an hour (lint, elab, test, coverage, formal and
        mutants on 8 cores)
-     - Missed. ``.ci/run`` on a clean clone of this release (before its last
-       test and list corrections), with a compiler cache that earlier runs had
-       filled in part,
-       on the 8-core machine while a synthesis, two layouts and other builds
-       ran beside it, took 5,322 s: lint 106 s, elab 94 s, test 3,328 s (the
-       four-slice builds 1,961 s), coverage 37 s, formal 428 s and mutants
-       1,329 s. Its test and coverage stages failed. The failures were then
-       triaged and corrected or listed: three random tests whose storms sent
-       no RetryAck now slow their storms' memory reads (each rerun alone and
-       passing), ``top_random_s8``, ``pwr_gated`` and
-       ``dir_admit_bi_overflow`` are listed in section 1, and
-       ``HeadRspQueueFull_C`` is listed as not hit (``make coverage`` rerun
-       on the same data, passing). ``.ci/run`` was not rerun after these
-       corrections. This release compiles the short unit models at
-       ``-O0``, runs two mutant rows against unit tests instead of four-slice
-       rebuilds and takes the mutant and formal parallelism from the core
-       count. A run on 2 cores is estimated at 205 to 220 CPU minutes, or
-       105 to 115 minutes, which is within the 120-minute limit by a small
-       margin only, and was not measured. The four-slice models compile one
-       copy of the slice's logic per instance and load a precompiled header
-       of 147 MB in each of their 643 files, and the test classes compile at
-       ``-O1``. None of this was changed.
+     - Missed. ``.ci/run`` on a clean clone of this release, one commit
+       before its last (the correction of ``dir_admit_owed_drain`` below),
+       with an empty compiler cache, on the 8-core machine while a layout and
+       a gate-level build ran beside it, took 3,970 s: lint 84 s, elab 84 s,
+       test 2,848 s (the two four-slice builds 1,186 s and about 1,300 s of
+       wall time, the tests 1,558 s), coverage 18 s, formal 200 s and mutants
+       736 s. It used 239 CPU minutes (user and system). The test stage
+       failed on ``dir_admit_owed_drain`` alone, a test fault exposed by the
+       credit per REQ lane: the test timed the drain of owed credits from the
+       cycle the fill was due, when the early credits had already been
+       granted and the fill still held the trackers, so a head that timed
+       out before the first grant was counted against the drain. The drain is
+       now timed from the first grant after the fill is due, and the test
+       passed on seeds 1, 2 and 3 on a 256-set build of the last commit;
+       ``.ci/run`` was not rerun after it. The four-slice test classes now
+       compile at ``-O0`` (README, CI). The previous release's run took
+       5,322 s on a loaded machine with a partly filled cache. A run on 2
+       cores was not measured: at 239 CPU minutes it would take about
+       120 minutes if both cores stayed busy, which is at the CI limit, so a
+       2-core machine may exceed it. The 2-core run still needs a
+       measurement and a cut, for example fewer four-slice mutant rows
+       against the full-size build.
    * - Every RTL cover property hit
      - Met on this release: 135 of 135 (``make coverage``, with 99.9 % of
        lines, 99.7 % of branches and every test-plan cover point hit).

@@ -227,7 +227,7 @@ otherwise.
 | RTL coverage over `dv/tests.txt`, targets 90 % of lines and of branches, every cover point hit | 99.9 % of lines and 99.7 % of branches, met; every test-plan cover point and all 135 RTL cover properties hit | `make coverage` |
 | Protocol and pipeline models (the protocol model with the two REQ lanes and the Retry wait of each head, the pipeline model with the same-set pass rule), every old rule failing on its own property | pass, 14 old variants, run on this release | `make model` |
 | Unit proofs: FIFO, link credits and Retry credits unbounded, Retry grant within a bound, hazard chains unbounded at 4 nodes and to 6 cycles at 6 nodes, the WBB's one entry per line unbounded at 2 entries | pass, 10 proofs | `make formal` |
-| Mutant rows, each applied to a copy and run against its test | 40 rows: 29 killed against tests that pass on the unmutated RTL, M01, M13 and M16 proved equivalent, M27 waived, M05 and M39 gone; the five rows run against `top_smoke` (M04, M08, M21, M24, M25) were reported killed, but `top_smoke` failed on the unmutated RTL in that run (its storm sent no RetryAck, corrected since), so they were not judged; on the last release M08, M21 and M25 were killed, M24 proved equivalent and M04 waived | `make mutants` |
+| Mutant rows, each applied to a copy and run against its test | 40 rows: 32 killed against tests that pass on the unmutated RTL (M08, M21 and M25 by `top_smoke`, M31 by `dir_wbb_full`), M01, M13, M16 and M24 proved equivalent, M04 and M27 waived, M05 and M39 gone (their lines changed since the draw) | `make mutants` |
 | 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | met on the RTL before this release's REQ lane and home-model changes: worst slack +189 ps, no failing endpoint; worst families the tracker table's free count into itself (+189 ps) and the tag pipeline's P5 flags into themselves (+252 ps); the slice was not synthesized again after the per-lane REQ credits | `make synth` |
 | Data buffer alone at 2,604 ps, slow corner, before placement | +426 ps worst slack, 26,518 cells and 3,771 flops (were +100 ps, 61,831 and 9,650) | `make synth SYNTH_TOP=blr_dbuf` |
 | Units laid out at 256 sets: egress, power controller, array sleep, maintenance engine, snoop issue queues, partition unit: routed, no DRC violation, setup and hold met at both corners | pass; the registers missed after two attempts (pins, then router memory); no other unit laid out | `make pnr` (section Physical design) |
