@@ -165,7 +165,11 @@ caches scaled in proportion.
        and the second and third in the global-route step (DPL-0036), where
        the legalizer could not place slew-repair buffers beside a macro row
        at the core edge. ``syn/pnr_grt.tcl`` now widens the legalizer's reach
-       in that step, and a fourth layout with it was running at the release.
+       in that step. The fourth layout, with it, passed the global-route step
+       and was killed by the machine's out-of-memory handler at 12.9 GB in
+       detailed routing, at 50 % of the first pass with 2,646 violations,
+       while the CI run and a gate-level build shared the machine. The data
+       buffer therefore missed after two attempts on the current constraints.
        The snoop engine's first layout was killed by the machine's
        out-of-memory handler at 12.3 GB in detailed routing, at 80 % of the
        first pass with 16,237 violations, after 2 hours of routing; no second

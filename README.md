@@ -313,9 +313,10 @@ buffers and stopped in the global-route step (DPL-0036) on five repair buffers
 beside a macro row at the core edge, beyond the legalizer's default reach. The
 third, on this release's RTL, stopped the same way on one buffer after 72
 minutes. `syn/pnr_grt.tcl` now gives the legalizer of that step a reach of
-100 µm (Bolster-LLC Synthesis and Timing, section 7), and no layout has yet run
-through it. The snoop engine's detailed routing was still running at the
-release. The registers missed after two attempts, first on pin placement and then
+100 µm (Bolster-LLC Synthesis and Timing, section 7). The fourth layout passed
+that step with it and was killed by the machine's out-of-memory handler at
+12.9 GB in detailed routing, with 2,646 violations at half of the first pass.
+The snoop engine's layout was killed the same way at 12.3 GB. The registers missed after two attempts, first on pin placement and then
 on the router's memory (Bolster-LLC Synthesis and Timing, section 7). The
 other units have not been laid out. About 30,000 cells route in an hour on
 the shared build machine, so each of the larger units takes hours.
