@@ -230,7 +230,7 @@ otherwise.
 | Mutant rows, each applied to a copy and run against its test | 40 rows: 32 killed against tests that pass on the unmutated RTL (M08, M21 and M25 by `top_smoke`, M31 by `dir_wbb_full`), M01, M13, M16 and M24 proved equivalent, M04 and M27 waived, M05 and M39 gone (their lines changed since the draw) | `make mutants` |
 | 384 MHz (2,604 ps) at the slow corner, 2,048 sets, before placement | met on the RTL before this release's REQ lane and home-model changes: worst slack +189 ps, no failing endpoint; worst families the tracker table's free count into itself (+189 ps) and the tag pipeline's P5 flags into themselves (+252 ps); the slice was not synthesized again after the per-lane REQ credits | `make synth` |
 | Data buffer alone at 2,604 ps, slow corner, before placement | +426 ps worst slack, 26,518 cells and 3,771 flops (were +100 ps, 61,831 and 9,650) | `make synth SYNTH_TOP=blr_dbuf` |
-| Units laid out at 256 sets: egress, power controller, array sleep, maintenance engine, snoop issue queues, partition unit: routed, no DRC violation, setup and hold met at both corners | pass; the registers missed after two attempts (pins, then router memory); no other unit laid out | `make pnr` (section Physical design) |
+| Units laid out at 256 sets: egress, power controller, array sleep, maintenance engine, snoop issue queues, partition unit: routed, no DRC violation, setup and hold met at both corners | pass; the registers and the data buffer missed after two attempts (registers: pins, then router memory; data buffer: global-route legalization, then router memory at 12.9 GB); the snoop engine's first layout was killed at 12.3 GB in detailed routing; no other unit laid out | `make pnr` (section Physical design) |
 | Tracker table under 40,000 cells | missed: 140,764 cells in the slice (hazard CAM and chains 57,044) | `make synth` |
 
 `doc/known_issues.rst` lists every failing test, open target, missing feature and
