@@ -185,8 +185,8 @@ caches scaled in proportion.
        RSP-in and DAT-in credits, SNP, RSP and DAT-out valids, the AXI valids
        and readies, ``apb_pready_o``, ``irq_o`` and the three PMU outputs)
        were known in each of 408 cycles. The four-slice test with slice 0 as
-       the netlist had not finished building at the release, so it has not
-       run. The 256-set synthesis behind both (``make synth
+       the netlist has not run: its Verilator build was still in the
+       verilation step after 80 minutes, at 6.8 GB, when the release was made. The 256-set synthesis behind both (``make synth
        SYNTH_SETS=256``) met 2,604 ps with +232 ps worst slack.
 
 4 Weaknesses
