@@ -37,9 +37,11 @@ suite. Each keeps its checks unchanged.
        only when P5 takes it was built and made the offer steady (the setup
        then filled all 16 BI entries and four overflow trackers), but on the
        256-set build with it ``top_random`` (seed 7, read data differs from
-       golden memory on a line after an AXI read error and a write error),
-       ``dir_admit_owed_drain`` and the test's next setup step failed. These
-       were not triaged, so the fix was not merged.
+       golden memory on a line after an AXI read error and a write error) and
+       the test's next setup step failed. ``dir_admit_owed_drain`` failed on
+       that build too, but it failed without the fix as well, from the test
+       fault corrected in this release. The ``top_random`` failure was not
+       triaged, so the fix was not merged.
 
 2 Targets not met or not measured
 =================================
