@@ -66,20 +66,18 @@ typedef struct {
 
 bit         data_read_log_on;
 data_read_t data_read_log[$];
-
-// Row {set >> 2, way % 4} of group way / 4 in bank set % 4
-function automatic void data_read_seen(int slice, int bank, int group, int row);
-  if (!data_read_log_on) return;
-  data_read_log.push_back('{slice: slice, set: (row / 4) * BANKS + bank, way: group * 4 + row % 4,
-                            cycle: tb_cycle});
-endfunction
-
-// Writes, in the same form
 bit         data_write_log_on;
 data_read_t data_write_log[$];
 
+// Row {set >> 2, way % 4} of group way / 4 in bank set % 4
+function automatic data_read_t data_access(int slice, int bank, int group, int row);
+  return '{slice: slice, set: (row / 4) * BANKS + bank, way: group * 4 + row % 4, cycle: tb_cycle};
+endfunction
+
+function automatic void data_read_seen(int slice, int bank, int group, int row);
+  if (data_read_log_on) data_read_log.push_back(data_access(slice, bank, group, row));
+endfunction
+
 function automatic void data_write_seen(int slice, int bank, int group, int row);
-  if (!data_write_log_on) return;
-  data_write_log.push_back('{slice: slice, set: (row / 4) * BANKS + bank, way: group * 4 + row % 4,
-                             cycle: tb_cycle});
+  if (data_write_log_on) data_write_log.push_back(data_access(slice, bank, group, row));
 endfunction

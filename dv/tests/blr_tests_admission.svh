@@ -1122,10 +1122,10 @@ class blr_test_head_rsp_full extends blr_test_retry_wait_claims;
     credits = env.mesh.held[0][1];
     retry0  = env.mesh.rsp_count[0][RSP_RETRY_ACK];
     rw_log[0].delete();
-    check(credits + HEAD_RSP_DEPTH < REQ_NEW_SLOTS,
+    check(credits + HEAD_RSP_DEPTH < NEW_SLOTS,
           $sformatf("setup: slice 0 holds %0d RSP credits, too many to fill the queue with %0d heads",
-                    credits, REQ_NEW_SLOTS));
-    for (int i = 0; i < REQ_NEW_SLOTS; i++) begin
+                    credits, NEW_SLOTS));
+    for (int i = 0; i < NEW_SLOTS; i++) begin
       news.push_back(line_of(0, 3000 + i));
       load(i % CLUSTERS, news[i], 0);
     end

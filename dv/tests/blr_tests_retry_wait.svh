@@ -54,9 +54,9 @@ class blr_test_retry_wait_base extends blr_test;
   // Cycles from a head's decision to its response at the ingress output
   localparam int unsigned RSP_SLACK = 8;
 
-  // REQ slots of each lane in the specification
-  localparam int unsigned NEW_SLOTS = 16;
-  localparam int unsigned PRIORITY_SLOTS = 8;
+  // REQ slots of each lane in the specification, as the mesh stop counts them
+  localparam int unsigned NEW_SLOTS = blr_mesh::NEW_LANE_SLOTS;
+  localparam int unsigned PRIORITY_SLOTS = blr_mesh::PRIORITY_LANE_SLOTS;
 
   virtual function void configure(blr_tb_cfg cfg);
     cfg.c_sets     = 64;
