@@ -127,10 +127,12 @@ The weaknesses of the RTL and of the specification are listed below.
        count (``TXN_W`` + 1 bits) and lose a PCrdGrant.
      - The slice does not check the rule. The cluster agents keep it, and
        ``dir_rule1_monitor`` checks it at the ports.
-   * - A resend without a PCrdGrant, a flit sent without a credit and a
-       ``NODE_MAP`` write under traffic are not detected.
+   * - A flit sent without a credit and a ``NODE_MAP`` write under traffic are
+       not detected, and a resend without a PCrdGrant is logged only when it is
+       allocated.
      - These are requester or software rule violations with an undefined
-       outcome.
+       outcome. Such a resend holds the priority lane while it waits
+       (Bolster-LLC Ingress, Egress and Registers, section 2.4).
    * - A poisoned granule with two further bit flips can decode as a
        corrected single-bit error and lose its poison.
      - The poison pattern inverts seven check bits, and about half of the
