@@ -232,8 +232,8 @@ listed below.
    * - ``dir_stash_order`` has not been shown to fail.
      - A copy with a planted fault (the StashWrite leaves the line's chain
        after its first pass) was built, and neither stash test was run on it.
-   * - ``dir_retry_wait_trk_wait`` cannot check PCrdGrants, and allows 8
-       cycles from the decision to the RetryAck flit.
+       ``dir_stash_decline_txn_reuse`` may not catch it, by reasoning.
+   * - ``dir_retry_wait_trk_wait`` cannot check PCrdGrants.
      - The PCrdGrant check needs ``trk_wait`` high for 8 cycles in a row, and
        no BI wait lasted more than 2.
    * - ``dir_retry_wait_writeback_snoop`` accepts either outcome of its
@@ -264,13 +264,9 @@ listed below.
      - The I/O agent can stash a background line into clusters 4 to 7 after
        the walk has passed its set, so a line missed there is not caught.
    * - The maintenance engine's unit tests check its done flags with
-       allowances and leave some inputs out.
+       allowances, leave some inputs out and model the memory port's masks.
      - The specification gives no latency. No line is allocated during
-       operations 1 to 4, and the patrol scrub is off.
-   * - The maintenance engine's unit testbench models the memory port's
-       three masks at their ports only.
-     - The WBB entry rules that can extend the end of operation 4 are not
-       modelled (section 4).
+       operations 1 to 4, the patrol scrub is off, and no WBB rule is modelled.
    * - The home model assumes the reset ``NODE_MAP`` and knows of an SF
        double-bit error only on the line that ``ecc`` names.
      - A test that remaps ``NODE_MAP`` under traffic or damages another SF
