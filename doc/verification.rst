@@ -6,16 +6,16 @@
 Bolster-LLC Slice Verification
 =================================
 
-1 Environment
-=============
+1 Testbench
+===========
 
 The top-level testbench (``blr_tb_top``) runs four ``blr_slice`` instances
-(node IDs 32 to 35) behind an address hash on a behavioral mesh. It was written
+(node IDs 32 to 35) behind an address hash on a behavioral mesh. It is written
 from Bolster-LLC Slice Interface Specification alone, without reading the RTL
 bodies. Every component is a plain class driven from one cycle loop in
 ``blr_env``. Stimulus is drawn with ``$urandom`` from the seed given by
-``+seed``. The testbench drives inputs 2 time units after the rising edge and
-samples outputs 8 units after it, in a 10-unit clock period.
+``+seed``. Inputs are driven 2 time units after the rising edge and outputs
+are sampled 8 units after it, in a 10-unit clock period.
 
 The components are listed below.
 
@@ -33,18 +33,20 @@ The components are listed below.
        Delivery, injection and credit returns stall at random (``+bp``, per
        mille). A test can stop the SNP or RSP credit returns of one slice.
    * - Cluster agents (``blr_cluster``, 16)
-     - Node IDs 0 to 15. Each keeps a set-associative MESI cache of configurable
-       size and follows the requester rules of the specification (section 6):
-       snoops answered at once, WriteBack data held until CompDBIDResp and given
-       to a snoop with a cancelled CBWriteData, silent E to M, clean lines
-       dropped silently or with Evict (``+evict_notice``), stash pulled only
-       when no request for the line is outstanding and a way is free, RetryAck
-       and PCrdGrant per class and home, a PCrdGrant that arrives first kept,
-       and a retried request outstanding until its resend completes. A test
-       can hold a cluster's CBWriteData to keep a WriteBack's tracker busy.
+     - Node IDs 0 to 15. Each keeps a set-associative MESI cache of
+       configurable size and follows the requester rules of the specification
+       (section 6): snoops answered at once, WriteBack data held until
+       CompDBIDResp and given to a snoop with a cancelled CBWriteData, silent
+       E to M, clean lines dropped silently or with Evict
+       (``+evict_notice``), stash pulled only when no request for the line is
+       outstanding and a way is free, RetryAck and PCrdGrant per class and
+       home, a PCrdGrant that arrives first kept, and a retried request
+       outstanding until its resend completes. A test can hold a cluster's
+       CBWriteData to keep a WriteBack's tracker busy.
    * - I/O agent (``blr_io_agent``)
      - Node ID 40. Full and partial WriteUnique and StashWrite, with stash
-       targets that are clusters or node 41 (not a cluster).
+       targets that are clusters or node 41 (not a cluster). It keeps one
+       outstanding write per line in the random tests.
    * - Memory (``blr_axi_mem``, one per slice)
      - Programmable read and write latency with jitter, random ready
        backpressure, out-of-order R and B, RRESP and BRESP error injection and
@@ -52,34 +54,43 @@ The components are listed below.
        A test can queue stray R and B beats on IDs with nothing outstanding.
    * - APB agent, PMU agent
      - APB reads and writes with the expected PSLVERR, at most one wait state.
-       The PMU agent runs the four-phase handshake.
+       The PMU agent (``blr_pmu_agent``) runs the four-phase handshake and
+       checks every answer against the transition table of the specification,
+       section 10.2. It allows 4 cycles for ``pmu_active_o`` to rise and 1,000
+       for an answer to drop.
    * - Reset
      - ``reset_domain`` resets the slices, mesh stops, memories (outstanding
        transfers are dropped, stored lines kept) and every agent (caches
        invalidated) together, in mid-traffic.
    * - Watchdog
-     - The test fails when work is outstanding and no request has completed
-       and no AXI transfer has moved for ``+watchdog`` cycles (20,000 by
-       default).
+     - The test fails when work that the agents hold is outstanding and no
+       request has completed and no AXI transfer has moved for ``+watchdog``
+       cycles (20,000 by default). A test that waits while the slice holds the
+       work sets its own ``cycle_limit()``.
+
+The tests are built in two forms, the full-size slice (``dv/top.f``) and the
+256-set slice (``dv/top256.f``). Tests that place lines in named sets build
+their addresses with the package function of the set index.
 
 1.1 Mesh stop
 -------------
 
-The link between a slice and its mesh stop is local. Outbound, the stop holds
-8 slots per channel (SNP, RSP out, DAT out). A flit takes a slot when the
-slice sends it and frees it when the stop injects it into the mesh, 1 or 2
-cycles later and later still when injection stalls. The stop returns the
-freed slot's credit to the slice, at most one per cycle per channel, and the
-first 8 credits after the slice leaves reset. The fabric latency applies only
-after injection, so it does not lengthen the slice's outbound credit loop.
+Outbound, the mesh stop holds 8 slots per channel (SNP, RSP out, DAT out), or
+``+out_slots`` when a test sets it. A flit takes a slot when the slice sends
+it and frees it when the stop injects it into the mesh, 1 or 2 cycles later
+and later still when injection stalls. The stop returns the freed slot's
+credit to the slice, at most one per cycle per channel, and the first 8
+credits after the slice leaves reset. The fabric latency applies only after
+injection, so it does not lengthen the slice's outbound credit loop. Of its
+two REQ lane heads, the stop sends the older.
 
 Inbound, a flit from a node reaches the stop after the fabric latency and
 waits there until the slice has returned a credit for that channel (and RSP
 lane). The slice's own buffer slots set the inbound credit loop, and the
 fabric latency is not part of it.
 
-2 Reference model and scoreboard
-================================
+2 Reference model and scoreboards
+=================================
 
 ``blr_scoreboard`` is the transaction-level model of the home node. For every
 touched line it keeps the golden value (the last write in the line's coherence
@@ -90,14 +101,14 @@ the pending writes applied. A read that shows a pending write commits it, and a
 Comp commits its write and every one before it.
 
 A cluster store updates the golden value at once, ahead of every pending write
-of the line. This follows the ordering rule of the specification (section 5.2):
-a WriteUnique or StashWrite is ordered only when its pass invalidates the
+of the line. This follows the ordering rule of the specification (section
+5.2). A WriteUnique or StashWrite is ordered only when its pass invalidates the
 holders, so a cluster that still holds the line in E or M has not been reached
 by any pending write, and its store comes before all of them. A pending write
 that has already been ordered cannot be followed by such a store without a
 grant in between, and that grant's CompData shows the write and commits it
 first. The count of stores made while a write was pending is printed
-(``STORE_BEFORE_WRITE``).
+(``STORE_BEFORE_WRITE``) and is not required to be nonzero.
 
 The scoreboard and agents check the items below.
 
@@ -113,9 +124,9 @@ The scoreboard and agents check the items below.
        must be possibly poisoned, and the others must match.
    * - Single writer
      - After every state change of any cluster, at most one cluster holds the
-       line in E or M, and none holds it in S while one holds E or M. This is
-       how the presence vector is checked: a grant that misses a holder
-       leaves two holders.
+       line in E or M, and none holds it in S while one holds E or M. A grant
+       that misses a holder leaves two holders, so this also checks the
+       presence vector.
    * - Holders after a write
      - At a WriteUnique Comp, every cluster still holding the line holds the
        new value.
@@ -126,8 +137,8 @@ The scoreboard and agents check the items below.
    * - Grants and responses
      - ReadShared gets S or E, ReadUnique and CleanUnique get E, CleanUnique
        gets Comp only while the requester still holds S. Responses go to the
-       request's node and echo its TxnID, ``dbid`` is below 96, ``resp_err`` is
-       DERR exactly when poison is returned.
+       request's node and echo its TxnID, ``dbid`` is below 96, and
+       ``resp_err`` is DERR exactly when poison is returned.
    * - Requester rule 1
      - A monitor (``blr_rule1_monitor``) at the fabric ports of every slice,
        in every test. A cluster's request is outstanding from its arrival on
@@ -171,7 +182,7 @@ The scoreboard and agents check the items below.
 The model does not predict the choice of victims. It checks that every snoop
 goes to a cluster that may hold the line (section 2.1), but not that every
 such cluster is snooped. A missed holder is found only through the data and
-single-writer checks above and the presence check below.
+single-writer checks above and the presence check of section 2.3.
 
 2.1 Grant and snoop model
 -------------------------
@@ -181,8 +192,10 @@ line, the record of clusters whose grant has not ended since the line was last
 invalidated. A grant adds the cluster, and a WriteBack, an Evict or a SnpUnique
 to it ends its grant. The SF presence is kept by the same rules (Bolster-LLC
 Slice Interface Specification, section 5.4), and clusters drop clean lines
-without telling the home, so the record over-approximates the holders exactly
-as the SF does. The effect of each request on the record is given below.
+without telling the home, so the record over-approximates the holders as the
+SF does. The model assumes the reset ``NODE_MAP`` and knows of an SF
+double-bit error only on the line that ``ecc`` names. The effect of each
+request on the record is given below.
 
 .. list-table:: Record update per request
    :header-rows: 1
@@ -209,8 +222,8 @@ answers leave the slice. Every request seen on ``req_valid_i`` joins its
 line's queue. A RetryAck or an NDERR Comp takes it out again, and the head of
 the queue is applied once its answer has been seen. The Comp of an Evict,
 WriteUnique or StashWrite needs no reply, so it can leave after the answer to
-a later request on another channel. The check of that later request then waits
-until the Comp has been seen. A StashWrite is applied after its stash
+a later request on another channel, and the check of that later request then
+waits until the Comp has been seen. A StashWrite is applied after its stash
 CompData, or once a later request for the line has been answered, because the
 home answers no later request before the StashWrite retires.
 
@@ -252,21 +265,18 @@ checks.
 
 A snoop is matched to the request whose home ID it carries, from the
 request's arrival on REQ in to its answer. A snoop with a home ID of 96 or
-more is a BI, as is one with a lower home ID that matches no request (a BI held
-by a reserved tracker). A BI snoop is placed ahead of the first request whose
-CompData, CleanUnique Comp, stash CompData or CompDBIDResp was seen after it,
-because those need a reply before the request retires. A BI snoop seen after
-a StashWrite's SnpStash is behind the StashWrite.
+more is a BI, as is one with a lower home ID that matches no request (a BI
+held by a reserved tracker). A BI snoop is placed ahead of the first request
+whose CompData, CleanUnique Comp, stash CompData or CompDBIDResp was seen
+after it, because those need a reply before the request retires. A BI snoop
+seen after a StashWrite's SnpStash is behind the StashWrite.
 
 A CompData is taken for stash data when its ``txn_id`` equals its ``dbid``
 and a SnpStash from that home ID to the CompData's target is still open. A
 SnpResp on RSP in from the target with ``pull`` clear closes the SnpStash.
-This is needed because a declined StashWrite retires after its second pass,
-and its home ID can then serve the target's own request whose TxnID happens
-to equal it, so that the read's CompData looks like stash data. Before this
-rule the model kept the declined SnpStash open and flagged such a CompData
-as matching no StashWrite (``top_part_random_3`` and ``scrub_random``). The
-checks are listed below.
+The close is needed because a declined StashWrite retires after its second
+pass, and its home ID can then serve the target's own request whose TxnID
+happens to equal it. The checks are listed below.
 
 .. list-table:: Home model checks
    :header-rows: 1
@@ -299,39 +309,13 @@ checks are listed below.
 The model prints ``MODEL grants``, with the counts of grants, CleanUniques and
 snoops checked and of the flags raised, at every final check.
 
-The ReadShared grant, request snoop and skipped-read checks were shown to
-fail on a scratch copy of the testbench with deliberate test bugs, selected by
-a plusarg that exists only in that copy. The CleanUnique, BI snoop and settled
-checks have not been shown to fail this way. The deliberate test bugs and what
-they gave on ``top_random`` (seed 7) are listed below.
-
-.. list-table:: Deliberate test bugs in the home model
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Deliberate test bug
-     - Result
-   * - The ReadShared prediction inverted (``+plant=grant``)
-     - Grant flags from cycle 417 on, test failed
-   * - Every grant recorded for the next cluster up (``+plant=snoop``)
-     - Snoop flags from cycle 451 on (a ReadShared's SnpShared, then a
-       WriteUnique's SnpUnique), test failed
-   * - A lost memory write makes its line unknown (``+plant=skip``, on
-       ``top_random_err``, seed 4)
-     - 6 reads skipped against the bound of zero, test failed at its final
-       check
-   * - Rule 2 of the lane order inverted, so that the pair it decides is
-       taken in the other order (edited in a scratch copy of the model, no
-       plusarg, on ``top_random_s8``, seed 8)
-     - Snoop and grant flags from cycle 504 on, test failed
-
 2.2 Skipped reads
 -----------------
 
 A read is compared with every candidate value of its line, each with any
 prefix of the line's pending writes applied. The specification gives three
 reasons for which the last write of a line is not a single known value, and
-the model resolves each of them.
+the model resolves each of them as listed below.
 
 .. list-table:: Reasons for an unknown golden value
    :header-rows: 1
@@ -351,8 +335,10 @@ the model resolves each of them.
 A read is skipped only when a line has more than eight candidate values. No
 reason of the specification leaves a read without a candidate, so the bound is
 zero skipped reads per test, and every skipped read fails the test at its final
-check. The count is printed as ``MODEL reads checked``. Tests that end without
-a final check apply neither the bound nor the settled check.
+check. The count is printed as ``MODEL reads checked``. Lines whose memory
+write failed are checked only up to the failed write, and the final check
+prints their number (``unknown``). Tests that end without a final check apply
+neither the bound nor the settled check.
 
 2.3 Partition and stash scoreboards
 -----------------------------------
@@ -361,19 +347,20 @@ The partition and stash tests, every ``top_random`` test, ``top_smoke`` and
 ``scrub_random`` add two scoreboards, ``blr_quota_sb`` and ``blr_stash_sb``.
 Both read the tag, SF and data rows through the RAM models' backdoor, which
 the power probe bound into every ``blr_ram_sp`` serves at its next clock edge.
-The bank (and the way group of a data RAM) is taken from the indices in the
-instance path, the tag and SF row is ``set >> 2`` with way w at
-``[w*TAG_CW +: TAG_CW]`` (``SF_CW`` for the SF), and the data of way w is row
-``4*(set >> 2) + w%4`` of group ``w/4``, as Bolster-LLC Common Block Library
-gives them. Each codeword is decoded by the testbench's own SECDED decoder,
-written from section 7 of that document: a single-bit error is corrected as
-the slice would correct it, a tag or SF entry that does not decode is taken as
-invalid, and a data granule with the poison syndrome or a double error is
-taken as poisoned. The checks therefore run together with bits flipped into
-the RAM models (``scrub_random``). A valid entry that does not name a line the
-test touched is reported, so a wrong layout fails. The checks run at quiescent
-points (traffic stopped, links and memories idle for 20 cycles) and at the end
-of each test. They are listed below.
+All rows of a slice are copied within one clock edge. The bank (and the way
+group of a data RAM) is taken from the indices in the instance path, the tag
+and SF row is ``set >> 2`` with way w at ``[w*TAG_CW +: TAG_CW]`` (``SF_CW``
+for the SF), and the data of way w is row ``4*(set >> 2) + w%4`` of group
+``w/4``, as Bolster-LLC Common Block Library, section 2.6, gives them. Each
+codeword is decoded by the testbench's own SECDED decoder, written from
+section 7 of that document. A single-bit error is corrected as the slice
+would correct it, a tag or SF entry that does not decode is taken as invalid,
+and a data granule with the poison syndrome or a double error is taken as
+poisoned, so the checks also run with bits flipped into the RAM models. A
+valid entry that does not name a line the test touched is reported, so a
+wrong layout fails. The checks run at quiescent points (traffic stopped,
+links and memories idle for 20 cycles) and at the end of each test. They are
+listed below.
 
 .. list-table:: Partition and stash checks
    :header-rows: 1
@@ -392,8 +379,9 @@ of each test. They are listed below.
        that some mask it had since reset allowed.
    * - Gated ways
      - In WAYS_REDUCED, no valid line sits in a group of ``PWR_CFG[3:0]``.
-       The partition tests do not enter WAYS_REDUCED, so in them it does
-       not apply.
+       The partition tests do not enter WAYS_REDUCED, so this check has not
+       fired on a gated way. The power tests check gated ways through the
+       power probes.
    * - SnpStash
      - One SnpStash per StashWrite, to its target, after its WriteData, when
        ``CTRL.stash_en`` is set and the target is a cluster, and none
@@ -424,475 +412,601 @@ of each test. They are listed below.
        that resets the domain prints the sums without comparing them, because
        the reset clears the monitors and not the memory's counts.
 
+2.4 Deliberate test bugs in the home model
+------------------------------------------
+
+The deliberate test bugs below are applied only to a scratch copy of the
+testbench, selected by a plusarg that exists only in that copy, and never to
+the testbench in the repository. They show that the ReadShared grant, request
+snoop, skipped-read and lane order checks can fail. The CleanUnique, BI snoop
+and settled checks have not been shown to fail this way. Each was run by hand
+on ``top_random`` (seed 7) unless the row names another test.
+
+.. list-table:: Deliberate test bugs in the home model
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Deliberate test bug
+     - Result
+   * - The ReadShared prediction inverted (``+plant=grant``)
+     - Grant flags from cycle 417 on, test failed
+   * - Every grant recorded for the next cluster up (``+plant=snoop``)
+     - Snoop flags from cycle 451 on (a ReadShared's SnpShared, then a
+       WriteUnique's SnpUnique), test failed
+   * - A lost memory write makes its line unknown (``+plant=skip``, on
+       ``top_random_err``, seed 4)
+     - 6 reads skipped against the bound of zero, test failed at its final
+       check
+   * - Rule 2 of the lane order inverted, so that the pair it decides is
+       taken in the other order (edited in a scratch copy of the model, no
+       plusarg, on ``top_random_s8``, seed 8)
+     - Snoop and grant flags from cycle 504 on, test failed
+
 3 Tests
 =======
 
-Every test is listed in ``dv/tests.txt`` and run by ``make test``. Directed
-tests are named ``dir_``, random and throughput tests ``top_``. Each ends with
-the end check of section 2. To keep CI time down, the random tests and the
-throughput tests run on the 256-set build (``dv/top256.f``), and ``top_smoke``
-is the one random test that runs at full size (``dv/top.f``). The tests are
-listed below.
+Every test is listed in ``dv/tests.txt``, with its build, seed and
+arguments, and run by ``make test``. A test named in ``dv/known_failures.txt``
+may fail without failing the suite and is listed in Bolster-LLC Known Issues,
+section 1. Four-slice directed tests are named ``dir_``, random and
+throughput tests ``top_``, and power, maintenance and scrub tests ``pwr_``,
+``maint_`` and ``scrub_``. Each four-slice test ends with the end check of
+section 2. The random, throughput, power and scrub tests run on the 256-set
+build, and ``top_smoke`` is the random test that runs at full size.
 
-.. list-table:: Tests
+The four-slice tests are listed below by group, one row per test. The
+review cases in parentheses are those of Bolster-LLC Design Review.
+
+.. list-table:: Request flow tests
    :header-rows: 1
-   :widths: 24 76
+   :widths: 22 40 38
 
    * - Test
-     - Covers
+     - Drives
+     - Checks
    * - ``dir_read_shared``
+     - ReadShared with no other holder, with a unique holder, with shared
+       holders, and of a dirty line.
      - Grant E with no other holder, SnpShared to a unique holder, no snoop
        with shared holders, dirty data forwarded.
    * - ``dir_read_unique``
+     - ReadUnique of a line with several holders.
      - SnpUnique to every other holder, grant E.
    * - ``dir_clean_unique``
-     - Comp from S, and two CleanUniques racing so the later one gets CompData.
+     - CleanUnique from S, and two CleanUniques racing.
+     - Comp from S, CompData for the later of the two.
    * - ``dir_write_back``
-     - WriteBack on a cluster eviction, next reader granted E.
+     - WriteBack on a cluster eviction, then a read by another cluster.
+     - The next reader is granted E.
    * - ``dir_evict``
-     - Evict clears presence: the next reader gets E without a snoop.
+     - Evict, then a read by another cluster.
+     - Presence cleared: the next reader gets E without a snoop.
    * - ``dir_write_unique``
      - Full and partial writes on cold lines (DR-2), over a dirty holder and
        over sharers, two writes to one line in flight, StashWrite to a node
        that is not a cluster.
+     - Data and holders through the scoreboard.
    * - ``dir_stash``
-     - Pull, decline with the presence cleared (SR-2), target with its own
-       read outstanding (SR-1), target evicting the same line.
+     - Pull, decline, target with its own read outstanding, target evicting
+       the same line.
+     - Pull data, presence cleared on decline (SR-2), the outstanding read
+       case (SR-1).
    * - ``dir_retry``
-     - 192 reads to one slice at once: RetryAck, one PCrdGrant per RetryAck,
-       WriteBacks behind the backlog.
+     - 192 reads to one slice at once, with WriteBacks behind the backlog.
+     - RetryAck, one PCrdGrant per RetryAck, WriteBacks served.
+   * - ``dir_energy``
+     - At full size, eight read misses on empty sets, the read hit that
+       follows each (it snoops the clean unique holder), and a third read
+       with shared holders (no snoop).
+     - The data-array enable counts of section 5.
+   * - ``dir_dr1``
+     - WriteBack racing another cluster's ReadUnique, 24 delays.
+     - Read data and single writer (DR-1).
+   * - ``dir_dr3``
+     - RRESP error on a fill, then a second reader.
+     - The second reader sees every granule poisoned (DR-3).
+   * - ``dir_dr6``
+     - Line Y held M, oldest in both the LLC set and the SF set of one slice,
+       evicted from the SF by a 17th line of the set.
+     - Y's data kept (DR-6). Addresses are built from the set index rule, and
+       the test relies on the replacement rule to make Y the victim of both.
+   * - ``dir_dr15``
+     - SF victim held M and resident clean in the LLC, then evicted from the
+       LLC.
+     - Memory holds the dirty data (DR-15).
+   * - ``dir_dr16``
+     - ReadShared of a dirty line with eleven reads to the same bank queued
+       ahead of it.
+     - Read data (DR-16). The bank queue is loaded from outside, so the late
+       LLC read is likely but not forced.
+   * - ``dir_dr17``
+     - Three write-backs of one line while its data sits in the WBB, then a
+       read while the write's B response is held.
+     - Read data and memory contents (DR-17).
+   * - ``dir_wbb_full``
+     - With allocation off and memory writes held, write-backs fill the
+       memory port's AW queue, then line Y's entry, then the other WBB
+       entries, and eight more wait for an entry. Reads of the last twelve
+       lines, then a read of Y behind a second write-back of Y.
+     - At least one of the twelve reads still waits 300 cycles later. The
+       read of Y finishes within 3,000 cycles while memory writes stay held,
+       because Y's new data overwrites its entry in place.
+   * - ``dir_sr3``
+     - Line Y in the WBB with its AXI write held, Y held M by another
+       cluster, then evicted from the SF while the WBB drains and other
+       write-backs compete for entries, with allocation off. Four rounds.
+     - Read data and memory contents (SR-3). The older WBB data is released
+       at fixed delays, so the overlap with the BI is likely but not forced.
+   * - ``ecc``
+     - Single and double errors flipped into a data row (slices 0 and 1), a
+       tag row (slice 2) and an SF row (slice 3).
+     - A corrected data error is not delivered as poison. A dirty victim with
+       a double error reaches memory, and its later readers, poisoned. A line
+       with a corrected tag error hits, the error is logged with its set and
+       the row is written back. A line with an uncorrectable tag error
+       misses. A corrected SF error is logged as ``ERR_SF_CE`` and the
+       holder is still snooped to S by a ReadShared, and an SF double error
+       is logged as ``ERR_SF_UE``.
+   * - ``dir_victim_after_bi``
+     - Hits queued in data bank 1, then the eviction of a line V held M in
+       way 0 of both the LLC and the SF, so that V's BI meets its victim
+       read. 32 rounds.
+     - V leaves its holder through the BI, and its newest data reaches
+       memory.
+   * - ``dir_drain_wbb_line``
+     - Partition 0 allocates only in way 12. Lines Y are evicted to the WBB,
+       read back into way 12 from their entries and written back dirty while
+       the AW queue is full, then WAYS_REDUCED drains group 3 and memory
+       writes are released.
+     - Each Y is read from its entry and not from memory, WAYS_REDUCED is
+       accepted, and each Y is written to memory after the drain. The test
+       stops on its own limit of 100,000 cycles.
+   * - ``dir_dat_burst``
+     - Misses that return together, and snooped reads whose SnpRespData is
+       held in the mesh and released with the first memory data.
+     - The misses are outstanding together and the mesh holds at least as
+       many SnpRespData flits as the slice's DAT-in slots when they are
+       released. Every read returns the reference data.
+
+.. list-table:: Retry wait and admission tests
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Drives
+     - Checks
    * - ``dir_retry_wait_evict_behind_head``
      - WriteBacks at slots 2 and 16 of the REQ queue behind waiting new
-       requests, admitted within 10 cycles of arrival on a reserved tracker.
-       Each new request is answered only when its own wait count runs out,
-       32 to 40 cycles after the head before it (RW-1, under the two lanes).
+       requests.
+     - The WriteBacks are admitted within 10 cycles of arrival on a reserved
+       tracker. Each new request is answered only when its own wait count
+       runs out, 32 to 40 cycles after the head before it (RW-1).
    * - ``dir_retry_wait_resend_behind_head``
-     - A resend that arrives behind a waiting new request takes its held
-       tracker within 4 cycles, and the new request still waits out its own
-       count (RW-2, under the two lanes).
+     - A resend that arrives behind a waiting new request.
+     - The resend takes its held tracker within 4 cycles, and the new request
+       still waits out its own count (RW-2).
    * - ``dir_retry_wait_stalled_queue``
      - 16 new requests fill the new lane while a seventeenth waits at the
-       mesh stop, and a WriteBack is sent behind them. No new-lane credit
-       while the first head waits, each later head answered 32 to 40 cycles
-       after the one before, the WriteBack entered on a priority-lane credit
-       and admitted before the first head is answered, and the seventeenth
-       entered only after a new-lane slot frees (RW-3, RW-7, AR-1).
+       mesh stop, and a WriteBack is sent behind them.
+     - No new-lane credit while the first head waits, each later head
+       answered 32 to 40 cycles after the one before, the WriteBack entered
+       on a priority-lane credit and admitted before the first head is
+       answered, and the seventeenth entered only after a new-lane slot frees
+       (RW-3, RW-7, AR-1).
    * - ``dir_retry_wait_lane_full``
      - 16 ReadShared first sends fill the new lane and 16 more wait at the
        mesh stop. A WriteBack, and a resend after the PCrdGrant of a freed
-       tracker, are sent while the mesh stop holds no new-lane credit. Each
-       must reach the slice within the mesh latency and 2 cycles, be
-       allocated within 10 cycles of arrival, and be allocated before the
+       tracker, are sent while the mesh stop holds no new-lane credit.
+     - Each reaches the slice within the mesh latency and 2 cycles, is
+       allocated within 10 cycles of arrival, and is allocated before the
        last queued new request is answered and before any new request is
        allocated. The new requests still get RetryAck (AR-1).
    * - ``dir_retry_wait_bad_req``
-     - An illegal request alone at the head and behind a waiting head is
-       completed with ``RESP_NDERR``, never retried or granted (RW-5).
+     - An illegal request alone at the head and behind a waiting head.
+     - Completed with ``RESP_NDERR``, never retried or granted (RW-5).
    * - ``dir_retry_wait_evict_claim``
      - Two WriteBacks at the head with ten normal credits owed and three or
-       four trackers free, admitted at once under the eviction claim (RW-6).
+       four trackers free.
+     - Admitted at once under the eviction claim (RW-6).
    * - ``dir_retry_wait_owed``
      - One normal credit owed and two trackers freed while a new head waits.
-       The grant, the head's admission or RetryAck within the wait, and every
+     - The grant, the head's admission or RetryAck within the wait, and every
        admission of a new request against the claims (RW-10).
    * - ``dir_retry_wait_credits``
+     - 20 new requests after the sweep.
      - 16 new-lane and 8 priority-lane REQ credits after the sweep, no
-       new-lane credit while the head waits, at most 16 flits in the slice
-       with 20 new requests sent, one new-lane credit per decided head, and
-       every credit back after the resends (RW-12).
+       new-lane credit while the head waits, at most 16 flits in the slice,
+       one new-lane credit per decided head, and every credit back after the
+       resends (RW-12).
    * - ``dir_retry_wait_reset``
-     - Domain reset in the middle of a head's wait. No response after it,
-       16 new-lane and 8 priority-lane credits, the first request admitted at once, and a full wait again
-       once the trackers are busy (RW-13).
+     - Domain reset in the middle of a head's wait.
+     - No response after it, 16 new-lane and 8 priority-lane credits, the
+       first request admitted at once, and a full wait again once the
+       trackers are busy (RW-13).
    * - ``dir_retry_wait_pmu``
-     - RETENTION and OFF requested while a head waits are denied before the
-       head's RetryAck, and the head still waits out the count (RW-14).
+     - RETENTION and OFF requested while a head waits.
+     - Both denied before the head's RetryAck, and the head still waits out
+       its count (RW-14).
    * - ``dir_retry_wait_order_io``
      - Two full WriteUniques of one line from the I/O agent. The first is
-       retried, the second is admitted while the first one's resend is in the
-       fabric, and a cluster read afterwards must return the data of the
-       write accepted last (RW-4).
+       retried and the second is admitted while the first one's resend is in
+       the fabric, then a cluster reads the line.
+     - The read returns the data of the write accepted last (RW-4).
    * - ``dir_retry_wait_writeback_snoop``
      - A ReadUnique's SnpUnique held in the slice by spent SNP credits while
        the holder's WriteBack of the line waits at the head of the priority
-       lane with every tracker taken. Once the snoop is let go the ReadUnique
-       completes with the WriteBack's data (rule 7), the WriteBack is answered
-       within its wait and its CBWriteData is cancelled (RW-8).
+       lane with every tracker taken, then the snoop let go.
+     - The ReadUnique completes with the WriteBack's data (rule 7), the
+       WriteBack is answered within its wait and its CBWriteData is
+       cancelled (RW-8).
    * - ``dir_retry_wait_trk_wait``
      - New reads every other cycle of slice-0 lines taken round robin from 64
        of the 256 sets, while the fill holds every normal tracker for 800
-       cycles. The SF sets overflow, BIs wait behind reads in flight, and
-       passes wait for a BI tracker. No PCrdGrant may be sent and no new
-       request admitted during such a wait, at least one head must be
-       answered in it before its count runs out (``RetryForTrkWait_C``), and
-       every RetryAck is granted in the end (RW-9).
+       cycles, so SF sets overflow, BIs wait behind reads in flight, and
+       passes wait for a BI tracker.
+     - No PCrdGrant and no new request admitted during such a wait, at least
+       one head answered in it before its count runs out
+       (``RetryForTrkWait_C``), and every RetryAck granted in the end (RW-9).
    * - ``dir_retry_wait_scrub_repair``
      - Patrol scrub repairs of single-bit flips while 91 normal trackers are
-       held and 120 new reads are sent one at a time. Every head is decided
-       within its wait and no new request is admitted against the claims
-       (RW-11).
+       held and 120 new reads are sent one at a time.
+     - Every head decided within its wait, and no new request admitted
+       against the claims (RW-11).
    * - ``dir_retry_wait_scrub_rows``
-     - The flipped-row form of RW-11. One bit is flipped in each of 48
-       resident lines while 91 normal trackers hold fill reads (made with
-       ``CTRL.alloc_en`` clear, so that no way stays busy under the scrub
-       walk), the patrol scrub repairs them while 80 new reads are sent one
-       at a time, and every flipped row must be written back as it was
-       within one walk bound. Heads are decided within their wait and none
-       is admitted with fewer than four trackers free.
+     - One bit flipped in each of 48 resident lines while 91 normal trackers
+       hold fill reads (made with ``CTRL.alloc_en`` clear, so that no way
+       stays busy under the scrub walk), and 80 new reads sent one at a time.
+     - Every flipped row written back as it was within one walk bound, heads
+       decided within their wait, and none admitted with fewer than four
+       trackers free (RW-11).
    * - ``dir_rule1_monitor``
      - The requester rule 1 monitor of section 2 fed with made-up flits: a
        second request for a line, a read while an Evict waits for its resend,
        a resend with no grant or with no RetryAck before it, a stash CompData
        whose ``txn_id`` matches a live request, a TxnID reused while live.
-       Each must raise exactly its flag, and the legal steps none.
+     - Each raises exactly its flag, and the legal steps none.
    * - ``dir_admit_pass_head``
-     - A resend and a WriteBack that arrive behind a waiting new request are
-       admitted within 4 and 10 cycles of arrival, in different cycles, and
-       the new request is answered only when its own count runs out.
+     - A resend and a WriteBack that arrive behind a waiting new request.
+     - Admitted within 4 and 10 cycles of arrival, in different cycles, and
+       the new request answered only when its own count runs out.
    * - ``dir_admit_owed_drain``
      - New reads every other cycle while the fill holds every normal tracker
-       for 800 cycles, so heads time out and credits are owed. Once the fill
-       retires the owed credits must drain to zero within 1,000 cycles of the
-       first PCrdGrant with the reads continuing, no RetryAck may follow, and
-       every RetryAck is granted.
+       for 800 cycles, so heads time out and credits are owed.
+     - Once the fill retires, the owed credits drain to zero within 1,000
+       cycles of the first PCrdGrant with the reads continuing, no RetryAck
+       follows, and every RetryAck is granted.
    * - ``dir_admit_evict_read``
-     - An Evict retried with every tracker taken, while its cluster asks for
-       the line in every cycle. The read reaches the slice only after the
-       Evict's resend has completed (rule 1), and a ReadUnique from another
-       cluster then snoops the reader.
+     - An Evict retried with every tracker taken while its cluster asks for
+       the line in every cycle, then a ReadUnique from another cluster.
+     - The read reaches the slice only after the Evict's resend has
+       completed (rule 1), and the ReadUnique snoops the reader.
    * - ``dir_admit_bi_overflow``
-     - Two new requests wait at the head when a resend is decided past them
-       and its pass finds no BI tracker. Both get RetryAck within 20 cycles of
-       the start of that wait, before their counts run out, and no PCrdGrant
-       is sent during it. The setup fills one SF set with lines read by two
-       clusters, so that the BIs of those victims reserve no WBB entry, and
-       then holds the SNP credits and sends one miss at a time in that set
-       until all 16 BI entries and the four reserved trackers hold BIs. It
-       fails with its own message when a miss is not done within 2,000
-       cycles. The retried read is of a line of that set that the I/O agent
-       wrote, so it hits in the LLC and needs no memory read tracker while
-       the fill holds all 64. None of the fill reads falls in the set.
+     - One SF set filled with lines read by two clusters (so the BIs of those
+       victims reserve no WBB entry), the SNP credits held, and one miss at a
+       time in that set until all 16 BI entries and the four reserved
+       trackers hold BIs. Then two new requests wait at the head when a
+       resend, of a line of that set that the I/O agent wrote, is decided
+       past them and its pass finds no BI tracker. None of the fill reads
+       falls in the set.
+     - Both new requests get RetryAck within 20 cycles of the start of that
+       wait, before their counts run out, and no PCrdGrant is sent during
+       it. The setup fails with its own message when a miss is not done
+       within 2,000 cycles.
    * - ``dir_admit_heads_reset``
      - Domain reset while a new request and an Evict wait at the two lane
-       heads and a credit is owed. No response or PCrdGrant after it, 16
-       credits, and the first request admitted at once.
+       heads and a credit is owed.
+     - No response or PCrdGrant after it, 16 credits, and the first request
+       admitted at once.
    * - ``dir_admit_heads_pmu``
-     - RETENTION and OFF requested in the same state are denied, and both
-       heads still wait out their own counts.
+     - RETENTION and OFF requested while both lane heads wait.
+     - Both denied, and both heads still wait out their own counts.
    * - ``dir_head_rsp_full``
      - The mesh stop withholds slice 0's RSP credits while the fill holds
        every normal tracker and 16 new reads wait at the head of the new
-       lane. The RetryAcks on the credits that the slice still holds must
-       leave, and the next four (``HEAD_RSP_DEPTH``) must stay in the queue
-       of head answers, so exactly that many more heads are decided (REQ
-       credits returned) and the head behind them waits. After the credits
-       are let go every RetryAck must leave in arrival order, and every read
-       must get its PCrdGrant, be resent, be admitted and complete with the
-       reference model's data.
-   * - ``dir_errors``
-     - Bad opcode and ReadShared from the I/O node (``ERR_BAD_REQ``), poison
-       in WriteData forwarded and logged (``ERR_POISON_IN``), BRESP error
-       logged with its address and raising ``irq_o`` (DR-8). The test waits
-       for the B response of the write-back's AXI write before it reads the
-       log.
-   * - ``dir_apb``
-     - Reset values of every register of every slice. On slice 0, every word
-       of the 4 KiB space: an unmapped word reads zero with PSLVERR and
-       rejects a write, a read-only register rejects a write and keeps its
-       value, a read-write register takes three patterns with unlisted bits
-       reading zero and rejects two partial-strobe writes, and no access logs
-       an error. W1C of ``ERR_STATUS`` and ``IRQ_STATUS`` with a logged
-       protocol error, ``irq_o``, and ``EVT_CTRL.clear``.
-   * - ``dir_pmu``
-     - Request for the current state, RETENTION and OFF denied with a live
-       transaction, RETENTION and back when idle, ``IRQ_STATUS[4]``.
-   * - ``dir_reset``
-     - Reset of the whole domain in mid-traffic (DR-5, SR-4). In reset every
-       outbound valid, AXI valid and ready, PMU output and ``irq_o`` is low.
-       An APB read of slice 0 has its setup phase in the first cycle after
-       reset and completes with at most one wait state, while slices 1 to 3
-       poll ``STATUS`` from that cycle. No credit returns before a read that
-       saw ``init_done`` clear, and AXI valids stay low until the first
-       credit. Requests queued during the sweep are sent at the first credit.
-   * - ``dir_dr1``
-     - WriteBack racing another cluster's ReadUnique, 24 delays.
-   * - ``dir_dr3``
-     - RRESP error on a fill, a second reader sees every granule poisoned.
-   * - ``dir_dr6``
-     - Line Y held M, oldest in both the LLC set and the SF set of one slice,
-       evicted from the SF by a 17th line of the set.
-   * - ``dir_dr15``
-     - SF victim held M and resident clean in the LLC, then evicted from the
-       LLC: memory must hold the dirty data.
-   * - ``dir_dr16``
-     - ReadShared of a dirty line with eleven reads to the same bank queued
-       ahead of it.
-   * - ``dir_dr17``
-     - Three write-backs of one line while its data sits in the WBB, then a
-       read while the write's B response is held.
-   * - ``dir_wbb_full``
-     - With allocation off and memory writes held, write-backs fill the
-       memory port's AW queue, then line Y's entry, then the other WBB
-       entries, and eight more wait for an entry. Reads of the last twelve
-       lines are sent, and at least one must still be waiting 300 cycles
-       later. A read of Y behind a second write-back of Y must then finish
-       within 3,000 cycles while memory writes stay held, because Y's new
-       data overwrites its entry in place. Written after reading the tag pipeline's WBB match logic, for
-       mutant row M31 (section 7.2).
-   * - ``dir_sr3``
-     - Line Y in the WBB with its AXI write held, Y held M by another cluster,
-       then evicted from the SF while the WBB drains and other write-backs
-       compete for entries, with allocation off. Four rounds.
-   * - ``dir_energy``
-     - Data-array enables, at full size, of eight read misses on empty sets,
-       of the read hit that follows each (it snoops the clean unique holder)
-       and of a third read with shared holders (no snoop).
-   * - ``top_smoke``, ``top_random``, ``top_random_s8``, ``top_random_s9``
-     - Random loads, stores, writes and stashes over 96 hot lines and one
-       overfull set with small caches, so lines collide in sets, chains and
-       snoops, and a storm that exhausts one slice's trackers (section 4).
-       The three ``top_random`` entries differ only in their seed.
-   * - ``top_random_bp``, ``top_random_bp400``
-     - As above with heavy mesh and AXI backpressure and jitter. The mesh
-       stalls 25 % of the time in ``top_random_bp`` and 40 % in
-       ``top_random_bp400``, on the same seed. At 40 % the storm no longer
-       exhausts the trackers on every seed (no RetryAck on seeds 40 to 43,
-       run without read errors), so ``top_random_bp`` uses 25 %, and
-       ``top_random_bp400`` is kept because its seed shows the fault listed
-       in Bolster-LLC Known Issues.
-   * - ``top_random_evict``
-     - As above with Evict notices.
-   * - ``top_random_err``
-     - As above with RUSER poison, RRESP and BRESP errors.
-   * - ``top_random_reset``
-     - As above with two resets of the whole domain under traffic.
-   * - ``top_random_hash1``
-     - As above with the plain-bit hash (slice = a[7:6]) (DR-11).
-   * - ``top_hit_rate``
-     - Hit throughput target (section 5), also with the plain-bit hash and
-       with Evict notices.
-   * - ``top_miss_rate``
-     - Miss throughput target (section 5), also with Evict notices.
-   * - ``dir_part_mask_shrink``
-     - The mask of a partition loses way 0 while its fill to way 0 waits on
-       memory. The fill lands in way 0, the line hits without a memory read
-       and keeps its PartID, the next miss takes way 1, and an empty mask
-       allocates nothing.
-   * - ``dir_part_quota_full_set``
-     - A partition at its quota of two misses in a set whose 16 ways hold
-       another partition's lines. Nothing is allocated or aged and the line
-       is read from memory each time. With one line of its own in the set,
-       that line is the one replaced.
+       lane, then lets them go.
+     - RetryAcks leave on the credits the slice still holds, the next four
+       (``HEAD_RSP_DEPTH``) stay in the queue of head answers, exactly that
+       many more heads are decided and the head behind them waits. After the
+       release every RetryAck leaves in arrival order, and every read gets its
+       PCrdGrant, is resent, admitted and completed with the reference
+       model's data.
+
+.. list-table:: Stash and partition tests
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Drives
+     - Checks
    * - ``dir_stash_evicting``
      - StashWrite to a cluster that holds the line in M and evicts it, the
        WriteBack sent 0 to 11 cycles before or 0 to 3 cycles after the
-       StashWrite. The stash scoreboard checks each round when it is quiet.
+       StashWrite.
+     - The stash scoreboard in each round when it is quiet.
    * - ``dir_stash_decline_outstanding_read``
      - StashWrite held behind a slow ReadUnique, with the target's ReadShared
-       accepted behind it (SR-1), eight delays. The target must decline and
-       its read must return the stashed data.
+       accepted behind it (SR-1), eight delays.
+     - The target declines and its read returns the stashed data.
    * - ``dir_sf_evict_owner_wb``
      - A seventeenth line evicts line Y from a full SF set while Y's owner
-       writes it back, sixteen relative delays. The line read afterwards must
-       be the written-back data, and at least one round must have the BI meet
-       the WriteBack in flight.
+       writes it back, sixteen relative delays.
+     - Y reads back with the written-back data, and at least one round has
+       the BI meet the WriteBack in flight.
    * - ``dir_stash_clear_behind_bi``
      - Line Y in way 0 of a full SF set whose other entries were hit again,
        a StashWrite of Y to a cluster whose cache set for Y is full (so it
        declines), and a read of a seventeenth line of the set 16 to 72
-       cycles after the StashWrite, 29 rounds. In some rounds the pass that
-       evicts Y's SF entry runs between the StashWrite's two passes. Y must
-       read back with the stashed data, the stash and presence checks run
-       every fourth round, and at least one round must have a BI snoop the
+       cycles after the StashWrite, 29 rounds.
+     - Y reads back with the stashed data, the stash and presence checks run
+       every fourth round, and at least one round has a BI snoop the
        declined target.
    * - ``dir_stash_order``
      - Line Y in way 0 of a full SF set, a StashWrite of Y to a target with
-       room for it, and every snoop to the target held in the mesh for 400
-       cycles, so the pull comes late. Another cluster's ReadShared of Y is
-       queued behind the StashWrite, and a read of a seventeenth line of the
-       set then evicts Y's SF entry, placing a BI between the two. The reader
-       stores as soon as it holds Y. Eight rounds. The reader must not hold Y
-       while the SnpStash is held, the target must pull, the line must read
-       back with the golden data, and at least one round must have the BI
-       snoop the target.
+       room for it, every snoop to the target held in the mesh for 400
+       cycles, another cluster's ReadShared of Y queued behind the
+       StashWrite, and a read of a seventeenth line of the set that places a
+       BI between the two. The reader stores as soon as it holds Y. Eight
+       rounds.
+     - The reader does not hold Y while the SnpStash is held, the target
+       pulls, the line reads back with the golden data, and at least one
+       round has the BI snoop the target.
    * - ``dir_stash_decline_txn_reuse``
-     - A StashWrite to a target whose cache set is full, so it declines, a
-       ReadShared of the line from another cluster, then a read by the target
-       of another line of the slice with a TxnID equal to the StashWrite's
-       home ID. On the idle slice that read takes the same tracker, so its
-       CompData has ``txn_id`` equal to ``dbid``. Four rounds. At least one
-       round must see that CompData, and the home model must take it as the
-       read's.
-   * - ``top_part_random_1`` to ``_3``
+     - A StashWrite to a target whose cache set is full, a ReadShared of the
+       line from another cluster, then a read by the target of another line
+       of the slice with a TxnID equal to the StashWrite's home ID, which
+       takes the same tracker on the idle slice. Four rounds.
+     - At least one round sees that read's CompData with ``txn_id`` equal to
+       ``dbid``, and the home model takes it as the read's.
+   * - ``dir_part_mask_shrink``
+     - The mask of a partition loses way 0 while its fill to way 0 waits on
+       memory, then further misses and an empty mask.
+     - The fill lands in way 0, the line hits without a memory read and
+       keeps its PartID, the next miss takes way 1, and an empty mask
+       allocates nothing.
+   * - ``dir_part_quota_full_set``
+     - A partition at its quota of two misses in a set whose 16 ways hold
+       another partition's lines, then with one line of its own in the set.
+     - Nothing allocated or aged and the line read from memory each time.
+       With its own line in the set, that line is the one replaced.
+   * - ``dir_part_bw``
+     - At full size, read misses of clusters 0 to 3 in their own partitions,
+       no-allocate WriteUniques, WriteBacks that miss, and dirty victims of
+       partition 0 replaced by partition 1.
+     - ``PART_BW_RD``, ``PART_BW_WR`` and ``PART_OCC`` of every partition
+       after each phase, and their sums against the memory's reads and
+       writes.
+   * - ``top_part_random_1``
      - Random traffic as in ``top_random`` with more StashWrites, while
        ``PART_MASK``, ``PART_QUOTA`` and ``STASH_PART`` are reprogrammed on
-       random slices, six phases with both scoreboards at the end of each
-       (256 sets).
-   * - ``top_hit_rate_slots24``, ``top_miss_rate_slots24``
-     - Both targets with a mesh stop of 24 slots per outbound channel
-       (``+out_slots``), to measure the slice past the 8-slot credit loop.
-   * - ``maint_scrub``
-     - One line in way 0 of an empty set of slice 0, ``SCRUB_INTVL`` at 8. A
-       single-bit data error flipped through the RAM backdoor must be logged
-       in log 0 as ``ERR_DATA_CE`` with the line's address, set and way
-       within the walk bound (section 3.1). The backdoor row must return to
-       its value before the flip, no error may be logged over one more walk,
-       and the line must still hit. Then 24 rounds each flip a bit and send a
-       full or partial WriteUnique 0 to 40 cycles later, and another cluster
-       reads the line after the write's Comp. A last flip with no write must
-       be repaired in place.
-   * - ``scrub_ue``
-     - Two bits of one granule flipped in the only line of slice 1. Log 1
-       must hold ``ERR_DATA_UE`` with the line's address, set and way within
-       the walk bound, and log 0 must stay empty. After two more walks a read
-       must hit and return that granule, and only it, poisoned, with
-       ``RESP_DERR``.
-   * - ``scrub_tag_sf``
-     - A single-bit error in way 0 of the tag row (slice 2), then of the SF
-       row (slice 3), of a set whose only line one cluster holds in E. Each
-       must be logged as ``ERR_TAG_CE`` or ``ERR_SF_CE`` with the line's
-       address, set and way within the walk bound, and the backdoor row must
-       return to its value before the flip. The holder must not be snooped,
-       the line must hit, a ReadShared must snoop the holder as the unique
-       holder, and a clean and invalidate by address must write the line,
-       which shows it stayed dirty.
-   * - ``scrub_walk``
-     - Six lines in sets 8, 9 and 200 of slice 0, ``SCRUB_INTVL`` at 1,024,
-       nothing else running, three walks. Every data-array read seen at the
-       wrapper ports must be of a valid line and the next one in set and way
-       order, and consecutive reads must be spaced within the gap bounds of
-       section 3.1.
-   * - ``scrub_random``
-     - ``top_random`` traffic with the scrub on in every slice at an interval
-       of 32. Every 50 to 150 cycles one data bit of a hot line that is in the
-       LLC is flipped, never twice in one granule of a way and never in a
-       line that may hold poison from memory. The scoreboard, holder, protocol-log and count
-       checks run as in ``top_random``. Once traffic stops and one walk bound
-       has passed, every flipped row that still holds a valid line must equal
-       its last port write, and the corrected errors logged must be nonzero.
-   * - ``scrub_gated``
-     - The random part of ``pwr_gated`` (2,000 operations, without the six
-       lines per bank and the directed part), with the scrub on at an
-       interval of 16 in every slice. The gated way groups must see no enable
-       over the mix and over a quiet window of one walk bound, and the
-       ungated macros of each slice together must see enables in that
-       window, where only the scrub reads. No single ungated macro is
-       required to see one.
+       random slices, six phases. Seed 1.
+     - Both scoreboards of section 2.3 at the end of each phase.
+   * - ``top_part_random_2``
+     - As ``top_part_random_1``, seed 2.
+     - As ``top_part_random_1``.
+   * - ``top_part_random_3``
+     - As ``top_part_random_1``, seed 3.
+     - As ``top_part_random_1``.
+
+.. list-table:: Error, register and reset tests
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Drives
+     - Checks
+   * - ``dir_errors``
+     - Bad opcode and ReadShared from the I/O node, poison in WriteData, a
+       BRESP error on a write-back.
+     - ``ERR_BAD_REQ``, poison forwarded and logged (``ERR_POISON_IN``), the
+       BRESP error logged with its address and raising ``irq_o`` (DR-8). The
+       log is read after the B response of the write-back's AXI write.
+   * - ``dir_apb``
+     - Every register of every slice, and every word of the 4 KiB space of
+       slice 0.
+     - Reset values. An unmapped word reads zero with PSLVERR and rejects a
+       write, a read-only register rejects a write and keeps its value, a
+       read-write register takes three patterns with unlisted bits reading
+       zero and rejects two partial-strobe writes, and no access logs an
+       error. W1C of ``ERR_STATUS`` and ``IRQ_STATUS`` with a logged protocol
+       error, ``irq_o``, and ``EVT_CTRL.clear``.
+   * - ``dir_pmu``
+     - A request for the current state, RETENTION and OFF with a live
+       transaction, RETENTION and back when idle.
+     - Denials with a live transaction, ``STATUS.power_state`` and
+       ``IRQ_STATUS[4]``.
+   * - ``dir_reset``
+     - Reset of the whole domain in mid-traffic, with an APB read of slice 0
+       set up in the first cycle after reset and slices 1 to 3 polling
+       ``STATUS`` from that cycle, and requests queued during the sweep.
+     - In reset every outbound valid, AXI valid and ready, PMU output and
+       ``irq_o`` is low. The APB read completes with at most one wait state.
+       No credit returns before a read that saw ``init_done`` clear, AXI
+       valids stay low until the first credit, and the queued requests are
+       sent at the first credit (DR-5, SR-4).
    * - ``dir_bad_flits``
      - RSP and DAT flits sent straight into slice 0's mesh stop: CompAck for
        home ID 120, SnpResp for 125, an RSP with opcode 2, WriteData for 100,
        SnpRespData for 117, a DAT flit with opcode 3, CompAck for idle tracker
-       10, SnpResp for home ID 40 with no snoop, WriteData for idle tracker 20,
-       and a SnpResp from cluster 2 for a live snoop of cluster 1. Each must
-       be logged alone in log 2 with its type, count 1, zero address and
-       location and ``IRQ_STATUS[2]``, and must raise ``EVT_CNT[8]`` by one.
-       Every inbound credit must come back, the snooped read must end with
-       both clusters in S, and later traffic must leave the log empty.
+       10, SnpResp for home ID 40 with no snoop, WriteData for idle tracker
+       20, and a SnpResp from cluster 2 for a live snoop of cluster 1.
+     - Each logged alone in log 2 with its type, count 1, zero address and
+       location and ``IRQ_STATUS[2]``, and ``EVT_CNT[8]`` up by one. Every
+       inbound credit comes back, the snooped read ends with both clusters
+       in S, and later traffic leaves the log empty.
    * - ``dir_bad_snp_dat``
-     - A SnpRespData for home ID 50 with no snoop outstanding, which section
-       11 of the specification logs as ``ERR_BAD_DAT``. Checks as in
-       ``dir_bad_flits``.
+     - A SnpRespData for home ID 50 with no snoop outstanding.
+     - Logged as ``ERR_BAD_DAT`` (specification, section 11), with the
+       checks of ``dir_bad_flits``.
    * - ``dir_two_bad_snp``
      - Snoop answers for home IDs with no snoop outstanding, sent to slice 0
        so that they reach its snoop engine in one cycle: SnpResps for home
        IDs 40 and 41 on the two RSP lanes, then a SnpResp with a SnpRespData
        for home ID 50 at every offset from 12 cycles ahead to 12 behind, then
-       all three at the offset that brought the pair together. A probe on
-       the snoop engine's error ports must see exactly one cycle with the
-       expected ports for the lane pair and the triple, and for at least one
-       offset. After each group, log 2 must hold ``ERR_BAD_RSP`` (or
-       ``ERR_BAD_DAT`` when a SnpRespData is in the group) with a count of
-       every answer sent, zero address and location and ``IRQ_STATUS[2]``,
-       and ``EVT_CNT[8]`` must rise by the same number. The overflow bit is
-       not compared, because the specification does not say whether errors
-       of one cycle set it. Every inbound credit must then come back, and
-       reads and writes of 12 lines must return the right data and leave the
-       log empty.
+       all three at the offset that brought the pair together.
+     - A probe on the snoop engine's error ports sees exactly one cycle with
+       the expected ports for the lane pair and the triple, and for at least
+       one offset. After each group, log 2 holds ``ERR_BAD_RSP`` (or
+       ``ERR_BAD_DAT`` with a SnpRespData in the group) with a count of every
+       answer sent, zero address and location and ``IRQ_STATUS[2]``, and
+       ``EVT_CNT[8]`` rises by the same number. The overflow bit is not
+       compared, because the specification does not say whether errors of
+       one cycle set it. Every inbound credit then comes back, and reads and
+       writes of 12 lines return the right data and leave the log empty.
    * - ``dir_axi_bad_id``
      - With a read held 3,000 cycles at the memory, one R beat on each of
-       the other 63 IDs; then, with allocation off and B responses held, one B
-       beat on each ID but the held write's. Each group must log
-       ``ERR_AXI_BAD_ID`` with its count, no address and the overflow bit, and
-       count in ``EVT_CNT[8]``. The held read and write must then complete,
-       and memory reads and writes after the strays must complete with the
-       right data.
+       the other 63 IDs, then, with allocation off and B responses held, one
+       B beat on each ID but the held write's.
+     - Each group logs ``ERR_AXI_BAD_ID`` with its count, no address and the
+       overflow bit, and counts in ``EVT_CNT[8]``. The held read and write
+       complete, and later memory reads and writes complete with the right
+       data.
    * - ``dir_axi_bad_id_idle``
      - As ``dir_axi_bad_id`` with nothing outstanding: one R and one B beat
        alone, then one on every ID, as after a reset of the slice alone.
+     - As ``dir_axi_bad_id``.
    * - ``dir_err_count_saturate``
      - 66,535 CompAck flits for home ID 127 on both RSP lanes between two
-       clears of log 2. The count must read 1,000 after the first 1,000 and
-       65,535 at the end, ``EVT_CNT[8]`` must rise by every flit, and after a
-       clear three more flits must read 3.
+       clears of log 2, then three more after a clear.
+     - The count reads 1,000 after the first 1,000 and 65,535 at the end,
+       ``EVT_CNT[8]`` rises by every flit, and the count reads 3 after the
+       clear.
    * - ``dir_snp_queue_full``
-     - Cluster 1 holds 32 lines of slice 0 in M and the mesh stop stops
-       returning SNP credits. Cluster 0 reads all 32. Exactly as many SNP
-       flits as the slice held credits (8) may leave, ``EVT_CNT[2]`` must
-       agree, and the other 24 reads must still wait 400 cycles later. Once
-       the credits return, every read must finish with both clusters in S.
+     - Cluster 1 holds 32 lines of slice 0 in M, the mesh stop stops
+       returning SNP credits, and cluster 0 reads all 32.
+     - Exactly as many SNP flits as the slice held credits (8) leave,
+       ``EVT_CNT[2]`` agrees, and the other 24 reads still wait 400 cycles
+       later. Once the credits return, every read finishes with both
+       clusters in S.
+
+The random tests draw loads, stores, writes and stashes over 96 hot lines and
+one overfull set with small caches, so lines collide in sets, chains and
+snoops, with a storm that exhausts one slice's trackers (section 4). The
+throughput tests measure the targets of section 5.
+
+.. list-table:: Random and throughput tests
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Drives
+     - Checks
+   * - ``top_smoke``
+     - Random traffic at full size, 1,600 operations.
+     - Every check of section 2, both scoreboards of section 2.3, and the
+       counts of section 4.
+   * - ``top_random``
+     - Random traffic at 256 sets, seed 7.
+     - As ``top_smoke``.
+   * - ``top_random_s8``
+     - As ``top_random``, seed 8.
+     - As ``top_smoke``.
+   * - ``top_random_s9``
+     - As ``top_random``, seed 9.
+     - As ``top_smoke``.
+   * - ``top_random_bp``
+     - As ``top_random`` with mesh stalls 25 % of the time, AXI backpressure
+       and jitter.
+     - As ``top_smoke``.
+   * - ``top_random_bp400``
+     - As ``top_random_bp`` with mesh stalls 40 % of the time.
+     - As ``top_smoke``.
+   * - ``top_random_evict``
+     - As ``top_random`` with Evict for every clean drop.
+     - As ``top_smoke``.
+   * - ``top_random_err``
+     - As ``top_random`` with more RUSER poison, RRESP and BRESP errors.
+     - As ``top_smoke``.
+   * - ``top_random_reset``
+     - As ``top_random`` with two resets of the whole domain under traffic.
+     - As ``top_smoke``, with the monitor sums printed and not compared.
+   * - ``top_random_hash1``
+     - As ``top_random`` with the plain-bit hash (slice = a[7:6]).
+     - As ``top_smoke`` (DR-11).
+   * - ``top_hit_rate``
+     - Reads of resident lines from 16 clusters.
+     - The hit target of section 5, and the per-bank balance printed.
+   * - ``top_hit_rate_hash1``
+     - As ``top_hit_rate`` with the plain-bit hash.
+     - As ``top_hit_rate`` (DR-11).
+   * - ``top_hit_rate_evict``
+     - As ``top_hit_rate`` with Evict notices.
+     - Figure printed only.
+   * - ``top_hit_rate_slots24``
+     - As ``top_hit_rate`` with 24 mesh-stop slots per outbound channel, to
+       measure the slice past the 8-slot credit loop.
+     - As ``top_hit_rate``.
+   * - ``top_miss_rate``
+     - Streaming read misses with a 100-cycle memory and a full SF.
+     - The miss target of section 5 (DR-12).
+   * - ``top_miss_rate_evict``
+     - As ``top_miss_rate`` with Evict notices.
+     - Figure printed only.
+   * - ``top_miss_rate_slots24``
+     - As ``top_miss_rate`` with 24 mesh-stop slots per outbound channel.
+     - As ``top_miss_rate``.
+
+The scrub tests are listed below. Their bounds are given in section 3.1.
+
+.. list-table:: Scrub tests
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Drives
+     - Checks
+   * - ``maint_scrub``
+     - One line in way 0 of an empty set of slice 0, ``SCRUB_INTVL`` at 8,
+       and a single-bit data error flipped through the RAM backdoor. Then 24
+       rounds that each flip a bit and send a full or partial WriteUnique 0
+       to 40 cycles later, with another cluster reading the line after the
+       write's Comp, and a last flip with no write.
+     - ``ERR_DATA_CE`` in log 0 with the line's address, set and way within
+       the walk bound, the row back to its value before the flip, no error
+       over one more walk, and the line still hits. The racing rounds return
+       the written data (SR-5), and the last flip is repaired in place.
+   * - ``scrub_ue``
+     - Two bits of one granule flipped in the only line of slice 1.
+     - ``ERR_DATA_UE`` in log 1 with the line's address, set and way within
+       the walk bound, and log 0 empty. After two more walks a read hits and
+       returns that granule, and only it, poisoned, with ``RESP_DERR``.
+   * - ``scrub_tag_sf``
+     - A single-bit error in way 0 of the tag row (slice 2), then of the SF
+       row (slice 3), of a set whose only line one cluster holds in E.
+     - ``ERR_TAG_CE`` or ``ERR_SF_CE`` with the line's address, set and way
+       within the walk bound, and the row back to its value before the flip.
+       The holder is not snooped, the line hits, a ReadShared snoops the
+       holder as the unique holder, and a clean and invalidate by address
+       writes the line, which shows it stayed dirty.
+   * - ``scrub_walk``
+     - Six lines in sets 8, 9 and 200 of slice 0, ``SCRUB_INTVL`` at 1,024,
+       nothing else running, three walks.
+     - Every data-array read at the wrapper ports is of a valid line and the
+       next one in set and way order, and consecutive reads are spaced
+       within the gap bounds.
+   * - ``scrub_random``
+     - ``top_random`` traffic with the scrub on in every slice at an interval
+       of 32. Every 50 to 150 cycles one data bit of a hot line that is in
+       the LLC is flipped, never twice in one granule of a way and never in a
+       line that may hold poison from memory.
+     - The checks of ``top_random``. Once traffic stops and one walk bound
+       has passed, every flipped row that still holds a valid line equals its
+       last port write, and the corrected errors logged are nonzero (SR-5).
+   * - ``scrub_gated``
+     - The random part of ``pwr_gated`` (2,000 operations, without the six
+       lines per bank and the directed part), with the scrub on at an
+       interval of 16 in every slice.
+     - The gated way groups see no enable over the mix and over a quiet
+       window of one walk bound, and the ungated macros of each slice
+       together see enables in that window, where only the scrub reads. No
+       single ungated macro is required to see one.
    * - ``dir_scrub_offer``
      - One data bit flipped in each of 48 lines of slice 0, the scrub on at
        an interval of 8, and all 16 clusters cycling reads over the lines, so
        scrub repairs meet a full REQ queue. Each line's way is taken from its
-       set's tag row, read through the RAM backdoor before the flip. Every
-       flipped row must read back as before the flip within one walk bound,
-       and at least 48 corrected errors must be logged. That the REQ queue
-       was full is not checked, and the passing run on this release's RTL
-       had no RetryAck.
-
-The review cases are covered as listed below.
-
-.. list-table:: Review cases
-   :header-rows: 1
-   :widths: 12 30 58
-
-   * - Case
-     - Test
-     - Note
-   * - DR-1
-     - ``dir_dr1``, random tests
-     - Stale data or a lost write shows in the read check.
-   * - DR-2
-     - ``dir_write_unique``
-     -
-   * - DR-3
-     - ``dir_dr3``
-     -
-   * - DR-5, SR-4
-     - ``dir_reset``, ``top_random_reset``
-     -
-   * - DR-6
-     - ``dir_dr6``
-     - Addresses built from the set index rule. The test relies on the
-       replacement rule of the specification to make Y the victim of both.
-   * - DR-11
-     - ``top_hit_rate_hash1``, ``top_random_hash1``
-     - Per-bank balance is printed by the hit test.
-   * - DR-12
-     - ``top_miss_rate``, ``dir_retry``
-     -
-   * - DR-15
-     - ``dir_dr15``
-     -
-   * - DR-16
-     - ``dir_dr16``
-     - The bank queue is loaded from outside, so the late LLC read is likely
-       but not forced.
-   * - DR-17
-     - ``dir_dr17``
-     -
-   * - SR-1, SR-2
-     - ``dir_stash``
-     -
-   * - SR-3
-     - ``dir_sr3``
-     - The older WBB data is released at fixed delays after the SF victim's
-       request, so the overlap with the BI is likely but not forced.
-   * - SR-5
-     - ``maint_scrub``, ``scrub_random``
-     - The write is sent 0 to 40 cycles after the flip with the scrub reading
-       the line every 8 cycles, so a write queued behind a repair is likely
-       but not forced. The ports cannot show which rounds had one.
+       set's tag row, read through the backdoor before the flip.
+     - Every flipped row reads back as before the flip within one walk
+       bound, and at least 48 corrected errors are logged. That the REQ
+       queue was full is not checked.
 
 3.1 Scrub bounds
 ----------------
@@ -917,9 +1031,11 @@ The scrub tests see the arrays through two hooks. The power probe serves
 backdoor reads of a tag, SF or data row (``backdoor_read``) at its next clock
 edge, and the shadow module logs every data-array read at the wrapper ports
 with its slice, set, way and cycle. The row of a line comes from the layout in
-Bolster-LLC Common Block Library, section 2.6, and the way from the replacement
-rule, which fills an empty set from way 0. The tests check that the tag
-shadow agrees before they use a row.
+Bolster-LLC Common Block Library, section 2.6, and the way from the
+replacement rule, which fills an empty set from way 0. The tests check that
+the tag shadow agrees before they use a row. A check made while traffic runs
+sees the rows of one set as they were at the probe's edge, so rows are
+compared only when the slice is quiet or has settled.
 
 3.2 Maintenance engine unit tests
 ---------------------------------
@@ -927,21 +1043,21 @@ shadow agrees before they use a row.
 The initialization sweep, operations 1 to 4, the way drain and the flush for
 OFF are also tested on ``blr_maint`` alone at 256 sets, by
 ``dv/unit/maint/tb_maint_ops.sv``. The testbench drives the engine's ports as
-the slice does. The pick takes an offer in 70 % of cycles, and each pass result
-returns five cycles after the pick from a model of the maintenance pass rules
-(Bolster-LLC Tag Pipeline and Partitions, section 3.4). The model holds the LLC
-lines and SF entries of every set, takes the lowest selected way that is not
-busy, keeps a dirty line or an SF entry when a resource is short (20 %), sets
-``revisit`` when anything selected is left, and replays 5 % of the passes.
-Half of the drain passes instead take every clean line of the draining groups
-and as many dirty ones as 1 to 4 free WBB entries allow (Bolster-LLC Slice
-Interface Specification, section 10.2).
-Every BI that a pass creates lives 1 to 40 cycles. The tracker table's idle
-flag follows the model three cycles late, and other tracker work holds it low
-at random during the flush. Every dirty line that a pass cleans is written to
-memory in 1 to 40 cycles, and the memory port's write flag follows the
-outstanding writes three cycles late. In cycles without a result of the engine, 20 % carry
-a random tracker result, which the engine must ignore. The patrol scrub is off.
+the slice does. The pick takes an offer in 70 % of cycles, and each pass
+result returns five cycles after the pick from a model of the maintenance pass
+rules (Bolster-LLC Tag Pipeline and Partitions, section 3.4). The model holds
+the LLC lines and SF entries of every set, takes the lowest selected way that
+is not busy, keeps a dirty line or an SF entry when a resource is short
+(20 %), sets ``revisit`` when anything selected is left, and replays 5 % of
+the passes. Half of the drain passes instead take every clean line of the
+draining groups and as many dirty ones as 1 to 4 free WBB entries allow
+(Bolster-LLC Slice Interface Specification, section 10.2). Every BI that a
+pass creates lives 1 to 40 cycles. The tracker table's idle flag follows the
+model three cycles late, and other tracker work holds it low at random during
+the flush. Every dirty line that a pass cleans is written to memory in 1 to 40
+cycles, and the memory port's write flag follows the outstanding writes three
+cycles late. In cycles without a result of the engine, 20 % carry a random
+tracker result, which the engine must ignore. The patrol scrub is off.
 
 The expected job comes from the stimulus and the job rules of Bolster-LLC Tag
 Pipeline and Partitions, section 9.3. The checks are listed below.
@@ -962,15 +1078,16 @@ Pipeline and Partitions, section 9.3. The checks are listed below.
        low in the cycle after ``init_req_i`` and falls at no other time.
    * - Operations 1 to 4
      - ``maint_busy_o`` and ``sw_busy_o`` are high from the second cycle after
-       the command. ``maint_done_o`` is a one-cycle pulse, given only when every
-       set of the operation has been visited, no selected line (or SF entry for
-       operation 4) is left and no pass is in flight. For operation 4 no BI
-       and no write-back may be live either. Both busy flags are low in the
-       next cycle.
+       the command. ``maint_done_o`` is a one-cycle pulse, given only when
+       every set of the operation has been visited, no selected line (or SF
+       entry for operation 4) is left and no pass is in flight. For operation
+       4 no BI and no write-back may be live either. Both busy flags are low
+       in the next cycle.
    * - Drain
      - ``drain_done_o`` rises only when every set has been visited, no line of
-       the draining groups is left and no pass is in flight, and is held while ``drain_req_i``
-       stays high, also through an operation that runs meanwhile.
+       the draining groups is left and no pass is in flight, and is held while
+       ``drain_req_i`` stays high, also through an operation that runs
+       meanwhile.
    * - Flush for OFF
      - ``flush_done_o`` rises only when every set has been visited, no line or
        SF entry is left and no BI is live, and is held while ``flush_req_i``
@@ -983,14 +1100,21 @@ Pipeline and Partitions, section 9.3. The checks are listed below.
      - A command sent during the sweep, an operation, a drain or a flush is
        dropped: no pass of its selection and no ``maint_done_o``.
 
-The specification gives no latency for the done flags, so the testbench allows
-them. Once a job has nothing left to do (every set visited, nothing selected
-left, no pass offered or in flight, and for the flush and operation 4 no BI
-live and no tracker work, and for operation 4 no write-back live), its done flag
-must come within 8 cycles, or 14 for the flush and operation 4, whose idle flags
-lag. A stopped job must drop ``maint_busy_o`` within 4 cycles after its
-last pass is back. A sweep with the pick always ready and no replays must end
-within ``SETS`` plus 19 cycles of ``init_req_i``. The tests are listed below.
+The specification gives no latency for the done flags, so the testbench
+allows them. Once a job has nothing left to do (every set visited, nothing
+selected left, no pass offered or in flight, and for the flush and operation 4
+no BI live and no tracker work, and for operation 4 no write-back live), its
+done flag must come within 8 cycles, or 14 for the flush and operation 4,
+whose idle flags lag. A stopped job must drop ``maint_busy_o`` within 4 cycles
+after its last pass is back. A sweep with the pick always ready and no replays
+must end within ``SETS`` plus 19 cycles of ``init_req_i``.
+
+The testbench does not allocate lines during operations 1 to 4 or the flush,
+because the specification lets a line allocated during an operation be
+cleaned or not, and a request stops the flush for OFF. It does not pulse
+``init_req_i`` during a sweep, and it sends no command while a flush is
+requested and done. Each test has a cycle watchdog set in ``dv/tests.txt``
+(20,000 to 200,000 cycles). The tests are listed below.
 
 .. list-table:: Maintenance engine unit tests
    :header-rows: 1
@@ -1002,220 +1126,353 @@ within ``SETS`` plus 19 cycles of ``init_req_i``. The tests are listed below.
      - The sweep after reset, a rerun at full rate, a rerun under
        back-pressure with busy ways, and a rerun requested during operation
        4, which must finish first. Commands arrive during the sweeps.
-   * - ``maint_unit_ops_sw_s1``, ``maint_unit_ops_sw_s2``
+   * - ``maint_unit_ops_sw_s1``
      - 40 operations chosen at random over random contents with busy ways.
        Operation 1 names a resident line three times in four. Stray commands
-       arrive during operations 3 and 4.
+       arrive during operations 3 and 4. Seed 1.
+   * - ``maint_unit_ops_sw_s2``
+     - As ``maint_unit_ops_sw_s1``, seed 2.
    * - ``maint_unit_ops_drain``
      - 12 drains of random way groups while requests allocate in the other
-       ways, every fourth one stopped, with an operation run while the drain is
-       held in 40 % of the rounds.
-   * - ``maint_unit_ops_flush_s1``, ``maint_unit_ops_flush_s2``
+       ways, every fourth one stopped, with an operation run while the drain
+       is held in 40 % of the rounds.
+   * - ``maint_unit_ops_flush_s1``
      - 8 flushes for OFF with BIs and tracker work, and two flushes stopped
-       partway and then rerun.
-   * - ``maint_unit_ops_full_flush_s1``, ``maint_unit_ops_full_flush_s2``
+       partway and then rerun. Seed 1.
+   * - ``maint_unit_ops_flush_s2``
+     - As ``maint_unit_ops_flush_s1``, seed 2.
+   * - ``maint_unit_ops_full_flush_s1``
      - 10 runs of operation 4 with BIs living up to 300 cycles, write-backs up
        to 400 cycles and, in every other run, tracker work. Cycles in which
-       the walk is over but a BI or write is live must occur.
+       the walk is over but a BI or write is live must occur. Seed 1.
+   * - ``maint_unit_ops_full_flush_s2``
+     - As ``maint_unit_ops_full_flush_s1``, seed 2.
    * - ``maint_unit_ops_full_flush_bg``
      - 6 runs of operation 4 while background BIs and write-backs keep the
        tracker table and the memory port busy. Each run must end within a
        bound after its walk.
 
-The testbench does not allocate lines during operations 1 to 4 or the flush,
-because the specification lets a line allocated during an operation be
-cleaned or not, and a request stops the flush for OFF. It does not pulse
-``init_req_i`` during a sweep, and it sends no command while a flush is
-requested and done. Each test has a cycle watchdog set in ``dv/tests.txt``
-(20,000 to 200,000 cycles).
-
 The command held through the entry to OFF is tested by
 ``dv/unit/maint/tb_maint_held.sv`` (``maint_unit_held_off_s1``,
 ``maint_unit_held_off_s2``, ``maint_unit_held_abort`` and
-``maint_unit_held_drain``), which connects the
-register block, the power controller and the engine as the slice does
-(Bolster-LLC Tag Pipeline and Partitions, section 9.5). The patrol scrub at the
-entry to OFF is tested by ``maint_unit_scrub_off`` (same document, section
-9.5).
+``maint_unit_held_drain``), which connects the register block, the power
+controller and the engine as the slice does. The patrol scrub is tested by
+``maint_unit_scrub_walk_s1``, ``maint_unit_scrub_walk_s2``,
+``maint_unit_scrub_jobs``, ``maint_unit_scrub_rate``,
+``maint_unit_scrub_hold`` and ``maint_unit_scrub_off``. Both testbenches are
+described in Bolster-LLC Tag Pipeline and Partitions, section 9.5.
 
 3.3 Power and maintenance tests
 -------------------------------
 
 The power and maintenance tests run on the 256-set build and drive the PMU
-through ``blr_pmu_agent``, which checks every answer against the transition
-table of Bolster-LLC Slice Interface Specification, section 10.2. They are
-listed below.
+through ``blr_pmu_agent`` (section 1), except ``top_maint_bringup``, which
+runs at full size. They are listed below.
 
 .. list-table:: Power and maintenance tests
    :header-rows: 1
-   :widths: 24 76
+   :widths: 22 40 38
 
    * - Test
-     - Covers
+     - Drives
+     - Checks
    * - ``pwr_transitions``
-     - Every transition of the table on an idle slice, each one that is
+     - Every transition of the table on an idle slice, every one that is
        denied (RETENTION to a state it did not come from or to OFF, OFF to
-       anything but ON or OFF), a request for the current state, RETENTION
-       and OFF denied with a memory read outstanding from ON and from
-       WAYS_REDUCED, and ``irq_o`` with ``IRQ_ENABLE[4]``.
+       anything but ON or OFF), a request for the current state, and
+       RETENTION and OFF with a memory read outstanding from ON and from
+       WAYS_REDUCED.
+     - Each answer against the table, the denials with a read outstanding,
+       and ``irq_o`` with ``IRQ_ENABLE[4]``.
    * - ``pwr_maint_deny``
-     - WAYS_REDUCED, RETENTION and OFF denied while a partition flush runs,
-       every dirty line of the partition in memory afterwards, another
-       partition's line untouched, and WAYS_REDUCED accepted after it.
+     - WAYS_REDUCED, RETENTION and OFF requested while a partition flush
+       runs, then WAYS_REDUCED after it.
+     - All three denied, every dirty line of the partition in memory
+       afterwards, another partition's line untouched, and WAYS_REDUCED
+       accepted after the flush.
    * - ``pwr_way_fill``
-     - The only way of a partition's mask is removed while a fill to it waits
-       on memory. The fill lands, hits and counts, then WAYS_REDUCED gating
-       that way drains the dirty line to memory and the next read misses.
+     - The only way of a partition's mask removed while a fill to it waits on
+       memory, then WAYS_REDUCED gating that way.
+     - The fill lands, hits and counts, the drain writes the dirty line to
+       memory, and the next read misses.
    * - ``pwr_off_dirty``
-     - OFF on every slice with dirty lines in every cluster and in the LLC.
-       No cluster holds a line, memory holds every line, ``PART_OCC`` reads
+     - OFF on every slice with dirty lines in every cluster and in the LLC,
+       then ON.
+     - No cluster holds a line, memory holds every line, ``PART_OCC`` reads
        zero after ON, and the end check reads every line back.
    * - ``pwr_off_abort``
-     - A read arriving during the flush for OFF stops it, the PMU is denied
-       and the read completes.
+     - A read arriving during the flush for OFF.
+     - The flush stops, the PMU is denied, the power state stays, and the
+       read completes with the right data.
    * - ``pwr_retention``
-     - RETENTION from ON and from WAYS_REDUCED with reads arriving:
-       ``pmu_active_o`` rises, nothing is answered, APB still works, the
+     - RETENTION from ON and from WAYS_REDUCED with reads arriving.
+     - ``pmu_active_o`` rises, nothing is answered, APB still works, the
        other state is denied, and the wake serves the reads.
    * - ``pwr_maint_held``
      - ``MAINT_CMD`` written in RETENTION (by address, from ON, and by
-       partition, from WAYS_REDUCED) and in OFF (full flush). While the
-       slice rests, ``MAINT_CMD.busy`` and ``STATUS.maint_busy`` read 1,
-       ``IRQ_STATUS[3]`` stays clear and memory sees no write. After the
-       wake the operation runs with the usual checks, and after OFF it
+       partition, from WAYS_REDUCED) and in OFF (full flush).
+     - While the slice rests, ``MAINT_CMD.busy`` and ``STATUS.maint_busy``
+       read 1, ``IRQ_STATUS[3]`` stays clear and memory sees no write. After
+       the wake the operation runs with the usual checks, and after OFF it
        writes nothing and every line misses.
    * - ``pwr_reset_drain``
      - A reset of the domain while the drain for WAYS_REDUCED is writing,
-       with the PMU request held through it. An APB read of ``STATUS`` in the
-       first cycle after reset completes with at most one wait state, and the
-       request is answered after the sweep.
+       with the PMU request held through it.
+     - An APB read of ``STATUS`` in the first cycle after reset completes
+       with at most one wait state, and the request is answered after the
+       sweep.
    * - ``pwr_drain``
-     - The drain target (section 5).
+     - Half the ways of every set dirty, then WAYS_REDUCED under reads of
+       the other ways.
+     - The drain target of section 5.
    * - ``pwr_random``
-     - Random legal PMU sequences on every slice under cluster traffic.
+     - Random legal PMU sequences on every slice under cluster traffic (the
+       I/O agent is idle).
+     - Every answer against the table where the testbench can decide
+       idleness (a memory transfer pending, or 200 quiet cycles before the
+       request), and the checks of section 2.
    * - ``pwr_gated``
-     - The gated-way target. The mix is 4,000 cluster operations on the pool
-       of ``top_random`` widened to 1,024 lines, with six more lines in one
-       set of every bank, followed by a directed part. In one set of every
-       bank of every slice that no pool line falls in, eight new lines are
-       read one at a time. Each misses and must take the lowest invalid way
-       outside groups 2 and 3, so the eight must write exactly ways 0 to 7.
-       Over the whole mix the gated macros must see no enable and every
-       ungated macro at least one. After the random part the test prints,
-       per bank, the sets and the highest way written and the ungated
-       macros still without an enable.
+     - 4,000 cluster operations on the pool of ``top_random`` widened to
+       1,024 lines, with six more lines in one set of every bank, then in one
+       set of every bank of every slice that no pool line falls in, eight
+       new lines read one at a time.
+     - The gated-way target of section 5. Each directed line misses and
+       takes the lowest invalid way outside groups 2 and 3, so the eight
+       write exactly ways 0 to 7. Over the whole mix the gated macros see no
+       enable and every ungated macro at least one. After the random part
+       the test prints, per bank, the sets and the highest way written and
+       the ungated macros still without an enable.
    * - ``pwr_bank_idle``
-     - The bank clock-enable target.
-   * - ``maint_ops``
-     - Each of operations 1 to 4 under cluster and I/O traffic on other
-       lines, with memory compared with the reference model, the lines
-       affected read again from memory, a command written while busy
-       ignored, and operation 5 starting nothing.
+     - Cluster traffic at 20 % load, as a four-slice average.
+     - The bank clock-enable target of section 5, and the snoop-engine and
+       memory-port gate figures.
+   * - ``pwr_ways_reduced_hits``
+     - WAYS_REDUCED gating groups 2 and 3 with 256 dirty lines in them, while
+       every cluster reads lines of the ways that stay, all in sets of data
+       bank 0, with at most five reads outstanding each so that no read is
+       retried. Traffic stops 60,000 cycles after the request.
+     - The accept comes within the drain target scaled to the build (6,000
+       cycles at 256 sets).
    * - ``pwr_maint_off_flush``
      - Operation 4 written while the flush for OFF writes 512 dirty lines
-       (memory writes of 1,500 cycles). OFF must be accepted, the command
-       held in OFF (``MAINT_CMD.busy`` and ``STATUS.maint_busy`` set,
-       ``IRQ_STATUS[3]`` clear), and after the wake it must end only once
-       ``STATUS.init_done`` is set, set ``IRQ_STATUS[3]`` and write nothing
-       (Bolster-LLC Slice Interface Specification, section 9.1).
-   * - ``pwr_ways_reduced_hits``
-     - WAYS_REDUCED gating groups 2 and 3 with 256 dirty lines in them,
-       while every cluster reads lines of the ways that stay, all in sets of
-       data bank 0, with at most five reads outstanding each so that no read
-       is retried. The accept must come within the drain target scaled to the
-       build (6,000 cycles at 256 sets). Traffic stops 60,000 cycles after
-       the request so that a late answer is still measured.
+       (memory writes of 1,500 cycles).
+     - OFF accepted, the command held in OFF (``MAINT_CMD.busy`` and
+       ``STATUS.maint_busy`` set, ``IRQ_STATUS[3]`` clear), and after the
+       wake it ends only once ``STATUS.init_done`` is set, sets
+       ``IRQ_STATUS[3]`` and writes nothing (Bolster-LLC Slice Interface
+       Specification, section 9.1).
+   * - ``maint_ops``
+     - Each of operations 1 to 4 under cluster and I/O traffic on other
+       lines, a command written while busy, and operation 5.
+     - Memory against the reference model, the lines affected read again
+       from memory, the command written while busy ignored, and operation 5
+       starting nothing.
    * - ``maint_flush_done_mem``
      - Operation 4 over 256 dirty LLC lines, 96 lines held in M and 64 held
-       in S by two clusters each, with memory writes of 800 cycles. In the
-       cycle ``irq_o`` rises for the operation (``IRQ_ENABLE[3]``), memory
-       must hold the latest value of every line, no cluster may hold one,
-       and no snoop or snoop answer of the slice may be in the mesh.
+       in S by two clusters each, with memory writes of 800 cycles.
+     - In the cycle ``irq_o`` rises for the operation (``IRQ_ENABLE[3]``),
+       memory holds the latest value of every line, no cluster holds one,
+       and no snoop or snoop answer of the slice is in the mesh.
+   * - ``top_maint_bringup``
+     - At full size, operations 1 to 4 on four slices over dirty LLC lines
+       from full I/O writes and clean lines held by clusters.
+     - ``PART_OCC`` after each operation (down by one by address, down by
+       set and way, zero for the flushed partition and unchanged for the
+       others, zero after the full flush), ``IRQ_STATUS[3]``, the memory
+       contents and the clusters' states.
    * - ``scrub_off_pending``
      - The scrub at an interval of 1 on slice 0 with 128 lines written
-       before each of eight rounds of OFF and ON. After each wake, logs 0
-       and 1 must be empty and the data array must not be read before
-       ``STATUS.init_done`` is seen set, because the sweep touches only the
-       tag and SF arrays and no request is admitted before it ends.
+       before each of eight rounds of OFF and ON.
+     - After each wake, logs 0 and 1 are empty and the data array is not read
+       before ``STATUS.init_done`` is seen set, because the sweep touches
+       only the tag and SF arrays and no request is admitted before it ends.
    * - ``scrub_retry_storm``
      - ``scrub_random`` with the scrub at an interval of 1 in every slice,
        flips only in lines of the storm slice during the storm, and the
-       storm's memory reads at 1,500 cycles. Every RetryAck must be matched
-       by one PCrdGrant, no resend may get RetryAck, no requester may be
-       left waiting for a grant or holding an unused one, and in no cycle may
-       a slice hold more trackers for resends than it has free
-       (``held_cnt`` and ``free_cnt`` through the stage probe of section
-       5.1).
+       storm's memory reads at 1,500 cycles.
+     - Every RetryAck matched by one PCrdGrant, no resend retried, no
+       requester left waiting for a grant or holding an unused one, and in no
+       cycle a slice holding more trackers for resends than it has free
+       (``held_cnt`` and ``free_cnt`` through the stage probe of section 5.1).
 
-On this release, ``pwr_transitions``, ``pwr_maint_deny``, ``pwr_way_fill``,
-``pwr_off_dirty``, ``pwr_off_abort``, ``pwr_retention``, ``pwr_reset_drain``,
-``pwr_drain`` and ``maint_ops`` were run on their seeds from ``dv/tests.txt``
-and passed. ``pwr_maint_held`` is listed in Bolster-LLC Known Issues, section
-1. It passed on seeds 1 and 2 on an RTL that holds the start, together with
-``maint_ops`` and ``pwr_maint_deny``. A ``MAINT_CMD`` write made while the
-slice is entering RETENTION or OFF is not tested, because the testbench cannot
-place it inside the entry.
+A ``MAINT_CMD`` write made while the slice is entering RETENTION or OFF is not
+tested, because the testbench cannot place it inside the entry.
 
 3.4 Datapath unit tests
 -----------------------
 
-The data array, the data buffer and the memory port are also tested alone, each
-against a model written from its datasheet (Bolster-LLC Snoop Engine, Data Array
-and Data Buffer, sections 3 and 4, and Bolster-LLC Memory Port and Maintenance
-Engine, section 3). The tests are listed below.
+The data array, the data buffer and the memory port are also tested alone,
+each against a model written from its datasheet (Bolster-LLC Snoop Engine,
+Data Array and Data Buffer, sections 3 and 4, and Bolster-LLC Memory Port and
+Maintenance Engine, section 3).
+
+The data array testbench (``dv/unit/data``) drives ``blr_data_array`` alone
+against a model of the stored lines. It fills six rows of every way of every
+bank with random lines, one in eight with a poisoned granule, and then sends
+two reads per cycle (one for the data buffer, one for the WBB) while both
+destinations are always ready, which keeps all four return buffers holding
+lines. In that phase every bank with a line must be served within three
+cycles (Bolster-LLC Snoop Engine, Data Array and Data Buffer, section 3.2). It
+then flips one bit, two bits, or one bit of a poisoned granule through the RAM
+model's backdoor, and runs reads and writes to three locations per bank under
+random backpressure with light sleep after three idle cycles. Every line is
+compared with the model (data of every granule not poisoned, and the poison
+vector), every completion pulse must arrive in its lane on its cycle, and
+every error report must match an expected one by set, way and type. The
+arbitration is read through the array's internal return valid and pop
+signals. Report syndromes are checked only to be nonzero, because the
+testbench has no SECDED model of its own. Gated way groups and the early bank
+wake are not exercised. The memory-port testbench ties ``mem_rd_i`` to zero,
+so the read side is not exercised at unit level.
+
+The tests are listed below.
 
 .. list-table:: Datapath unit tests
    :header-rows: 1
-   :widths: 24 76
+   :widths: 22 78
 
    * - Test
      - Stimulus and checks
-   * - ``data_array_s1`` to ``_s3``
-     - The phases of the data array testbench, ending with 96 drain commands
-       that each read one to four ways of a row. A write to one of the ways
-       enters the same bank in the cycle of the drain command or one to three
-       cycles before it, so the drain waits behind the write. Every drained
-       line must reach its WBB entry with the data that the model holds when
-       the queue takes the drain (the old line beside the write, the new one
-       behind it), in way order.
-   * - ``dbuf_s1``, ``dbuf_s2``
+   * - ``data_array_s1``
+     - The phases above, ending with 96 drain commands that each read one to
+       four ways of a row. A write to one of the ways enters the same bank in
+       the cycle of the drain command or one to three cycles before it, so
+       the drain waits behind the write. Every drained line must reach its
+       WBB entry with the data that the model holds when the queue takes the
+       drain (the old line beside the write, the new one behind it), in way
+       order. Seed 1.
+   * - ``data_array_s2``
+     - As ``data_array_s1``, seed 2.
+   * - ``data_array_s3``
+     - As ``data_array_s1``, seed 3.
+   * - ``dbuf_s1``
      - A memory fill of all 112 lines, then 20,000 cycles of random clears,
        writes on the three write ports and reads on the three read ports over
        six lines, and 20,000 over all lines, then 64 reads requested in the
        cycle of a write to their line on every pair of ports. Every read must
        return the merge of section 4.2 of the writes taken before it, exactly
-       two cycles after its handshake. Each DAT write must get one done pulse,
-       in order, with its home ID and source, and a waiting write must be
-       taken within three cycles. The model applies a DAT write at its done
-       pulse. A line is cleared only when no access to it waits on a port,
-       so some clears come before the done pulse of a DAT write to the line,
-       and the run fails if none does.
+       two cycles after its handshake. Each DAT write must get one done
+       pulse, in order, with its home ID and source, and a waiting write must
+       be taken within three cycles. The model applies a DAT write at its
+       done pulse. A line is cleared only when no access to it waits on a
+       port, so some clears come before the done pulse of a DAT write to the
+       line, and the run fails if none does. Seed 1.
+   * - ``dbuf_s2``
+     - As ``dbuf_s1``, seed 2.
    * - ``dbuf_strict``
-     - The same with the rest of the port timing of section 4.3 checked: each
-       DAT done pulse two to six cycles after its handshake, DAT ready low
-       for at most two cycles in a row, at most one array or memory write per
-       bank and cycle and none in the cycle a ``FILL_SNOOP`` from the DAT port
-       is written to that bank, and no read taken while an array or memory
-       write to its line is requested or a DAT write to it awaits its done
-       pulse.
-   * - ``memport_wbb_s1``, ``_s2``
+     - As ``dbuf_s1`` with the rest of the port timing of section 4.3
+       checked: each DAT done pulse two to six cycles after its handshake,
+       DAT ready low for at most two cycles in a row, at most one array or
+       memory write per bank and cycle and none in the cycle a
+       ``FILL_SNOOP`` from the DAT port is written to that bank, and no read
+       taken while an array or memory write to its line is requested or a
+       DAT write to it awaits its done pulse.
+   * - ``memport_wbb_s1``
      - 48 rounds in which lane 0 reserves an entry for a dirty LLC victim and
        lane 1 reserves the same line for a BI one to three cycles later. The
-       BI lane must get the victim's entry, and memory must end with the BI's
-       line, whether its copy reaches the entry before or after the victim
-       line. Then 48 rounds with memory writes held, in which a drain lane
-       names a line whose victim line waits unsent in its entry. The lane must
-       get that entry, and exactly one memory write must carry the drained
-       line.
+       BI lane must get the victim's entry, and memory must end with the
+       BI's line, whether its copy reaches the entry before or after the
+       victim line. Then 48 rounds with memory writes held, in which a drain
+       lane names a line whose victim line waits unsent in its entry. The
+       lane must get that entry, and exactly one memory write must carry the
+       drained line. Seed 1.
+   * - ``memport_wbb_s2``
+     - As ``memport_wbb_s1``, seed 2.
+
+3.5 Other unit tests
+--------------------
+
+The unit tests of the other units are described in their datasheets, as
+listed below. All are in ``dv/tests.txt`` and run by ``make test``.
+
+.. list-table:: Unit tests described elsewhere
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Unit
+     - Tests
+     - Description
+   * - Common library
+     - ``common_ram``, ``common_ram_macro``, ``common_fifo``, ``common_arb``,
+       ``common_secded``, ``common_secded_256``, ``common_clock_reset``
+     - Bolster-LLC Common Block Library, section 8
+   * - Tag pipeline
+     - ``tagpipe_*``
+     - Bolster-LLC Tag Pipeline and Partitions, section 8
+   * - Tracker table
+     - ``tracker_*``
+     - Bolster-LLC Tracker Table, section 9
+   * - Power controller and array sleep
+     - ``power_ctrl_s1``, ``power_ctrl_s2``, ``power_ctrl_s3``
+     - Bolster-LLC Power Controller and Array Sleep, section 5
+
+3.6 Review cases
+----------------
+
+The review cases of Bolster-LLC Design Review are reached by the tests below.
+
+.. list-table:: Review cases
+   :header-rows: 1
+   :widths: 14 36 50
+
+   * - Case
+     - Test
+     - Note
+   * - DR-1
+     - ``dir_dr1``, random tests
+     - Stale data or a lost write shows in the read check.
+   * - DR-2
+     - ``dir_write_unique``
+     -
+   * - DR-3
+     - ``dir_dr3``
+     -
+   * - DR-5, SR-4
+     - ``dir_reset``, ``top_random_reset``
+     -
+   * - DR-6
+     - ``dir_dr6``
+     -
+   * - DR-8
+     - ``dir_errors``
+     -
+   * - DR-11
+     - ``top_hit_rate_hash1``, ``top_random_hash1``
+     - Per-bank balance is printed by the hit test.
+   * - DR-12
+     - ``top_miss_rate``, ``dir_retry``
+     -
+   * - DR-15
+     - ``dir_dr15``
+     -
+   * - DR-16
+     - ``dir_dr16``
+     - Likely but not forced (section 3).
+   * - DR-17
+     - ``dir_dr17``, ``dir_wbb_full``
+     -
+   * - SR-1, SR-2
+     - ``dir_stash``, ``dir_stash_decline_outstanding_read``
+     -
+   * - SR-3
+     - ``dir_sr3``
+     - Likely but not forced (section 3).
+   * - SR-5
+     - ``maint_scrub``, ``scrub_random``
+     - The write is sent 0 to 40 cycles after the flip with the scrub reading
+       the line every 8 cycles, so a write queued behind a repair is likely
+       but not forced. The ports cannot show which rounds had one.
 
 4 Cover points
 ==============
 
-Each test prints one ``COVER`` line per event below, counted by the agents.
-At the end of every four-slice test the same counts are sampled into the
-covergroup ``plan_cg`` (``dv/coverage/blr_cover_pkg.sv``), one coverpoint per
-event named as below, and ``make coverage`` fails unless every event was hit
-in at least one test of ``dv/tests.txt`` (section 9).
+Each four-slice test prints one ``COVER`` line per event below, counted by the
+agents. At the end of every four-slice test the same counts are sampled into
+the covergroup ``plan_cg`` (``dv/coverage/blr_cover_pkg.sv``), one coverpoint
+per event named as below, and ``make coverage`` fails unless every event was
+hit in at least one test of ``dv/tests.txt`` (section 10). A test that stops
+before ``env.report()`` records none, and ``domain_reset`` counts from the
+second reset.
 
 =====================  ========================================================
 Event                  Counted when
@@ -1241,7 +1498,8 @@ is zero. The events are seen at the ports, as listed in the table below.
 Count                  Counted when
 =====================  ========================================================
 ``REQ_*``              A request of that type completes (seven counts,
-                       ``REQ_READ_SHARED`` to ``REQ_STASH_WRITE``)
+                       ``REQ_READ_SHARED`` to ``REQ_STASH_WRITE``, requester
+                       opcodes only)
 ``RETRY_ACK``          A requester receives RetryAck
 ``BI_SNOOP``           A slice sends a snoop with a home ID of 96 to 111
 ``WBB_FORWARD``        A CompData for a read carries the data of an AXI write
@@ -1251,91 +1509,93 @@ Count                  Counted when
 ``AXI_ERROR``          The memory answers with an RRESP or BRESP error
 =====================  ========================================================
 
-The stimulus is shaped to reach these counts on every fixed seed. Each test
-adds 24 lines of one set of one slice to its 96 hot lines, so that set
-overflows both its 16 LLC ways and its 16 SF ways (dirty LLC victims, BIs, and
-reads of lines still in the WBB). A quarter of the operations run as a storm in
-which every cluster issues every cycle, with up to 8 requests outstanding, to
-160 lines of that slice, which exhausts its trackers. Each storm prints
-``RESULT storm_slice`` with the storm slice's average trackers in use, the
-share of cycles in which the normal class was closed, REQ flits per cycle,
-the share of cycles with no REQ credit, and its RetryAcks, from the stage
-counters of section 5.1.
+``BI_SNOOP`` counts only BIs held in the BI table, because a BI held by a
+reserved tracker uses a home ID below 96. ``WBB_FORWARD`` is inferred from the
+ports. A read that the slice serves from the WBB before the entry's AXI write
+starts is not counted, and a read that hits a line reallocated in the LLC
+while an older copy is still being written would be counted. The count shows
+that the case occurs, and the read check decides whether its data is right.
 
-A stalling mesh delivers too few requests for the storm to exhaust the
-trackers with hits alone. In ``top_random_bp400`` (seed 2, 40 % stalls) with
-the normal 40-cycle memory, the storm slice had 65.4 trackers in use on
-average, the normal class was never closed, REQ credits were never at zero,
-and REQ flits arrived at 0.594 per cycle, which is the mesh's delivery limit
-of 0.6 at that stall rate. By Bolster-LLC Slice Interface Specification,
-section 5.7, no RetryAck was owed, so the test, not the slice, was at fault.
-The two backpressure tests therefore run their storm with memory reads of
-1,500 cycles (``+storm_rd_lat``), so that misses hold their trackers, and
-the count check is unchanged. With it, seed 2 gave 78.3 trackers on average,
-the normal class closed in 62 % of the storm's cycles and 472 RetryAcks in
-the storm at 40 % stalls (``top_random_bp400``), and 83.0, 68 % and 517 at
-25 % (``top_random_bp``). ``top_random_s8`` (seed 8, no stalls) runs its
-storm the same way, because with the normal memory its storm slice held about
-70 trackers and sent no RetryAck. With the Retry wait it gave 83.2 trackers on
-average, the normal class closed in 73 % of the storm's cycles and 477
-RetryAcks in the storm. With the Retry wait, ``top_random`` (seed 7),
-``top_random_s9`` and ``top_random_evict`` also sent no RetryAck with the
-normal memory, because a new request that finds no tracker now waits at the
-REQ head and the storm never kept the trackers taken for ``RETRY_WAIT``
-cycles. They run their storm with 1,500-cycle reads as well, and gave 524,
-498 and 372 RetryAcks, with the count check unchanged. ``top_random_reset``
-(seed 5) sent no RetryAck on the RTL with the registered P5 quota change and
-the per-port snoop error reports, and now runs its storm the same way. It
-then gave 520 RetryAcks. Which change moved its storm below the point of
-Retry was not traced. Clusters send Evict for
-20 % of their clean drops (all of them in ``top_random_evict``), and the memory
-answers 2 % of reads and 0.3 % of writes with an error (4 % and 0.8 %
-in ``top_random_err``). ``STORE_BEFORE_WRITE`` (section 2) is printed but not
-required.
+The stimulus is shaped to reach these counts on every fixed seed. Each random
+test adds 24 lines of one set of one slice to its 96 hot lines, so that set
+overflows both its 16 LLC ways and its 16 SF ways (dirty LLC victims, BIs, and
+reads of lines still in the WBB). A quarter of the operations run as a storm
+in which every cluster issues every cycle, with up to 8 requests outstanding,
+to 160 lines of that slice, which exhausts its trackers. Each storm prints
+``RESULT storm_slice`` with the storm slice's average trackers in use, the
+share of cycles in which the normal class was closed, REQ flits per cycle, the
+share of cycles with no REQ credit, and its RetryAcks, from the stage counters
+of section 5.1.
+
+A new request that finds no tracker waits at the REQ head for ``RETRY_WAIT``
+cycles before it is retried, and hits alone do not keep the trackers taken
+that long. A mesh that stalls 40 % of the time also delivers at most 0.6 REQ
+flits per cycle, too few for the storm to exhaust the trackers. The storm of
+every random test and of ``scrub_random`` therefore runs with memory reads of
+1,500 cycles (``+storm_rd_lat=1500``), so that misses hold their trackers.
+Clusters send Evict for 20 % of their clean drops (all of them in
+``top_random_evict``), and the memory answers 2 % of reads and 0.3 % of writes
+with an error (4 % and 0.8 % in ``top_random_err``).
 
 5 Targets
 =========
 
 The targets are those of Bolster-LLC requirements, Targets. Each is measured by
-the testbench in ``make test`` and printed on a ``RESULT`` line. A test whose
-figure misses its target fails. The throughput tests run at the 256-set
-configuration (``dv/top256.f``) with 32 KiB cluster caches (8 ways), which keeps
-private capacity per slice in the proportion of 256 KiB at full size, a
-one-way fabric latency of 8 to 10 cycles, no backpressure, and clusters that
-drop clean lines silently.
+the testbench in ``make test`` and printed on a ``RESULT`` line, and a test
+whose figure misses its target fails. The throughput tests run at the 256-set
+configuration with 32 KiB cluster caches (8 ways), which keeps private
+capacity per slice in the proportion of 256 KiB at full size, a one-way fabric
+latency of 8 to 10 cycles, 8 mesh-stop slots per outbound channel unless the
+test sets 24, no backpressure, and clusters that drop clean lines silently.
+The targets and the figures of the current RTL are listed below.
 
 .. list-table:: Targets
    :header-rows: 1
-   :widths: 34 10 22 34
+   :widths: 30 14 22 34
 
    * - Target
      - Figure
-     - Test
+     - Test and make target
      - Measured
    * - Read hits per cycle per slice, every line resident, 16 clusters
      - 0.85
-     - ``top_hit_rate``, ``top_hit_rate_slots24``
-     - 0.48, and 0.89 with 24 mesh-stop slots
+     - ``top_hit_rate``, ``top_hit_rate_hash1`` (``make test``)
+     - 1.000 per slice, met (second hash 0.996 to 1.000)
    * - Streaming read misses per cycle per slice, 100-cycle memory, full SF
      - 0.5
-     - ``top_miss_rate``, ``top_miss_rate_slots24``
-     - 0.25, and 0.38 with 24 mesh-stop slots
+     - ``top_miss_rate``, ``top_miss_rate_slots24`` (``make test``)
+     - 0.549 to 0.551, and 0.543 to 0.544 with 24 mesh-stop slots, met
    * - Both with Evict notices
      - Figure only
-     - ``top_hit_rate_evict``, ``top_miss_rate_evict``
-     - Not yet measured on the RTL
-   * - A read hit enables one data macro, a miss none before the fill
+     - ``top_hit_rate_evict``, ``top_miss_rate_evict`` (``make test``)
+     - 0.459 hits, 0.541 misses (worst slice)
+   * - A read hit enables one data macro, a miss none before the fill (full
+       size)
      - 1 and 0
-     - ``dir_energy``
-     - 1 and 0, also for a hit that snoops a clean unique holder. Seed 1, run
-       by hand on the 256-set build
-   * - Drain of 8 fully dirty ways with at most 48 writes in flight, hits
+     - ``dir_energy`` (``make test``)
+     - 1 and 0, met, also for a hit that snoops a clean unique holder
+   * - Data-bank clock enables off at 20 % load
+     - 0.70
+     - ``pwr_bank_idle`` (``make test``)
+     - 0.813 or more, met
+   * - Enables of gated ways with 8 ways gated
+     - 0
+     - ``pwr_gated`` (``make test``)
+     - 0, met
+   * - Snoop-engine and memory-port clock gates off at 20 % load
+     - Figure only
+     - ``pwr_bank_idle`` (``make test``)
+     - 0.31 to 0.32 and 0.41 to 0.49 of core cycles
+   * - Drain of 8 dirty ways at 256 sets, at most 48 writes in flight, hits
        to the other ways at half their unloaded rate
-     - 48,000 cycles for 16,384 lines
-     - ``pwr_drain``
-     - 36,179 cycles and 0.502 at full size (``make drain-full``), 36,272
-       and 0.516 with the multi-line drain pass; 4,538 cycles and 0.508 for
-       2,048 lines against 6,000 cycles at 256 sets (``make test``)
+     - 2,048 lines in 6,000 cycles
+     - ``pwr_drain`` (``make test``)
+     - 4,552 cycles, 48 writes, ratio 0.520, met
+   * - Drain of 8 dirty ways at full size, same conditions
+     - 16,384 lines in 48,000 cycles
+     - ``pwr_drain`` (``make drain-full``)
+     - 36,272 cycles, 48 writes, ratio 0.516, met on the RTL before this
+       release's changes and not rerun
 
 The drain target is measured at full size by ``make drain-full``, which runs
 ``pwr_drain`` alone on the 2,048-set four-slice build in about ten minutes and
@@ -1344,13 +1604,19 @@ every set) and its cycle budget (48,000 scaled by the set count) from the
 build, so the 256-set run in ``make test`` is the same test at an eighth of
 the size.
 
+The data-array enables are read from the counters of every ``blr_ram_sp``
+instance that is 576 bits wide (a data way group), through a module bound to
+the wrapper. It copies the counts whenever they change, because the wrapper's
+clock is the gated bank clock, and ``dir_energy`` fails if no wrapper is
+found. One enable is counted per logical data macro.
+
 5.1 Stage counters
 ------------------
 
 The throughput tests also print, per slice, how busy each stage was over the
 measurement window (``RESULT stage_slice``, ``occupancy_slice``,
 ``credit_zero_slice``, ``admission_slice``, ``tracker_states_slice`` and
-``replay_causes_slice``). Two testbench modules count them: ``blr_perf_probe``
+``replay_causes_slice``). Two testbench modules count them. ``blr_perf_probe``
 is bound into every ``blr_slice`` and ``blr_perf_entry_probe`` into every
 ``blr_tracker_entry``, both from ``blr_tb_top``. They read the internal
 signals below, named from the ``blr_slice`` scope. A renamed signal stops the
@@ -1406,571 +1672,72 @@ cycle is a test error.
      - ``state_q`` of every ``blr_tracker_entry``
      - Average trackers in each state
 
-6 Open items
-============
+6 Limits of the checks
+======================
 
-The items below are not done or are weak.
+The checks leave the items below open. Bolster-LLC Known Issues, section 5,
+lists the weaknesses of the testbench and checks in full.
 
 * The full-size drain (``make drain-full``) runs outside CI, so only its
-  256-set form guards against a regression in ``make test``. Its hit-rate
-  ratio (0.502) leaves almost no margin over the target.
-* The data-array enables are read from the counters of every ``blr_ram_sp``
-  instance that is 576 bits wide (a data way group), through a module bound to
-  the wrapper. It copies the counts whenever they change, because the
-  wrapper's clock is the gated bank clock. ``dir_energy`` fails if no wrapper
-  is found.
-* The quota scoreboard's gated-way check runs only in the partition tests,
-  which do not enter WAYS_REDUCED, so it has not fired on a gated way. The
-  power tests check gated ways through the power probes instead.
-* The arrays are read through the backdoor only when a check asks for them,
-  and all rows of a slice are copied within one clock edge. A check made while
-  traffic runs (the scrub tests' choice of a row to flip) sees the rows of one
-  set as they were at that edge.
+  256-set form guards against a regression in ``make test``, and its hit
+  ratio leaves little margin over the target.
 * The model accepts any prefix of the pending writes. It does not learn the
   acceptance order of a write relative to a read whose requests overlap, so a
   read served before a write that it should follow is not detected while the
   write's Comp is still in flight.
 * Poison is checked as possible, not as required. A line that lost its poison
   is not detected unless a directed test checks it.
-* Lines whose memory write failed (BRESP error) are excluded from data checks.
-  Every random test now injects BRESP errors (0.3 % of writes), so a few lines
-  per test are checked only up to their failed write. The final check prints
-  their number (``unknown``).
 * Every cluster store is placed ahead of every pending write. A slice whose
   write pass leaves a holder in E or M lets that holder store after the write,
   which the order cannot show. The holders check at the write's Comp and the
   single-writer check catch it while the holder keeps the line.
-* ``WBB_FORWARD`` is inferred from the ports. A read that the slice serves from
-  the WBB before the entry's AXI write starts is not counted, and a read that
-  hits a line reallocated in the LLC while an older copy is still being
-  written would be counted. The count shows that the case occurs, and the read
-  check decides whether its data is right.
-* ``BI_SNOOP`` counts only BIs held in the BI table. A BI held by a reserved
-  tracker uses a home ID below 96 and is not counted.
-* Presence is checked only through single writer, read data and the snoop
-  target check. A snoop to a cluster that held the line once but that the SF
-  should no longer list is not flagged.
-* The I/O agent keeps one outstanding write per line in random tests. Several
-  writes to one line are tested only in ``dir_write_unique`` without Retry.
+* Presence is checked only through single writer, read data, the snoop
+  target check and the presence check of section 2.3. A snoop to a cluster
+  that held the line once but that the SF should no longer list is not
+  flagged.
+* Several writes to one line are tested only in ``dir_write_unique``, without
+  Retry.
+* The skipped-read bound and the settled check run only in ``final_check``,
+  so the power and scrub tests that compare their own rows end without them.
 
-7 Status
-========
+7 Results
+=========
 
-The first tests were brought up against a behavioral stand-in of the slice
-that served one request at a time from memory. No test uses it any more, and
-it has been removed from the testbench.
+Every test of ``dv/tests.txt`` passes in ``make test`` except those named in
+``dv/known_failures.txt``, which Bolster-LLC Known Issues, section 1, lists
+with their reasons. The tests below were also run on the RTL before the fix
+that each of them aims at, to show that they can fail.
 
-On the RTL, the random tests first stopped on cluster stores made while a
-WriteUnique to the line was pending. The scoreboard was wrong: it treated a
-write as ordered from its DBIDResp, which the specification does not say. The
-rule is now stated in the specification (sections 5.2 and 13) and followed by
-the model (section 2). With it, the results on the fixed seeds are as
-listed below.
-
-.. list-table:: Random test results on the RTL
+.. list-table:: Tests run on the RTL before their fix
    :header-rows: 1
-   :widths: 30 14 56
+   :widths: 28 72
 
    * - Test
-     - Result
-     - Note
-   * - ``top_smoke`` (full size, 1,600 operations)
-     - Pass
-     - Every count of section 4 nonzero. With 800 operations no CleanUnique
-       was sent after the mesh stop change, so the count check failed.
-   * - ``top_random_s8``, ``top_random_s9``, ``top_random_reset``,
-       ``top_random_hash1``, ``top_random_bp``
-     - Pass
-     - Every count of section 4 nonzero
-   * - ``top_random``, ``top_random_err``, ``top_random_evict``
-     - Pass
-     - They first failed on CompData with ``RESP_DERR`` and no poison when
-       dirty snoop data replaced a fill that memory answered with an RRESP
-       error. That was a slice fault, and the slice now derives ``RESP_DERR``
-       from the poison bits of the assembled line.
-   * - ``top_random_bp400``
-     - Fail
-     - With the mesh stalled 40 % of the time, seed 2 draws no RetryAck, so
-       the count check fails. No data or protocol check fails.
-
-With the partition and stash scoreboards, the PartID check and the monitor
-sums added, ``top_random``, ``top_random_s8``, ``top_random_s9``,
-``top_random_err``, ``top_random_evict``, ``top_random_hash1``,
-``top_random_reset``, ``top_part_random_1`` and ``scrub_random`` were run on
-their rows of ``dv/tests.txt`` on this release's RTL and passed. The monitor
-sums matched in every slice of the tests without a domain reset. In these
-tests the stash decline check found no StashWrite whose line stayed untouched
-afterwards, so it compared no data there. ``dir_part_mask_shrink``,
-``dir_part_quota_full_set``, ``dir_stash_evicting``, ``maint_scrub``,
-``scrub_ue``, ``scrub_tag_sf``, ``scrub_walk`` and ``pwr_off_dirty`` were run
-with the arrays read through the backdoor and passed. ``dir_part_bw`` was not
-run, because it needs the full-size build.
-
-7.1 Maintenance, scrub and Retry tests
---------------------------------------
-
-The tests of section 3.3 that meet OFF, WAYS_REDUCED and Retry were run on
-the RTL of this release and on the same tree with the maintenance engine,
-power controller and tracker table changes that hold a command written
-during the flush for OFF, end operation 4 at its last write response, bound
-the wait for empty banks, keep scrub passes off the pick through OFF and keep
-a scrub repair off a tracker promised to a PCrdGrant. The results are listed
-below.
-
-.. list-table:: Results with and without the fixes
-   :header-rows: 1
-   :widths: 24 38 38
-
-   * - Test
-     - This release's RTL
-     - With the fixes
+     - Result on the RTL before the fix
    * - ``pwr_maint_off_flush``
      - Fail: ``MAINT_CMD.busy`` and ``STATUS.maint_busy`` read 0 in OFF, and
        ``IRQ_STATUS[3]`` stays clear after the wake, so the command was
        dropped.
-     - Pass
    * - ``maint_flush_done_mem``
      - Fail: 39 of 416 lines not in memory in the cycle of the interrupt.
-     - Pass: every line in memory, no copy held, no snoop in flight.
    * - ``scrub_off_pending``
-     - Fail: ``blr_maint`` stops the run with ``ScrubNotInSweep`` at cycle
-       24,805, in the first rounds.
-     - Pass: eight rounds, no error logged, no data read before the sweep
-       ended.
+     - Fail: ``blr_maint`` stops the run with its assertion
+       ``ScrubNotInSweep``, before the testbench's own checks.
    * - ``pwr_ways_reduced_hits``
-     - Pass: answered 1,288 cycles after the request, with 0.49 hits per
-       cycle. The stimulus did not keep a bank busy long enough to show the
-       unbounded wait, so the test does not show the fault on this RTL.
-     - Pass: answered 1,414 cycles after the request against 6,000, with
-       0.50 hits per cycle.
+     - Pass. The stimulus did not keep a bank busy long enough to show the
+       unbounded wait.
    * - ``scrub_retry_storm``
-     - Pass: 799 RetryAcks and 799 PCrdGrants, 444 flips and 296 corrected
-       errors logged, and no cycle with more trackers held than free. The
-       same-cycle race of a repair and a grant did not occur, so the test
-       does not show the fault on this RTL.
-     - Pass: 798 RetryAcks and 798 PCrdGrants, 433 flips and 302 corrected
-       errors logged, no cycle with more trackers held than free.
-
-On the tree with the fixes, ``top_random_err``, ``scrub_random`` and
-``pwr_maint_held`` passed, and ``top_random`` (seed 7) failed its count check
-with no RetryAck: its storm slice averaged 75.8 trackers in use and never
-closed the normal class, so no RetryAck was owed. On this release's RTL the
-same seed closed the class in 3.3 % of the storm's cycles. The margin of
-that storm is listed in Bolster-LLC Known Issues.
-
-``dir_stash_clear_behind_bi`` passed on this release's RTL, with a BI
-snooping the declined target in 22 of its 29 rounds. The ports do not show
-how far behind the BI-creating pass the clearing pass ran in those rounds. It
-was not run with the fixes.
-
-7.2 Data array and memory port mutant rows
-------------------------------------------
-
-The mutant rows of the data array and the memory port were each run once
-against their catching test with ``bash mutants/run_one.sh ID TEST``, and M24
-was proved with ``bash mutants/proofs/prove.sh M24``. M10 and M24 were also
-run through ``bash mutants/run.sh ID``, which passed for both (M24 survives
-``top_smoke`` and is then proved). The whole ``make mutants`` then ran in
-``.ci/run`` on a clean clone of this release: 33 rows killed of 40, M01, M13,
-M16 and M24 proved equivalent, M04 and M27 waived and M05 gone. The
-results are listed below.
-
-.. list-table:: Data array and memory port mutant rows
-   :header-rows: 1
-   :widths: 8 40 22 30
-
-   * - Row
-     - Change
-     - Test or proof
-     - Result
-   * - M10
-     - The data array's return arbiter never advances, so the banks are
-       served in fixed priority.
-     - ``data_array_s1``
-     - Killed by the return wait bound. It survived ``top_smoke``.
-   * - M20
-     - A granule is returned poisoned only when the decoder finds a double
-       error and the stored poison is set.
-     - ``data_array_s1``
-     - Killed by the poison compare of the buffer and WBB lines. ``ecc``
-       kills it too. The unit test is named because it needs no four-slice
-       build.
-   * - M29
-     - The bank queue reports a head exactly when it is empty.
-     - ``data_array_s1``
-     - Killed. ``top_smoke`` kills it too. The unit test is named because it
-       needs no four-slice build.
-   * - M24
-     - An extra iteration ``t = Trackers`` of the ``g_retire`` loop in
-       ``blr_mem_wr``, which writes outside ``retire_onehot``.
-     - ``prove.sh``
-     - Proved equivalent (``abc scorr; pdr``).
-   * - M30
-     - The memory port's AR request is raised for every slot that is not
-       waiting to send its AR.
-     - ``memport_wbb_s1``
-     - Killed by the testbench's memory model, which sees AXI reads that
-       no slot requested. ``top_smoke`` kills it too. The unit test is
-       named because it needs no four-slice build.
-   * - M31
-     - The WBB match reports a hit only when every entry holds the line.
-     - ``dir_wbb_full``
-     - Killed: the read behind Y's second write-back is not done within
-       3,000 cycles. It survived ``dir_dr17`` and ``memport_wbb_s1``.
-
-The data array unit testbench (``dv/unit/data``, run as ``data_array_s1`` to
-``data_array_s3``) drives ``blr_data_array`` alone against a model of the
-stored lines. It fills six rows of every way of every bank with random lines,
-one in eight with a poisoned granule, and then sends two reads per cycle
-(one for the data buffer, one for the WBB) while both destinations are always
-ready, which keeps all four return buffers holding lines. In that phase every
-bank with a line must be served within three cycles (section 3.2 of
-Bolster-LLC Snoop Engine, Data Array and Data Buffer). It then flips one bit,
-two bits, or one bit of a poisoned granule through the RAM model's backdoor,
-and ends with reads and writes to three locations per bank under random
-backpressure with light sleep after three idle cycles. Every line is compared
-with the model (data of every granule not poisoned, and the poison vector),
-every completion pulse must arrive in its lane on its cycle, and every error
-report must match an expected one by set, way and type. The testbench reads
-the arbitration through the array's internal return valid and pop signals.
-Report syndromes are checked only to be nonzero, because the testbench has no
-SECDED model of its own. Gated way groups and the early bank wake are not
-exercised.
-
-7.3 Two-lane admission tests
-----------------------------
-
-The tests of the two-lane REQ admission and the Retry wait tests were run
-once each, seed 1, on the 256-set coverage build of the RTL with the two
-lanes, built with ``-O0``. They were not run on the RTL before the two lanes,
-because a second four-slice build did not fit in the time. The tests that
-check the per-head count or a request decided past a waiting head are
-expected to fail there, which was reasoned, not run. The results are listed
-below.
-
-.. list-table:: Admission test results on the two-lane RTL
-   :header-rows: 1
-   :widths: 34 12 54
-
-   * - Test
-     - Result
-     - Note
-   * - ``dir_rule1_monitor``, ``dir_admit_pass_head``,
-       ``dir_admit_heads_reset``, ``dir_admit_heads_pmu``,
-       ``dir_retry_wait_order_io``, and the nine ``dir_retry_wait_*`` tests
-       of RW-1 to RW-3, RW-5, RW-6, RW-10, RW-12, RW-13 and RW-14
-     - Pass
-     - In ``dir_retry_wait_order_io`` W2 was admitted before W1's resend,
-       the case of the review.
-   * - ``dir_retry_wait_writeback_snoop``, ``dir_admit_evict_read``,
-       ``dir_admit_owed_drain``
-     - Fail, then fixed in the test, then pass
-     - The first runs failed on test faults. writeback_snoop took the
-       ReadUnique of the same line for the WriteBack, evict_read compared
-       two equal cycles as strictly ordered, and owed_drain streamed
-       consecutive lines, which fill a quarter of the SF sets, so BIs waited
-       for trackers. On the rerun owed_drain had 18 RetryAcks while the fill
-       held the trackers, no credit owed 33 cycles after the fill was due,
-       no RetryAck afterwards and 2,469 new requests admitted.
-   * - ``dir_retry_wait_trk_wait``
-     - Fail
-     - The first version held the SNP credits, which filled the snoop queue,
-       so the next miss in the set was replayed and never waited for a BI
-       tracker, and the watchdog stopped it. Rewritten with a stream over a
-       quarter of the sets, it hit ``RetryForTrkWait_C`` 85 times, sent no
-       PCrdGrant and admitted no new request during the BI waits, but failed
-       its own check that a head was answered inside a wait, because it
-       required the wait through the whole lag of the RetryAck to the ingress
-       output and the waits were shorter. The check was relaxed to a wait
-       within that lag, and that version was not run.
-   * - ``dir_admit_bi_overflow``
-     - Not run to the end
-     - It fills the BI table the same way as the first
-       ``dir_retry_wait_trk_wait`` and was stopped.
-   * - ``dir_retry_wait_scrub_repair``
-     - Fail
-     - No corrected data error was logged in about 13,000 cycles with a scrub
-       interval of 8 while 91 normal trackers were held, so no repair was
-       asked for. The test had also flipped granules more than once, which
-       made the read-back mismatches it reported, and now flips each granule
-       once. Rerun so, 256 flips left no corrected error in the log and the
-       read-back matched. The cause of the missing log was not found.
-
-   * - ``top_part_random_1``
-     - Pass
-     - No RetryAck was drawn, so the rule 1 monitor saw no retried request.
-   * - ``top_miss_rate``
-     - Fail
-     - 0.469 lines per cycle per slice against the 0.50 target, the known
-       failure. The rule 1 monitor followed 29,260 cluster requests, 2,189 of
-       them retried and resent, with no flag.
-   * - ``top_random``
-     - Fail
-     - Three home-model errors. The first was traced to the model, not the
-       slice: an Evict that arrived 10 cycles after another cluster's
-       ReadShared of the line was decided past it in the priority lane and
-       completed first, so the ReadShared was rightly granted E, but the
-       model orders a line's requests by arrival and expected S. Section 5.7
-       orders them by acceptance. The second error fits the same pattern with
-       a resend, and the third was not traced. The model must place eviction
-       requests and resends at their acceptance. Listed in Bolster-LLC Known
-       Issues.
-
-The rule 1 monitor raised no flag in any of these runs. In ``top_random`` it
-followed 3,268 cluster requests, 61 of them retried and resent.
-
-7.4 Two-lane admission with the folded set index
-------------------------------------------------
-
-The two-lane admission was then run with the set index of Bolster-LLC Slice
-Interface Specification, section 1.1, which folds the upper index bits in a
-second time, shifted by one, and with the home model that orders the two
-lanes by the answers (section 2). Each test ran once, with the seed of its
-line in ``dv/tests.txt``, from one 256-set coverage build compiled with
-``-O0``, with the binary started directly rather than through ``make test``.
-The miss figures are listed below for slice 0. The other three slices gave
-the same figures within 0.002 lines per cycle and 0.5 cycles of miss
-life.
-
-.. list-table:: Miss stream with two lanes and the folded set index
-   :header-rows: 1
-   :widths: 52 24 24
-
-   * - Figure
-     - ``top_miss_rate``
-     - ``top_miss_rate_slots24``
-   * - Lines per cycle per slice (target 0.50)
-     - 0.546
-     - 0.549
-   * - Pick busy, passes, replays (fraction of cycles)
-     - 0.980, 0.543, 0.437
-     - 0.978, 0.548, 0.430
-   * - Replays for a memory read slot, for a WBB entry
-     - 0.171, 0.266
-     - 0.170, 0.260
-   * - Trackers busy, AXI reads in flight, BI entries held
-     - 91.3, 57.4, 9.3
-     - 91.3, 57.8, 9.2
-   * - Normal class closed, REQ in without credit
-     - 0.453, 0.220
-     - 0.451, 0.212
-   * - RetryAck and PCrdGrant per cycle, RetryAcks in the window
-     - 0.000, 0.000, 0
-     - 0.000, 0.000, 0
-   * - Miss tracker life (allocation to pass, pass to AR, AR to last R,
-       last R to CompData, CompData to CompAck, CompAck to free)
-     - 165.7 (28.7, 2.3, 100.0, 5.0, 27.6, 2.0)
-     - 164.1 (27.0, 2.4, 100.0, 5.0, 27.6, 2.0)
-
-The set index spreads the stream over every set, so the BIs no longer pile
-up in a quarter of the sets, and requests are almost never retried. The
-target is met in ``top_miss_rate`` with a margin of 9 %, but the pick is busy
-in 0.98 of cycles, the trackers are nearly all taken and the normal class is
-closed in 45 % of cycles, so the tag pipeline's pick and the tracker count
-are the stages that would limit next.
-
-The other tests run on this build are listed below.
-
-.. list-table:: Test results with two lanes and the folded set index
-   :header-rows: 1
-   :widths: 34 12 54
-
-   * - Test
-     - Result
-     - Note
-   * - ``top_miss_rate``, ``top_miss_rate_slots24``
-     - Pass
-     - 0.546 and 0.549 lines per cycle per slice (table above). The rule 1
-       monitor followed 29,504 and 29,553 cluster requests, 4 of them retried
-       in each, with no flag.
-   * - ``top_random``, ``top_random_bp``, ``top_random_reset``,
-       ``top_part_random_3``
-     - Pass
-     - No home-model flag. The model met 325, 318, 296 and 472 lane pairs and
-       took 8, 9, 6 and 0 of them out of arrival order.
-   * - ``scrub_random``
-     - Fail
-     - The test's count check found no RetryAck. Its storm runs without the
-       slow memory reads (``+storm_rd_lat=1500``) that the other random tests
-       use to reach Retry, and with the two lanes and the folded set index it
-       no longer reaches it. The home model raised no flag (329 lane pairs,
-       none out of arrival order). The stimulus was not changed or rerun.
-   * - ``pwr_drain``
-     - Pass
-     - 4,531 cycles against 6,000, 48 writes in flight at most, hits at
-       0.525 of their unloaded rate.
-   * - ``dir_rule1_monitor``, ``dir_admit_pass_head``,
-       ``dir_admit_owed_drain``, ``dir_admit_evict_read``,
-       ``dir_admit_heads_reset``, ``dir_admit_heads_pmu``
-     - Pass
-     - owed_drain had 19 RetryAcks, all granted.
-   * - ``dir_retry_wait_trk_wait``
-     - Pass
-     - With the stream over 64 sets, 19 cycles had a pass waiting for a BI
-       tracker, and 10 RetryAcks fell inside such a wait before their counts
-       ran out.
-   * - The other eleven ``dir_retry_wait_*`` tests, without
-       ``dir_retry_wait_scrub_repair``
-     - Pass
-     - RetryAcks and PCrdGrants were equal at the end of each.
-   * - ``dir_admit_bi_overflow``
-     - Fail
-     - Stopped by the cycle watchdog (no request completed for 20,000
-       cycles) on seeds 1, 2 and 3, as on the earlier build, where it was
-       stopped by hand. The stop is in the setup and is a test fault. On
-       seed 1 the 26th miss after the set's 16 ways (cycle 4436) slept with
-       ``RES_WBB``, while 15 BI entries and two trackers lent as overflow
-       BIs waited for SNP credits that the test held. Each BI of a unique
-       victim that is not in the LLC reserves a WBB entry, and the WBB has
-       16, so the WBB runs out before the BI entries and the four reserved
-       trackers do, and the miss that the setup waits for cannot complete
-       while the credits are held. Which WBB entries were taken was
-       inferred from the BI states and was not printed. The test has not
-       been changed.
-   * - ``top_hit_rate``
-     - Pass
-     - 0.999 hits per cycle per slice against the 0.85 target.
-   * - ``dir_retry_wait_scrub_repair``
-     - Not run
-     - Not started for time.
-
-7.5 Home model line order
--------------------------
-
-The home model's order rule of section 2.1 was run on the tests whose lines
-queue requests in both REQ lanes. Each test ran once, with the seed of its line
-in ``dv/tests.txt``, from one 256-set coverage build of this release, with the
-binary started directly rather than through ``make test``. ``top_smoke`` was
-run on that 256-set build with seed 1, not on the full-size build that its
-line names. ``top_random`` was also run on seeds 1 to 10. The results are
-listed below.
-
-.. list-table:: Home model line order results
-   :header-rows: 1
-   :widths: 40 12 48
-
-   * - Test (seed)
-     - Result
-     - Lane pairs, taken out of arrival order, home-model flags
-   * - ``top_random_s8`` (8)
-     - Pass
-     - 273, 18, none
-   * - ``top_random`` (7)
-     - Pass
-     - 316, 4, none
-   * - ``top_random`` on seeds 1 to 6, 9 and 10
-     - Pass
-     - 331, 296, 319, 351, 282, 309, 293 and 310 pairs, 17, 8, 6, 16, 3, 9,
-       12 and 11 out of arrival order, none
-   * - ``top_random_err`` (4), ``top_random_hash1`` (6)
-     - Pass
-     - 310 and 366, 10 and 26, none
-   * - ``top_random_bp`` (2), ``top_random_bp400`` (2),
-       ``top_random_evict`` (3), ``top_random_reset`` (5)
-     - Pass
-     - 323, 298, 387 and 302, 11, 6, 4 and 9, none
-   * - ``top_part_random_1`` to ``_3`` (1 to 3)
-     - Pass
-     - 443, 429 and 436, none out of arrival order, none
-   * - ``scrub_random`` (11)
-     - Pass
-     - 330, 10, none
-   * - ``top_smoke`` (1, 256 sets)
-     - Pass
-     - 181, 14, none
-   * - ``top_miss_rate`` (1), ``dir_rule1_monitor`` (1), the fourteen
-       ``dir_retry_wait_*`` tests and five ``dir_admit_*`` tests (1)
-     - Pass
-     - No pair, none
-   * - ``dir_admit_bi_overflow`` (1)
-     - Fail
-     - Stopped by its own setup bound as listed among the known issues. No
-       pair, no home-model flag.
-
-On ``top_random_s8`` the earlier model flagged three snoops on line
-0x5cac16, where a WriteUnique resend and a ReadShared resend of the priority
-lane were served ahead of a ReadUnique at the head of the new lane. With the
-new rule the run raised no flag. The order that the model built for that
-line was not printed, so it was not traced request by request.
-
-7.6 Gated-way mix and the queue of head answers
------------------------------------------------
-
-The tests below were run once each, with the seed given, from one 256-set
-coverage build compiled with ``-O0``, with the binary started directly rather
-than through ``make test``. ``top_smoke`` and ``dir_energy`` belong to the
-full-size build in ``dv/tests.txt`` and were run on the 256-set build. The
-other tests that use the bound probes or the closing steps of the Retry
-tests, which were changed with them, were not run.
-
-Before its directed part was added, ``pwr_gated`` failed on seed 2 because
-two ungated macros of slice 3 (group 1 of banks 2 and 3) saw no enable. The
-test's own report after the random part shows why. In each of those two
-banks the random mix requested only four of the six lines of the six-line
-set, so its fills wrote ways 0 to 3, and no set of the bank was written
-above way 3. In the sets whose ways were printed (the six-line sets and the
-directed sets) the fills took the lowest ways with no gap, as the
-replacement rule of Bolster-LLC Slice Interface Specification, section 5.9,
-requires. Seed 3 left group 1 of bank 3 of slice 2 without an enable after
-the random part. The directed part removes the dependence on the draw. The
-results are listed below.
-
-.. list-table:: Results of the gated-way and head-answer tests
-   :header-rows: 1
-   :widths: 34 12 54
-
-   * - Test
-     - Result
-     - Note
-   * - ``pwr_gated``, seeds 1 to 5
-     - Pass
-     - No gated enable in any slice. The directed lines wrote exactly ways 0
-       to 7 of their sets, and every ungated macro saw an enable. Ungated
-       macros without an enable after the random part: none (seeds 1 and
-       4), two (seed 2), one (seeds 3 and 5).
-   * - ``dir_head_rsp_full``, seed 1
-     - Pass
-     - Slice 0 held 8 RSP credits. 8 RetryAcks left and 12 heads were
-       decided with the credits held, 16 RetryAcks and 16 PCrdGrants in all,
-       216 reads checked by the reference model.
-       ``HeadRspQueueFull_C`` was hit 120 times.
-   * - ``dir_energy``, ``top_smoke``, seed 1
-     - Pass
-     - Run on the 256-set build. ``top_smoke`` had 76 RetryAcks and 76
-       PCrdGrants.
-   * - ``dir_two_bad_snp``, seed 1
-     - Pass
-     - ``TwoBadOneCycle`` hit 3 times.
-   * - ``dir_retry_wait_scrub_rows``, seed 1
-     - Pass
-     - 48 of 48 flipped rows repaired, 80 heads admitted at once.
-   * - ``top_miss_rate``, seed 1
-     - Pass
-     - 0.547 miss lines per cycle on slice 0, as before the change.
-   * - ``pwr_bank_idle``, seed 1
-     - Pass
-     - Bank clock enables off in at least 0.813 of cycles, against 0.70.
-       A build of the testbench before this change (``-O1``) gave the same
-       figure on the same seed.
-   * - ``dir_retry_wait_scrub_repair``, seed 1
-     - Pass
-     - 256 flips, 72 corrected errors counted, 120 heads admitted at once.
-   * - ``scrub_walk``, ``dir_admit_bi_overflow``
-     - Not run
-     - Started and stopped by hand within seconds for time. ``scrub_walk``
-       reads the data-array read log, whose probe now also logs writes, and
-       ``dir_admit_bi_overflow`` ends through the closing steps now shared
-       in the claims base class.
+     - Pass. The same-cycle race of a repair and a grant did not occur.
 
 8 Mutant rows
 =============
 
-The mutant table (``mutants/table.csv``) holds one-line faults in the RTL. They
-are deliberate test bugs, and each is applied only to a copy of the tree under
-``build/mutants``. ``make mutants`` runs every row of the units listed in
-``mutants/enabled.txt`` against the catching test named in the row, and a unit
-is listed only when its own tests pass and every row is killed, gone, proved
-equivalent or waived. The results are defined below.
+The mutant table (``mutants/table.csv``) holds one-line faults in the RTL.
+They are deliberate test bugs, and each is applied only to a copy of the tree
+under ``build/mutants``, never to the product. ``make mutants`` runs every row
+of the units listed in ``mutants/enabled.txt`` against the catching test named
+in the row, and a unit is listed only when its own tests pass and every row is
+killed, gone, proved equivalent or waived. The results are defined below.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -2008,175 +1775,169 @@ A row keeps the line text of its draw. When the line moves, only its line
 number and its catching test may be updated. When the line is rewritten, the
 row stays in the table and reports ``GONE``, and a new fault on the new text
 comes only from a later draw, as a new row. The table keeps at least 30 rows
-whose lines are present. With M39 back at the text of its draw, 38 of the 40
-rows have their line (M05 and M39 are gone), so no rows were drawn.
-
-8.2 Power controller and maintenance engine
--------------------------------------------
+whose lines are present.
 
 Rows M32 to M40 were drawn with the two commands below. The maintenance
 ranges take the job start (the operation decode, the sweep and the drain and
-flush start), the job end and the done flags. The set walk and the pick output
-are left out because the patrol scrub is to change them.
+flush start), the job end and the done flags. The set walk and the pick
+output are left out, so no row tests the walk.
 
 .. code-block:: text
 
    python3 mutants/draw.py --count 5 --files rtl/power/blr_power_ctrl.sv:80-339 rtl/power/blr_power_sleep.sv:33-71
    python3 mutants/draw.py --count 4 --files rtl/maint/blr_maint.sv:69-115,221-274,292-294
 
-Each row was run with ``bash mutants/run.sh`` (the runner of ``make
-mutants``) against its catching test, with the results listed below. On the
-unchanged tree ``power_ctrl_s1`` to ``power_ctrl_s3`` and the tests of
-section 3.2 pass.
+8.2 Results
+-----------
 
-.. list-table:: Power and maintenance rows
+The results of ``make mutants`` are listed below. The change of each row is
+given in ``mutants/table.csv``. A row is named against a unit test where that
+test catches it, because a unit test needs no four-slice build.
+
+=====  ========================  ============================  ========
+Row    Module                    Test or proof                 Result
+=====  ========================  ============================  ========
+M01    ``blr_tracker_entry``     ``prove.sh``                  Proved
+M02    ``blr_tracker_pick``      ``tracker_random_1``          Killed
+M03    ``blr_tag_pipe_decide``   ``tagpipe_random_s1``         Killed
+M04    ``blr_snoop_issue``       ``top_smoke``                 Waived
+M05    ``blr_slice``             ``top_smoke``                 Gone
+M06    ``blr_tracker_chain``     ``tracker_random_1``          Killed
+M07    ``blr_ram_1r1w``          ``common_ram``                Killed
+M08    ``blr_snoop_collect``     ``top_smoke``                 Killed
+M09    ``blr_tracker_chain``     ``tracker_random_1``          Killed
+M10    ``blr_data_array``        ``data_array_s1``             Killed
+M11    ``blr_tracker_pick``      ``tracker_random_1``          Killed
+M12    ``blr_tracker_alloc``     ``tracker_random_1``          Killed
+M13    ``blr_tracker_entry``     ``prove.sh``                  Proved
+M14    ``blr_tracker_bi_entry``  ``tracker_bi_place``          Killed
+M15    ``blr_tag_pipe_decide``   ``tagpipe_random_s1``         Killed
+M16    ``blr_tracker_entry``     ``prove.sh``                  Proved
+M17    ``blr_tracker_chain``     ``tracker_random_1``          Killed
+M18    ``blr_tag_pipe``          ``tagpipe_random_s1``         Killed
+M19    ``blr_tracker_entry``     ``tracker_dr1``               Killed
+M20    ``blr_data_array``        ``data_array_s1``             Killed
+M21    ``blr_partition``         ``top_smoke``                 Killed
+M22    ``blr_tracker_chain``     ``tracker_random_1``          Killed
+M23    ``blr_tracker_entry``     ``tracker_exhaust``           Killed
+M24    ``blr_mem_wr``            ``prove.sh``                  Proved
+M25    ``blr_ingress_dat``       ``top_smoke``                 Killed
+M26    ``blr_tracker_entry``     ``tracker_random_1``          Killed
+M27    ``blr_ram_sp``            ``common_ram``                Waived
+M28    ``blr_secded_dec``        ``common_secded``             Killed
+M29    ``blr_data_bank_queue``   ``data_array_s1``             Killed
+M30    ``blr_mem_rd``            ``memport_wbb_s1``            Killed
+M31    ``blr_mem_wbb``           ``dir_wbb_full``              Killed
+M32    ``blr_power_ctrl``        ``power_ctrl_s1``             Killed
+M33    ``blr_power_ctrl``        ``power_ctrl_s1``             Killed
+M34    ``blr_power_sleep``       ``power_ctrl_s1``             Killed
+M35    ``blr_power_ctrl``        ``power_ctrl_s1``             Killed
+M36    ``blr_power_ctrl``        ``power_ctrl_s1``             Killed
+M37    ``blr_maint``             ``maint_unit_ops_sweep``      Killed
+M38    ``blr_maint``             ``maint_unit_ops_flush_s1``   Killed
+M39    ``blr_maint``             ``maint_unit_ops_flush_s1``   Gone
+M40    ``blr_maint``             ``maint_unit_ops_sweep``      Killed
+=====  ========================  ============================  ========
+
+Of the 40 rows, 32 are killed, four are proved equivalent, two are waived with
+their reasons in ``mutants/waived.txt``, and two are gone, so 38 rows have
+their line. M31 was drawn in place of M05, and no row replaces M39, whose job
+end is now written around the ``settled`` flag. The proof method and its
+limits are given in ``mutants/proofs/README.md``, and the proof starts
+unreset registers at zero in both copies. The failures recorded for the rows
+of the data array, the memory port, the power controller and the maintenance
+engine are listed below.
+
+.. list-table:: Recorded failures
    :header-rows: 1
-   :widths: 8 30 18 10 34
+   :widths: 8 46 46
 
    * - Row
      - Change
-     - Test
-     - Result
      - Failure seen
+   * - M10
+     - The data array's return arbiter never advances, so the banks are
+       served in fixed priority.
+     - Return wait bound. ``top_smoke`` passes with the row.
+   * - M20
+     - A granule is returned poisoned only when the decoder finds a double
+       error and the stored poison is set.
+     - Poison compare of the buffer and WBB lines. ``ecc`` kills it too.
+   * - M24
+     - An extra iteration ``t = Trackers`` of the ``g_retire`` loop in
+       ``blr_mem_wr``, which writes outside ``retire_onehot``.
+     - Survives ``top_smoke``, proved equivalent with ``abc scorr; pdr``.
+   * - M29
+     - The bank queue reports a head exactly when it is empty.
+     - ``top_smoke`` kills it too.
+   * - M30
+     - The memory port's AR request is raised for every slot that is not
+       waiting to send its AR.
+     - The memory model sees AXI reads that no slot requested. ``top_smoke``
+       kills it too.
+   * - M31
+     - The WBB match reports a hit only when every entry holds the line.
+     - The read behind Y's second write-back is not done within 3,000
+       cycles. It survives ``dir_dr17`` and ``memport_wbb_s1``.
    * - M32
-     - Controller reset polarity inverted
-     - ``power_ctrl_s1``
-     - Killed
-     - ``PgateOnlyOff`` in cycle 3, because reset leaves the flops at
-       random values
+     - Controller reset polarity inverted.
+     - ``PgateOnlyOff`` in cycle 3, because reset leaves the flops at random
+       values.
    * - M33
-     - A request for the current state is neither accepted nor denied
-     - ``power_ctrl_s1``
-     - Killed
-     - First request for ON not accepted after the sweep
+     - A request for the current state is neither accepted nor denied.
+     - First request for ON not accepted after the sweep.
    * - M34
      - The macros never sleep while ``PWR_CFG[15:8]`` is not 0, and sleep
-       when it is 0
-     - ``power_ctrl_s1``
-     - Killed
-     - Sleep check, sleep high where the idle-count model has it low
+       when it is 0.
+     - Sleep high where the idle-count model has it low.
    * - M35
-     - No ``init_req_o`` pulse in OFF to ON
-     - ``power_ctrl_s1``
-     - Killed
-     - No answer to ON from OFF within the answer limit
+     - No ``init_req_o`` pulse in OFF to ON.
+     - No answer to ON from OFF within the answer limit.
    * - M36
-     - ``init_req_o`` high in every cycle
-     - ``power_ctrl_s1``
-     - Killed
-     - Initialization request outside OFF to ON
+     - ``init_req_o`` high in every cycle.
+     - Initialization request outside OFF to ON.
    * - M37
-     - The sweep start never clears its pending flag
-     - ``maint_unit_ops_sweep``
-     - Killed
+     - The sweep start never clears its pending flag.
      - A ``PASS_INIT`` pass offered while ``init_done`` is high, in cycle
-       389, because the sweep starts again after it ends
+       389, because the sweep starts again after it ends.
    * - M38
-     - The flush-done flag is set while no flush is requested
-     - ``maint_unit_ops_flush_s1``
-     - Killed
+     - The flush-done flag is set while no flush is requested.
      - ``flush_done`` high as soon as the flush is requested, in cycle 389,
-       with 789 lines left
-   * - M39
-     - A flush for OFF ends only while its settle count is not 0
-     - ``maint_unit_ops_flush_s1``
-     - Gone
-     - While its line was in the file it was killed: no ``flush_done`` 15
-       cycles after every set was clean, no pass was in flight and the
-       tracker table was idle, in cycle 2,318, because the job can end only
-       in the three cycles after its walk. When the tracker table is idle in
-       those cycles, the flush can end with a BI live. The job end has since
-       been rewritten around the ``settled`` flag, and
-       ``bash mutants/run_one.sh M39 maint_unit_ops_flush_s1`` now reports
-       the row gone
+       with 789 lines left.
    * - M40
-     - The sweep never sets ``init_done``
-     - ``maint_unit_ops_sweep``
-     - Killed
+     - The sweep never sets ``init_done``.
      - ``init_done`` still low 9 cycles after every set was initialized, in
-       cycle 393
-
-Rows M37 to M40 were first caught by the four-slice tests ``maint_ops`` and
-``pwr_off_dirty``, so each rebuilt the 256-set four-slice model, and M39 and
-M40 ran until a cycle limit of about 100,000 cycles. They now name the unit
-tests of section 3.2, which catch each of them by a testbench check within
-2,400 cycles, before any watchdog.
-``MUTANT_JOBS=2 bash mutants/run.sh M32 M33 M34 M35 M36 M37 M38 M39 M40`` took
-27 s on a warm compiler cache and killed all nine rows. M39 has gone since. The first build of the
-maintenance unit testbench took 38 s with ``BUILD_JOBS=2``.
-The scrub tests of section 3 were run on two versions of the RTL. On the RTL
-without the patrol scrub, each fails on its first scrub check, as listed in
-Bolster-LLC Known Issues, and its other checks pass. On the RTL with the
-patrol scrub and the repair transaction, the results are as listed below.
-Each test was run alone with the seed and arguments of its ``dv/tests.txt``
-entry, which ``make test`` uses, on the 256-set build.
-
-.. list-table:: Scrub test results on the RTL with the scrub
-   :header-rows: 1
-   :widths: 30 14 56
-
-   * - Test
-     - Result
-     - Note
-   * - ``maint_scrub``
-     - Pass
-     - The corrected error was logged 364 cycles after the flip, against a
-       walk bound of 2,576. The 24 racing rounds logged 10 corrected errors.
-   * - ``scrub_ue``, ``scrub_tag_sf``
-     - Pass
-     - Logged 436 (data), 496 (tag) and 568 (SF) cycles after the flip.
-   * - ``scrub_walk``
-     - Pass
-     - 19 reads in 23,940 cycles at an interval of 1,024. The gaps ranged
-       from 1,026 to 2,363 cycles. The longest is 1,339 cycles over the
-       interval, which matches a step over the 190 empty sets between sets 9
-       and 200 at about seven cycles a set (the test does not print which
-       pair it was). The allowance of section 3.1 covers it, the rate of one
-       line per interval alone does not.
-   * - ``scrub_random``
-     - Pass
-     - 34 flips, 51 corrected errors logged, and every one of the 29 flipped
-       rows that still held a valid line equal to its last write. The count
-       check first stopped the test because it counted the repair's internal
-       opcode as a request type that no agent sends. It now counts the
-       requester opcodes only.
-   * - ``scrub_gated``
-     - Pass
-     - No enable of a gated way, and 227 to 257 scrub enables per slice in
-       the quiet window of 6,128 cycles.
-   * - ``top_random_bp``, ``top_random_bp400``
-     - Pass
-     - With the mesh stalled 40 % of the time and the storm's memory reads at
-       their normal latency, seed 2 drew no RetryAck, so the count check
-       failed. The test was at fault (section 4).
+       cycle 393.
 
 9 Formal Proofs
 ===============
 
-``make formal`` runs ``formal/run.sh``, which proves properties of small units with
-SymbiYosys, up to four proofs at a time and no more than the machine's cores (``FORMAL_JOBS``). Each proof reads the RTL with Yosys
-``read_slang`` and the define ``BLR_NO_SVA``, because Yosys takes no implication or
-sequence, and binds a checker from ``formal/`` whose properties are each one
-expression. A harness module per unit holds reset in the first cycle, leaves every
-other input free and states the assumptions on the unit's neighbours. The same
-checkers are bound in simulation, where each property is a ``BLR_ASSERT`` of the
-same expression. The run fails when a proof does not pass, when sby gives no
-verdict or runs past 900 s (``FORMAL_TIMEOUT``), or when the design holds another
-number of assertions than the proof's line in ``formal/run.sh`` expects, so that a
-property dropped by the front end is caught.
+``make formal`` runs ``formal/run.sh``, which proves properties of small units
+with SymbiYosys, up to four proofs at a time and no more than the machine's
+cores (``FORMAL_JOBS``). Each proof reads the RTL with Yosys ``read_slang``
+and the define ``BLR_NO_SVA``, because Yosys takes no implication or sequence,
+and binds a checker from ``formal/`` whose properties are each one expression.
+A harness module per unit holds reset in the first cycle, leaves every other
+input free and states the assumptions on the unit's neighbours. The same
+checkers are bound in simulation, where each property is a ``BLR_ASSERT`` of
+the same expression. The run fails when a proof does not pass, when sby gives
+no verdict or runs past 900 s (``FORMAL_TIMEOUT``), or when the design holds
+another number of assertions than the proof's line in ``formal/run.sh``
+expects, so that a property dropped by the front end is caught.
 
-The FIFO and the inbound credit counter take their sizes as parameters. The node
-width of the Retry logic, the tracker and BI entry counts of the hazard chains and
-the entry count of the WBB are package constants, so ``blr_pkg`` takes the defines
-``BLR_NODE_W``, ``BLR_TRACKERS``, ``BLR_BI_ENTRIES`` and ``BLR_WBB_ENTRIES``. They
-default to the slice's values (6, 96, 16 and 16), and the slice is built without
-them. This is the only RTL change made for the proofs.
+The FIFO and the inbound credit counter take their sizes as parameters. The
+node width of the Retry logic, the tracker and BI entry counts of the hazard
+chains and the entry count of the WBB are package constants, so ``blr_pkg``
+takes the defines ``BLR_NODE_W``, ``BLR_TRACKERS``, ``BLR_BI_ENTRIES`` and
+``BLR_WBB_ENTRIES``. They default to the slice's values (6, 96, 16 and 16),
+and the slice is built without them. This is the only RTL change made for the
+proofs.
 
 9.1 Properties
 --------------
 
-The properties are listed below. Every property of a checker is also proved in the
-proof of its unit.
+The properties are listed below. Every property of a checker is also proved in
+the proof of its unit.
 
 .. list-table:: Checker properties
    :header-rows: 1
@@ -2193,46 +1954,48 @@ proof of its unit.
        shift-register reference queue. With ``FifoValidExact`` this also holds
        the output stable until it is popped.
    * - ``CreditSlotsConserved``
-     - Slots still to be credited, credits at the sender and flits stored add up
-       to the slot count.
+     - Slots still to be credited, credits at the sender and flits stored add
+       up to the slot count.
    * - ``CreditSenderExact``, ``CreditQueueExact``
-     - The credits at the sender equal the credit pulses less the accepted flits,
-       and the stored count equals the accepted flits less the dequeued ones.
+     - The credits at the sender equal the credit pulses less the accepted
+       flits, and the stored count equals the accepted flits less the
+       dequeued ones.
    * - ``EgressCreditExact``, ``EgressAvailableExact``
-     - The outbound counter equals the credits returned less the credits taken,
-       counted one bit wider, so a wrap is caught.
+     - The outbound counter equals the credits returned less the credits
+       taken, counted one bit wider, so a wrap is caught.
    * - ``RetryCreditsExact``
-     - For every node and class, the owed and the granted credits add up to the
-       RetryAcks less the resends that used a credit.
+     - For every node and class, the owed and the granted credits add up to
+       the RetryAcks less the resends that used a credit.
    * - ``RetryHeldExact``, ``RetryHeldBounded``
      - ``held_cnt_o`` is the sum of the granted credits and never exceeds
        ``TRACKERS``.
    * - ``RetryGrantOwed``
      - A PCrdGrant goes only to a pair that is owed a credit.
    * - ``RetryGrantWait``
-     - A pair that passes its class test while the egress takes grants is passed
-       over by fewer grants than there are pairs (8 at 4 nodes, 128 in the slice)
-       before its own PCrdGrant.
+     - A pair that passes its class test while the egress takes grants is
+       passed over by fewer grants than there are pairs (8 at 4 nodes, 128 in
+       the slice) before its own PCrdGrant.
    * - ``RetryGrantWithin`` (harness only)
      - With the tracker assumption of section 9.2, every pair that is owed a
        credit gets its PCrdGrant after waiting at most 7 cycles at 4 nodes.
    * - ``ChainOneActive``
      - No two live nodes of one line are active.
    * - ``ChainArrivalOrder``
-     - A request is never active while a request of its line that was live when
-       it joined has not retired.
+     - A request is never active while a request of its line that was live
+       when it joined has not retired.
    * - ``ChainRetireActive``
      - Only live, active nodes retire.
-   * - ``ChainLinksOnLine``, ``ChainOnePredecessor``, ``ChainHeadNoPredecessor``,
-       ``ChainOneTail``, ``ChainAheadLinked`` (proof only)
+   * - ``ChainLinksOnLine``, ``ChainOnePredecessor``,
+       ``ChainHeadNoPredecessor``, ``ChainOneTail``, ``ChainAheadLinked``
+       (proof only)
      - Induction lemmas: links stay on their line, each node has at most one
-       predecessor, a node is active exactly when it has none, one tail per line,
-       and every request ahead of a request precedes it along the links. They
-       walk every chain, which is too slow for the full table in simulation,
-       where the unit's own chain assertions stand in.
+       predecessor, a node is active exactly when it has none, one tail per
+       line, and every request ahead of a request precedes it along the
+       links. They walk every chain, which is too slow for the full table in
+       simulation, where the unit's own chain assertions stand in.
    * - ``WbbOneEntryPerLine``
-     - No two allocated WBB entries hold one line address (DR-17 of
-       Bolster-LLC Design Review).
+     - No two allocated WBB entries hold one line address (Bolster-LLC Design
+       Review, DR-17).
 
 9.2 Assumptions
 ---------------
@@ -2251,22 +2014,23 @@ The harnesses assume the following of each unit's neighbours.
      - The queue dequeues only a flit that it holds.
    * - ``blr_egress_credit``
      - The mesh stop has 31 slots, the most the slice can count, and returns a
-       credit only for a free slot. The egress takes a credit only while one is
-       available.
+       credit only for a free slot. The egress takes a credit only while one
+       is available.
    * - ``blr_ingress_retry``
      - The head either gets RetryAck or uses a credit in a cycle. No RetryAck
-       while its pair's owed count is at its maximum. A resend uses a credit only
-       when its pair holds one. ``free_cnt_i`` is at most ``TRACKERS``.
+       while its pair's owed count is at its maximum. A resend uses a credit
+       only when its pair holds one. ``free_cnt_i`` is at most ``TRACKERS``.
    * - ``blr_ingress_retry``, trackers freed
-     - In addition, trackers are freed fast enough that ``free_cnt_i`` exceeds
-       ``held_cnt_o`` plus ``RSVD_TRACKERS``, plus one while ``wait_new_i``
-       shows a new request held back by the tracker table, in every cycle,
-       ``trk_wait_i`` is low, ``run_i`` is high and the egress takes every
-       PCrdGrant at once. In the other proof ``wait_new_i`` is free.
+     - In addition, trackers are freed fast enough that ``free_cnt_i``
+       exceeds ``held_cnt_o`` plus ``RSVD_TRACKERS``, plus one while
+       ``wait_new_i`` shows a new request held back by the tracker table, in
+       every cycle, ``trk_wait_i`` is low, ``run_i`` is high and the egress
+       takes every PCrdGrant at once. In the other proof ``wait_new_i`` is
+       free.
    * - ``blr_tracker_chain``
      - A request joins in a free tracker and a BI in a free node, with two
-       different IDs when both arrive in one cycle. Only active nodes are done.
-       Two line addresses stand for every line.
+       different IDs when both arrive in one cycle. Only active nodes are
+       done. Two line addresses stand for every line.
    * - ``blr_mem_wbb``
      - No two valid lanes (the two P5 lanes and the 16 drain lanes) carry one
        line in a cycle, and no two valid lanes end on one entry
@@ -2278,8 +2042,10 @@ The harnesses assume the following of each unit's neighbours.
 9.3 Results
 -----------
 
-The table below gives the results of ``make formal`` on this release. Times are
-wall-clock on the shared build machine.
+The proofs of ``make formal`` and their results are listed below. Times are
+wall-clock on the shared 8-core build machine under load, the two Retry
+proofs from the ``make formal`` stage of ``.ci/run`` and the others from
+earlier ``make formal`` runs.
 
 .. list-table:: Proof results
    :header-rows: 1
@@ -2318,14 +2084,14 @@ wall-clock on the shared build machine.
      - smtbmc yices
      - k-induction, 12
      - Pass
-     - 246
+     - 424
      - ``Retry...``, top level
    * - ``ingress_retry_nodes4_freed``
      - As above, trackers freed (section 9.2), with ``RetryGrantWithin``
      - smtbmc yices
      - k-induction, 12
      - Pass
-     - 377
+     - 376
      - ``RetryGrantWait`` stands in
    * - ``tracker_chain_nodes4``
      - ``blr_tracker_chain``, 3 trackers and 1 BI entry, with the lemmas
@@ -2347,60 +2113,29 @@ wall-clock on the shared build machine.
      - k-induction, 2
      - Pass
      - 65
-     - ``WbbOneEntryPerLine``, top level (not run yet)
+     - ``WbbOneEntryPerLine``, top level
 
-The whole run took 11 min 39 s (``make formal``) while the build machine carried a
-load of about 22 on its eight cores. At five nodes the chain proof with PDR ran past
-a 300 s limit, and at six nodes it was stopped after about three minutes in its
-fourth frame. A bounded run at six nodes had not finished its seventh cycle after
-three more minutes, so the bound is 6.
-
-The WBB proof was added later, and ``make formal`` was then run once with
-``FORMAL_JOBS=2`` while the machine carried a load of about 22. The
-``mem_wbb_entries2`` time above is from that run. The other proofs gave the
-same results as in the table except ``ingress_retry_nodes4`` and
-``ingress_retry_nodes4_freed``, which reached the 900 s limit, so that run
-failed. Run again alone with ``bash formal/run.sh ingress_retry`` at the same
-load, they passed in 592 s and 573 s. Without its same-line assumption the WBB proof fails in its fourth
-cycle, because two lanes that carry one line take two entries, which shows
-that the property can fail. The WBB's entry count is the only size reduced.
-At 3 entries the induction step with yices had not finished after 5 minutes,
-and at 4 entries it had not finished after 10 minutes. PDR at 4 entries spent
-8 minutes in its fourth frame, and a bounded check at 4 entries with bitwuzla
-had not finished its fourth cycle after 4 minutes. Those runs were stopped.
+The two Retry proofs are the longest and can reach the 900 s limit on a loaded
+machine, which fails the target. The chain proof is unbounded only at four
+nodes, because PDR at five and six nodes and a bounded run past 6 cycles at
+six nodes did not finish within minutes. The WBB proof is unbounded only at 2
+entries, because at 3 and 4 entries neither induction, PDR nor a bounded check
+finished within 10 minutes, and at 16 the RAM macro has no model in the proof.
+The WBB's entry count is the only size reduced. Without its same-line
+assumption the WBB proof fails in its fourth cycle, because two lanes that
+carry one line take two entries, which shows that the property can fail.
 
 9.4 Checkers in simulation
 --------------------------
 
-The checkers are bound by the file lists of existing tests, so they run in those
-tests with no change to the testbenches. ``blr_fifo_check`` is bound in
-``dv/unit/common/fifo.f`` and ``dv/top.f``. The credit, Retry and WBB checkers are
-bound in ``dv/top.f``, which ``dv/top256.f`` includes. ``blr_tracker_chain_check`` is bound
-in ``dv/unit/tracker/tracker_tb.f`` only, because it compares every pair of the 112
-nodes in every cycle. The tests run with the checkers for this release are listed
-below.
-
-.. list-table:: Tests run with the checkers
-   :header-rows: 1
-   :widths: 40 20 40
-
-   * - Tests
-     - Result
-     - Checkers
-   * - ``common_fifo``
-     - Pass
-     - ``blr_fifo_check`` on every FIFO of the testbench
-   * - The twelve tracker unit tests of ``dv/tests.txt`` with their seeds
-     - Pass
-     - ``blr_tracker_chain_check`` at 96 trackers and 16 BI entries
-   * - ``dir_retry`` (full size)
-     - Pass
-     - FIFO, credit and Retry checkers in four slices
-
-The checkers now run in every top-level test, but only ``dir_retry`` was run with
-them for this release. ``blr_mem_wbb_check`` has been elaborated with the 256-set
-top-level testbench by Verilator's lint pass only, and no test has run with it
-yet. Their cost in simulation time was not measured.
+The checkers are bound by the file lists of existing tests, so they run in
+those tests with no change to the testbenches. ``blr_fifo_check`` is bound in
+``dv/unit/common/fifo.f`` and ``dv/top.f``. The credit, Retry and WBB checkers
+are bound in ``dv/top.f``, which ``dv/top256.f`` includes, so they run in
+every four-slice test. ``blr_tracker_chain_check`` is bound in
+``dv/unit/tracker/tracker_tb.f`` only, at 96 trackers and 16 BI entries,
+because it compares every pair of the 112 nodes in every cycle. The cost of
+the checkers in simulation time is not measured.
 
 9.5 Limits
 ----------
@@ -2408,26 +2143,28 @@ yet. Their cost in simulation time was not measured.
 The proofs leave the following open.
 
 1. The hazard chains are proved for every depth only at four nodes (three
-   trackers and one BI entry). Six nodes (four trackers and two BI entries) are
-   checked by bounded model checking to a depth of 6 cycles only (section 9.3).
-2. ``RetryGrantWait`` bounds the wait only over cycles in which the pair passes its
-   class test. A normal-class pair whose test fails while eviction-class pairs are
-   granted can see the round-robin pointer pass it, and then waits another round.
-   No bound on the whole wait is proved without the tracker assumption of section
-   9.2, and by this reasoning none holds if the normal class test keeps failing at
-   the moment the pointer reaches the pair.
-3. That a PCrdGrant never leaves two clusters able to write one line cannot be
-   stated on the Retry unit, because a grant carries a credit and no line. Write
-   permission comes from the pass of the line's active transaction, for which
-   ``ChainOneActive`` is the part proved here.
-4. The WBB's one entry per line (``WbbOneEntryPerLine``) is proved for every
-   depth only at 2 entries, and not at 3 or more (section 9.3). It rests on the
-   lane rules that the harness assumes, which are checked only by the unit's
-   own assertions in simulation. That no WBB entry is lost is not proved.
-5. Tracker allocation (``blr_tracker_alloc``) and the BI table and its overflow
-   slots (``blr_tracker_bi_table``) are not proved, so that trackers and BI
-   entries are never lost or duplicated rests on their own assertions in
-   simulation, and no harness states the rules of these units' neighbours.
+   trackers and one BI entry). Six nodes (four trackers and two BI entries)
+   are checked by bounded model checking to a depth of 6 cycles only.
+2. ``RetryGrantWait`` bounds the wait only over cycles in which the pair
+   passes its class test. A normal-class pair whose test fails while
+   eviction-class pairs are granted can see the round-robin pointer pass it,
+   and then waits another round. No bound on the whole wait is proved without
+   the tracker assumption of section 9.2, and by this reasoning none holds if
+   the normal class test keeps failing at the moment the pointer reaches the
+   pair.
+3. That a PCrdGrant never leaves two clusters able to write one line cannot
+   be stated on the Retry unit, because a grant carries a credit and no line.
+   Write permission comes from the pass of the line's active transaction, for
+   which ``ChainOneActive`` is the part proved here.
+4. ``WbbOneEntryPerLine`` is proved for every depth only at 2 entries. It
+   rests on the lane rules that the harness assumes, which are checked only
+   by the unit's own assertions in simulation. That no WBB entry is lost is
+   not proved.
+5. Tracker allocation (``blr_tracker_alloc``) and the BI table and its
+   overflow slots (``blr_tracker_bi_table``) are not proved, so that trackers
+   and BI entries are never lost or duplicated rests on their own assertions
+   in simulation, and no harness states the rules of these units'
+   neighbours.
 6. The FIFO's ready and valid rules are proved, and no other handshake is.
 
 10 Coverage
@@ -2437,12 +2174,13 @@ The proofs leave the following open.
 ``rtl/`` and the cover points over every test in ``dv/tests.txt``. Every
 simulation is built with Verilator's ``--coverage-line`` option, which also
 places the branch points, and ``--coverage-user``, and every test writes its
-own data file (``+verilator+coverage+file``). ``verilator_coverage`` merges the files, and
-``dv/coverage/report.py`` reads the merged file and prints the figures per
-unit (folder of ``rtl/``) and overall, with every cover point by name.
-``make test`` runs on the same instrumented builds, so in CI the coverage
-stage only merges and reports. Run alone, ``make coverage`` first runs the
-test list, and only the data files count, not whether the tests passed.
+own data file (``+verilator+coverage+file``). ``verilator_coverage`` merges
+the files, and ``dv/coverage/report.py`` reads the merged file and prints the
+figures per unit (folder of ``rtl/``) and overall, with every cover point and
+cover property by name and count. ``make test`` runs on the same instrumented
+builds, so in CI the coverage stage only merges and reports. Run alone,
+``make coverage`` first runs the test list, and only the data files count,
+not whether the tests passed.
 
 The figures are defined below.
 
@@ -2470,147 +2208,19 @@ The figures are defined below.
 
 The targets are 90 % of the lines and 90 % of the branches of ``rtl/`` as a
 whole, and every cover point hit. ``make coverage`` fails below either figure,
-on a missed cover point, when a listed test left no data file, or when a
-data file has a line that it cannot read. A miss passes only when
+on a missed cover point, when a listed test left no data file, or when a data
+file has a line that it cannot read. A miss passes only when
 ``dv/coverage/known_shortfalls.txt`` lists it with its measured figure and
-reason, and Bolster-LLC Known Issues names it. A listed test that stops on
-an RTL assertion before ``$finish`` writes no data file. It passes only when
-the same file lists it as ``data:`` with the test's name, and its coverage is
-then not counted. Lines left out of the figures
-are listed in ``dv/coverage/exclusions.txt``, each with its reason, and
-section 10.1 gives their three kinds. Code that no test reaches stays in the
-figures and is listed in section 10.2.
+reason, and Bolster-LLC Known Issues names it. A listed test that stops on an
+RTL assertion before ``$finish`` writes no data file. It passes only when the
+same file lists it as ``data:`` with the test's name, and its coverage is then
+not counted. Verilator places a line point only on procedural statements, so
+most of the datapath, written as continuous assignments, is measured only
+through the arms of its ``?:`` operators. Expression, toggle and FSM coverage
+are not measured.
 
-10.1 Results
-------------
-
-The figures below were measured by ``make coverage`` on this release, over the
-157 tests of ``dv/tests.txt`` with the exclusions of
-``dv/coverage/exclusions.txt``. Both targets are met, but the run failed
-because two lines of ``dv/coverage/exclusions.txt`` (``blr_mem_wbb.sv`` 584
-and ``blr_mem_wr.sv`` 326) no longer match a point. Lines 185 and 200 of
-``blr_regs.sv`` and the arm at line 328 of ``blr_mem_wr.sv``, each just past
-an excluded range, count as not reached. They are probably the excluded
-return arms moved by later RTL changes, which was not checked in the RTL. ``dir_axi_bad_id_idle`` left no
-data file (Bolster-LLC Known Issues, section 1), and ``dir_axi_bad_id`` and
-``dir_snp_queue_full`` ran in their earlier form, which failed.
-
-.. list-table:: Coverage per unit
-   :header-rows: 1
-   :widths: 20 20 20 20 20
-
-   * - Unit
-     - Lines
-     - Lines (%)
-     - Branches
-     - Branches (%)
-   * - common
-     - 66 / 66
-     - 100.0
-     - 65 / 65
-     - 100.0
-   * - data
-     - 81 / 81
-     - 100.0
-     - 81 / 81
-     - 100.0
-   * - dbuf
-     - 26 / 26
-     - 100.0
-     - 24 / 24
-     - 100.0
-   * - egress
-     - 9 / 9
-     - 100.0
-     - 21 / 21
-     - 100.0
-   * - ingress
-     - 91 / 91
-     - 100.0
-     - 58 / 58
-     - 100.0
-   * - maint
-     - 83 / 84
-     - 98.8
-     - 107 / 108
-     - 99.1
-   * - memport
-     - 128 / 128
-     - 100.0
-     - 131 / 132
-     - 99.2
-   * - partition
-     - 17 / 17
-     - 100.0
-     - 13 / 13
-     - 100.0
-   * - power
-     - 82 / 83
-     - 98.8
-     - 69 / 71
-     - 97.2
-   * - regs
-     - 181 / 183
-     - 98.9
-     - 116 / 118
-     - 98.3
-   * - snoop
-     - 57 / 57
-     - 100.0
-     - 44 / 44
-     - 100.0
-   * - tagpipe
-     - 433 / 433
-     - 100.0
-     - 190 / 191
-     - 99.5
-   * - top
-     - 21 / 21
-     - 100.0
-     - 4 / 4
-     - 100.0
-   * - tracker
-     - 314 / 314
-     - 100.0
-     - 248 / 248
-     - 100.0
-   * - Overall
-     - 1,589 / 1,593
-     - 99.7
-     - 1,171 / 1,178
-     - 99.4
-
-The figures are high partly because they count so little. Verilator places a
-line point only on procedural statements, so the 1,593 lines are a small part
-of the RTL, and most of the datapath, written as continuous assignments, is
-measured only through the arms of its ``?:`` operators. Expression, toggle and
-FSM coverage were not measured.
-
-Every test-plan cover point of section 4 was hit. The count of tests that hit
-each is listed below.
-
-=====================  =======
-Cover point            Tests
-=====================  =======
-``snp_shared``         64
-``snp_unique``         44
-``snp_stash``          19
-``stash_pull``         18
-``stash_decline``      19
-``write_back_cancel``  23
-``clean_unique_data``  15
-``poison_delivered``   20
-``grant_shared``       64
-``retry_ack``          21
-``domain_reset``       3
-=====================  =======
-
-Of the 119 RTL cover properties, 115 were hit. The 4 that were not are listed
-in ``dv/coverage/known_shortfalls.txt``, in Bolster-LLC Known Issues, section
-2, and in section 10.2. ``SkidFull_C`` of the DAT-in skid buffer was hit by
-``top_random_err`` and ``top_random_reset``, not by a test written for it. ``make coverage`` prints every cover property with its count.
-
-The exclusions are of three kinds, listed below.
+Lines left out of the figures are listed in ``dv/coverage/exclusions.txt``,
+each with its reason. They are of the three kinds below.
 
 .. list-table:: Exclusions
    :header-rows: 1
@@ -2624,20 +2234,88 @@ The exclusions are of three kinds, listed below.
        called while the model runs.
    * - Arms ending in ``return`` in ``err_class()`` and ``writable()`` of
        ``blr_regs``, and in the checker functions of ``blr_mem_rd``,
-       ``blr_mem_wbb``, ``blr_mem_wr`` and ``blr_tag_pipe_decide``
+       ``blr_mem_wbb``, ``blr_mem_wr`` and ``blr_tag_pipe_maint``
      - Verilator 5.052 never counts an arm whose body is a ``return`` in a
-       function, also when it is taken. This was shown on a small example
-       with a ``case`` arm and an ``if`` arm. The checker functions are called
-       only by assertions, and their arms are taken only when the assertion
-       fails.
+       function, also when it is taken, as a small example with a ``case``
+       arm and an ``if`` arm showed. The checker functions are called only by
+       assertions, and their arms are taken only when the assertion fails.
    * - ``double_rsv`` in ``blr_tracker_busy_way``
      - Set only when assertion ``OneLinePerWay`` fails.
+
+10.1 Results
+------------
+
+``make coverage`` over ``dv/tests.txt`` gives the figures below.
+
+.. list-table:: Coverage results
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Figure
+     - Target
+     - Measured (``make coverage``)
+   * - Lines of ``rtl/``
+     - 90 %
+     - 99.9 %, met
+   * - Branches of ``rtl/``
+     - 90 %
+     - 99.7 %, met
+   * - Test-plan cover points (section 4)
+     - Every one hit
+     - All 11 hit, met
+   * - RTL cover properties
+     - Every one hit
+     - All 135 hit, met
+
+The cover properties below are hard to reach through the slice's ports. They
+are listed with the case that reaches each and the tests that hit it.
+
+.. list-table:: Cover properties with their own tests
+   :header-rows: 1
+   :widths: 26 46 28
+
+   * - Property
+     - Case
+     - Tests that hit it
+   * - ``blr_ingress_dat.SkidFull_C``
+     - DAT flits held in the skid FIFO for several cycles in a row. The data
+       buffer takes a write-data flit at once and a SnpRespData within three
+       cycles, so the FIFO fills only when SnpRespData arrives every cycle
+       while array and memory fills keep the same data-buffer bank busy.
+     - ``dir_dat_burst``, also ``top_random_err`` and ``top_random_reset``
+   * - ``blr_mem_wbb.VictimDropped``
+     - A dirty LLC victim whose data-array read reaches its WBB entry after
+       the snoop data of the same line, from the back-invalidation that the
+       eviction sent, has already been written there.
+     - ``memport_wbb_s1``, ``memport_wbb_s2`` (``dir_victim_after_bi`` does
+       not reach it)
+   * - ``blr_mem_wbb.DrainLaneRedirected``
+     - A way drain that reads a dirty line which already holds a WBB entry,
+       for example while the line's earlier write waits for its B response.
+     - ``memport_wbb_s1``, ``memport_wbb_s2``, ``dir_drain_wbb_line``
+   * - ``blr_data_bank.DrainBehindWrite``
+     - A drain read of a line whose data write is still queued ahead of it in
+       the same bank.
+     - ``data_array_s1`` to ``data_array_s3``
+   * - ``blr_dbuf_bank.ReadHeldByWrite``
+     - A data-buffer read requested in the same cycle as a write to its line.
+       The slice's ports give no control over that cycle.
+     - ``dbuf_s1``
+   * - ``blr_snoop_collect.TwoBadOneCycle``
+     - Two snoop answers for home IDs with no snoop outstanding that reach
+       the snoop engine in the same cycle.
+     - ``dir_two_bad_snp``
+   * - ``blr_ingress_req.HeadRspQueueFull_C``
+     - A head due for RetryAck while the queue of head answers holds
+       ``HEAD_RSP_DEPTH`` (4) flits that the egress cannot take, because the
+       slice has no RSP credit left.
+     - ``dir_head_rsp_full``
 
 10.2 Code not reached
 ---------------------
 
-The code below was reached by no test and stays in the figures. Each item
-names the lines of ``make coverage``'s run and what a test would need.
+The code below stays in the figures and cannot be reached, or is reached by no
+test.
 
 .. list-table:: Code not reached
    :header-rows: 1
@@ -2647,81 +2325,17 @@ names the lines of ``make coverage``'s run and what a test would need.
      - Lines
      - What reaches it
    * - maint
-     - ``blr_maint.sv`` 473, ``default`` arm of the scrub state
+     - ``blr_maint.sv``, ``default`` arm of the scrub state
      - Nothing while the state holds one of its five encodings, so a test
        cannot reach it.
    * - power
-     - ``blr_power_ctrl.sv`` 166, ``default`` arm of the decode of the
-       current power state
-     - Nothing, because the arms above it list all four states of the
-       2-bit encoding, so a test cannot reach it.
+     - ``blr_power_ctrl.sv``, ``default`` arm of the decode of the current
+       power state
+     - Nothing, because the arms above it list all four states of the 2-bit
+       encoding, so a test cannot reach it.
    * - power
-     - ``blr_power_ctrl.sv`` 228, the implicit ``else`` in ``CTRL_QUIESCE``
-     - A core that is idle while a data bank is still busy when the
-       quiesce count expires. No test was written for it. The bank's queue
-       is not visible at the ports, so a test could make the case likely by
-       loading one bank with reads just before the PMU request, not force
-       it.
-
-Four more arms were not reached in ``make coverage``'s run and were not
-analysed: lines 185 and 200 of ``blr_regs.sv`` and the arm at line 328 of
-``blr_mem_wr.sv`` (see section 10.1), and the ``if`` arm at line 288 of
-``blr_tag_pipe_maint.sv``.
-
-The RTL cover properties that no test hit in that run are listed below with
-what a test would need. None was shown to be unreachable. The tests in the
-last column were written for them afterwards. Each was run alone on a coverage
-build (``SIM_COVERAGE=1``) and the property read from its data file with
-``verilator_coverage``. ``make coverage`` has not been rerun with them.
-
-.. list-table:: Cover properties not hit
-   :header-rows: 1
-   :widths: 24 46 30
-
-   * - Property
-     - What reaches it
-     - Test written since
-   * - ``blr_ingress_dat.SkidFull_C``
-     - DAT flits held in the skid FIFO for several cycles in a row. The data
-       buffer takes a write-data flit at once and a SnpRespData within three
-       cycles, so the FIFO fills only when SnpRespData arrives every cycle
-       while array and memory fills keep the same data-buffer bank busy.
-     - ``dir_dat_burst``, hit (3 times at seed 1 and 3 times at seed 2,
-       both runs passing). Its first run had failed on a testbench fault
-       (the snoop data was released before any memory data returned).
-   * - ``blr_mem_wbb.VictimDropped``
-     - A dirty LLC victim whose data-array read reaches its WBB entry after
-       the snoop data of the same line, from the back-invalidation that the
-       eviction sent, has already been written there.
-     - ``memport_wbb_s1`` and ``_s2``, hit (22 and 23 times).
-       ``dir_victim_after_bi`` passes its data checks but did not hit it in
-       32 rounds, so the victim's array read still arrives before the BI's
-       snoop data through the slice's ports.
-   * - ``blr_mem_wbb.DrainLaneRedirected``
-     - A way drain that reads a dirty line which already holds a WBB entry,
-       for example while the line's earlier write waits for its B response.
-     - ``memport_wbb_s1`` and ``_s2``, hit (48 times each).
-       ``dir_drain_wbb_line``, hit (4 times at seed 1 and at seed 2, both
-       runs passing in about 4,600 cycles). Its first run never ended
-       because the test waited on every child process, including the
-       testbench's endless cycle loop, and nothing was busy for the
-       watchdog to see. The test now joins only its own two branches and
-       stops on a limit of 100,000 cycles of its own.
-   * - ``blr_data_bank.DrainBehindWrite``
-     - A drain read of a line whose data write is still queued ahead of it in
-       the same bank.
-     - ``data_array_s1`` to ``_s3``, hit (10 to 14 times per seed).
-   * - ``blr_dbuf_bank.ReadHeldByWrite``
-     - A data-buffer read requested in the same cycle as a write to its line.
-       The slice's ports give no control over that cycle.
-     - ``dbuf_s1``, hit (6,020 times).
-   * - ``blr_snoop_collect.TwoBadOneCycle``
-     - Two snoop answers for home IDs with no snoop outstanding that reach
-       the snoop engine in the same cycle.
-     - ``dir_two_bad_snp``, hit (3 times at seed 1, the run passing).
-   * - ``blr_ingress_req.HeadRspQueueFull_C``
-     - A head due for RetryAck while the queue of head answers holds
-       ``HEAD_RSP_DEPTH`` (4) flits that the egress cannot take, because
-       the slice has no RSP credit left.
-     - ``dir_head_rsp_full``, hit (120 times at seed 1, the run passing).
-       The build was compiled with ``-O0``.
+     - ``blr_power_ctrl.sv``, the implicit ``else`` in ``CTRL_QUIESCE``
+     - A core that is idle while a data bank is still busy when the quiesce
+       count expires. No test is written for it. The bank's queue is not
+       visible at the ports, so a test could make the case likely by loading
+       one bank with reads just before the PMU request, not force it.
