@@ -155,8 +155,9 @@ tracker, so an idle slice can still hold a pass in the tag pipeline or a read
 in a data bank. The 16 cycles cover the pass from the pick to its data-bank
 read. If a tracker is live or the memory port is busy at the end of the
 quiesce, as after a scrub repair started by such a pass, the link front and
-the pick restart and the request is denied. In the two OFF gate cycles the core clock still runs, so that the RAM
-simulation models see the gate rise and scramble their rows.
+the pick restart and the request is denied. In the two OFF gate cycles the
+core clock still runs, so that the RAM simulation models see the gate rise and
+scramble their rows.
 
 2.4 Way masks
 -------------
@@ -360,8 +361,8 @@ The ports of ``blr_power_sleep`` are ``clk_i``, ``rst_ni``, ``sleep_idle_i``
 ============
 
 The controller, the sleep module, the top level and the units with clock
-gates carry the assertions below. The RAM wrappers add their own checks of access in sleep, in the wake
-window and while gated (Bolster-LLC Common Block Library, section 2.3).
+gates carry the assertions below. The RAM wrappers add their own checks of
+access in sleep, in the wake window and while gated (Bolster-LLC Common Block Library, section 2.3).
 
 .. list-table:: Assertions
    :header-rows: 1
@@ -475,19 +476,11 @@ with picks taken only while the pick is open and a check that no picked pass
 reads or writes a macro that was asleep in the cycle of the access or the
 two before.
 
-The clock gates of the snoop engine and the memory port were run with 32
-four-slice tests of ``dv/tests.txt`` with the gate assertions on. At full size
-``top_smoke``, ``dir_energy``, ``dir_pmu``, ``dir_dr17``, ``dir_errors``,
-``dir_reset``, ``dir_apb`` and ``top_maint_bringup`` passed. In the 256-set
-form the eleven ``pwr_`` tests, ``maint_ops``, ``ecc``, ``dir_stash_evicting``,
-``top_part_random_1``, ``top_hit_rate``, ``top_random``, ``top_random_s8``,
-``top_random_evict``, ``top_random_err``, ``top_random_reset``,
-``top_random_hash1`` and ``top_random_bp`` passed, and ``top_miss_rate``
-failed on its target only (0.449, its known figure).
-
-The testbench's power probe prints at the end of every four-slice test how
-many core clock cycles each gate was off. The fractions of one run are listed
-below, as the range over the four slices.
+The clock gates of the snoop engine and the memory port carry their
+assertions in every four-slice test of ``make test``. The testbench's power
+probe prints at the end of every four-slice test how many core clock cycles
+each gate was off. The fractions are listed below as the range over the four
+slices.
 
 .. list-table:: Snoop engine and memory port clock gates off
    :header-rows: 1
@@ -502,20 +495,60 @@ below, as the range over the four slices.
    * - ``dir_energy`` (full size, 6,330 core cycles)
      - 0.966 to 1.000
      - 0.598 to 0.676
-   * - ``pwr_bank_idle`` (20 % load, 25,503 core cycles)
-     - 0.297 to 0.332
-     - 0.421 to 0.486
+   * - ``pwr_bank_idle`` (20 % load)
+     - 0.31 to 0.32
+     - 0.41 to 0.49
 
 An outstanding snoop keeps the snoop engine's gate on although none of its
 flops changes until the answer arrives, and an outstanding AXI transfer does
 the same for the memory port.
 
-The tag pipeline's stage gates were run with the twelve tag pipeline unit
-tests of ``dv/tests.txt``, which all passed, and a copy with the P5 gate
-enabled from the wrong stage failed ``tagpipe_random_s1`` on
-``a_result_id``. The drain, flush and sweep of the real maintenance engine
-are not exercised by the power controller's unit test. At the top level the directed test ``dir_pmu`` checks the
-denials of RETENTION and OFF with a read live, and RETENTION and the return
-to ON while idle, with ``STATUS.power_state`` and ``IRQ_STATUS[4]``.
-WAYS_REDUCED, OFF and ``pmu_active_o`` are not yet exercised at the top level
-(Bolster-LLC Known Issues).
+The tag pipeline's stage gates carry their assertions in the tag pipeline unit
+tests. A deliberate test bug, applied only to a copy of the RTL, enables the
+P5 gate from the wrong stage, and ``tagpipe_random_s1`` fails on it with
+``a_result_id``. The drain, flush and sweep of the real maintenance engine are
+not exercised by the power controller's unit test, and are exercised by the
+four-slice tests below (``make test``, Bolster-LLC Slice Verification, section
+3.3).
+
+.. list-table:: Four-slice power tests
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Power behaviour exercised
+   * - ``dir_pmu``
+     - Denials of RETENTION and OFF with a read live, RETENTION and the return
+       to ON while idle, ``STATUS.power_state`` and ``IRQ_STATUS[4]``.
+   * - ``pwr_transitions``
+     - Every transition of the table on an idle slice, including WAYS_REDUCED
+       and OFF and their returns, every denied transition, a request for the
+       current state, RETENTION and OFF denied with a memory read outstanding
+       from ON and from WAYS_REDUCED, and ``irq_o``.
+   * - ``pwr_retention``
+     - RETENTION from ON and from WAYS_REDUCED with reads arriving, with
+       ``pmu_active_o`` rising and the wake serving the reads.
+   * - ``pwr_off_dirty``
+     - OFF with dirty lines in every cluster and in the LLC, so the flush for
+       OFF writes every line to memory and back-invalidates every holder.
+   * - ``pwr_off_abort``
+     - A read arriving during the flush for OFF, which stops the flush and
+       denies the request.
+   * - ``pwr_ways_reduced_hits``
+     - WAYS_REDUCED with the drain of 256 dirty lines under hits to the ways
+       that stay, so the settle block of section 2.6 bounds the accept.
+   * - ``pwr_way_fill``, ``pwr_drain``, ``pwr_gated``
+     - WAYS_REDUCED with a fill to a removed way, the drain target, and the
+       gated-way target.
+   * - ``pwr_maint_deny``, ``pwr_maint_held``, ``pwr_maint_off_flush``
+     - Requests denied during a partition flush, and ``MAINT_CMD`` held
+       through RETENTION and OFF.
+   * - ``pwr_reset_drain``
+     - A domain reset during the drain for WAYS_REDUCED.
+   * - ``pwr_random``
+     - A random walk of 16 PMU requests on every slice under cluster
+       traffic, every answer checked against the table where the testbench
+       can decide idleness, and every slice left in ON or WAYS_REDUCED.
+
+The PMU agent checks ``pmu_active_o`` with allowances of 4 cycles to rise and
+1,000 for an answer to drop, because the specification gives no latency.
