@@ -243,11 +243,10 @@ stated in Bolster-LLC Slice Interface Specification.
     ``RETRY_WAIT`` failed cycles of its own wait, or while such a pass waits,
     and never because of what is queued behind it. The priority lane replaces
     the immediate RetryAck of a head with an eviction request or a resend
-    behind it (Bolster-LLC Design Review, RW-1 and RW-2). The count shared by
-    successive heads (RW-3) is withdrawn, because after one long wait it
-    answered every later head at once and kept a saturating miss stream in
-    Retry, with every request retried once at 0.479 to 0.481 lines per cycle
-    (``top_miss_rate``, ``make test``).
+    behind it (Bolster-LLC Design Review, RW-1 and RW-2). No count is shared
+    by successive heads (RW-3), because after one long wait such a count
+    answers every later head at once and keeps a saturating miss stream in
+    Retry.
 12. A stash target declines while it has any request outstanding for the line.
 13. A scrub repair is a transaction in the line's chain that re-reads,
     corrects and writes the line.
@@ -256,8 +255,9 @@ stated in Bolster-LLC Slice Interface Specification.
 =========
 
 The targets are the figures of Bolster-LLC requirements, Targets. The design
-figures below show why each fits. None of them has been measured yet. The
-column "Measured by" names the make target that will measure it.
+figures below show why each fits. The column "Measured by" names the test and
+make target that measures each. The measured figures are given in Bolster-LLC
+Slice Verification, section 5, and in Bolster-LLC Synthesis and Timing.
 
 .. list-table:: Budgets
    :header-rows: 1
@@ -272,7 +272,7 @@ column "Measured by" names the make target that will measure it.
        cycles plus the fabric round trip, so 0.85 x 40 = 34 trackers at a
        20-cycle round trip. The working set fits the LLC and the SF, so no BI
        occurs.
-     - ``make test``, not yet measured
+     - ``make test`` (``top_hit_rate``)
    * - 0.5 read misses per cycle with a 100-cycle memory (12.3 GB/s per slice)
      - 64 AXI reads over about 105 cycles give 0.61 lines per cycle. Pass use
        is 0.5. A full SF evicts one entry per miss, so RSP in carries 0.5
@@ -284,43 +284,39 @@ column "Measured by" names the make target that will measure it.
        carries a new request and a resend per line and RSP out a RetryAck and
        a PCrdGrant, 1.0 flit per cycle each, which fills both links. Retries
        must therefore be rare, and the REQ credits hold the excess back. BIs:
-       0.5 x (6 + 2 x 10) = 13 entries, within 16. With the two REQ lanes,
-       ``top_miss_rate`` measured 0.469 lines per cycle with 0.015 RetryAcks
-       per cycle, but a miss tracker lived 185 cycles: 49 from allocation to
-       pass, 2 to the AXI read, 100 in memory, 5 to CompData, 27 to CompAck
-       and 2 to retirement. The pick was busy in every cycle, and half of its
-       picks were passes replayed for a WBB entry.
-     - ``make test``, not yet measured
+       0.5 x (6 + 2 x 10) = 13 entries, within 16.
+     - ``make test`` (``top_miss_rate``)
    * - A read hit enables one data macro, a miss none before the fill
      - Tags are read first. Only the hit way's group macro is read, and a
        victim is read only when it is dirty.
-     - ``make test``, not yet measured
+     - ``make test`` (``dir_energy``)
    * - Gated ways see zero enables
      - Ways are drained before they are gated. Scrub, fills and victim choice
        skip gated groups.
-     - ``make test``, not yet measured
+     - ``make test`` (``pwr_gated``)
    * - Data-bank clock enables off at least 70% of cycles at a 20% load mix
      - About 0.05 operations per bank per cycle, each holding the bank clock 3
        to 4 cycles, so the clock is on 15% to 20% of cycles.
-     - ``make test``, not yet measured
+     - ``make test`` (``pwr_bank_idle``)
    * - 8 dirty ways (16,384 lines) drained within 48,000 cycles, hits to the
        other ways at least half their unloaded rate
      - 48 writes over about 104 cycles give 0.46 lines per cycle, about
        36,000 cycles. A drain pass evicts as many draining dirty lines of its
        set as WBB entries are free. The drain needs under 10% of the passes
        and about 0.1 reads per bank per cycle.
-     - ``make test``, not yet measured
+     - ``make drain-full`` (``pwr_drain``), and its 256-set form in ``make
+       test``
    * - 384 MHz (2,604 ps) at the slow and fast corners
      - The deepest logic is the 112-entry CAM compare, the 96-way pick, the
        16-way SECDED with tag compare, and the victim choice. None crosses a
        stage.
-     - ``make synth`` and ``make pnr``, not yet run
+     - ``make synth`` before placement, ``make pnr`` per unit
    * - Layout
      - Wide storage and the tracker payload are in RAM wrappers. The 256-set
        slice still has about 30,000 flops and 80,000 to 100,000 cells, so
        layout runs unit by unit at the reduced size from one configuration and
        SDC. The tracker table, the largest unit, must stay under 40,000 cells.
-     - ``make pnr``, not yet run
+     - ``make synth``, ``make pnr``
 
 The throughput tests run four slices on a mesh with a one-way latency of at
 most 10 cycles. Each cluster's private cache is scaled to 256 KiB so that
