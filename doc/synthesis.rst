@@ -126,270 +126,110 @@ rerun alone.
 4 Results
 =========
 
-The full-size runs of ``make synth`` (2,048 sets, slow corner, before
-placement) are listed below, newest first. The cells of each unit in the last
-run are given in the README.
+The slice at full size (``make synth``, 2,048 sets, slow corner, before
+placement) meets 2,604 ps with +189 ps worst slack and no failing endpoint,
+with 663,508 cells. The worst family is the tracker table's free count into
+itself, followed by the tag pipeline's P5 flags into themselves (+252 ps).
+The run took 2 hours 3 minutes (6,199 s of CPU) on the shared machine. The
+cells of each unit are given in the README. The run predates the per-lane REQ
+credits, which replace the ingress's two 16-entry REQ FIFOs with FIFOs of 16
+and 8 entries and split its credit counter, and the slice has not been
+synthesized with them. The unit runs below (``make synth SYNTH_TOP=<unit>``,
+2,048 sets) time each unit against the SDC's input delay of a fifth of the
+cycle (521 ps), which stands in for the paths through the other units. They
+do not see the wires and buffers between units, which layout adds, so they
+bound the slice's figure from above only.
 
-.. list-table:: Full-size runs of make synth
+.. list-table:: Unit runs at 2,604 ps, slow corner, before placement
    :header-rows: 1
-   :widths: 34 22 44
+   :widths: 26 22 14 38
 
-   * - RTL
+   * - Unit (``SYNTH_TOP``)
+     - Cells, flops, macros
      - Worst slack
-     - Worst family and time
-   * - With the bank queue head register, the data buffer's flag lookup and
-       the return pick below, the two REQ lanes and the shifted set index;
-       before the per-lane REQ credits
-     - +189 ps, no failing endpoint, 663,508 cells
-     - Tracker table free count into itself. Tag pipeline P5 flags into
-       themselves +252 ps. 2 hours 3 minutes, 6,199 s of CPU
-   * - With the P5 change below, before the data array and data buffer
-       changes
-     - -11 ps, one failing endpoint, 654,053 cells
-     - Bank queue read pointer into the fill RAM read flop. 4 hours 3 minutes
-       on a loaded machine, 6,858 s of CPU. This run was first recorded as
-       stopped in technology mapping; it had finished, and its report was
-       read later
-   * - Before the P5 change below
-     - -287 ps, TNS -20,977 ps, 428 failing endpoints
-     - ``p5_valid_q`` to ``p5_effect_q`` in the tag pipeline (427
-       endpoints), then the bank queue read pointer into the fill RAM read
-       flop (-37 ps)
-
-The per-lane REQ credits, merged after the last run, replace the ingress's two
-16-entry REQ FIFOs with FIFOs of 16 and 8 entries and split its credit counter.
-The slice was not synthesized again with them. The ingress alone (``make synth
-SYNTH_TOP=blr_ingress``, 2,048 sets) went from 44,619 cells and 7,852 flops
-with +216 ps worst slack to 41,283 cells and 7,274 flops with +199 ps. Its
-worst family is the same in both, ``free_cnt_i`` into the owed-credit class
-register of the Retry logic, timed against the SDC's input delay of 521 ps;
-in the slice run that input comes from a flop, and its paths into the ingress
-had +480 ps or more.
-
-The tag pipeline no longer counts the P5 pass's evictions in the P4 pass's partition
-from the P5 flops. The per-way partition match is registered as the pass enters P5,
-and the LLC victim is chosen for both candidate sets, with the quota test selecting
-one at the end (Bolster-LLC Tag Pipeline and Partitions, section 2.2). The P5 flags
-leave reset flops of their own, so ``p5_valid_q`` now gates only payload that no
-resource offer depends on. Before, its buffer chain alone took about 430 ps of the
-worst path.
-
-The data array's path into the data buffer now starts at flops, with no cycle added
-to a read or a write. Each bank queue keeps its head entry in a register that is
-loaded one cycle ahead (Bolster-LLC Snoop Engine, Data Array and Data Buffer,
-section 3.2), so the write request and its home ID no longer pass the 8-way mux on
-the queue's read pointer. The data buffer looks up the region flags of all three
-read ports beside its read arbiter, which takes a 56-way mux and a select net of 22
-loads out of the path behind the grant. The data array's return arbiter picks a line
-without the readies of the data buffer and the WBB, and the line leaves only when
-its output register has room, so those readies no longer steer the 576-bit mux and
-the SECDED decoder in front of ``err_o`` and ``check_o``.
-
-The two units were synthesized together in the wrapper
-``syn/wrap/blr_syn_array_dbuf.sv``, which connects them as the slice does, so the
-path from the bank queue to the RAM read flops of the data buffer has both ends in
-one netlist and no port delay in between. ``syn/synth.sh`` adds the files of
-``syn/wrap`` to the source list, so ``make synth SYNTH_TOP=blr_syn_array_dbuf`` runs
-it. The figures below were measured by ``syn/synth.sh`` with the same wrapper under
-another module name, before it was added to the repository, on the RTL before the
-change and after it. The first run after the change had the head register and the
-flag lookup but not the return arbiter.
-
-.. list-table:: Data array and data buffer together at 2,604 ps, slow corner, before placement
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Figure
-     - Before
-     - Head and flags
-     - All three
-   * - Cells, flops, macros
-     - 138,929, 23,774, 278
-     - 141,892, 23,886, 278
-     - 142,411, 23,886, 278
-   * - Worst slack
-     - +48 ps
-     - +296 ps
-     - +453 ps
-   * - Bank queue to the write RAM's ``read_q``
-     - +48 ps
-     - +1,056 ps
-     - +1,102 ps
-   * - Bank queue to the fill RAM's ``read_q``
-     - +138 ps
-     - +1,066 ps
-     - +1,088 ps
-   * - ``mem_wr_i`` or ``mem_wr_valid_i`` to ``err_o`` and ``check_o``
-     - +181 ps
-     - +296 ps
-     - +1,366 ps
-
-Before the change, the worst path left ``read_ptr_q`` of a bank queue, spent 313 ps
-in the queue's head mux, and reached the write RAM's read flop at 2,481 ps. About
-640 ps of it was one inverter driving the 22 loads of the data buffer's read row
-select. After it, the paths into the RAM read flops start at the queue count (the
-head valid). The slice run that gave -37 ps for this path also carried the wires and
-buffers between the units, so the margins above are not the slice's. The wrapper's
-own inputs still carry the SDC's fifth of the cycle, which stands in for the memory
-port, the egress and the tracker table.
-
-After the change the worst path of the wrapper (+453 ps) stays inside a data bank,
-from the access stage's write flag to the write enables of the way-group macros. No
-path between the two units, and none from an input or to an output, is left with
-less than 840 ps.
-
-The tag pipeline was synthesized alone before and after (``make synth
-SYNTH_TOP=blr_tag_pipe``). Its inputs carry the fifth of the cycle that the SDC gives
-them, which stands in for the paths through the other units, so the resource offers
-(``wbb_free_i`` and the others) start at 521 ps.
-
-.. list-table:: Tag pipeline alone at 2,604 ps, slow corner, before placement
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Figure
-     - Before
-     - After
-   * - Cells, flops, macros
-     - 113,569, 12,937, 56
-     - 108,804, 12,954, 56
-   * - Worst slack
-     - +314 ps
-     - +373 ps
-   * - Worst path family
-     - ``p5_valid_q`` to ``p5_effect_q``
-     - ``wbb_free_i`` to ``p5_flags_q``
-   * - ``p4_q`` to ``p5_effect_q``
-     - +555 ps
-     - +566 ps
-
-After the change the worst paths in P4 start at ``wbb_free_i`` and run through the
-drain pass's prefix count of free WBB entries (about 850 ps of XNOR stages) into the
-effect. No path from ``p5_valid_q`` is among the worst families of the unit.
-
-The data buffer now takes the DAT-in writes into a two-slot registered stage
-(``blr_dbuf``), so the RAM write and read enables and the ready returned to
-the ingress start at flops, and a read of a line whose data still waits in
-the stage is held back. This removes the path of the second run below from
-the skid buffer's read pointer to the RAM enables. The ``make synth`` run on
-this RTL did not finish within the time available (Yosys was still mapping
-the memory port after 85 minutes on the shared machine), so the change is
-not timed, and the prefix counts and rank compare in P4, the WBB's
-reservation lanes in P5 and the enables of the snoop-engine and
-memory-port clock gates are not measured either.
-
-The data buffer was synthesized alone before and after its changes (``make
-synth SYNTH_TOP=blr_dbuf`` on this RTL and on the RTL before the change). Its inputs then carry the fifth of the cycle that the SDC gives
-them, which stands in for the path through the ingress. Before, the DAT-in
-write request ran from the input into the RAM read enables of both regions
-with 100 ps to spare. After, the request ends at the stage's flops, and the
-worst path runs from the egress read ID through the stage's ID compare into
-the write RAM's read enable, with 426 ps to spare.
-
-.. list-table:: Data buffer alone at 2,604 ps, slow corner, before placement
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Figure
-     - Before
-     - After
-   * - Cells, flops, macros
-     - 61,831, 9,650, 36
-     - 26,518, 3,771, 38
-   * - Worst slack
-     - +100 ps
-     - +426 ps
-   * - Worst path family
-     - ``dat_wr_i`` to the fill RAM's read flop
-     - ``egress_rd_id_i`` to the write RAM's read enable
-
-The ingress alone on this RTL (``make synth SYNTH_TOP=blr_ingress``, 37,980
-cells) has a worst slack of +299 ps, in the REQ queue's Retry logic from the
-tracker table's free count. Its DAT-in queue, which now sees a registered
-ready from the data buffer, has its worst endpoint at +1,234 ps. These unit
-runs do not see the wires and buffers between units, which layout adds, so
-they bound the slice's figure from above only.
-
-The snoop engine alone on this RTL (``make synth SYNTH_TOP=blr_snoop_engine``,
-35,407 cells) has a worst slack of +1,317 ps. Its clock-gate enable, which
-stays combinational from the inputs and the engine's flops, meets the
-``ICGx1`` setup of 52 ps with 1,753 ps to spare. The worst enable path starts
-at a pending flop of the collection table and passes 15 cells. The enable of
-the memory port's gate was not timed.
-
-Every term of the two enables that comes from another unit leaves a flop in that
-unit, so none is registered again (Bolster-LLC Snoop Engine, Data Array and Data
-Buffer, section 2.4, and Bolster-LLC Memory Port and Maintenance Engine, section
-1.1). The only other terms are the AXI response valids, which reach the slice with
-the SDC's input delay. In the tag pipeline netlist of the run above (``make synth
-SYNTH_TOP=blr_tag_pipe``), every bit of ``snp_req_o``, ``mem_rd_o``, ``wbb_rsv_o``
-and ``wbb_drain_o`` reaches its port by 501 ps, within the 521 ps that the SDC
-assumes at the snoop engine's and the memory port's inputs. The data array's
-``wbb_fill_valid_o`` reaches its port by 110 ps in the joined run above. The snoop
-engine's enable therefore keeps at least its 1,753 ps on those paths in the slice,
-before placement. The arrival of the tracker table's pick and snoop FIFO and of the
-ingress answer registers at their ports was not measured.
-
-The slice figures below are those of the earlier RTL.
-
-The figures below were measured by ``make synth`` on the 2,048-set slice and with
-``SYNTH_TOP=blr_tracker_table`` and ``SYNTH_TOP=blr_tag_pipe`` on those units alone. The cells of every
-unit are listed in the README. The run predates the merge of the snoop engine
-rewrite and of the poison, bandwidth-counter and register-write fixes.
-
-Synthesis of the slice took 62 minutes on a shared machine (53 minutes of CPU), with
-a Yosys peak of 1.9 GB. About 25 of those CPU minutes went into ABC on
-``blr_tracker_chain``. Reading the netlist back for the cell statistics peaked at
-5.7 GB.
-
-.. list-table:: Results at 2,604 ps, slow corner, before placement
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Figure
-     - Value
-   * - Slice cells, flops, macros, clock gates
-     - 620,082, 81,879, 355, 4
-   * - Worst slack of the slice
-     - -706 ps (TNS -182,731 ps, 1,516 failing endpoints)
-   * - Tracker table cells
-     - 138,602, of which the hazard CAM and chains take 55,391
-   * - Tracker table alone, cells and worst slack
-     - 135,558, +594 ps
-   * - Worst slack of the tag pipeline alone
-     - +836 ps
-
-Every failing endpoint of the slice starts at ``read_ptr_q`` of the DAT-in skid
-buffer in ``blr_ingress_dat``. The failing endpoints are listed below by unit.
-
-.. list-table:: Failing endpoints
-   :header-rows: 1
-   :widths: 25 15 15 45
-
-   * - Unit
-     - Endpoints
-     - Worst
      - Worst path family
-   * - Data buffer
-     - 299
-     - -706 ps
-     - Read enable and read flop of ``u_write_ram`` and ``u_fill_ram``
-   * - Data array
-     - 1,071
-     - -492 ps
-     - ``err_o``, ``dbuf_wr_o`` and ``wbb_fill_o`` output flops
-   * - Memory port
-     - 146
-     - -319 ps
-     - ``state_q`` of the read side and the WBB's entry, allocation and
-       wait flops
+   * - ``blr_ingress`` with the per-lane REQ credits
+     - 41,283, 7,274
+     - +199 ps
+     - ``free_cnt_i`` into the owed-credit class register of the Retry
+       logic. In the slice that input comes from a flop, and its paths into
+       the ingress have +480 ps or more.
+   * - ``blr_syn_array_dbuf`` (data array and data buffer together)
+     - 142,411, 23,886, 278
+     - +453 ps
+     - Inside a data bank, from the access stage's write flag to the write
+       enables of the way-group macros
+   * - ``blr_tag_pipe``
+     - 108,804, 12,954, 56
+     - +373 ps
+     - ``wbb_free_i`` to ``p5_flags_q``
+   * - ``blr_dbuf``
+     - 26,518, 3,771, 38
+     - +426 ps
+     - ``egress_rd_id_i`` through the stage's ID compare to the write RAM's
+       read enable
+   * - ``blr_snoop_engine``
+     - 35,407
+     - +1,317 ps
+     - Clock-gate enable from a pending flop of the collection table, 15
+       cells, meeting the ``ICGx1`` setup of 52 ps with 1,753 ps to spare
 
-The worst path has about 30 cells. About 1.7 ns of its 3.2 ns arrival is spent on
-five nets that cross kept module boundaries and drive 14 to 38 loads without a
-buffer, with slews of 640 to 1,490 ps. Layout buffers such nets, so the figure is
-expected to improve after placement, but the path also crosses three units without
-a register (ingress, the slice top and the data buffer). The tracker table, the tag
-pipeline and the partition unit have no failing endpoint at this stage.
+The wrapper ``syn/wrap/blr_syn_array_dbuf.sv`` connects the data array and the
+data buffer as the slice does, so the path from the bank queue to the RAM read
+flops of the data buffer has both ends in one netlist and no port delay in
+between. ``syn/synth.sh`` adds the files of ``syn/wrap`` to the source list. In
+the wrapper, the bank queue reaches the write RAM's ``read_q`` with +1,102 ps
+and the fill RAM's with +1,088 ps, and ``mem_wr_i`` or ``mem_wr_valid_i``
+reaches ``err_o`` and ``check_o`` with +1,366 ps. No path between the two
+units, and none from an input or to an output, has less than 840 ps.
+
+These paths are short because of three design choices. Each bank queue keeps
+its head entry in a register that is loaded one cycle ahead (Bolster-LLC Snoop
+Engine, Data Array and Data Buffer, section 3.2), so the write request and its
+home ID do not pass the 8-way mux on the queue's read pointer, and the paths
+into the RAM read flops start at the queue count. The data buffer looks up the
+region flags of all three read ports beside its read arbiter, which keeps a
+56-way mux and a select net of 22 loads out of the path behind the grant. The
+data array's return arbiter picks a line without the readies of the data
+buffer and the WBB, and the line leaves only when its output register has
+room, so those readies do not steer the 576-bit mux and the SECDED decoder in
+front of ``err_o`` and ``check_o``.
+
+In the tag pipeline, the per-way partition match is registered as the pass
+enters P5, and the LLC victim is chosen for both candidate sets, with the
+quota test selecting one at the end (Bolster-LLC Tag Pipeline and Partitions,
+section 2.2). The P5 flags leave reset flops of their own, so ``p5_valid_q``
+gates only payload that no resource offer depends on. The worst paths in P4
+start at ``wbb_free_i`` and run through the drain pass's prefix count of free
+WBB entries (about 850 ps of XNOR stages) into the effect, and ``p4_q`` reaches
+``p5_effect_q`` with +566 ps.
+
+The data buffer takes the DAT-in writes into a two-slot registered stage
+(``blr_dbuf``), so the RAM write and read enables and the ready returned to
+the ingress start at flops, and a read of a line whose data still waits in the
+stage is held back. The DAT-in queue of the ingress, which sees that
+registered ready, has its worst endpoint at +1,234 ps (``make synth
+SYNTH_TOP=blr_ingress`` before the per-lane REQ credits, 37,980 cells, +299 ps
+worst slack).
+
+Every term of the snoop-engine and memory-port clock-gate enables that comes
+from another unit leaves a flop in that unit, so none is registered again
+(Bolster-LLC Snoop Engine, Data Array and Data Buffer, section 2.4, and
+Bolster-LLC Memory Port and Maintenance Engine, section 1.1). The only other
+terms are the AXI response valids, which reach the slice with the SDC's input
+delay. In the tag pipeline netlist (``make synth SYNTH_TOP=blr_tag_pipe``),
+every bit of ``snp_req_o``, ``mem_rd_o``, ``wbb_rsv_o`` and ``wbb_drain_o``
+reaches its port by 501 ps, within the 521 ps that the SDC assumes at the
+snoop engine's and the memory port's inputs. The data array's
+``wbb_fill_valid_o`` reaches its port by 110 ps in the wrapper run. The snoop
+engine's enable therefore keeps at least its 1,753 ps on those paths in the
+slice, before placement. The arrival of the tracker table's pick and snoop
+FIFO and of the ingress answer registers at their ports is not measured.
+
+The memory port's gate enable, the drain pass's prefix counts and rank
+compare in P4 and the WBB's reservation lanes in P5 are not timed. The ``make
+synth`` run that would time them did not finish (Yosys was still mapping the
+memory port after 85 minutes on the shared machine).
 
 5 Tracker table storage
 =======================
@@ -481,7 +321,7 @@ counts on this RTL did not finish, and those units were not changed here.
        which is pipeline state, not an array.
 
 The per-entry logic of the units other than the data buffer is in files
-owned by other designers and was not changed here. The largest candidates
+is unchanged by this storage review. The largest candidates
 are the tracker table's per-node hazard compares (section 5) and the WBB's
 lane-by-entry reservation compare, which a narrower allocation (fewer lanes
 per pass) would shrink.
@@ -553,7 +393,8 @@ parameters are given as name and value pairs in ``PNR_PARAMS`` (for example
 are constants of ``blr_pkg`` rather than parameters of a unit. The node ID
 width and the tracker, BI entry and WBB entry counts can be changed with the
 defines ``BLR_NODE_W``, ``BLR_TRACKERS``, ``BLR_BI_ENTRIES`` and
-``BLR_WBB_ENTRIES``, which the unit proofs use (Bolster-LLC Slice Verification, section 9). They are given in
+``BLR_WBB_ENTRIES``, which the unit proofs use (Bolster-LLC Slice
+Verification, section 9). They are given in
 ``PNR_DEFINES`` (for example ``PNR_DEFINES="BLR_WBB_ENTRIES=8"``) and added
 to ``VERILOG_DEFINES``. Both variables also name the run folder.
 
@@ -564,7 +405,8 @@ flat netlist from the flow's ``synth_stat.txt``, and fails when that report
 has no count for the top or shows a kept sub-module. Its count differs in
 method from that of ``make synth``. There synthesis is hierarchical, the
 netlist is read back, and the cells of every kept module are summed, so no
-logic is optimized across a kept boundary. The flat count was 2 % lower on the data buffer
+logic is optimized across a kept boundary. The flat count was 2 % lower on
+the data buffer
 (25,992 cells against 26,518) and 5 % higher on the ingress (39,978 against
 38,083). Both counts precede layout, which
 adds buffers, hold cells and the clock tree. The partition unit had 32,185
@@ -586,10 +428,15 @@ A unit passes when every net is routed, the DRC report is empty, and the
 setup and hold slack are zero or better at both corners. A unit is given at
 most two attempts.
 
-One unit has a complete layout on this release, the partition unit. The runs
-of ``make pnr`` on the RTL of this release are listed below.
+The layouts of ``make pnr`` at 256 sets are listed below. Five units pass:
+the egress, the power controller, the maintenance engine, the snoop issue
+queues and the partition unit, with the figures given in the README, section
+Physical design. The partition unit has 32,185 cells after synthesis and
+38,184 after layout, 4,371 um2 at 45 % utilization, setup slack +571 ps (WC)
+and +1,192 ps (BC) and hold slack +72 ps (WC) and +47 ps (BC). The units that
+miss are listed below.
 
-.. list-table:: Layout runs at 256 sets
+.. list-table:: Layouts that miss at 256 sets
    :header-rows: 1
    :widths: 22 14 64
 
@@ -602,48 +449,38 @@ of ``make pnr`` on the RTL of this release are listed below.
        4,565 port bits do not fit on a die sized for 40 % utilization. The
        second, on a die sized for the pins (8.9 %), was killed by the
        machine's out-of-memory handler in the first pass of detailed routing
-       at 9.9 GB, with no violation in the tenth of the design routed so far.
-       The port count limits this unit, and a third run with the current die
-       rule (14.9 %) was not made.
-   * - Partition unit (``blr_partition``)
-     - 32,185
-     - Passed: 38,184 cells after layout, 4,371 um2 at 45 % utilization,
-       every net routed and no DRC violation. Setup slack +571 ps (WC) and
-       +1,192 ps (BC), hold slack +72 ps (WC) and +47 ps (BC), no negative
-       TNS. The run started before the pin rule above was written.
+       at 9.9 GB. The port count limits this unit. No run with the current
+       die rule (14.9 %) has been made.
    * - Snoop engine (``blr_snoop_engine``)
      - 36,523
-     - Stopped for time in placement (453 port bits,
-       40 % utilization). Not an attempt, and not run again.
+     - Killed by the out-of-memory handler at 12.3 GB in detailed routing,
+       with 16,237 violations, after 2 hours of routing. No second attempt
+       has been made.
    * - Data buffer (``blr_dbuf``)
      - 26,817
-     - The first attempt (3,403 port bits, 40 % utilization) passed
-       clock-tree synthesis with 831 hold buffers and stopped after 72
-       minutes in the global-route step. Its slew repair added 53 buffers,
-       and the legalizer could not place one of them (DPL-0036). The second
-       attempt, with ``syn/pnr_grt.tcl``, had not finished when this table
-       was written.
+     - Missed after two attempts on the current constraints. The first
+       stopped in the global-route step, because the legalizer could not
+       place a slew repair buffer (DPL-0036). The second, with
+       ``syn/pnr_grt.tcl``, passed that step and was killed by the
+       out-of-memory handler at 12.9 GB in detailed routing, with 2,646
+       violations at half of the first pass.
 
-Two layouts of the data buffer were made on the RTL before its region flag
-lookup moved beside the read arbiter. The first stopped in clock-tree
-synthesis on the flow's limit of hold buffers, with the earlier early input
-delay. The second passed clock-tree synthesis with 2,768 hold buffers and
-stopped in the global-route step with DPL-0036 on five buffers. Its step was
-run again from the clock-tree database, and the database was saved where the
-legalizer failed. The five buffers sat at the core's top edge beside the write
-data pins of the macro row there, and the legalizer placed them 32.9 um away
-when it was given a reach of 100 um on that database, also through
-``syn/pnr_grt.tcl`` loaded as the flow loads it. These are the findings
-behind the script. No global-route step has yet run to its end with it.
+The legalizer reach of ``syn/pnr_grt.tcl`` comes from a data buffer layout
+that stopped with DPL-0036 on five buffers at the core's top edge beside the
+write data pins of the macro row there. On that saved database the legalizer
+placed them 32.9 um away when given a reach of 100 um. The early input delay
+adds 300 ps for the neighbour's clock insertion delay, because with less the
+hold repair of the data buffer's clock-tree step reached the flow's buffer
+limit.
 
 The ingress and the units above 40,000 cells (tracker table,
-data array, memory port and tag pipeline) have not been laid out. The forms
+data array, memory port and tag pipeline) are not laid out. The forms
 chosen for them are listed below, with the full unit counted by ``make synth
 SYNTH_TOP=<unit> SYNTH_SETS=256`` and the chosen form by ``make pnr-synth``
 with the values shown. The tag pipeline's lookup stage is given with its
 count in the hierarchical run. None of the reduced forms has been simulated.
 
-.. list-table:: Layout forms at 256 sets, not yet laid out, smallest first
+.. list-table:: Layout forms at 256 sets, not laid out, smallest first
    :header-rows: 1
    :widths: 16 30 20 14 20
 
@@ -679,7 +516,7 @@ count in the hierarchical run. None of the reduced forms has been simulated.
      - ``make pnr-synth``
    * - Tracker table
      - Whole unit, ``BLR_TRACKERS=20``, ``BLR_BI_ENTRIES=4``
-     - Not measured (135,558 at 2,048 sets on an earlier RTL)
+     - Not measured at 256 sets
      - 32,412
      - ``make pnr-synth``
    * - Memory port
@@ -705,11 +542,10 @@ the 16 ways and four banks, which are package constants without a define, so
 only its two combinational stages are laid out. They hold no flops, so every
 path in their layouts runs from an input to an output and is timed against
 the port delays of both sides (1,562 ps are left of the cycle). Whether the
-clock tree step accepts a unit without a clock sink has not been tried. The
+clock tree step accepts a unit without a clock sink is not known. The
 decision stage has 4,856 port bits, so its die is sized at 11.4 %
 utilization for the pins, and the registers, with 4,565 port bits, ran out of
-memory in the detailed router. The
-ingress is 22 cells under 40,000 after its flat synthesis, and layout added
+memory in the detailed router. The ingress is 22 cells under 40,000 after its flat synthesis, and layout added
 19 % to the partition unit, so the ingress is expected to pass 40,000 cells
 after layout. With ``BLR_NODE_W=5`` (32 requester nodes instead of 64) it has
 30,454 cells after ``make pnr-synth``, which is the form to use if the default
@@ -755,26 +591,13 @@ PASSED``.
        at build time from ``dv/tb/blr_tb_top.sv`` and the slice's port list.
        The slice-internal probes are bound to the RTL slices only.
 
-Neither run has completed on this release. The 256-set synthesis that feeds
-them (``make synth SYNTH_SETS=256``) was stopped after two and a half hours on
-the shared machine, while ABC was mapping the tracker table's hazard chains
-(``blr_tracker_chain``). ``make gate`` should therefore be started with three hours or more to
-spare, or on a netlist that is already there.
-
-The parts of the runs that could be tried without the slice netlist were
-tried. The reset testbench, its generator and the Icarus set-up were run on
-the power controller's netlist alone, with its outputs in place of the
-slice's control outputs: every output was known after the reset pulse, and
-the same run without the reset pulse failed with 5,305 unknown values. The
-derived four-slice testbench and slice selector pass a Verilator lint with a
-stand-in for the netlist that has the slice's ports. The Verilator build
-with the netlist has not been tried, so its run time and memory are not
-known.
-
-The reset check was also run by hand on the 2,048-set slice netlist of an
-earlier RTL (before the REQ queue was split into two lanes), with the steps
-of ``syn/gate/gate.sh``. Icarus built it in 3 minutes with a peak of 7.4 GB
-and ran the 408 cycles in 9 minutes with 2.6 GB. Each of the 16 control
-outputs was known in every cycle. This shows that the generator, the cell
-models and Icarus handle a whole slice, not that this release's netlist
-resets cleanly.
+The reset check passes on the 256-set netlist of the RTL before the per-lane
+REQ credits, with all 16 control outputs known in each of 408 cycles (``make
+gate``), and has not run on the current RTL. Without the reset pulse the same
+testbench on the power controller's netlist fails with 5,305 unknown values,
+which shows that the check can fail. The four-slice test with the netlist has
+not run, because its Verilator build was still verilating after 80 minutes at
+6.8 GB. The 256-set synthesis that feeds both runs (``make synth
+SYNTH_SETS=256``) spends hours in ABC on the tracker table's hazard chains
+(``blr_tracker_chain``), so ``make gate`` should be started with three hours
+or more to spare, or on a netlist that is already there.
