@@ -739,9 +739,8 @@ the bank named by ``block_bank_o`` in the cycle before, as the pick does.
        passes from a random first way, with error injection. The other three make
        1% of the passes scrub passes.
 
-The same-set tests below were written from this specification and Bolster-LLC Slice
-Microarchitecture before the forwarding RTL existed, and were first run on the RTL
-that killed a pass up to three cycles behind on its set. Each directed test runs its
+The same-set tests below are written from this specification and Bolster-LLC Slice
+Microarchitecture, not from the forwarding RTL. Each directed test runs its
 cases with the second pass one, two and three cycles behind the first on one set, and
 checks the kill at one cycle.
 
@@ -814,8 +813,9 @@ The random same-set tests require passes two and three cycles behind, a reserved
 taken from the pass ahead and a replay for a removed line. With the forward in the
 RTL, every tag pipeline test passes with the seeds of the test list.
 
-To show which tests see each part of the rule, the reference model was changed in a
-copy in the four ways below and run against the RTL with the forward. Each row lists
+To show which tests see each part of the rule, the four changes below were made to
+the reference model. They are deliberate test bugs, applied only to a copy of the
+reference model and run by hand against the RTL with the forward. Each row lists
 the directed tests that failed. ``tagpipe_random_sameset`` and ``tagpipe_fwd_random``
 (30,000 cycles, seed 1) failed with every change.
 
