@@ -87,8 +87,8 @@ the data array's WBB output register and the tracker table's WBB command FIFO.
 Only ``m_axi_rvalid_i`` and ``m_axi_bvalid_i`` come from outside the slice,
 within the input delay of the slice constraints. No assertion checks the enable
 against the unit's flops. A copy of the three modules on the ungated clock,
-compared output by output, was tried and left out, because it doubles the
-unit's logic in every four-slice simulation build.
+compared output by output, is not used, because it would double the unit's
+logic in every four-slice simulation build.
 
 2 Ports
 =======
@@ -390,6 +390,6 @@ Yosys elaboration check at both sizes. The memory port is tested through the sli
 the four-slice tests (``make test``), ``dir_dr17`` and ``dir_wbb_full`` among them. Its
 own testbench in ``dv/unit/memport`` tests only the joins of rules 2 and 7 (a BI lane
 for the line of an LLC victim) and of a drain lane for a line whose data waits in the
-WBB, with rules 3 and 7 for the data that memory receives. The maintenance engine has two unit testbenches in
-``dv/unit/maint`` (Bolster-LLC Slice Verification, section 3.2, and Bolster-LLC Tag
+WBB, with rules 3 and 7 for the data that memory receives. The maintenance
+engine has two unit testbenches in ``dv/unit/maint`` (Bolster-LLC Slice Verification, section 3.2, and Bolster-LLC Tag
 Pipeline and Partitions, section 9.5).
