@@ -454,16 +454,17 @@ as poison. Both lead to a poisoned granule in the data path, so no data is
 passed as good. A poisoned granule with two flipped bits lies outside what the
 code guarantees. The ``common_secded`` test found that 1,398 of the 2,556 such
 flip pairs (55 percent) give the syndrome of a single column and are reported
-as corrected (``make test``), with the poison lost and one data or check bit changed. The
-other 1,158 are reported as uncorrectable. None is reported as clean.
+as corrected (``make test``), with the poison lost and one data or check bit
+changed. The other 1,158 are reported as uncorrectable. None is reported as clean.
 
 8 Verification
 ==============
 
 The library is checked by the unit tests in ``dv/unit/common``. Each test
 compares the blocks with a model written in the testbench and runs with
-assertions on, from random initial state. The tests below were run with seed
-1, and with seeds 2, 3, 7, 11 and 12345 on the random tests, and all passed.
+assertions on, from random initial state. ``make test`` runs the tests below
+with the seeds of ``dv/tests.txt``, and they pass. The random tests also pass
+with seeds 2, 3, 7, 11 and 12345, run by hand.
 
 =========================  =====================================================
 Test                       Checks
