@@ -6,7 +6,7 @@
 `define BLR_SETS 2048
 `endif
 
-// Smaller node, home ID and WBB entry counts for unit proofs and for the
+// Smaller node, home ID, AXI slot and WBB entry counts for unit proofs and for the
 // reduced layouts of large units. The slice is built with the defaults.
 `ifndef BLR_NODE_W
 `define BLR_NODE_W 6
@@ -19,6 +19,12 @@
 `endif
 `ifndef BLR_WBB_ENTRIES
 `define BLR_WBB_ENTRIES 16
+`endif
+`ifndef BLR_AXI_RD_TRK
+`define BLR_AXI_RD_TRK 64
+`endif
+`ifndef BLR_AXI_WR_TRK
+`define BLR_AXI_WR_TRK 48
 `endif
 
 package blr_pkg;
@@ -87,10 +93,11 @@ package blr_pkg;
   localparam int unsigned AXI_ADDR_W    = PA_W;
   localparam int unsigned AXI_DATA_W    = LINE_W;
   localparam int unsigned AXI_STRB_W    = LINE_BYTES;
-  localparam int unsigned AXI_ID_W      = 6;
   localparam int unsigned AXI_USER_W    = GRANULES;
-  localparam int unsigned AXI_RD_TRK    = 64;
-  localparam int unsigned AXI_WR_TRK    = 48;
+  localparam int unsigned AXI_RD_TRK    = `BLR_AXI_RD_TRK;
+  localparam int unsigned AXI_WR_TRK    = `BLR_AXI_WR_TRK;
+  // One ID per outstanding transfer, so the ID covers the larger slot count
+  localparam int unsigned AXI_ID_W      = $clog2(AXI_RD_TRK > AXI_WR_TRK ? AXI_RD_TRK : AXI_WR_TRK);
   localparam int unsigned WBB_ENTRIES   = `BLR_WBB_ENTRIES;
   localparam int unsigned WBB_W         = $clog2(WBB_ENTRIES);
 
