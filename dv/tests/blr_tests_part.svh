@@ -574,16 +574,19 @@ endclass
 // Declined SnpStash, then a read of the target served by the same home ID
 // =============================================================================
 // The target's cache set for Y is full, so it declines the SnpStash and the
-// StashWrite retires after its second pass. The target's next read of
-// another line of the slice is given the TxnID equal to the StashWrite's home
-// ID, and on the idle slice it takes the same tracker, so its CompData has
-// txn_id equal to dbid like a stash CompData. A ReadShared of Y from another
-// cluster is answered first. Every model must take it as the read's CompData.
+// StashWrite retires after its second pass. A ReadShared of Y from another
+// cluster is sent while the SnpStash is held in the mesh, so it waits behind
+// the StashWrite and its pass comes after the second pass has removed the
+// target. The target's next read of another line of the slice is given the
+// TxnID equal to the StashWrite's home ID, and on the idle slice it takes the
+// same tracker, so its CompData has txn_id equal to dbid like a stash
+// CompData. Every model must take it as the read's CompData.
 class blr_test_stash_decline_txn_reuse extends blr_test_part;
 
   localparam int unsigned Target = 5;
   localparam int unsigned Other = 9;
   localparam int unsigned Rounds = 4;
+  localparam int unsigned Hold = 200;
 
   virtual function void configure(blr_tb_cfg cfg);
     super.configure(cfg);
@@ -613,12 +616,14 @@ class blr_test_stash_decline_txn_reuse extends blr_test_part;
     int unsigned hits = 0;
     start_part();
     for (int i = 0; i < Rounds; i++) begin
-      line_addr_t y = line_of(s, 1300 + 4 * i);
-      line_addr_t z = line_of(s, 1302 + 4 * i);
-      longint     declines0 = env.cl[Target].declines;
-      longint     t0;
-      int         h = -1;
-      bit         seen = 0;
+      line_addr_t  y = line_of(s, 1300 + 4 * i);
+      line_addr_t  z = line_of(s, 1302 + 4 * i);
+      longint      declines0 = env.cl[Target].declines;
+      longint      shared0;
+      line_state_e other_state;
+      longint      t0;
+      int          h = -1;
+      bit          seen = 0;
 
       // The target's cache set for Y is full
       fill.delete();
@@ -630,7 +635,10 @@ class blr_test_stash_decline_txn_reuse extends blr_test_part;
       foreach (fill[k]) load(Target, fill[k]);
       env.wait_quiet();
 
-      // StashWrite of Y, declined
+      // StashWrite of Y, declined, and the other cluster's ReadShared of Y
+      // sent while the SnpStash is held
+      shared0 = env.cl[Target].snoops_seen[SNP_SHARED];
+      env.mesh.hold_snp_to[Target] = 1'b1;
       io_write(y, '1, Target, 0);
       t0 = tb_cycle;
       while (h < 0 && tb_cycle - t0 < 5000) begin
@@ -639,10 +647,28 @@ class blr_test_stash_decline_txn_reuse extends blr_test_part;
       end
       check(h >= 0, $sformatf("round %0d: no SnpStash for 0x%011h", i, y));
       io_wait(y);
-      load(Other, y);
+      load(Other, y, 0);
+      for (int t = 0; t < Hold; t++) begin
+        env.cycles(1);
+        tb_last_progress = tb_cycle;
+      end
+      env.mesh.hold_snp_to[Target] = 1'b0;
+      wait_line(Other, y);
       env.wait_quiet();
       check(env.cl[Target].declines == declines0 + 1,
             $sformatf("round %0d: the target declined %0d times", i, env.cl[Target].declines - declines0));
+
+      // The read's pass follows the second pass, so Y has no holder and the
+      // read is granted E without a snoop
+      other_state = env.cl[Other].state_of(y);
+      check(other_state == ST_E,
+            $sformatf("round %0d: the ReadShared of 0x%011h behind the declined StashWrite left %s, not E",
+                      i, y, other_state.name()));
+      check(env.cl[Target].snoops_seen[SNP_SHARED] == shared0,
+            $sformatf("round %0d: the declined target was sent %0d SnpShared", i,
+                      env.cl[Target].snoops_seen[SNP_SHARED] - shared0));
+      check(env.cl[Other].cdata.exists(y) && env.cl[Other].cdata[y] === env.sb.get(y).data,
+            $sformatf("round %0d: the ReadShared of 0x%011h did not return the stashed data", i, y));
 
       // The target's read of Z with TxnID h
       foreach (env.cl[Target].free_txn[k])
