@@ -22,6 +22,7 @@ package blr_test_pkg;
   `include "blr_tests_cover.svh"
   `include "blr_tests_cover_points.svh"
   `include "blr_tests_admission.svh"
+  `include "blr_tests_retry_review.svh"
   `include "blr_tests_scrub_rows.svh"
 
   // ===========================================================================
@@ -90,6 +91,14 @@ package blr_test_pkg;
         begin blr_test_retry_wait_scrub_repair t = new(); return t; end
       "retry_wait_scrub_rows":
         begin blr_test_retry_wait_scrub_rows t = new(); return t; end
+      "retry_wait_resend_behind_evict":
+        begin blr_test_retry_wait_resend_behind_evict t = new(); return t; end
+      "retry_wait_bi_entry":
+        begin blr_test_retry_wait_bi_entry t = new(); return t; end
+      "retry_wait_pmu_grant_queued":
+        begin blr_test_retry_wait_pmu_grant_queued t = new(); return t; end
+      "retry_wait_bad_resend":
+        begin blr_test_retry_wait_bad_resend t = new(); return t; end
       "errors":         begin blr_test_errors       t = new(); return t; end
       "apb":            begin blr_test_apb          t = new(); return t; end
       "pmu":            begin blr_test_pmu          t = new(); return t; end
