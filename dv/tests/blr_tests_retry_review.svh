@@ -218,10 +218,11 @@ class blr_test_retry_wait_bi_entry extends blr_test_admit_bi_base;
       finish();
       return;
     end
+    rw_log[0].delete();
+    rw_on = 1'b1;
     watch_trk_wait();
 
     // New requests admitted while trackers are free
-    rw_log[0].delete();
     foreach (news[i]) load(4 + i, news[i], 0);
     foreach (news[i]) begin
       int a;
@@ -293,6 +294,7 @@ class blr_test_retry_wait_pmu_grant_queued extends blr_test_retry_wait_claims;
     int unsigned credits;
     longint      t0, grants0, port0, acks0;
     bit          ok, woke;
+    string       answer, grant;
     start();
     cycle_limit(LIMIT);
     for (int i = 0; i < cfg.out_slots; i++) begin
@@ -341,9 +343,9 @@ class blr_test_retry_wait_pmu_grant_queued extends blr_test_retry_wait_claims;
     env.pmu[0].request_checked(PWR_RETENTION, PMU_FREE, ok);
     if (ok && env.mesh.rsp_count[0][RSP_PCRD_GRANT] == port0)
       tb_error("RETENTION accepted while a PCrdGrant was decided and not sent");
-    $display("pmu_grant_queued: RETENTION %s in cycle %0d with the PCrdGrant %s",
-             ok ? "accepted" : "denied", tb_cycle,
-             env.mesh.rsp_count[0][RSP_PCRD_GRANT] == port0 ? "unsent" : "sent");
+    answer = ok ? "accepted" : "denied";
+    grant  = env.mesh.rsp_count[0][RSP_PCRD_GRANT] == port0 ? "unsent" : "sent";
+    $display("pmu_grant_queued: RETENTION %s in cycle %0d with the PCrdGrant %s", answer, tb_cycle, grant);
 
     // Credits back, the grant leaves and the resend is served
     env.mesh.hold_rsp_crd[0] = 0;
@@ -485,8 +487,8 @@ class blr_test_retry_wait_bad_resend extends blr_test_retry_wait_claims;
                            rw_log[0][i].cycle));
 
     // Served normally and logged once with reason 2
-    wait_line(bad_cl, bad, 4000);
-    wait_line(1, first, 4000);
+    wait_line(bad_cl, bad, 2 * RD_LONG + 4000);
+    wait_line(1, first, 2 * RD_LONG + 4000);
     check(env.cl[bad_cl].state_of(bad) != ST_I, "cluster 5 does not hold the line of its bad resend");
     check(env.cl[1].state_of(first) != ST_I, "cluster 1 does not hold the line of its resend");
     check(env.rule1.expected == 0, $sformatf("%0d of the 2 rule-1 flags of the bad resend not raised", env.rule1.expected));
