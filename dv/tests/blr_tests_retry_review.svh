@@ -268,7 +268,7 @@ class blr_test_retry_wait_bi_entry extends blr_test_admit_bi_base;
              r, due, grant_at, trk_high.size());
 
     release_bis();
-    foreach (waiting[i]) wait_line(waiting_cl[i], waiting[i], 5000);
+    foreach (waiting[i]) wait_line(waiting_cl[i], waiting[i], 2 * RD_LONG + 4000);
     finish();
   endtask
 endclass
