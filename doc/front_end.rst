@@ -551,9 +551,11 @@ reports of one cycle the lowest port wins. Every report adds one to the 16-bit c
 which saturates. Overflow is set by any report after the captured one, including a
 second report in the capture cycle. Writing 1 to ERR_STATUS bit 0 clears valid,
 overflow and count, and the captured fields keep their values. A report in the cycle
-of the clear is logged as the new first error. The syndrome and the way read zero
-unless the captured type is a tag, SF or data ECC error, because the other units
-use those report fields for diagnostic values that the register map does not show.
+of the clear is logged as the new first error. The way reads zero unless the
+captured type is a tag, SF or data ECC error. The syndrome reads zero unless the
+captured type is such an error, ``ERR_BAD_REQ`` (reason and source node) or
+``ERR_BAD_RSP`` and ``ERR_BAD_DAT`` (home ID), because the other units use those
+report fields for diagnostic values that the register map does not show.
 
 4.5 Interrupts and counters
 ---------------------------

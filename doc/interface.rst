@@ -1100,7 +1100,10 @@ saturating.
      - [15:8]
      - RO
      - 0
-     - ``syndrome``. SECDED syndrome for ECC errors, 0 for others.
+     - ``syndrome``. SECDED syndrome for ECC errors. For ``ERR_BAD_REQ``,
+       [7:6] the reason (0 unknown opcode, 1 source not allowed, 2 resend
+       without a granted credit) and [5:0] the source node. For
+       ``ERR_BAD_RSP`` and ``ERR_BAD_DAT``, the home ID. 0 for others.
    * -
      - [31:16]
      - RO

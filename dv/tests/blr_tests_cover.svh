@@ -60,9 +60,8 @@ virtual class blr_test_err_log extends blr_test;
           $sformatf("%s: EVT_CNT[8] rose by %0d, %0d errors were caused", what, d - evt_base, injected));
   endtask
 
-  // The syndrome of ERR_BAD_RSP and ERR_BAD_DAT is not compared. The interface
-  // specification gives 0 for errors other than ECC, the ingress datasheet the
-  // home ID.
+  // The syndrome of ERR_BAD_RSP and ERR_BAD_DAT (the home ID) is not compared
+  // by this task.
   // With a transfer held at the memory the links never go quiet, so the
   // caller then asks for a fixed wait instead.
   task expect_log(err_type_e t, int unsigned count, bit overflow, string what, bit quiet = 1);

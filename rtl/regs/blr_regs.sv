@@ -186,9 +186,14 @@ module blr_regs
     endcase
   endfunction
 
-  // Syndrome and way have a meaning only for array errors
-  function automatic logic err_has_syndrome(input err_type_e etype);
+  // The way has a meaning only for array errors
+  function automatic logic err_has_way(input err_type_e etype);
     return etype inside {ERR_TAG_CE, ERR_TAG_UE, ERR_SF_CE, ERR_SF_UE, ERR_DATA_CE, ERR_DATA_UE};
+  endfunction
+
+  // A bad flit carries its reason and node, or its home ID
+  function automatic logic err_has_syndrome(input err_type_e etype);
+    return err_has_way(etype) || (etype inside {ERR_BAD_REQ, ERR_BAD_RSP, ERR_BAD_DAT});
   endfunction
 
   function automatic logic writable(input reg_e sel);
@@ -390,7 +395,7 @@ module blr_regs
       read_data[LA_W-MAINT_ADDR_LO_W-1:0] = log_first[err_index].addr[LA_W-1:MAINT_ADDR_LO_W];
       REG_ERR_LOC: begin
         read_data[SET_W-1:0]          = log_first[err_index].set;
-        if (err_has_syndrome(log_first[err_index].etype)) begin
+        if (err_has_way(log_first[err_index].etype)) begin
           read_data[ERR_WAY_LSB+:WAY_W] = log_first[err_index].way;
         end
       end
