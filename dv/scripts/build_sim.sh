@@ -45,6 +45,14 @@ if [ -z "${OBJCACHE+x}" ] && command -v ccache >/dev/null; then
   export OBJCACHE=ccache
 fi
 
+# Under the jobserver of run_suite.sh the compile takes its jobs from the shared
+# pool, unless BUILD_JOBS fixes the count.
+if [ -z "${BUILD_JOBS:-}" ] && [[ "${MAKEFLAGS:-}" == *jobserver* ]]; then
+  jobs_arg=()
+else
+  jobs_arg=(-j "${BUILD_JOBS:-2}")
+fi
+
 # Verilate, then compile in a separate step so that Verilator's memory is freed
 # before the C++ compiler starts.
 start=$(date +%s)
@@ -54,7 +62,7 @@ if verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style
     -Mdir "$obj" -o "V$top" --output-groups 0 $cov_flags ${VFLAGS:-} \
     >"$obj/build.log" 2>&1 &&
   verilated=$(date +%s) &&
-  make -C "$obj" -f "V$top.mk" "${mk_extra[@]}" -j "${BUILD_JOBS:-2}" OPT_FAST="$opt" >>"$obj/build.log" 2>&1; then
+  make -C "$obj" -f "V$top.mk" "${mk_extra[@]}" "${jobs_arg[@]}" OPT_FAST="$opt" >>"$obj/build.log" 2>&1; then
   now=$(date +%s)
   touch "$obj/built"
   echo "BUILT $key ($(( now - start )) s: verilate $(( verilated - start )) s, compile $(( now - verilated )) s)"

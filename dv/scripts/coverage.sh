@@ -2,12 +2,12 @@
 # =============================================================================
 # coverage.sh : merge the coverage data of the test list and report it
 # =============================================================================
-# usage: coverage.sh JOBS
+# usage: coverage.sh JOBS [TESTLIST]   (default dv/tests.txt)
 set -u
 jobs=${1:-2}
+list=${2:-dv/tests.txt}
 cd "$(dirname "$0")/../.." || exit 1
-out=build/cov
-list=dv/tests.txt
+out=build/cov/$(basename "$list" .txt)
 
 for tool in verilator_coverage python3; do
   command -v "$tool" >/dev/null || { echo "FAIL missing tool: $tool"; exit 1; }

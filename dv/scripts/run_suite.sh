@@ -11,19 +11,25 @@ jobs=${2:-2}
 shift 2
 negative_lists=("$@")
 cd "$(dirname "$0")/../.." || exit 1
-out=build/suite
+
+# Each list has its own results and coverage data, so that make test-full
+# leaves those of make test in place.
+tag=$(basename "$list" .txt)
+out=build/suite/$tag
+cov=build/cov/$tag
 rm -rf "$out"
 mkdir -p "$out/results"
+export out
 
 # With SIM_COVERAGE=1 every test runs on a build instrumented for coverage and
 # writes its own data file, which make coverage merges.
 sim_root=build/sim
 if [ "${SIM_COVERAGE:-0}" = 1 ]; then
   sim_root=build/simcov
-  rm -rf build/cov/data build/cov/suite.done
-  mkdir -p build/cov/data
+  rm -rf "$cov/data" "$cov/suite.done"
+  mkdir -p "$cov/data"
 fi
-export sim_root
+export sim_root cov
 
 grep -v '^\s*#' "$list" | grep -v '^\s*$' >"$out/tests"
 if [ ! -s "$out/tests" ]; then
@@ -31,18 +37,29 @@ if [ ! -s "$out/tests" ]; then
   exit 1
 fi
 
-# Build each simulation once, the four-slice models first because they take
-# longest. BUILD_PARALLEL builds run at a time, each compiling BUILD_JOBS files.
-build_parallel=${BUILD_PARALLEL:-3}
-build_jobs=${BUILD_JOBS:-$(( jobs / 2 > 0 ? jobs / 2 : 1 ))}
-awk '{print $2, $3, $4}' "$out/tests" | sort -u |
-  awk '{print ($3 == "blr_tb_top" ? 0 : 1), $0}' | sort -s -k1,1n | cut -d' ' -f2- >"$out/builds"
+# Build each simulation once. The builds share one pool of JOBS jobs through
+# make's jobserver: each build holds one job while it verilates, and its
+# compile takes every job that is free. The models with the most tests start
+# first, because they are the largest, so that the small builds beside them
+# finish early and leave the largest compile the whole pool. BUILD_JOBS, when
+# set, gives each build its own fixed count instead.
+awk '{print $2, $3, $4}' "$out/tests" | sort | uniq -c | sort -s -k1,1nr |
+  awk '{print $2, $3, $4}' >"$out/builds"
+{
+  echo "all:"
+  index=0
+  while read -r key flist top; do
+    echo "all: build$index"
+    echo "build$index:"
+    printf '\t+@bash dv/scripts/build_sim.sh %s %s %s\n' "$key" "$flist" "$top"
+    index=$((index + 1))
+  done <"$out/builds"
+  echo ".PHONY: all $(seq -f 'build%g' -s ' ' 0 $((index - 1)))"
+} >"$out/builds.mk"
 build_start=$(date +%s)
 build_fail=0
-while read -r key flist top; do
-  echo "$key $flist $top"
-done <"$out/builds" | BUILD_JOBS=$build_jobs xargs -P "$build_parallel" -L 1 bash -c \
-  'bash dv/scripts/build_sim.sh "$0" "$1" "$2"' | tee "$out/build.log"
+make -k -j "$jobs" -f "$out/builds.mk" all 2>&1 | tee "$out/build.log"
+[ "${PIPESTATUS[0]}" = 0 ] || build_fail=1
 grep -q "^FAIL build" "$out/build.log" && build_fail=1
 echo "builds took $(( $(date +%s) - build_start )) s"
 
@@ -51,22 +68,22 @@ run_one() {
   name=$1 key=$2 top=$4 seed=$5
   shift 5
   bin=$sim_root/$key/V$top
-  log=build/suite/results/$name.log
+  log=$out/results/$name.log
   cov_args=()
-  [ "$sim_root" = build/simcov ] && cov_args=(+verilator+coverage+file+build/cov/data/"$name".dat)
+  [ "$sim_root" = build/simcov ] && cov_args=(+verilator+coverage+file+"$cov/data/$name.dat")
   if [ ! -x "$bin" ]; then
-    echo "FAIL" >"build/suite/results/$name.status"
+    echo "FAIL" >"$out/results/$name.status"
     echo "FAIL $name (no binary)"
     return
   fi
   test_start=$(date +%s)
   if timeout "${TEST_TIMEOUT:-900}" "$bin" +verilator+rand+reset+2 +verilator+seed+"$seed" \
       +seed="$seed" "${cov_args[@]}" "$@" >"$log" 2>&1 && grep -q "TEST PASSED" "$log"; then
-    echo "PASS" >"build/suite/results/$name.status"
+    echo "PASS" >"$out/results/$name.status"
     echo "PASS $name ($(( $(date +%s) - test_start )) s) $(grep -h '^RESULT' "$log" | head -5 | tr '\n' ' ')"
   else
-    echo "FAIL" >"build/suite/results/$name.status"
-    echo "FAIL $name ($(( $(date +%s) - test_start )) s, log build/suite/results/$name.log)"
+    echo "FAIL" >"$out/results/$name.status"
+    echo "FAIL $name ($(( $(date +%s) - test_start )) s, log $out/results/$name.log)"
     tail -n 15 "$log" | sed 's/^/    /'
   fi
 }
@@ -78,7 +95,7 @@ run_start=$(date +%s)
 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$out/order"
 echo "tests took $(( $(date +%s) - run_start )) s"
 
-[ "$sim_root" = build/simcov ] && cp "$out/tests" build/cov/suite.done
+[ "$sim_root" = build/simcov ] && cp "$out/tests" "$cov/suite.done"
 
 # Tests that must stop on a named assertion
 passed=0
