@@ -23,7 +23,7 @@ SIM_COVERAGE ?= 1
 export SIM_COVERAGE
 SIM_ROOT   := $(if $(filter 1,$(SIM_COVERAGE)),build/simcov,build/sim)
 
-.PHONY: all lint test coverage elab formal mutants drain-full synth pnr pnr-synth gate model regs-check clean
+.PHONY: all lint test test-full coverage elab formal mutants drain-full synth pnr pnr-synth gate model regs-check clean
 
 all: lint test elab
 
@@ -49,13 +49,17 @@ regs-check:
 test:
 	@bash dv/scripts/run_suite.sh dv/tests.txt $(JOBS) dv/unit/common/negative.txt
 
+# Tests of the full-size four-slice build, run before each release (outside CI)
+test-full:
+	@bash dv/scripts/run_suite.sh dv/tests_full.txt $(JOBS)
+
 # Line, branch and cover-point coverage of the RTL over dv/tests.txt, from the
 # data of make test when it ran on instrumented builds
 coverage:
-	@bash dv/scripts/coverage.sh $(JOBS)
+	@bash dv/scripts/coverage.sh $(JOBS) dv/tests.txt
 
-# Drain target at full size on the four-slice build of make test (outside CI,
-# about ten minutes of run time)
+# Drain target at full size on the four-slice build of make test-full (outside
+# CI, about ten minutes of run time)
 drain-full:
 	@rm -f $(SIM_ROOT)/top/run.log; \
 	  TEST_TIMEOUT=$${TEST_TIMEOUT:-7200} bash dv/scripts/run_test.sh top dv/top.f blr_tb_top 1 \
