@@ -30,15 +30,20 @@ all: lint test elab
 # -----------------------------------------------------------------------------
 # Static checks
 # -----------------------------------------------------------------------------
+# The two sizes are checked side by side when there are two cores or more
+SIZE_JOBS := $(if $(filter 1,$(JOBS)),1,2)
+
 lint: regs-check
-	@for sets in $(CONFIGS); do \
-	  bash syn/lint.sh $(FILELIST) $(TOP) $$sets || exit 1; \
-	done
+	@$(MAKE) --no-print-directory -k -O -j $(SIZE_JOBS) $(addprefix lint-,$(CONFIGS))
 
 elab:
-	@for sets in $(CONFIGS); do \
-	  bash syn/elab.sh $(FILELIST) $(TOP) $$sets || exit 1; \
-	done
+	@$(MAKE) --no-print-directory -k -O -j $(SIZE_JOBS) $(addprefix elab-,$(CONFIGS))
+
+lint-%:
+	@bash syn/lint.sh $(FILELIST) $(TOP) $*
+
+elab-%:
+	@bash syn/elab.sh $(FILELIST) $(TOP) $*
 
 regs-check:
 	@python3 sw/gen_regs.py --check
