@@ -72,10 +72,12 @@ drain-full:
 	  grep -h '^RESULT' $(SIM_ROOT)/top/run.log || { echo "FAIL drain-full printed no RESULT line"; status=1; }; \
 	  exit $$status
 
-# Deliberate test bugs, each applied to a copy, for the units whose own tests pass
+# Deliberate test bugs, each applied to a copy, for the units whose own tests
+# pass. The rows share JOBS slots, one compile job each, and at most three of
+# them rebuild the four-slice model at a time.
 mutants:
-	@half=$$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )); \
-	  MUTANT_JOBS=$$half MUTANT_TOP_JOBS=$${MUTANT_TOP_JOBS:-$$(( half < 3 ? half : 3 ))} bash mutants/run.sh
+	@MUTANT_JOBS=$(JOBS) MUTANT_BUILD_JOBS=1 \
+	  MUTANT_TOP_JOBS=$${MUTANT_TOP_JOBS:-$$(( $(JOBS) < 3 ? $(JOBS) : 3 ))} bash mutants/run.sh
 
 # -----------------------------------------------------------------------------
 # ASAP7 synthesis and slow-corner timing (outside CI)

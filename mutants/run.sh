@@ -26,36 +26,65 @@ if [ -z "$rows" ]; then
 fi
 
 # Rows whose test runs on the four-slice testbench rebuild that model, and each
-# verilation holds about 2 GB, so they run MUTANT_TOP_JOBS at a time. They
-# start first, because they take longest, and the unit rows run beside them.
-# Their unchanged C++ files come from the compiler cache when the tests have
-# been built first with the same instrumentation.
+# verilation holds about 2 GB, so no more than MUTANT_TOP_JOBS of them run at a
+# time. All rows share one pool of MUTANT_JOBS slots. A free slot goes to the
+# next four-slice row while the cap allows, because those rows take longest,
+# and otherwise to the next unit row, so that the pool stays full to the end.
+# The unchanged C++ files of a row come from the compiler cache when the tests
+# have been built first with the same instrumentation.
 four_slice=$(awk '$4 == "blr_tb_top" {print $1}' dv/tests.txt)
-unit_rows=$(echo "$rows" | while read -r id test; do
-  echo "$four_slice" | grep -qx "$test" || echo "$id $test"
-done)
-top_rows=$(echo "$rows" | while read -r id test; do
-  echo "$four_slice" | grep -qx "$test" && echo "$id $test"
-done)
+unit_rows=()
+top_rows=()
+while read -r id test; do
+  if echo "$four_slice" | grep -qx "$test"; then
+    top_rows+=("$id $test")
+  else
+    unit_rows+=("$id $test")
+  fi
+done <<<"$rows"
+pool=${MUTANT_JOBS:-4}
+top_cap=${MUTANT_TOP_JOBS:-1}
+[ "$pool" -ge 1 ] || pool=1
+[ "$top_cap" -ge 1 ] || top_cap=1
+
 : >build/mutants/results.txt
-: >build/mutants/top_results.txt
 start=$(date +%s)
-top_pid=""
-if [ -n "$top_rows" ]; then
-  echo "$top_rows" | xargs -P "${MUTANT_TOP_JOBS:-1}" -L 1 bash mutants/run_one.sh \
-    >build/mutants/top_results.txt &
-  top_pid=$!
-fi
-if [ -n "$unit_rows" ]; then
-  echo "$unit_rows" | xargs -P "${MUTANT_JOBS:-4}" -L 1 bash mutants/run_one.sh |
-    tee -a build/mutants/results.txt
-  echo "unit rows took $(( $(date +%s) - start )) s"
-fi
-if [ -n "$top_pid" ]; then
-  wait "$top_pid"
-  tee -a build/mutants/results.txt <build/mutants/top_results.txt
-  echo "four-slice rows took $(( $(date +%s) - start )) s"
-fi
+declare -A is_top=()
+declare -A row_of=()
+running=0
+running_top=0
+next_top=0
+next_unit=0
+while :; do
+  # Start rows
+  while [ "$running" -lt "$pool" ]; do
+    if [ "$next_top" -lt ${#top_rows[@]} ] && [ "$running_top" -lt "$top_cap" ]; then
+      row=${top_rows[$next_top]}
+      next_top=$((next_top + 1))
+      kind=1
+    elif [ "$next_unit" -lt ${#unit_rows[@]} ]; then
+      row=${unit_rows[$next_unit]}
+      next_unit=$((next_unit + 1))
+      kind=0
+    else
+      break
+    fi
+    # shellcheck disable=SC2086
+    bash mutants/run_one.sh $row >"build/mutants/${row%% *}.result" &
+    is_top[$!]=$kind
+    row_of[$!]=${row%% *}
+    running=$((running + 1))
+    running_top=$((running_top + kind))
+  done
+  [ "$running" = 0 ] && break
+
+  # Reap one
+  wait -n -p done_pid
+  running=$((running - 1))
+  running_top=$((running_top - ${is_top[$done_pid]:-0}))
+  tee -a build/mutants/results.txt <"build/mutants/${row_of[$done_pid]}.result"
+done
+echo "mutant rows took $(( $(date +%s) - start )) s"
 
 # Every row must give a result; only a kill, a changed line or a waiver passes.
 total=$(echo "$rows" | wc -l)

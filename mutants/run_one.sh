@@ -31,7 +31,7 @@ if [ "${SIM_COVERAGE:-0}" = 1 ]; then
   sim_root=build/simcov
   cov_args=(+verilator+coverage+file+"$copy/coverage.dat")
 fi
-if ! (cd "$copy" && BUILD_JOBS=2 bash dv/scripts/build_sim.sh "$key" "$flist" "$top" >/dev/null); then
+if ! (cd "$copy" && BUILD_JOBS=${MUTANT_BUILD_JOBS:-2} bash dv/scripts/build_sim.sh "$key" "$flist" "$top" >/dev/null); then
   echo "BUILD-ERROR $id (not a kill, $(( $(date +%s) - start )) s)"
   exit 0
 fi
