@@ -71,9 +71,10 @@ make lint elab test coverage formal mutants
 | `make lint` | Verilator `-Wall` and slang on the whole slice at 2,048 and 256 sets, and the register-header check |
 | `make elab` | Yosys (`read_slang`) elaboration at both sizes: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | The mutant rows of the units whose tests pass (common library, tracker table, tag pipeline, data array, memory port, power controller and array sleep, and maintenance engine through their unit tests, and the ingress, snoop engine, partition unit, memory port and slice top through the four-slice tests), each applied to a copy and run against its test; a surviving row must be waived with a reason or proved equivalent |
-| `make test` | Unit tests of the common library, the tag pipeline, the tracker table, the data array, the data buffer, the memory port, the power controller and the maintenance engine, and the four-slice top-level tests in `dv/tests.txt`; tests named in `dv/known_failures.txt` may fail without failing the suite; the builds are instrumented for coverage (`SIM_COVERAGE=0` gives plain ones) |
+| `make test` | Unit tests of the common library, the tag pipeline, the tracker table, the data array, the data buffer, the memory port, the power controller and the maintenance engine, and the four-slice top-level tests in `dv/tests.txt` on the 256-set build; tests named in `dv/known_failures.txt` may fail without failing the suite; the builds are instrumented for coverage (`SIM_COVERAGE=0` gives plain ones) |
 | `make coverage` | Line and branch coverage of `rtl/` and the cover points over every test in `dv/tests.txt`, merged with `verilator_coverage` and read by `dv/coverage/report.py`; it reuses the data of `make test` and fails below 90 % of lines or branches, on a missed cover point or a missing data file, unless the miss is listed in `dv/coverage/known_shortfalls.txt` |
-| `make drain-full` | The drain test `pwr_drain` on the full-size four-slice build, which prints the drain figures (about ten minutes, outside CI) |
+| `make test-full` | The four-slice tests of `dv/tests_full.txt` on the full-size (2,048-set) build (outside CI, run before each release) |
+| `make drain-full` | The drain test `pwr_drain` on the full-size four-slice build, which prints the drain figures (about ten minutes, outside CI, run before each release) |
 | `make model` | The Murphi protocol and pipeline models with rumur (outside CI) |
 | `make formal` | SymbiYosys proofs of the FIFO, the link credit counters, the Retry credits and grant bound, the hazard chains and the WBB's one entry per line at small sizes |
 | `make synth` | ASAP7 synthesis of the slice through the OpenROAD flow's synthesis step, cells per unit and OpenSTA setup timing at 384 MHz at the slow corner (outside CI); `SYNTH_TOP` selects one unit |
@@ -84,106 +85,82 @@ make lint elab test coverage formal mutants
 Tools: Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang`, SymbiYosys for the mutant
 equivalence proofs and `make formal`, rumur (installed by `make model` from Debian's packages), and
 for `make synth`, `make pnr` and `make gate` the OpenROAD flow in `$FLOW_HOME` with OpenSTA and Icarus Verilog. `.ci/run` installs
-ccache from Debian when it is missing and prints the time of each stage.
+ccache from Debian when it is missing and prints the wall and CPU time of each stage.
 
 ### CI
 
 `.ci/run` runs the six stages of the test command in order on a clean clone, as
 root with an empty `HOME`, so the compiler cache starts empty. Each stage runs
 under `timeout`, so that the whole run ends within `CI_LIMIT` (7,200 s). A stage
-cut short fails, later stages are reported as not run, and the time of every
-stage is printed against the 1,800 s aim. The stages take their parallelism from
-`nproc` (N), as listed below.
+cut short fails, and later stages are reported as not run. The wall and CPU
+time of every stage is printed at the end, against the 1,800 s aim. The stages
+take their parallelism from `nproc` (N), as listed below.
 
 | Stage | Parallelism |
 | --- | --- |
-| `make lint`, `make elab`, `make coverage` | One process |
-| `make test` | Three models built at a time, each compiling N/2 files at once, then N tests at a time with the four-slice tests first |
+| `make lint`, `make elab` | The two sizes side by side (one after the other on one core) |
+| `make test` | Every model built through one make jobserver of N jobs, the model with the most tests first; then N tests at a time, the four-slice tests first |
+| `make coverage` | One process |
 | `make formal` | Up to four proofs at a time, and no more than N |
-| `make mutants` | N/2 unit rows and up to three four-slice rows at a time (one on 2 cores) |
+| `make mutants` | N rows at a time with one compile job each, of which at most three (and no more than N) rebuild the four-slice model; those rows start first |
 
-The unit models whose tests run for seconds (common library, data array, data
+CI builds one four-slice model, `top256` (256 sets), which the test stage, the
+coverage stage and the four-slice mutant rows share. The coverage stage merges
+the data files that the tests wrote, and a mutant row verilates its copy with
+the same options, so its unchanged C++ files come from the compiler cache. The
+unit models whose tests run for seconds (common library, data array, data
 buffer, memory port, power controller and maintenance engine) are compiled at
-`-O0`, and the four-slice, tracker and tag-pipeline models at `-O1`. A mutant row
-builds the same model as its test, so that its unchanged files come from the
-compiler cache.
+`-O0`. The four-slice, tracker and tag-pipeline models are compiled at `-O1`,
+except for the four-slice test classes, which are compiled at `-O0`
+(`dv/scripts/test_classes.mk`).
 
-The builds and runs that CI makes are listed below with the CPU time (user plus
-system) of each kind. The figures were measured with `/usr/bin/time` on the
-8-core build machine while other jobs held its load average at 20 to 25, with a
-private, empty compiler cache for every cold build. CPU time grows under such a
-load, so the figures are likely higher than on an idle machine. The tests were timed
-on a 256-set build of this release's RTL.
+The full-size four-slice model (`top`, 2,048 sets) is not built in CI. The
+tests of `dv/tests_full.txt` run on it through `make test-full`, and the
+full-size drain through `make drain-full`, and both targets are run before each
+release. Every test of `dv/tests_full.txt` also runs in `make test` on
+`top256`.
 
-| Item | Count | CPU time each | Measured by |
+The CPU time (user plus system) of what CI builds and runs is listed below.
+Each figure was measured with `/usr/bin/time` on the shared 8-core machine at a
+load average of 20 to 35, with a private, empty compiler cache for each cold
+build. CPU time grows under such a load, so the figures are likely higher than
+on an idle machine. The tests ran on the `top256` coverage build with the seed
+and arguments of their list line.
+
+| Item | Count in CI | CPU time | Measured by |
 | --- | ---: | --- | --- |
-| Lint at both sizes | 1 | 104 s | `make lint` |
-| Elaboration at both sizes | 1 | 115 s | `make elab` |
-| 256-set four-slice build (`top256`), cold | 1 | 3,722 s, of which 196 s to verilate (90 minutes of wall time at `BUILD_JOBS=3`) | `dv/scripts/build_sim.sh` |
-| Full-size four-slice build (`top`), cold | 1 | Not measured | |
-| Data array build, cold | 1 | 227 s at `-O0`, 613 s at `-O1` | `dv/scripts/build_sim.sh` |
-| Data buffer build, cold | 1 | 105 s at `-O0`, 180 s at `-O1` | `dv/scripts/build_sim.sh` |
-| Memory port build, cold | 1 | 114 s at `-O1` | `dv/scripts/build_sim.sh` |
-| Tracker, tag pipeline and the other unit builds | 14 | Not measured | |
-| 256-set four-slice test | 76 | 12.6 s (`ecc`), 24.7 s (`dir_wbb_full`), 33.7 s (`top_random_err`), 38.9 s (`pwr_random`), 119.9 s (`pwr_drain`), the others not measured | The test's binary and arguments from `dv/tests.txt` |
-| Full-size four-slice test | 23 | Not measured | |
-| Data array test | 3 | 3.9 s at `-O0`, 0.65 s at `-O1` | Same |
-| Data buffer test | 3 | 4.4 s at `-O0`, 1.3 s at `-O1` | Same |
-| Memory port test | 2 | 0.35 s at `-O1` | Same |
-| Unit mutant row, warm cache, `-O1` | 33 | 39 s (M20), 17 s (M30) | `mutants/run_one.sh` |
-| Four-slice mutant row, warm cache | 6 | Not measured | |
-| Formal proofs | 10 | Not measured in CPU time: `ingress_retry_nodes4` reached its 900 s wall-clock limit at a load of 24 in a run with `FORMAL_JOBS=1`, and in `.ci/run` on this release the stage took 428 s of wall time, the two Retry proofs 424 s and 376 s | `make formal` |
-| Coverage merge | 1 | Not measured | |
+| Lint at both sizes | 1 | 61 s | `make lint` |
+| Elaboration at both sizes | 1 | 58 s, peak 1.1 GB | `make elab` |
+| `top256` build, cold, `BUILD_JOBS=3` | 1 | 1,562 s, of which 129 s to verilate, peak 2.3 GB (33 minutes of wall time) | `dv/scripts/build_sim.sh` |
+| Unit model builds, cold, one jobserver of 3 jobs | 16 | 798 s in all for the 16 models and one short test of each, peak 1.2 GB (15 minutes of wall time) | `dv/scripts/run_suite.sh` |
+| Four-slice tests moved from the full-size build | 23 | 285 s in all, 2.5 s (`dir_dr3`) to 65 s (`dir_apb`) | The test's binary and arguments from `dv/tests.txt` |
+| Other four-slice tests | 87 | 7 of them: 9.8 s (`dir_admit_pass_head`), 11 s (`dir_retry_wait_owed`), 25 s (`top_random`), 28 s (`top_part_random_1`), 49 s (`scrub_random`), 53 s (`top_miss_rate`), 66 s (`maint_ops`); the others not measured | Same |
+| Unit tests | 87 | 272 s in all, at most 17 s each (`common_arb`) | Same |
+| Coverage merge | 1 | 1.1 s for 24 data files, and 0.9 s for the report | `verilator_coverage`, `dv/coverage/report.py` |
+| Formal proofs, one at a time | 10 | 427 s in all, of which the two Retry proofs took most (554 s and 502 s of wall time) | `make formal` with `FORMAL_JOBS=1` |
+| Unit mutant row, warm cache | 33 | 7 s (M24 and M31 against `memport_wbb_s1` and `memport_wbb_s2`) | `mutants/run_one.sh` |
+| Four-slice mutant row, warm cache | 6 | 182 s (M21 against `top_smoke`, of which 4 C++ files missed the cache), peak 2.3 GB | `mutants/run_one.sh` |
+| Five rows in a pool of two, warm cache | | 208 s in all (M25 against `top_smoke` beside M02, M03, M28 and M33 against their unit tests), 187 s of wall time | `mutants/run.sh` with `MUTANT_JOBS=2` |
 
-The compile time of a cold `top256` build was split by kind of file, each
-compile command timed through a make shell wrapper with a private, empty
-compiler cache, `BUILD_JOBS=4`, at a load of 8 to 27. The whole build took
-3,625 s of CPU and 4,535 s of wall time (205 s to verilate). The table below
-gives the compile CPU time of each kind.
+The two-core wall time of each stage is estimated below from these figures,
+with both cores busy, and the stages run one after another. The unmeasured
+four-slice tests are taken at the mean of the measured ones, 17.5 s each, and
+at twice that mean the run takes about 12 minutes longer. A unit mutant row is
+taken at 7 s and the proof of M24 at 190 s of wall time with both cores.
 
-| Kind of file | Files | CPU at `-O1` | CPU at `-O0` |
-| --- | ---: | ---: | ---: |
-| Slice RTL | 144 | 1,370 s | |
-| Slice RTL, slow files (no `-O` flag) | 78 | 387 s | |
-| Test classes | 125 | 770 s | 372 s |
-| Test classes, slow files (no `-O` flag) | 230 | 374 s | |
-| Testbench packages | 29 | 238 s | 107 s |
-| Testbench packages, slow files (no `-O` flag) | 56 | 94 s | |
-| Model top, symbol table, runtime and link | | 173 s | |
-
-The four-slice models now compile their test classes at `-O0` against the
-unoptimized precompiled header (`dv/scripts/test_classes.mk`), while the RTL
-and the testbench packages stay at `-O1`. That takes about 398 s of CPU off
-each cold four-slice build, computed from the figures above; a cold build with
-the change was not measured. The three tests timed before and after
-(`top_random`, `top_miss_rate`, `pwr_random`, same seeds) ran in the same time
-within 1 % and printed the same results. With the testbench packages at
-`-O0` as well, the tests ran 2.5 % to 10 % slower, so they were left at `-O1`.
-Every compile loads the model's precompiled header of about 150 MB, about
-1.5 s of CPU each: 230 small test-class files joined into 8 took 20 s of CPU
-instead of 374 s, but fewer, larger files (`--output-groups`,
-`--output-split`) were not tried in a build, because a group can mix RTL and
-test classes and would make the mutant rebuilds larger.
-
-The measured effect of the changes of this release is listed below.
-
-| Change | Effect |
-| --- | --- |
-| Data array model at `-O0` | Cold build 613 s to 227 s of CPU time, its three tests 2 s to 12 s |
-| Data buffer model at `-O0` | Cold build 180 s to 105 s of CPU time, its three tests 4 s to 13 s |
-| Mutant rows M20 and M30 run against `data_array_s1` and `memport_wbb_s1`, which kill them | 39 s and 17 s of CPU time each, against a four-slice verilation of 196 s plus the changed files and a four-slice test for each |
-| Mutant and formal parallelism from `nproc` | On 2 cores, one four-slice mutant row at a time instead of three, and two proofs instead of four |
-| Four-slice tests started first | Shorter tail of the test stage on 8 cores, not measured |
-| Four-slice test classes at `-O0` | About 398 s of CPU less per cold four-slice build (computed from the split above), test run times unchanged within 1 % |
-
-The whole run on 2 cores is estimated, not measured. The last complete cold run
-of `.ci/run` on 8 cores used 239 CPU minutes on an earlier release (5,464 s, with
-a test that hung until its 900 s limit, since corrected). The two `-O0` models
-save 7.4 CPU minutes (measured above), and the two mutant rows about 10 more
-(estimated from the verilation time and the earlier run's test times). Without
-the hung test's 15 CPU minutes, the run needs about 205 to 220 CPU minutes, or
-about 105 to 115 minutes on 2 cores. That is within the 120-minute limit by a
-small margin only. No stage was run under `taskset` on 2 cores.
+| Stage | CPU time | Wall time on 2 cores |
+| --- | ---: | ---: |
+| `make lint` | 61 s | 40 s |
+| `make elab` | 58 s | 35 s |
+| `make test`: builds | 2,360 s | 1,180 s |
+| `make test`: four-slice tests | 1,930 s | 970 s |
+| `make test`: unit and negative tests | 370 s | 190 s |
+| `make coverage` | 30 s | 30 s |
+| `make formal` | 427 s | 250 s |
+| `make mutants`: 6 four-slice rebuilds, 33 unit rows, then the proofs of the surviving rows | 1,730 s | 870 s |
+| Whole run | 6,960 s | 3,570 s (60 minutes) |
+| Cold run on 2 cores (`taskset -c 0,1 bash .ci/run`) | not measured | not measured |
+| Cold run on 8 cores (`bash .ci/run`) | not measured | not measured |
 
 ## Layout
 
@@ -210,7 +187,7 @@ otherwise.
 | --- | --- | --- |
 | Lint and elaboration at 2,048 and 256 sets | clean | `make lint`, `make elab` |
 | Unit tests: common library, tracker table (with the set-aware pick and the repair and PCrdGrant count), tag pipeline (with 18 same-set forwarding tests written from the specification), data array (with drains behind writes), data buffer (fill priority and merge against a reference), memory port (BI and drain lanes meeting WBB entries), power controller, maintenance engine | pass (`dbuf_strict` checks the data buffer's corrected port timing) | `make test` |
-| Top-level directed flows at full size: every request type, Retry, errors, APB map, reset, DR-1, DR-3, DR-6, DR-15, DR-16, DR-17, SR-3, `top_smoke` | pass | `make test` |
+| Top-level directed flows at 256 and 2,048 sets: every request type, Retry, errors, APB map, reset, DR-1, DR-3, DR-6, DR-15, DR-16, DR-17, SR-3, `top_smoke` | pass at 256 sets, each test run alone with its list line; at full size pass in `make test` before these tests moved to `make test-full` | `make test` (256 sets), `make test-full` (full size) |
 | Random tests with backpressure, Evict notices, errors, reset and a second hash, with the home model's grant, snoop and stash checks, the quota and stash scoreboards read through the RAM backdoor, and the partition monitors | pass | `make test` |
 | Maintenance and scrub meeting OFF, WAYS_REDUCED and Retry, a stash decline behind a BI, operation 4 under background traffic | pass; `pwr_maint_off_flush`, `maint_flush_done_mem` and `scrub_off_pending` fail on the RTL before their fixes | `make test` |
 | Two-lane REQ admission with the Retry wait of each head (`dir_admit_*`, `dir_rule1_monitor`, `dir_retry_wait_*`), protocol errors and queue-full cases (`dir_bad_flits`, `dir_bad_snp_dat`, `dir_axi_bad_id`, `dir_axi_bad_id_idle`, `dir_err_count_saturate`, `dir_snp_queue_full`), scrub offers under a full REQ queue (`dir_scrub_offer`), two snoop answers dropped in one cycle (`dir_two_bad_snp`) | pass, except `dir_admit_bi_overflow`, whose setup stops before the BI overflow because the last overflow tracker is not lent (`doc/known_issues.rst`) | `make test` |
@@ -218,7 +195,7 @@ otherwise.
 | Read hits per cycle per slice, target 0.85 | 1.000 per slice, met (second hash 0.996 to 1.000) | `make test` (`top_hit_rate`, `top_hit_rate_hash1`) |
 | Streaming miss lines per cycle per slice, 100-cycle memory, target 0.5 | 0.549 to 0.551, and 0.543 to 0.544 with 24 mesh-stop slots, met, with the two REQ lanes (each with its own credits) and the shifted second fold of the set index; no RetryAck in the measurement window | `make test` (`top_miss_rate`, `top_miss_rate_slots24`) |
 | Same with Evict notices (figures only) | 0.459 hits, 0.541 misses (worst slice) | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
-| A read hit enables one data macro, a miss none before its fill (full size) | 1 and 0, met | `make test` (`dir_energy`) |
+| A read hit enables one data macro, a miss none before its fill (full size) | 1 and 0, met | `make test-full` (`dir_energy`) |
 | Data-bank clock enables off at 20 % load, target 0.70 | 0.813 or more, met | `make test` (`pwr_bank_idle`) |
 | Gated ways see zero enables with 8 ways gated | 0, met | `make test` (`pwr_gated`) |
 | Snoop-engine and memory-port clock gates off at 20 % load (figures) | 0.31 to 0.32 and 0.41 to 0.49 of core cycles | `make test` (`pwr_bank_idle`) |
