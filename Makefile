@@ -23,22 +23,27 @@ SIM_COVERAGE ?= 1
 export SIM_COVERAGE
 SIM_ROOT   := $(if $(filter 1,$(SIM_COVERAGE)),build/simcov,build/sim)
 
-.PHONY: all lint test coverage elab formal mutants drain-full synth pnr pnr-synth gate model regs-check clean
+.PHONY: all lint test test-full coverage elab formal mutants drain-full synth pnr pnr-synth gate model regs-check clean
 
 all: lint test elab
 
 # -----------------------------------------------------------------------------
 # Static checks
 # -----------------------------------------------------------------------------
+# The two sizes are checked side by side when there are two cores or more
+SIZE_JOBS := $(if $(filter 1,$(JOBS)),1,2)
+
 lint: regs-check
-	@for sets in $(CONFIGS); do \
-	  bash syn/lint.sh $(FILELIST) $(TOP) $$sets || exit 1; \
-	done
+	@$(MAKE) --no-print-directory -k -O -j $(SIZE_JOBS) $(addprefix lint-,$(CONFIGS))
 
 elab:
-	@for sets in $(CONFIGS); do \
-	  bash syn/elab.sh $(FILELIST) $(TOP) $$sets || exit 1; \
-	done
+	@$(MAKE) --no-print-directory -k -O -j $(SIZE_JOBS) $(addprefix elab-,$(CONFIGS))
+
+lint-%:
+	@bash syn/lint.sh $(FILELIST) $(TOP) $*
+
+elab-%:
+	@bash syn/elab.sh $(FILELIST) $(TOP) $*
 
 regs-check:
 	@python3 sw/gen_regs.py --check
@@ -49,13 +54,17 @@ regs-check:
 test:
 	@bash dv/scripts/run_suite.sh dv/tests.txt $(JOBS) dv/unit/common/negative.txt
 
+# Tests of the full-size four-slice build, run before each release (outside CI)
+test-full:
+	@bash dv/scripts/run_suite.sh dv/tests_full.txt $(JOBS)
+
 # Line, branch and cover-point coverage of the RTL over dv/tests.txt, from the
 # data of make test when it ran on instrumented builds
 coverage:
-	@bash dv/scripts/coverage.sh $(JOBS)
+	@bash dv/scripts/coverage.sh $(JOBS) dv/tests.txt
 
-# Drain target at full size on the four-slice build of make test (outside CI,
-# about ten minutes of run time)
+# Drain target at full size on the four-slice build of make test-full (outside
+# CI, about ten minutes of run time)
 drain-full:
 	@rm -f $(SIM_ROOT)/top/run.log; \
 	  TEST_TIMEOUT=$${TEST_TIMEOUT:-7200} bash dv/scripts/run_test.sh top dv/top.f blr_tb_top 1 \
@@ -63,10 +72,12 @@ drain-full:
 	  grep -h '^RESULT' $(SIM_ROOT)/top/run.log || { echo "FAIL drain-full printed no RESULT line"; status=1; }; \
 	  exit $$status
 
-# Deliberate test bugs, each applied to a copy, for the units whose own tests pass
+# Deliberate test bugs, each applied to a copy, for the units whose own tests
+# pass. The rows share JOBS slots, one compile job each, and at most three of
+# them rebuild the four-slice model at a time.
 mutants:
-	@half=$$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )); \
-	  MUTANT_JOBS=$$half MUTANT_TOP_JOBS=$${MUTANT_TOP_JOBS:-$$(( half < 3 ? half : 3 ))} bash mutants/run.sh
+	@MUTANT_JOBS=$(JOBS) MUTANT_BUILD_JOBS=1 \
+	  MUTANT_TOP_JOBS=$${MUTANT_TOP_JOBS:-$$(( $(JOBS) < 3 ? $(JOBS) : 3 ))} bash mutants/run.sh
 
 # -----------------------------------------------------------------------------
 # ASAP7 synthesis and slow-corner timing (outside CI)
