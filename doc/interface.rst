@@ -739,9 +739,15 @@ fabric. An illegal request is
 never held or retried. It is completed as section 11 states as soon as it
 reaches the head of its lane.
 
-When a tracker frees, it goes first to a pass that waits for a tracker to hold
-a BI, then to an owed credit (round robin over nodes and classes), and is held
-for the resend. The home then sends PCrdGrant with the class. Every RetryAck is
+A pass waits for a BI tracker when it needs a BI while every BI entry is busy
+and fewer than four overflow BIs are live, so that a freed tracker can hold its
+BI. A pass that needs a BI while four overflow BIs are live waits for a BI to
+retire, and the home keeps admitting requests, granting owed credits and
+answering each head on its own wait.
+
+When a tracker frees, it goes first to a pass that waits for a BI tracker, then
+to an owed credit (round robin over nodes and classes), and is held for the
+resend. The home then sends PCrdGrant with the class. Every RetryAck is
 followed by one PCrdGrant of its node and class. A waiting head takes a tracker
 only once one remains beyond every claim, so the owed credits are granted
 during its wait and the head then takes the next free tracker. While a pass
@@ -754,8 +760,8 @@ that class that received RetryAck, and it may use a new TxnID. The slot of a
 retried request is freed when it is answered, so a retried normal request
 returns a new-lane credit and its resend takes a priority-lane credit. A
 resend takes the tracker held for it
-and is never retried. A request with ``allow_retry`` clear for which no
-PCrdGrant of its class was received is a protocol violation. The slice logs it
+and is never retried. A tracker held for a resend is never lent to a BI. A
+request with ``allow_retry`` clear for which no PCrdGrant of its class was received is a protocol violation. The slice logs it
 as ``ERR_BAD_REQ`` when it takes a tracker (section 11), and until then it
 waits at the head of the priority lane for a tracker of its class under the
 test of a new request, which can hold back every request behind it.

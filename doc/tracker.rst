@@ -66,7 +66,8 @@ are listed in the following table.
    * - ``free_cnt_o``
      - out
      - ``TRK_CNT_W``
-     - Registered count of free trackers
+     - Registered count of free trackers, less an overflow tracker offered in the
+       previous cycle
    * - ``held_cnt_i``
      - in
      - ``TRK_CNT_W``
@@ -74,7 +75,8 @@ are listed in the following table.
    * - ``trk_wait_o``
      - out
      - 1
-     - Registered. Some pass sleeps waiting for a BI entry or an overflow tracker
+     - Registered. Some pass sleeps for a BI slot while every BI entry is busy and an
+       overflow slot is free
    * - ``repair_valid_i``, ``repair_addr_i``
      - in
      - 1, ``line_addr_t``
@@ -336,32 +338,50 @@ Tag Pipeline and Partitions, section 1.1).
 =============================
 
 A BI entry is created by ``bi_create_i`` in P5 with the home ID that the table offered
-in P4 of the previous cycle. The table offers the lowest free BI entry. When all 16 are
-busy it offers the highest free tracker as an overflow BI, under these conditions:
+in P4 of the previous cycle. The table offers the lowest free BI entry. It offers the
+highest free tracker as an overflow BI only while every BI entry is busy or is being
+taken by P5 in this cycle, and only when both of the following hold:
 
-* ``free_cnt - held_cnt`` minus a tracker offered in the previous cycle is above zero,
-* fewer than ``RSVD_TRACKERS`` overflow BIs are live (their presence vectors and lines
-  are kept in that many slots),
-* the tracker is not the only free one while the ingress offers a request.
+* fewer than ``RSVD_TRACKERS`` overflow BIs are live, counting one that P5 takes in
+  this cycle (their presence vectors and lines are kept in that many slots),
+* ``free_cnt_o - held_cnt_i`` leaves one tracker for a PCrdGrant decided in this cycle
+  and one for a new request offered by the ingress in this cycle (``alloc_valid_i``
+  with ``held`` clear). An overflow tracker offered in the previous cycle and not
+  taken by P5 is counted as free for this test.
 
-The offer of one cycle is neither offered again nor allocated in the next, because P5
-may still take it. When no slot can be offered the pipeline replays the pass with
-``RES_BI`` or ``RES_TRACKER``. The tracker sleeps until ``bi_free_o`` is high again, and
-``trk_wait_o`` is high while any tracker sleeps this way, which stops admission and
-PCrdGrant in the ingress until a freed tracker has gone to the waiting pass. A BI sends
-its SnpUnique to its presence vector only once it is the head of its line, and retires
-after its write.
+The offer of one cycle is held back in the next cycle, neither offered again nor
+allocated, only when P5 takes it in that cycle. Otherwise it stays free and is offered
+again, so the offer is steady: with one BI entry free, that entry is offered in every
+cycle until a pass takes it. An overflow offer always leaves a second free tracker, so
+the offer and the allocation of one cycle never meet.
+
+``free_cnt_o`` leaves out an overflow tracker offered in the previous cycle, because
+the ingress decides admission and PCrdGrant on it in the cycle in which P5 may take
+that tracker. With the reserves of the overflow test, a tracker promised by a
+PCrdGrant or held for a resend is therefore never lent, and a granted resend always
+finds its tracker. An assertion checks that ``free_cnt_o`` never falls below
+``held_cnt_i``.
+
+When no slot can be offered the pipeline replays the pass with ``RES_BI``
+(``RES_TRACKER`` is treated alike). The tracker sleeps until ``bi_free_o`` is high
+again. ``trk_wait_o`` is high while a tracker sleeps this way, every BI entry is busy
+and fewer than ``RSVD_TRACKERS`` overflow BIs are live, so that a freed tracker could
+serve the pass. It stops admission and PCrdGrant in the ingress until a freed tracker
+has gone to the waiting pass. A pass that waits while every overflow slot is live
+needs a BI to retire, not a tracker, so ``trk_wait_o`` stays low and the ingress keeps
+admitting, granting owed credits and answering each head on its own wait. A BI always
+progresses, because it depends only on snoop responses and on the transaction ahead
+of it. A BI sends its SnpUnique to its presence vector only once it is the head of its
+line, and retires after its write.
 
 A scrub repair is allocated through A0 and A1 like a request from the ingress. It has
 no source node, PartID, TxnID or credit, and joins the chain of its line as a request
-does. A0 gives it a tracker only when all of the following hold:
+does. A0 gives it a tracker only when both of the following hold:
 
-* ``free_cnt - held_cnt`` is above zero after subtracting a tracker offered to P4 in
-  the previous cycle, a tracker offered as an overflow BI in this cycle, one tracker
-  for a PCrdGrant and one for a new request offered by the ingress in this cycle
-  (``alloc_valid_i`` with ``held`` clear),
-* ``trk_wait_o`` is low,
-* the lowest free tracker is not the one offered as an overflow BI in this cycle.
+* ``free_cnt_o - held_cnt_i`` is above zero after subtracting a tracker offered as an
+  overflow BI in this cycle, one tracker for a PCrdGrant and one for a new request
+  offered by the ingress in this cycle (``alloc_valid_i`` with ``held`` clear),
+* ``trk_wait_o`` is low.
 
 The ingress decides a PCrdGrant on the same ``free_cnt - held_cnt`` in the same
 cycle, and ``held_cnt_i`` shows the grant only one cycle later. The repair therefore
@@ -374,12 +394,6 @@ request held back this way was admitted on the same count. The repair leaves it 
 tracker, and the ingress leaves it one from its grants while it is still offered
 (Bolster-LLC Ingress, Egress and Registers, section 2.4). A resend held back by a
 repair uses its held tracker one cycle later.
-
-An overflow BI is offered on ``free_cnt - held_cnt`` without these two reserves,
-because a waiting BI pass comes before owed credits. An overflow tracker offered in
-the cycle of a PCrdGrant, or of the allocation of a new request that took the last
-tracker beyond the held ones, leaves a resend without a tracker until the next
-retirement.
 
 A replay with ``RES_SET_BUSY``, ``RES_BANK_Q`` or ``RES_NONE`` makes the tracker ready
 at once. ``RES_SNP_Q``, ``RES_MEM_RD`` and ``RES_WBB`` wake on the matching free pulse.
