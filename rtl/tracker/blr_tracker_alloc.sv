@@ -62,27 +62,36 @@ module blr_tracker_alloc
   end
 
   // ===========================================================================
-  // Offer held from the previous cycle
+  // Offer of the previous cycle
   // ===========================================================================
-  // The pipeline reads the offer in P4 and may use it in P5, one cycle later,
-  // so last cycle's offer is neither offered again nor allocated.
+  // P5 takes last cycle's offer or leaves it. Only a taken offer is masked, so
+  // an offer that P5 leaves stays free and is offered again. The take bit
+  // leaves the P5 flops through two gates and then fans out to the candidate
+  // masks, which the pend flop alone drove before (not yet timed by synthesis).
   logic                  pend_valid_q;
   logic [ HOME_ID_W-1:0] pend_id_q;
   logic                  pend_trk;
+  logic                  pend_take;
+  logic                  pend_keep;
   logic [  TRACKERS-1:0] pend_trk_mask;
-  logic [BI_ENTRIES-1:0] pend_bi_mask;
+  logic [  TRACKERS-1:0] taken_trk_mask;
+  logic [BI_ENTRIES-1:0] taken_bi_mask;
 
-  assign pend_trk = pend_valid_q && (pend_id_q < HOME_ID_W'(TRACKERS));
+  assign pend_trk  = pend_valid_q && (pend_id_q < HOME_ID_W'(TRACKERS));
+  assign pend_take = bi_create_i.valid;
+  assign pend_keep = pend_trk && !pend_take;
 
   always_comb begin
     pend_trk_mask = '0;
-    pend_bi_mask  = '0;
+    taken_bi_mask = '0;
     if (pend_trk) begin
       pend_trk_mask[pend_id_q[TRK_W-1:0]] = 1'b1;
-    end else if (pend_valid_q) begin
-      pend_bi_mask[BI_W'(pend_id_q-HOME_ID_W'(TRACKERS))] = 1'b1;
+    end else if (pend_valid_q && pend_take) begin
+      taken_bi_mask[BI_W'(pend_id_q-HOME_ID_W'(TRACKERS))] = 1'b1;
     end
   end
+
+  assign taken_trk_mask = pend_take ? pend_trk_mask : '0;
 
   // ===========================================================================
   // Free trackers
@@ -91,16 +100,14 @@ module blr_tracker_alloc
   logic [TRACKERS-1:0] low_onehot;
   logic [   TRK_W-1:0] low_index;
   logic                low_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The reversed one-hot is not needed, only its index
   logic [TRACKERS-1:0] high_onehot_rev;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [   TRK_W-1:0] high_index_rev;
   logic                high_valid;
+  logic [TRACKERS-1:0] high_onehot;
   logic [   TRK_W-1:0] high_index;
   logic                single;
 
-  assign trk_cand = alive_q ? (free_i & ~pend_trk_mask) : '0;
+  assign trk_cand = alive_q ? (free_i & ~taken_trk_mask) : '0;
 
   blr_prio_enc #(
       .N(TRACKERS)
@@ -122,8 +129,9 @@ module blr_tracker_alloc
       .valid_o (high_valid)
   );
 
-  assign high_index = TRK_W'(TRACKERS - 1) - high_index_rev;
-  assign single     = low_index == high_index;
+  assign high_onehot = {<<{high_onehot_rev}};
+  assign high_index  = TRK_W'(TRACKERS - 1) - high_index_rev;
+  assign single      = low_index == high_index;
 
   // ===========================================================================
   // BI offer
@@ -136,9 +144,15 @@ module blr_tracker_alloc
   logic        [      BI_W-1:0] bi_index;
   logic                         bi_valid;
   logic signed [ TRK_CNT_W+1:0] spare;
+  logic                         new_waits;
+  logic                         room_gt0;
+  logic                         room_gt1;
+  logic                         room_gt2;
+  logic                         ovf_room;
+  logic                         ovf_slot;
   logic                         ovf_ok;
 
-  assign bi_cand = alive_q ? (bi_entry_free_i & ~pend_bi_mask) : '0;
+  assign bi_cand = alive_q ? (bi_entry_free_i & ~taken_bi_mask) : '0;
 
   blr_prio_enc #(
       .N(BI_ENTRIES)
@@ -149,17 +163,34 @@ module blr_tracker_alloc
       .valid_o (bi_valid)
   );
 
-  // An overflow tracker is offered only while free_cnt - held_cnt stays above
-  // zero, and never the last free tracker while the ingress offers a request.
-  assign spare = $signed(
-      {2'b00, free_cnt_o}
-  ) - $signed(
-      {2'b00, held_cnt_i}
-  ) - $signed(
-      (TRK_CNT_W + 2)'(pend_trk)
-  );
-  assign ovf_ok = !bi_valid && high_valid && (spare > 0) &&
-      (ovf_free_cnt_i > (OVF_W + 1)'(pend_trk)) && !(alloc_valid_i && single);
+  // free_cnt_o leaves out last cycle's overflow offer, so spare never counts
+  // it. An overflow tracker is offered only while, beyond the held trackers,
+  // one stays for a PCrdGrant decided now and one for a new request offered
+  // now, because the ingress decides both on a count that still holds the
+  // offered tracker. An offer that P5 left is no longer in that count, which
+  // adds it back (pend_keep) and keeps the offer steady. The compares are on
+  // flops and the late take and request bits only select among them.
+  assign spare = $signed({2'b00, free_cnt_o}) - $signed({2'b00, held_cnt_i});
+  assign new_waits = alloc_valid_i && !alloc_req_i.held;
+  assign room_gt0 = spare > 0;
+  assign room_gt1 = spare > 1;
+  assign room_gt2 = spare > 2;
+
+  always_comb begin
+    unique case ({
+      pend_keep, new_waits
+    })
+      2'b10:   ovf_room = room_gt0;
+      2'b11:   ovf_room = room_gt1;
+      2'b00:   ovf_room = room_gt1;
+      default: ovf_room = room_gt2;
+    endcase
+  end
+
+  // A taken overflow offer fills its slot only from the next cycle
+  assign ovf_slot = (pend_trk && pend_take) ? (ovf_free_cnt_i > (OVF_W + 1)'(1)) :
+      (ovf_free_cnt_i != '0);
+  assign ovf_ok = !bi_valid && high_valid && ovf_room && ovf_slot;
 
   assign bi_free_o = bi_valid || ovf_ok;
   assign bi_free_idx_o = bi_valid ? HOME_ID_W'(TRACKERS) + HOME_ID_W'(bi_index) :
@@ -179,22 +210,20 @@ module blr_tracker_alloc
   // Allocation stage A0
   // ===========================================================================
   // A repair takes a tracker only while one stays for every held credit and
-  // for the overflow tracker offered now, and never while a pass sleeps
+  // for an overflow tracker offered now, and never while a pass sleeps
   // waiting for a tracker. It goes ahead of the ingress, which holds its offer.
   // The ingress decides its PCrdGrant on the same free_cnt - held_cnt in this
   // cycle and its held count shows the grant only in the next, so the repair
   // always leaves one more tracker for that grant. A new request that the
   // repair holds back was admitted on that count too and keeps one as well.
   logic                        slot_ok;
-  logic                        new_waits;
   logic signed [TRK_CNT_W+1:0] repair_spare;
   logic                        repair_fire;
   logic                        ingress_fire;
   logic                        fire;
   alloc_req_t                  repair_req;
 
-  assign slot_ok        = low_valid && !(ovf_ok && single);
-  assign new_waits      = alloc_valid_i && !alloc_req_i.held;
+  assign slot_ok        = low_valid;
   assign repair_spare   = spare - $signed((TRK_CNT_W + 2)'(ovf_ok)) - $signed((TRK_CNT_W + 2)'(1)) -
       $signed((TRK_CNT_W + 2)'(new_waits));
   assign repair_ready_o = slot_ok && !trk_wait_i && (repair_spare > 0);
@@ -247,6 +276,7 @@ module blr_tracker_alloc
   // Free count
   // ===========================================================================
   logic [ TRACKERS-1:0] lend_mask;
+  logic [ TRACKERS-1:0] offer_mask;
   logic [ TRACKERS-1:0] free_next;
   logic [TRK_CNT_W-1:0] free_cnt_q;
 
@@ -257,13 +287,15 @@ module blr_tracker_alloc
     end
   end
 
-  assign free_next = (free_i & ~take_o & ~lend_mask) | retire_i;
+  // The count for the ingress leaves out the overflow tracker offered now
+  assign offer_mask = ovf_ok ? high_onehot : '0;
+  assign free_next  = (free_i & ~take_o & ~lend_mask) | retire_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_cnt_q <= TRK_CNT_W'(TRACKERS);
     end else begin
-      free_cnt_q <= TRK_CNT_W'($countones(free_next));
+      free_cnt_q <= TRK_CNT_W'($countones(free_next & ~offer_mask));
     end
   end
 
@@ -283,15 +315,18 @@ module blr_tracker_alloc
   `BLR_ASSERT(LendWasOffered, bi_create_i.valid |-> pend_valid_q && bi_create_i.id == pend_id_q)
   `BLR_ASSERT(LendNotTaken, (lend_mask & take_o) == '0)
   `BLR_ASSERT(RetireNotFree, (retire_i & free_i) == '0)
-  `BLR_ASSERT(FreeCountExact, free_cnt_q == TRK_CNT_W'($countones(free_i)))
-  `BLR_ASSERT(OfferNotPending, bi_free_o |-> !(pend_valid_q && bi_free_idx_o == pend_id_q))
+  `BLR_ASSERT(FreeCountExact, free_cnt_q == TRK_CNT_W'($countones(free_i & ~pend_trk_mask)))
+  `BLR_ASSERT(TakenNotOffered, bi_free_o && pend_take |-> bi_free_idx_o != pend_id_q)
+  `BLR_ASSERT(EntryOfferSteady, pend_valid_q && !pend_trk && !pend_take |-> bi_free_o &&
+                               bi_free_idx_o <= pend_id_q)
+  `BLR_ASSERT(OverflowNotAllocated, ovf_ok |-> !single)
   `BLR_ASSERT(RepairReqStable, repair_valid_i && !repair_ready_o |=> repair_valid_i && $stable
                                (repair_addr_i))
   `BLR_ASSERT(OneAllocPerCycle, !(ingress_fire && repair_fire))
   `BLR_ASSERT(RepairLeavesHeld, repair_fire |-> (spare > 1) && !trk_wait_i)
   `BLR_ASSERT(RepairLeavesOffer, repair_fire && new_waits |-> spare > 2)
   `BLR_ASSERT(RepairNotOffered, repair_fire |-> (take_o & pend_trk_mask) == '0)
-  `BLR_ASSERT(RepairNotLent, repair_fire && ovf_ok |-> low_index != high_index)
+  `BLR_ASSERT(RepairNotLent, repair_fire && ovf_ok |-> !single)
   `BLR_ASSERT_KNOWN(ReadyKnown, alloc_ready_o)
   `BLR_ASSERT_KNOWN(RepairReadyKnown, repair_ready_o)
   `BLR_ASSERT_IN_RESET(NothingInReset, !alloc_ready_o && !bi_free_o && !repair_ready_o)

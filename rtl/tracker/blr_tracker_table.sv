@@ -623,9 +623,14 @@ module blr_tracker_table
   // ===========================================================================
   logic      retire_q;
   logic      bi_create_q;
+  logic      trk_wait_d;
   logic      idle_d;
   logic      idle_q;
   id_pulse_t bi_clear_q;
+
+  // A pass that waits while all overflow slots are live needs a BI to retire,
+  // not a tracker, so it leaves admission and PCrdGrant running.
+  assign trk_wait_d = (|trk_wait_bi) && (bi_entry_free == '0) && (ovf_free_cnt != '0);
 
   assign idle_d = (&trk_free) && (&bi_entry_free) && !alloc_valid_i && !repair_valid_i &&
       !bi_create_i.valid;
@@ -638,7 +643,7 @@ module blr_tracker_table
       idle_q      <= 1'b0;
       bi_clear_q  <= '0;
     end else begin
-      trk_wait_q       <= |trk_wait_bi;
+      trk_wait_q       <= trk_wait_d;
       retire_q         <= |node_retire;
       bi_create_q      <= bi_create_i.valid;
       idle_q           <= idle_d;
@@ -685,6 +690,8 @@ module blr_tracker_table
   `BLR_ASSERT(WrGrantRequested, (wr_grant & ~node_wr_req) == '0)
   `BLR_ASSERT(WbbGrantRequested, (wbb_grant & ~node_wbb_req) == '0)
   `BLR_ASSERT(TakeOnlyFree, (take & ~trk_free) == '0)
+  // Held trackers never lent
+  `BLR_ASSERT(HeldTrackersFree, free_cnt_o >= held_cnt_i)
   `BLR_ASSERT(RetireOnlyDone, (node_retire & ~node_done) == '0)
   `BLR_ASSERT_KNOWN(PickKnown, pick_o.valid)
   `BLR_ASSERT_KNOWN(RspValidKnown, rsp_valid_o)
