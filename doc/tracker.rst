@@ -489,10 +489,14 @@ The testbench's ingress admits the head of its queue in the cycle of the offer, 
 claims of the held and owed credits, and issues at most one PCrdGrant per cycle on the
 held count driven in that cycle, with one tracker less while a new request offered in
 an earlier cycle is still waiting. It lowers the held count when a resend is
-allocated. In ``tracker_repair_grant`` every resend that is offered must be allocated
-in that cycle unless a repair is allocated instead. The other tests only count the
-cycles in which a resend waits, because their overflow BIs may take a held tracker
-(section 5). The tests are listed in the following table.
+allocated. In every test, a resend that is offered must be allocated in that cycle
+unless a repair is allocated instead.
+
+The BI offer of every cycle must equal the model's: the lowest BI entry that the model
+holds free and that P5 does not take in that cycle, else the highest free tracker under
+the overflow test of section 5, else none. ``trk_wait_o`` may be high only when, in the
+cycle before, the model held every BI entry busy and fewer than ``RSVD_TRACKERS``
+overflow BIs live. The tests are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -528,6 +532,12 @@ cycles in which a resend waits, because their overflow BIs may take a held track
        a waiting repair, then one retirement, so that the PCrdGrant and the repair see
        one tracker beyond the held ones in the same cycle. Then random traffic with
        a new repair queued in 10 % of cycles, Retry and PCrdGrant, and no BI
+   * - ``tracker_grant_overflow``
+     - Full arrival rate with BI snoops of up to 1,500 cycles, so that every BI entry
+       and overflow slot fills while Retry, PCrdGrant and scrub repairs run. An
+       overflow tracker must be lent while credits are held, an entry offer and an
+       overflow offer that P5 left must each be offered again, and ``trk_wait_o``
+       must rise
    * - ``tracker_pick_set``
      - Two trackers of one set that become ready one cycle apart with nothing else
        ready, in each of four sets, then saturated traffic on three sets. The second

@@ -206,6 +206,21 @@ module tracker_tb;
         cfg.free_pct     = 3;
         cfg.repair_pct   = 2;
       end
+      "tracker_grant_overflow": begin
+        cfg.sets         = 16;
+        cfg.tags         = 4;
+        cfg.requests     = 5000;
+        cfg.arrival_pct  = 100;
+        cfg.delay_max    = 150;
+        cfg.snoop_max    = 200;
+        cfg.bi_pct       = 80;
+        cfg.bi_snoop_max = 1500;
+        cfg.outstanding  = 8;
+        cfg.replay_pct   = 5;
+        cfg.ready_pct    = 60;
+        cfg.free_pct     = 3;
+        cfg.repair_pct   = 5;
+      end
       "tracker_errors": begin
         cfg.requests = 1500;
         cfg.err_pct  = 10;
@@ -750,6 +765,16 @@ module tracker_tb;
         expect_cover("bi_replay");
         expect_cover("repair_alloc");
         expect_cover("repair_held_back");
+      end
+      "tracker_grant_overflow": begin
+        expect_cover("retry");
+        expect_cover("pcrd_grant");
+        expect_cover("bi_overflow");
+        expect_cover("overflow_lent_while_held");
+        expect_cover("overflow_offer_kept");
+        expect_cover("entry_offer_kept");
+        expect_cover("trk_wait");
+        expect_cover("repair_alloc");
       end
       "tracker_errors": begin
         expect_cover("err_rsp");

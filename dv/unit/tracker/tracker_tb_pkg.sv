@@ -58,7 +58,7 @@ package tracker_tb_pkg;
     int unsigned reset_at         = 0;
     bit          random_stream    = 1'b1;
     bit          check_idle       = 1'b0;
-    bit          check_resend     = 1'b0;
+    bit          check_resend     = 1'b1;
   endclass
 
   // ===========================================================================
@@ -255,6 +255,11 @@ package tracker_tb_pkg;
     bit                               err_expect     [TRK_ERR_PORTS];
     int                               err_id         [TRK_ERR_PORTS];
 
+    // BI offer model
+    longint unsigned                  offer_check_from;
+    int                               offer_prev;
+    bit                               wait_allowed_q;
+
     // Coverage
     int unsigned                      cov[string];
 
@@ -323,7 +328,10 @@ package tracker_tb_pkg;
       maint_on   = 0;
       for (int l = 0; l < 2; l++) clear_expect[l] = 0;
       for (int l = 0; l < TRK_ERR_PORTS; l++) err_expect[l] = 0;
-      last_progress = cycle;
+      last_progress    = cycle;
+      offer_check_from = cycle + 2;
+      offer_prev       = -1;
+      wait_allowed_q   = 0;
     endfunction
 
     function void build_pool();
@@ -767,6 +775,7 @@ package tracker_tb_pkg;
         err_id_q[l]     = err_id[l];
       end
 
+      check_offer();
       check_clears();
       check_pick();
       check_payload();
@@ -1055,6 +1064,82 @@ package tracker_tb_pkg;
           if (head.op == REQ_WRITE_BACK && head.dbid_cnt != 0 && !head.data_in) hit("bi_before_wb");
         end
       end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // BI offer and BI wait
+    // -------------------------------------------------------------------------
+    // The model state here is that of the start of the cycle: creations and
+    // retirements of earlier cycles are applied, those of this cycle are not.
+    // The offer is the lowest free BI entry, else the highest free tracker
+    // while fewer than RSVD_TRACKERS overflow BIs are live and one tracker stays
+    // beyond the held ones for a PCrdGrant and one for a new request offered
+    // now. A slot that P5 takes now counts as taken.
+    function void check_offer();
+      bi_create_t create;
+      int         lent;
+      int         entry;
+      int         ovf_live;
+      int         free_trk;
+      int         high;
+      int         room;
+      int         expect_idx;
+      bit         entry_busy;
+      create = vif.bi_create;
+      lent   = create.valid ? int'(create.id) : -1;
+
+      entry      = -1;
+      entry_busy = 1;
+      for (int e = 0; e < BI_ENTRIES; e++) begin
+        if (!by_id.exists(TRACKERS + e)) begin
+          entry_busy = 0;
+          if (entry < 0 && TRACKERS + e != lent) entry = e;
+        end
+      end
+      ovf_live = 0;
+      foreach (by_id[k]) if (k < TRACKERS && by_id[k].is_bi) ovf_live++;
+      free_trk = 0;
+      high     = -1;
+      for (int k = 0; k < TRACKERS; k++) begin
+        if (!by_id.exists(k) && k != lent) begin
+          free_trk++;
+          high = k;
+        end
+      end
+      room = free_trk - int'(vif.held_cnt) - 2 - int'(vif.alloc_valid && !vif.alloc_req.held);
+
+      // trk_wait is registered, so it follows the state of the cycle before
+      if (cycle >= offer_check_from && vif.trk_wait && !wait_allowed_q) begin
+        fail("trk_wait high while a BI entry was free or every overflow slot was live");
+      end
+      wait_allowed_q = entry_busy && ovf_live < int'(RSVD_TRACKERS);
+
+      if (lent >= 0 && lent < TRACKERS) begin
+        ovf_live++;
+        if (vif.held_cnt != 0) hit("overflow_lent_while_held");
+      end
+      if (entry >= 0) expect_idx = TRACKERS + entry;
+      else if (ovf_live < int'(RSVD_TRACKERS) && room >= 0 && high >= 0) expect_idx = high;
+      else expect_idx = -1;
+      if (cycle < offer_check_from) begin
+        offer_prev = -1;
+        return;
+      end
+
+      if (expect_idx < 0 && vif.bi_free) begin
+        fail($sformatf("BI offer %0d, model offers none (room %0d, %0d overflow BIs live)",
+                       vif.bi_free_idx, room, ovf_live));
+      end else if (expect_idx >= 0 && !vif.bi_free) begin
+        fail($sformatf("no BI offer, model offers %0d", expect_idx));
+      end else if (expect_idx >= 0 && int'(vif.bi_free_idx) != expect_idx) begin
+        fail($sformatf("BI offer %0d, model offers %0d", vif.bi_free_idx, expect_idx));
+      end
+      if (expect_idx >= TRACKERS && expect_idx == offer_prev) hit("entry_offer_kept");
+      if (expect_idx >= 0 && expect_idx < TRACKERS) begin
+        hit("overflow_offer");
+        if (expect_idx == offer_prev) hit("overflow_offer_kept");
+      end
+      offer_prev = expect_idx;
     endfunction
 
     // -------------------------------------------------------------------------
