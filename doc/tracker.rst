@@ -66,8 +66,7 @@ are listed in the following table.
    * - ``free_cnt_o``
      - out
      - ``TRK_CNT_W``
-     - Registered count of free trackers, less an overflow tracker offered in the
-       previous cycle
+     - Registered count of free trackers
    * - ``held_cnt_i``
      - in
      - ``TRK_CNT_W``
@@ -344,10 +343,9 @@ taken by P5 in this cycle, and only when both of the following hold:
 
 * fewer than ``RSVD_TRACKERS`` overflow BIs are live, counting one that P5 takes in
   this cycle (their presence vectors and lines are kept in that many slots),
-* ``free_cnt_o - held_cnt_i`` leaves one tracker for a PCrdGrant decided in this cycle
-  and one for a new request offered by the ingress in this cycle (``alloc_valid_i``
-  with ``held`` clear). An overflow tracker offered in the previous cycle and not
-  taken by P5 is counted as free for this test.
+* ``free_cnt_o - held_cnt_i``, less an overflow tracker that P5 takes in this cycle,
+  exceeds three, or four while the ingress offers a new request (``alloc_valid_i``
+  with ``held`` clear).
 
 The offer of one cycle is held back in the next cycle, neither offered again nor
 allocated, only when P5 takes it in that cycle. Otherwise it stays free and is offered
@@ -355,12 +353,13 @@ again, so the offer is steady: with one BI entry free, that entry is offered in 
 cycle until a pass takes it. An overflow offer always leaves a second free tracker, so
 the offer and the allocation of one cycle never meet.
 
-``free_cnt_o`` leaves out an overflow tracker offered in the previous cycle, because
-the ingress decides admission and PCrdGrant on it in the cycle in which P5 may take
-that tracker. With the reserves of the overflow test, a tracker promised by a
-PCrdGrant or held for a resend is therefore never lent, and a granted resend always
-finds its tracker. An assertion checks that ``free_cnt_o`` never falls below
-``held_cnt_i``.
+The overflow test leaves, beyond the held trackers and the offered one, a tracker for
+a PCrdGrant and one for a new request, both in the cycle of the offer and in the next.
+The ingress decides admission and PCrdGrant on ``free_cnt_o``, which still counts the
+offered tracker in the cycle in which P5 takes it. A tracker promised by a PCrdGrant
+or held for a resend is therefore never lent, and a granted resend always finds its
+tracker. An assertion checks that ``free_cnt_o`` less a tracker lent in the same cycle
+never falls below ``held_cnt_i``.
 
 When no slot can be offered the pipeline replays the pass with ``RES_BI``
 (``RES_TRACKER`` is treated alike). The tracker sleeps until ``bi_free_o`` is high
@@ -378,9 +377,10 @@ A scrub repair is allocated through A0 and A1 like a request from the ingress. I
 no source node, PartID, TxnID or credit, and joins the chain of its line as a request
 does. A0 gives it a tracker only when both of the following hold:
 
-* ``free_cnt_o - held_cnt_i`` is above zero after subtracting a tracker offered as an
-  overflow BI in this cycle, one tracker for a PCrdGrant and one for a new request
-  offered by the ingress in this cycle (``alloc_valid_i`` with ``held`` clear),
+* ``free_cnt_o - held_cnt_i`` is above zero after subtracting a tracker offered to P4
+  in the previous cycle, a tracker offered as an overflow BI in this cycle, one
+  tracker for a PCrdGrant and one for a new request offered by the ingress in this
+  cycle (``alloc_valid_i`` with ``held`` clear),
 * ``trk_wait_o`` is low.
 
 The ingress decides a PCrdGrant on the same ``free_cnt - held_cnt`` in the same

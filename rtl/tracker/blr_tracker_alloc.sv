@@ -72,14 +72,14 @@ module blr_tracker_alloc
   logic [ HOME_ID_W-1:0] pend_id_q;
   logic                  pend_trk;
   logic                  pend_take;
-  logic                  pend_keep;
+  logic                  pend_lend;
   logic [  TRACKERS-1:0] pend_trk_mask;
   logic [  TRACKERS-1:0] taken_trk_mask;
   logic [BI_ENTRIES-1:0] taken_bi_mask;
 
   assign pend_trk  = pend_valid_q && (pend_id_q < HOME_ID_W'(TRACKERS));
   assign pend_take = bi_create_i.valid;
-  assign pend_keep = pend_trk && !pend_take;
+  assign pend_lend = pend_trk && pend_take;
 
   always_comb begin
     pend_trk_mask = '0;
@@ -100,10 +100,12 @@ module blr_tracker_alloc
   logic [TRACKERS-1:0] low_onehot;
   logic [   TRK_W-1:0] low_index;
   logic                low_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The reversed one-hot is not needed, only its index
   logic [TRACKERS-1:0] high_onehot_rev;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [   TRK_W-1:0] high_index_rev;
   logic                high_valid;
-  logic [TRACKERS-1:0] high_onehot;
   logic [   TRK_W-1:0] high_index;
   logic                single;
 
@@ -129,9 +131,8 @@ module blr_tracker_alloc
       .valid_o (high_valid)
   );
 
-  assign high_onehot = {<<{high_onehot_rev}};
-  assign high_index  = TRK_W'(TRACKERS - 1) - high_index_rev;
-  assign single      = low_index == high_index;
+  assign high_index = TRK_W'(TRACKERS - 1) - high_index_rev;
+  assign single     = low_index == high_index;
 
   // ===========================================================================
   // BI offer
@@ -145,9 +146,9 @@ module blr_tracker_alloc
   logic                         bi_valid;
   logic signed [ TRK_CNT_W+1:0] spare;
   logic                         new_waits;
-  logic                         room_gt0;
-  logic                         room_gt1;
-  logic                         room_gt2;
+  logic                         room_gt3;
+  logic                         room_gt4;
+  logic                         room_gt5;
   logic                         ovf_room;
   logic                         ovf_slot;
   logic                         ovf_ok;
@@ -163,32 +164,30 @@ module blr_tracker_alloc
       .valid_o (bi_valid)
   );
 
-  // free_cnt_o leaves out last cycle's overflow offer, so spare never counts
-  // it. An overflow tracker is offered only while, beyond the held trackers,
-  // one stays for a PCrdGrant decided now and one for a new request offered
-  // now, because the ingress decides both on a count that still holds the
-  // offered tracker. An offer that P5 left is no longer in that count, which
-  // adds it back (pend_keep) and keeps the offer steady. The compares are on
-  // flops and the late take and request bits only select among them.
-  assign spare = $signed({2'b00, free_cnt_o}) - $signed({2'b00, held_cnt_i});
+  // An overflow tracker leaves, beyond the held trackers and itself, one
+  // tracker for a PCrdGrant and one for a new request in this cycle and again
+  // in the next. The ingress decides both on free_cnt_o, which still counts
+  // the offered tracker in the cycle in which P5 takes it. The compares are
+  // on flops, and the late lend and request bits only select among them.
+  assign spare     = $signed({2'b00, free_cnt_o}) - $signed({2'b00, held_cnt_i});
   assign new_waits = alloc_valid_i && !alloc_req_i.held;
-  assign room_gt0 = spare > 0;
-  assign room_gt1 = spare > 1;
-  assign room_gt2 = spare > 2;
+  assign room_gt3  = spare > 3;
+  assign room_gt4  = spare > 4;
+  assign room_gt5  = spare > 5;
 
   always_comb begin
     unique case ({
-      pend_keep, new_waits
+      pend_lend, new_waits
     })
-      2'b10:   ovf_room = room_gt0;
-      2'b11:   ovf_room = room_gt1;
-      2'b00:   ovf_room = room_gt1;
-      default: ovf_room = room_gt2;
+      2'b00:   ovf_room = room_gt3;
+      2'b01:   ovf_room = room_gt4;
+      2'b10:   ovf_room = room_gt4;
+      default: ovf_room = room_gt5;
     endcase
   end
 
   // A taken overflow offer fills its slot only from the next cycle
-  assign ovf_slot = (pend_trk && pend_take) ? (ovf_free_cnt_i > (OVF_W + 1)'(1)) :
+  assign ovf_slot = pend_lend ? (ovf_free_cnt_i > (OVF_W + 1)'(1)) :
       (ovf_free_cnt_i != '0);
   assign ovf_ok = !bi_valid && high_valid && ovf_room && ovf_slot;
 
@@ -209,9 +208,10 @@ module blr_tracker_alloc
   // ===========================================================================
   // Allocation stage A0
   // ===========================================================================
-  // A repair takes a tracker only while one stays for every held credit and
-  // for an overflow tracker offered now, and never while a pass sleeps
-  // waiting for a tracker. It goes ahead of the ingress, which holds its offer.
+  // A repair takes a tracker only while one stays for every held credit, for
+  // last cycle's offer and for an overflow tracker offered now, and never
+  // while a pass sleeps waiting for a tracker. It goes ahead of the ingress,
+  // which holds its offer.
   // The ingress decides its PCrdGrant on the same free_cnt - held_cnt in this
   // cycle and its held count shows the grant only in the next, so the repair
   // always leaves one more tracker for that grant. A new request that the
@@ -224,7 +224,8 @@ module blr_tracker_alloc
   alloc_req_t                  repair_req;
 
   assign slot_ok        = low_valid;
-  assign repair_spare   = spare - $signed((TRK_CNT_W + 2)'(ovf_ok)) - $signed((TRK_CNT_W + 2)'(1)) -
+  assign repair_spare   = spare - $signed((TRK_CNT_W + 2)'(pend_trk)) -
+      $signed((TRK_CNT_W + 2)'(ovf_ok)) - $signed((TRK_CNT_W + 2)'(1)) -
       $signed((TRK_CNT_W + 2)'(new_waits));
   assign repair_ready_o = slot_ok && !trk_wait_i && (repair_spare > 0);
   assign repair_fire    = repair_valid_i && repair_ready_o;
@@ -276,7 +277,6 @@ module blr_tracker_alloc
   // Free count
   // ===========================================================================
   logic [ TRACKERS-1:0] lend_mask;
-  logic [ TRACKERS-1:0] offer_mask;
   logic [ TRACKERS-1:0] free_next;
   logic [TRK_CNT_W-1:0] free_cnt_q;
 
@@ -287,15 +287,13 @@ module blr_tracker_alloc
     end
   end
 
-  // The count for the ingress leaves out the overflow tracker offered now
-  assign offer_mask = ovf_ok ? high_onehot : '0;
-  assign free_next  = (free_i & ~take_o & ~lend_mask) | retire_i;
+  assign free_next = (free_i & ~take_o & ~lend_mask) | retire_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_cnt_q <= TRK_CNT_W'(TRACKERS);
     end else begin
-      free_cnt_q <= TRK_CNT_W'($countones(free_next & ~offer_mask));
+      free_cnt_q <= TRK_CNT_W'($countones(free_next));
     end
   end
 
@@ -315,7 +313,7 @@ module blr_tracker_alloc
   `BLR_ASSERT(LendWasOffered, bi_create_i.valid |-> pend_valid_q && bi_create_i.id == pend_id_q)
   `BLR_ASSERT(LendNotTaken, (lend_mask & take_o) == '0)
   `BLR_ASSERT(RetireNotFree, (retire_i & free_i) == '0)
-  `BLR_ASSERT(FreeCountExact, free_cnt_q == TRK_CNT_W'($countones(free_i & ~pend_trk_mask)))
+  `BLR_ASSERT(FreeCountExact, free_cnt_q == TRK_CNT_W'($countones(free_i)))
   `BLR_ASSERT(TakenNotOffered, bi_free_o && pend_take |-> bi_free_idx_o != pend_id_q)
   `BLR_ASSERT(EntryOfferSteady, pend_valid_q && !pend_trk && !pend_take |-> bi_free_o &&
                                bi_free_idx_o <= pend_id_q)
@@ -323,8 +321,8 @@ module blr_tracker_alloc
   `BLR_ASSERT(RepairReqStable, repair_valid_i && !repair_ready_o |=> repair_valid_i && $stable
                                (repair_addr_i))
   `BLR_ASSERT(OneAllocPerCycle, !(ingress_fire && repair_fire))
-  `BLR_ASSERT(RepairLeavesHeld, repair_fire |-> (spare > 1) && !trk_wait_i)
-  `BLR_ASSERT(RepairLeavesOffer, repair_fire && new_waits |-> spare > 2)
+  `BLR_ASSERT(RepairLeavesHeld, repair_fire |-> (spare - pend_trk > 1) && !trk_wait_i)
+  `BLR_ASSERT(RepairLeavesOffer, repair_fire && new_waits |-> spare - pend_trk > 2)
   `BLR_ASSERT(RepairNotOffered, repair_fire |-> (take_o & pend_trk_mask) == '0)
   `BLR_ASSERT(RepairNotLent, repair_fire && ovf_ok |-> !single)
   `BLR_ASSERT_KNOWN(ReadyKnown, alloc_ready_o)

@@ -690,8 +690,10 @@ module blr_tracker_table
   `BLR_ASSERT(WrGrantRequested, (wr_grant & ~node_wr_req) == '0)
   `BLR_ASSERT(WbbGrantRequested, (wbb_grant & ~node_wbb_req) == '0)
   `BLR_ASSERT(TakeOnlyFree, (take & ~trk_free) == '0)
-  // Held trackers never lent
-  `BLR_ASSERT(HeldTrackersFree, free_cnt_o >= held_cnt_i)
+  // Held trackers never lent, counting a lend in this cycle
+  `BLR_ASSERT(HeldTrackersFree,
+              free_cnt_o >= held_cnt_i + TRK_CNT_W'(bi_create_i.valid &&
+                                                    bi_create_i.id < HOME_ID_W'(TRACKERS)))
   `BLR_ASSERT(RetireOnlyDone, (node_retire & ~node_done) == '0)
   `BLR_ASSERT_KNOWN(PickKnown, pick_o.valid)
   `BLR_ASSERT_KNOWN(RspValidKnown, rsp_valid_o)

@@ -1072,9 +1072,10 @@ package tracker_tb_pkg;
     // The model state here is that of the start of the cycle: creations and
     // retirements of earlier cycles are applied, those of this cycle are not.
     // The offer is the lowest free BI entry, else the highest free tracker
-    // while fewer than RSVD_TRACKERS overflow BIs are live and one tracker stays
-    // beyond the held ones for a PCrdGrant and one for a new request offered
-    // now. A slot that P5 takes now counts as taken.
+    // while fewer than RSVD_TRACKERS overflow BIs are live and, beyond the held
+    // ones and itself, one tracker stays for a PCrdGrant and one for a new
+    // request in this cycle and in the next. A slot that P5 takes now counts
+    // as taken.
     function void check_offer();
       bi_create_t create;
       int         lent;
@@ -1106,7 +1107,7 @@ package tracker_tb_pkg;
           high = k;
         end
       end
-      room = free_trk - int'(vif.held_cnt) - 2 - int'(vif.alloc_valid && !vif.alloc_req.held);
+      room = free_trk - int'(vif.held_cnt) - 4 - int'(vif.alloc_valid && !vif.alloc_req.held);
 
       // trk_wait is registered, so it follows the state of the cycle before
       if (cycle >= offer_check_from && vif.trk_wait && !wait_allowed_q) begin
