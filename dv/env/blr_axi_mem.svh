@@ -231,7 +231,7 @@ class blr_axi_mem;
       void'(w_q.pop_front());
       x.due    = due(cfg.wr_lat);
       wr_pend.push_back(x);
-      sb.note_axi_write(x.la, x.data);
+      sb.note_axi_write(x.la, x.data, x.poison);
     end
 
     if (r_active && r_stray && vif.rready === 1'b1) begin

@@ -53,10 +53,12 @@ class blr_scoreboard;
   longint              axi_read_at[line_addr_t];
   longint              axi_write_done_at[line_addr_t];
   logic [LINE_W-1:0]   axi_write_open[line_addr_t];
+  logic [GRANULES-1:0] axi_write_open_poison[line_addr_t];
   logic [LINE_W-1:0]   axi_write_last[line_addr_t];
 
-  // Memory contents as the successful writes left them
+  // Memory contents and poison as the successful writes left them
   logic [LINE_W-1:0]   mem_line[line_addr_t];
+  logic [GRANULES-1:0] mem_poison[line_addr_t];
   bit                  write_lost[line_addr_t];
 
   function new(blr_tb_cfg cfg);
@@ -185,15 +187,17 @@ class blr_scoreboard;
   endfunction
 
   // A write that memory answered with an error is lost, and a later miss
-  // returns what memory held before it. The line may still be held with the
-  // lost data, so both values stay candidates, each with the writes after it.
+  // returns what memory held before it, with the poison that memory stored
+  // for it (Slice Interface Specification, section 7, rule 6). The line may
+  // still be held with the lost data, so both values stay candidates, each
+  // with the writes after it.
   function void mark_unknown(line_addr_t la);
     gold_t old;
     void'(get(la));
     write_lost[la] = 1'b1;
     lost_writes++;
     old.data         = mem_line.exists(la) ? mem_line[la] : init_line(la);
-    old.maybe_poison = gold[la].maybe_poison;
+    old.maybe_poison = mem_poison.exists(la) ? mem_poison[la] : '0;
     old.unknown      = 1'b0;
     alts[la].push_back(old);
     merge_alts(la);
@@ -260,17 +264,23 @@ class blr_scoreboard;
     axi_read_at[la] = tb_cycle;
   endfunction
 
-  function void note_axi_write(line_addr_t la, logic [LINE_W-1:0] data);
-    axi_write_open[la] = data;
+  function void note_axi_write(line_addr_t la, logic [LINE_W-1:0] data,
+                              logic [GRANULES-1:0] poison);
+    axi_write_open[la]        = data;
+    axi_write_open_poison[la] = poison;
   endfunction
 
   function void note_axi_write_done(line_addr_t la);
     if (!axi_write_open.exists(la)) return;
     if (write_lost.exists(la)) write_lost.delete(la);
-    else mem_line[la] = axi_write_open[la];
+    else begin
+      mem_line[la]   = axi_write_open[la];
+      mem_poison[la] = axi_write_open_poison[la];
+    end
     axi_write_last[la]    = axi_write_open[la];
     axi_write_done_at[la] = tb_cycle;
     axi_write_open.delete(la);
+    axi_write_open_poison.delete(la);
   endfunction
 
   // A read counts as forwarded when its data equals a write of the line that
@@ -287,14 +297,16 @@ class blr_scoreboard;
   // Reset of the whole domain: memory holds the truth from here on
   // ===========================================================================
   function void resync(line_addr_t la, logic [LINE_W-1:0] data, logic [GRANULES-1:0] poison);
-    gold[la]     = '{data: data, maybe_poison: poison, unknown: 1'b0};
-    mem_line[la] = data;
+    gold[la]       = '{data: data, maybe_poison: poison, unknown: 1'b0};
+    mem_line[la]   = data;
+    mem_poison[la] = poison;
     alts.delete(la);
   endfunction
 
   function void clear_pending();
     pend.delete();
     axi_write_open.delete();
+    axi_write_open_poison.delete();
     write_lost.delete();
     home.reset();
   endfunction
