@@ -398,11 +398,14 @@ class blr_home_model;
     l.snp = keep;
     keep.delete();
 
-    // Snoops of this request, against the grants it found
+    // Snoops of this request, against the grants it found. Every request
+    // completes only after all of its snoop responses (Slice Interface
+    // Specification, section 5.3), so a later snoop with the same home ID
+    // belongs to the next transaction that took the tracker.
     foreach (l.snp[i]) begin
       blr_home_snoop x = l.snp[i];
       if (x.home_id == e.dbid && x.t >= e.t_arrive && !(e.op inside {REQ_WRITE_BACK, REQ_EVICT})
-          && (!grantor || x.t <= e.t_done)) own_snoop(l, e, x);
+          && x.t <= e.t_done) own_snoop(l, e, x);
       else keep.push_back(x);
     end
     l.snp = keep;
