@@ -167,7 +167,8 @@ The ports of ``blr_snoop_engine`` are listed below. The parameter
    * - ``dat_expected_o``
      - out
      - 1
-     - The cluster is pending for the home ID after this edge (section 2.3).
+     - The cluster is pending for the home ID after this edge, for a request
+       other than SnpStash (section 2.3).
    * - ``snp_done_o``
      - out
      - ``snp_done_t``
@@ -193,7 +194,8 @@ A request whose target vector is zero completes at once and sends no flit.
 A home ID must not get a new request before its completion pulse. An answer is
 expected when its source is a mapped cluster, its home ID is below 112, and
 its cluster is pending for the ID. A cluster that was not snooped, or that has
-already answered, is not pending.
+already answered, is not pending. A SnpRespData is also not expected for a
+SnpStash, which its target answers with SnpResp only.
 
 A SnpResp that is not expected is dropped and reported as ``ERR_BAD_RSP``, the
 type that section 11 of the Slice Interface Specification gives for an RSP
@@ -208,7 +210,8 @@ SnpRespData is checked before its data is written. The ingress asks
 ``dat_expected_o`` for the flit that its check register will hold in the next
 cycle. The answer is the pending bit after the current edge: the bit set by a
 request that starts in this cycle, or else the registered bit cleared by any
-answer of that cluster for the ID accepted in this cycle. The ingress drops a
+answer of that cluster for the ID accepted in this cycle. It is clear for a
+SnpStash. The ingress drops a
 SnpRespData whose answer is clear and reports it as ``ERR_BAD_DAT`` itself, so
 no SnpRespData that reaches ``snp_dat_i`` can be unexpected. Assertions check
 that every offered SnpRespData is expected and that each lookup matches the

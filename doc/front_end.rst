@@ -176,7 +176,8 @@ keeps the route it was given.
 The check register sits between the skid head and the data buffer and takes one flit
 per cycle. For the flit that it will hold in the next cycle, it asks the snoop engine
 whether that flit's source cluster is still pending for its home ID once the current
-edge has taken effect, and registers the answer. The answer therefore holds in every
+edge has taken effect, and registers the answer. A SnpStash never counts, because its
+target answers with SnpResp only. The answer therefore holds in every
 cycle for the flit in the register, including a home ID that is freed and allocated
 again while the flit waits, and the lookup of the 112 pending vectors stays off the
 path into the data buffer. A SnpRespData whose answer is clear is dropped there.
@@ -300,7 +301,8 @@ pulse is registered and appears one cycle after the flit leaves its queue.
        ``wr_data_cancel_o`` set
    * - SnpRespData
      - home ID below ``HOME_IDS``, source a mapped cluster, and that cluster
-       pending for the home ID in the snoop engine
+       pending for the home ID in the snoop engine for a snoop other than
+       SnpStash
      - data buffer write, offered on ``snp_dat_o`` until the data buffer takes
        it
    * - Anything else

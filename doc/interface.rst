@@ -1462,7 +1462,8 @@ Every error is logged in the log of its class (section 8.3) and counted by
      - ``apb_pslverr_o`` with the transfer. No effect.
 
 A home ID expects a SnpResp or SnpRespData from a cluster while it has a snoop
-outstanding to that cluster which the cluster has not yet answered. Of two
+outstanding to that cluster which the cluster has not yet answered, and only a
+SnpResp when that snoop is a SnpStash. Of two
 answers from one cluster to one snoop, either can be taken, and the other is
 dropped as not expected. A dropped SnpRespData writes none of its data. An
 answer is checked when the slice takes it from its inbound queue, so an answer

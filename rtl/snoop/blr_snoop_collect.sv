@@ -93,6 +93,10 @@ module blr_snoop_collect
       cluster_onehot[port] = CLUSTERS'(1) << answer[port].src_cluster;
       expected[port]       = answer[port].valid && answer[port].src_is_cluster && in_range[port] &&
           pending_q[answer[port].id[HOME_ID_W-1:0]][answer[port].src_cluster];
+      // A SnpStash is answered by SnpResp only
+      if (port == DataPort && stash_q[answer[port].id[HOME_ID_W-1:0]]) begin
+        expected[port] = 1'b0;
+      end
       taken[port] = (port == DataPort) ? snp_dat_taken_i : answer[port].valid;
       duplicate[port] = 1'b0;
       for (int unsigned other = 0; other < Ports; other++) begin
@@ -117,7 +121,8 @@ module blr_snoop_collect
   // ===========================================================================
   // Ingress lookup
   // ===========================================================================
-  // Pending bit of the asked cluster as it will stand after this edge
+  // Pending bit of the asked cluster as it will stand after this edge, clear
+  // for a SnpStash
   logic check_in_range;
   logic check_started;
   logic check_start_bit;
@@ -131,7 +136,8 @@ module blr_snoop_collect
     for (int unsigned index = 0; index < 2; index++) begin
       if (start_i[index] && start_req_i[index].id == dat_check_id_i) begin
         check_started   = 1'b1;
-        check_start_bit = start_req_i[index].targets[dat_check_cluster_i];
+        check_start_bit = start_req_i[index].targets[dat_check_cluster_i] &&
+            start_req_i[index].opcode != SNP_STASH;
       end
     end
     for (int unsigned port = 0; port < Ports; port++) begin
@@ -143,7 +149,8 @@ module blr_snoop_collect
   end
 
   assign dat_expected_o = check_in_range && (check_started ? check_start_bit :
-      pending_q[dat_check_id_i][dat_check_cluster_i] && !check_answered);
+      pending_q[dat_check_id_i][dat_check_cluster_i] && !stash_q[dat_check_id_i] &&
+      !check_answered);
 
   // ===========================================================================
   // Per-ID update
@@ -316,7 +323,8 @@ module blr_snoop_collect
 
   // The lookup of the previous edge matches the table
   `BLR_ASSERT(LookupMatchesTable, $past(dat_expected_o) == ($past(check_in_range)
-              && pending_q[$past(dat_check_id_i)][$past(dat_check_cluster_i)]))
+              && pending_q[$past(dat_check_id_i)][$past(dat_check_cluster_i)]
+              && !stash_q[$past(dat_check_id_i)]))
 
   `BLR_COVER(TwoAnswersOneCycle, $countones(accept) >= 2)
   `BLR_COVER(ThreeFinishOneCycle, $countones(finish) >= 3)
