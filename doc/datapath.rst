@@ -211,11 +211,10 @@ SnpRespData is checked before its data is written. The ingress asks
 cycle. The answer is the pending bit after the current edge: the bit set by a
 request that starts in this cycle, or else the registered bit cleared by any
 answer of that cluster for the ID accepted in this cycle. It is clear for a
-SnpStash. The ingress drops a
-SnpRespData whose answer is clear and reports it as ``ERR_BAD_DAT`` itself, so
-no SnpRespData that reaches ``snp_dat_i`` can be unexpected. Assertions check
-that every offered SnpRespData is expected and that each lookup matches the
-table at the next edge.
+SnpStash. The ingress drops a SnpRespData whose answer is clear and reports it
+as ``ERR_BAD_DAT`` itself, so no SnpRespData that reaches ``snp_dat_i`` can be
+unexpected. Assertions check that every offered SnpRespData is expected and
+that each lookup matches the table at the next edge.
 
 Each answer port has its own report, one cycle after the answer is taken, so
 answers dropped in the same cycle are all logged and counted.

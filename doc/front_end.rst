@@ -173,14 +173,14 @@ FIFO. This keeps the node-map lookup off the path into the data buffer. A NODE_M
 write under traffic is outside the specification, so a flit waiting in the skid FIFO
 keeps the route it was given.
 
-The check register sits between the skid head and the data buffer and takes one flit
-per cycle. For the flit that it will hold in the next cycle, it asks the snoop engine
+The check register sits between the skid head and the data buffer and takes one flit per
+cycle. For the flit that it will hold in the next cycle, it asks the snoop engine
 whether that flit's source cluster is still pending for its home ID once the current
 edge has taken effect, and registers the answer. A SnpStash never counts, because its
-target answers with SnpResp only. The answer therefore holds in every
-cycle for the flit in the register, including a home ID that is freed and allocated
-again while the flit waits, and the lookup of the 112 pending vectors stays off the
-path into the data buffer. A SnpRespData whose answer is clear is dropped there.
+target answers with SnpResp only. The answer therefore holds in every cycle for the flit
+in the register, including a home ID that is freed and allocated again while the flit
+waits, and the lookup of the 112 pending vectors stays off the path into the data
+buffer. A SnpRespData whose answer is clear is dropped there.
 
 2.3 Classification
 ------------------
