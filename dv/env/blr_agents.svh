@@ -58,6 +58,11 @@ virtual class blr_requester extends blr_node;
   longint                pcrd_grants;
   longint                latency_sum;
 
+  // CompAcks kept back by a test, so that a home ID stays live
+  bit                    hold_ack;
+  rspi_flit_t            held_ack[$];
+  int unsigned           held_ack_slice[$];
+
   function new(blr_tb_cfg cfg, blr_mesh mesh, blr_scoreboard sb, int unsigned node_id, string name);
     this.cfg     = cfg;
     this.mesh    = mesh;
@@ -76,6 +81,16 @@ virtual class blr_requester extends blr_node;
         retry_q[s][c].delete();
         pcrd[s][c] = 0;
       end
+    hold_ack = 1'b0;
+    held_ack.delete();
+    held_ack_slice.delete();
+  endfunction
+
+  function void release_acks();
+    hold_ack = 1'b0;
+    foreach (held_ack[i]) mesh.send_rspi(held_ack_slice[i], held_ack[i]);
+    held_ack.delete();
+    held_ack_slice.delete();
   endfunction
 
   function int unsigned outstanding();
@@ -134,7 +149,10 @@ virtual class blr_requester extends blr_node;
     a.txn_id = dbid;
     a.resp   = ST_I;
     a.pull   = 1'b0;
-    mesh.send_rspi(s, a);
+    if (hold_ack) begin
+      held_ack.push_back(a);
+      held_ack_slice.push_back(s);
+    end else mesh.send_rspi(s, a);
   endfunction
 
   function bit check_src(int unsigned s, logic [NODE_W-1:0] tgt, logic [NODE_W-1:0] src, string what);
@@ -219,6 +237,7 @@ class blr_cluster extends blr_requester;
   line_addr_t            pulls[int unsigned];
   bit                    ever_held[line_addr_t];
   longint                dirty_snoop_at[line_addr_t];
+  logic [HOME_ID_W-1:0]  last_dbid[line_addr_t];
 
   blr_cluster            peers[CLUSTERS];
 
@@ -263,6 +282,7 @@ class blr_cluster extends blr_requester;
     by_line.delete();
     pulls.delete();
     ever_held.delete();
+    last_dbid.delete();
     hold_cb_data = 1'b0;
     held_cb.delete();
     held_cb_slice.delete();
@@ -597,6 +617,7 @@ class blr_cluster extends blr_requester;
       tb_error($sformatf("%s: %s of 0x%011h granted %s", name, r.op.name(), r.la, f.grant.name()));
     sb.check_read(r.la, f.data, f.poison, $sformatf("%s %s", name, r.op.name()));
     sb.note_read_served(r.la, r.t_issue, f.data);
+    last_dbid[r.la] = f.dbid;
     if (r.op == REQ_CLEAN_UNIQUE) cu_data++;
     if (f.poison != '0) poison_seen++;
     if (f.grant == ST_S) shared_grants++;

@@ -21,6 +21,7 @@ package blr_test_pkg;
   `include "blr_tests_power_maint.svh"
   `include "blr_tests_cover.svh"
   `include "blr_tests_cover_points.svh"
+  `include "blr_tests_stray.svh"
   `include "blr_tests_admission.svh"
   `include "blr_tests_scrub_rows.svh"
 
@@ -148,6 +149,8 @@ package blr_test_pkg;
       "bad_flits":       begin blr_test_bad_flits          t = new(); return t; end
       "bad_snp_dat":     begin blr_test_bad_snp_dat        t = new(); return t; end
       "two_bad_snp":     begin blr_test_two_bad_snp        t = new(); return t; end
+      "stray_snp_data_live":    begin blr_test_stray_snp_data_live    t = new(); return t; end
+      "stray_snp_data_realloc": begin blr_test_stray_snp_data_realloc t = new(); return t; end
       "axi_bad_id":      begin blr_test_axi_bad_id         t = new(); return t; end
       "axi_bad_id_idle": begin blr_test_axi_bad_id_idle    t = new(); return t; end
       "err_count_saturate": begin blr_test_err_count_saturate t = new(); return t; end

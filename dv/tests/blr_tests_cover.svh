@@ -221,11 +221,15 @@ endclass
 longint                   snp_bad_cycles[4];
 logic [SNP_ERR_PORTS-1:0] snp_bad_ports [4];
 
-// Answers for home IDs with no snoop outstanding reach the snoop engine of
-// slice 0 together: two SnpResps on the two RSP lanes, a SnpResp with a
-// SnpRespData, then all three. The DAT path through the ingress is longer
-// than the RSP path, so the SnpRespData is sent at every offset of a sweep
-// and the probe tells which offset brought the two together.
+// Answers that section 11 of the interface specification drops reach slice
+// 0 together: two SnpResps for home IDs with no snoop outstanding on the two
+// RSP lanes, two SnpResps for a live snoop from two clusters that it did not
+// target, a SnpResp with a SnpRespData, then all three. A SnpRespData for a
+// home ID with no snoop outstanding may be dropped ahead of the snoop engine,
+// so only the SnpResp pairs must reach it in one cycle. The DAT path through
+// the ingress is longer than the RSP path, so the SnpRespData is sent at
+// every offset of a sweep, and the probe tells whether an offset brought it
+// to the snoop engine with the SnpResp.
 class blr_test_two_bad_snp extends blr_test_err_log;
 
   localparam int    MaxOffset = 12;
@@ -273,6 +277,47 @@ class blr_test_two_bad_snp extends blr_test_err_log;
     end
   endtask
 
+  // SnpResps from clusters 2 and 3 for a read of cluster 1 whose snoop of
+  // cluster 0 is held in the mesh
+  task live_pair();
+    line_addr_t        x = line_of(0, 48);
+    logic [NODE_W-1:0] n0 = NODE_W'(env.cl[0].node_id);
+    logic [NODE_W-1:0] n2 = NODE_W'(env.cl[2].node_id);
+    logic [NODE_W-1:0] n3 = NODE_W'(env.cl[3].node_id);
+    int                home_id = -1;
+    longint            base;
+    longint            t0;
+    store(0, x);
+    env.wait_quiet();
+    env.mesh.hold_snp_to[n0] = 1'b1;
+    load(1, x, 0);
+    t0 = tb_cycle;
+    while (home_id < 0 && tb_cycle - t0 < 2000) begin
+      foreach (env.mesh.snp_stop[0][i])
+        if (env.mesh.snp_stop[0][i].f.addr == x && env.mesh.snp_stop[0][i].f.tgt_id == n0)
+          home_id = int'(env.mesh.snp_stop[0][i].f.txn_id);
+      foreach (env.mesh.snp_q[0][i])
+        if (env.mesh.snp_q[0][i].f.addr == x && env.mesh.snp_q[0][i].f.tgt_id == n0)
+          home_id = int'(env.mesh.snp_q[0][i].f.txn_id);
+      if (home_id < 0) env.cycles(1);
+    end
+    check(home_id >= 0, "no snoop of the line to cluster 0 was seen");
+    base = snp_bad_cycles[0];
+    if (home_id >= 0) begin
+      send_rsp(0, 2'(RSPI_SNP_RESP), n2, home_id);
+      send_rsp(0, 2'(RSPI_SNP_RESP), n3, home_id);
+      env.cycles(4 * cfg.lat);
+    end
+    env.mesh.hold_snp_to[n0] = 1'b0;
+    wait_line(1, x);
+    expect_state(0, x, ST_S, "after the SnpResps of clusters that were not snooped");
+    expect_state(1, x, ST_S, "after the SnpResps of clusters that were not snooped");
+    expect_together(2, 1'b1, "SnpResps of clusters 2 and 3 for a snoop of cluster 0");
+    check(snp_bad_cycles[0] == base + 1 && snp_bad_ports[0] == LanePorts,
+          $sformatf("SnpResps of clusters 2 and 3: %0d cycles with two drops, ports %b",
+                    snp_bad_cycles[0] - base, snp_bad_ports[0]));
+  endtask
+
   virtual task body();
     int unsigned jitter = cfg.jitter;
     int unsigned bp_pm = cfg.bp_pm;
@@ -296,6 +341,9 @@ class blr_test_two_bad_snp extends blr_test_err_log;
           $sformatf("two SnpResps: %0d cycles with two drops, ports %b", snp_bad_cycles[0] - base,
                     snp_bad_ports[0]));
 
+    // Two SnpResps for a live snoop from clusters that it did not target
+    live_pair();
+
     // A SnpResp and a SnpRespData, at every offset
     for (int offset = -MaxOffset; offset <= MaxOffset; offset++) begin
       base = snp_bad_cycles[0];
@@ -309,18 +357,22 @@ class blr_test_two_bad_snp extends blr_test_err_log;
         if (hit > MaxOffset) hit = offset;
       end
     end
-    check(hit <= MaxOffset, "no offset brought a SnpResp and a SnpRespData to the snoop engine together");
-    $display("NOTE [%0d] SnpResp and SnpRespData dropped together at offset %0d", tb_cycle, hit);
+    if (hit <= MaxOffset)
+      $display("NOTE [%0d] SnpResp and SnpRespData dropped together by the snoop engine at offset %0d",
+               tb_cycle, hit);
+    else
+      $display("NOTE [%0d] no offset brought the SnpRespData to the snoop engine with the SnpResp",
+               tb_cycle);
 
-    // All three at that offset
-    if (hit <= MaxOffset) begin
-      base = snp_bad_cycles[0];
-      drop(2, 1'b1, hit);
-      expect_together(3, 1'b0, "two SnpResps and a SnpRespData in one cycle");
-      check(snp_bad_cycles[0] == base + 1 && snp_bad_ports[0] == '1,
-            $sformatf("three answers: %0d cycles with two drops, ports %b", snp_bad_cycles[0] - base,
-                      snp_bad_ports[0]));
-    end
+    // All three, at that offset or together. The two lanes must meet, and the
+    // SnpRespData with them when an offset brought it to the snoop engine.
+    base = snp_bad_cycles[0];
+    drop(2, 1'b1, hit <= MaxOffset ? hit : 0);
+    expect_together(3, 1'b0, "two SnpResps and a SnpRespData in one cycle");
+    check(snp_bad_cycles[0] == base + 1 &&
+          (hit <= MaxOffset ? snp_bad_ports[0] == '1 : snp_bad_ports[0] == LanePorts),
+          $sformatf("three answers: %0d cycles with two drops, ports %b", snp_bad_cycles[0] - base,
+                    snp_bad_ports[0]));
 
     cfg.jitter = jitter;
     cfg.bp_pm  = bp_pm;
