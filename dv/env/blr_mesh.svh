@@ -62,6 +62,13 @@ class blr_mesh;
   bit                     hold_dati[4];
   bit                     hold_snp_to[64];
 
+  // Lane independence check: heads and credits seen by the drive phase
+  bit                     head_ready[4][2];
+  longint                 head_seq[4][2];
+  int                     lane_credits[4][2];
+  bit                     req_stalled[4];
+  longint                 sent_seq[4];
+
   // Statistics and progress
   longint                 flits;
   longint                 dato_count[4];
@@ -174,9 +181,12 @@ class blr_mesh;
 
       // Requests, one per cycle on a credit of the request's own lane
       v.req_valid = 1'b0;
+      note_heads(s);
       begin
         int l = req_pick(s);
-        if (l >= 0 && !stall()) begin
+        req_stalled[s] = l >= 0 && stall();
+        if (l >= 0 && !req_stalled[s]) begin
+          sent_seq[s] = req_q[s][l][0].seq;
           v.req_flit  = req_q[s][l][0].f;
           v.req_valid = 1'b1;
           if (measure && v.req_flit.opcode == REQ_READ_SHARED)
@@ -222,6 +232,41 @@ class blr_mesh;
     end
   endfunction
 
+  // Heads that are due and hold a credit of their lane, before the pick
+  function void note_heads(int unsigned s);
+    for (int l = 0; l < 2; l++) begin
+      lane_credits[s][l] = crd_req[s][l];
+      head_ready[s][l]   = req_q[s][l].size() != 0 && req_q[s][l][0].due <= tb_cycle && crd_req[s][l] > 0;
+      head_seq[s][l]     = req_q[s][l].size() != 0 ? req_q[s][l][0].seq : -1;
+    end
+  endfunction
+
+  // Section 3 makes the two REQ lanes independent channels: a request that
+  // holds a credit of its lane never waits behind a request of the other
+  // lane. One flit crosses the port per cycle, so a head with a credit may
+  // only wait for an older request that holds a credit of its own lane, or
+  // for a stall of the whole stop. The lane of the flit is taken from the
+  // flit on the port, not from the queue it left.
+  function void check_lanes(int unsigned s, virtual blr_slice_if v);
+    int sent = -1;
+    if (v.rst_ni !== 1'b1) return;
+    if (v.req_valid === 1'b1) begin
+      sent = int'(lane_of(v.req_flit));
+      if (lane_credits[s][sent] <= 0)
+        tb_error($sformatf("slice %0d: REQ flit sent on the %s lane with no credit of that lane", s,
+                           sent == LANE_NEW ? "new" : "priority"));
+    end
+    for (int l = 0; l < 2; l++) begin
+      if (!head_ready[s][l] || sent == l || req_stalled[s]) continue;
+      if (sent < 0)
+        tb_error($sformatf("slice %0d: %s-lane head holds a credit and the REQ port idles", s,
+                           l == LANE_NEW ? "new" : "priority"));
+      else if (sent_seq[s] > head_seq[s][l])
+        tb_error($sformatf("slice %0d: %s-lane head holds a credit and waits behind a younger request of the other lane",
+                           s, l == LANE_NEW ? "new" : "priority"));
+    end
+  endfunction
+
   function logic give_credit(int unsigned s, int unsigned ch);
     // The slice leaves reset on the second edge after rst_ni rises, so the
     // first credit it can count is the one sampled on the third
@@ -239,6 +284,8 @@ class blr_mesh;
   function void sample();
     for (int s = 0; s < cfg.slices; s++) begin
       virtual blr_slice_if v = vif[s];
+
+      check_lanes(s, v);
 
       // Inbound credits
       if (v.rst_ni !== 1'b1 && (v.req_crd !== 2'b00 || v.dati_crd === 1'b1 || v.rspi_crd !== 2'b00))
