@@ -22,6 +22,7 @@ package blr_test_pkg;
   `include "blr_tests_cover.svh"
   `include "blr_tests_cover_points.svh"
   `include "blr_tests_admission.svh"
+  `include "blr_tests_lanes.svh"
   `include "blr_tests_scrub_rows.svh"
 
   // ===========================================================================
@@ -52,6 +53,10 @@ package blr_test_pkg;
         begin blr_test_retry_wait_stalled_queue t = new(); return t; end
       "retry_wait_lane_full":
         begin blr_test_retry_wait_lane_full t = new(); return t; end
+      "retry_wait_lane_full_mirror":
+        begin blr_test_lanes_full_mirror t = new(); return t; end
+      "lane_priority_full_resend":
+        begin blr_test_lanes_priority_full_resend t = new(); return t; end
       "retry_wait_bad_req":
         begin blr_test_retry_wait_bad_req t = new(); return t; end
       "retry_wait_evict_claim":
