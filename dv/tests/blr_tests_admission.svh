@@ -509,22 +509,38 @@ endclass
 // =============================================================================
 // New requests that arrive while a pass waits for a BI tracker
 // =============================================================================
-// A stream of reads of slice-0 lines in a quarter of the sets, every other
-// cycle, while the fill holds the normal trackers for FILL_LAT cycles,
-// overflows those SF sets. Their BIs
-// wait behind reads still in flight, the BI entries and reserved trackers run
-// out, and passes wait for a BI tracker while new requests wait at the head.
-// Holding the SNP credits instead does not get there, because passes are
-// replayed for the full snoop queue first. The checks follow section 5.7: no
-// PCrdGrant and no new request admitted while such a pass waits, and heads
-// answered during the wait before their counts run out.
-class blr_test_retry_wait_trk_wait extends blr_test_retry_wait_claims;
+// Two phases, each checked against section 5.7: no PCrdGrant and no new
+// request admitted while a pass waits for a BI tracker, and heads answered
+// during the wait before their counts run out.
+//
+// The held phase keeps one such wait for HOLD cycles. Shared SF entries fill
+// the BI set, and with every snoop held in the mesh each further miss in the
+// set leaves a BI live, until all 16 BI entries are busy and no overflow BI
+// is live. The fill and four WriteBacks with held CBWriteData leave one
+// tracker free. A read of a line that the I/O agent wrote, so that it hits in
+// the LLC and misses in the SF, is retried and granted that tracker. Its
+// resend's pass needs an overflow tracker and finds none beyond the held
+// ones, so it waits while credits are owed. One WriteBack is then let go, and
+// its tracker must go to the pass and not to a PCrdGrant. The test fails when
+// no wait of RSP_SLACK + 1 cycles with a credit owed was seen, because the
+// PCrdGrant check did not run then.
+//
+// The stream phase sends reads of slice-0 lines in a quarter of the sets,
+// every other cycle, while the fill holds the normal trackers for FILL_LAT
+// cycles. Their BIs wait behind reads still in flight and the BI entries run
+// out. Whether a pass then waits for a BI tracker depends on the overflow
+// slots, so this phase is not required to raise a wait.
+class blr_test_retry_wait_trk_wait extends blr_test_admit_bi_base;
   localparam int unsigned FILL_LAT    = 800;
   localparam int unsigned STREAM_LAT  = 100;
   localparam int unsigned LOAD_CYCLES = 5000;
+  localparam int unsigned HOLD        = 200;
+  localparam int unsigned HEADS       = 3;
+  localparam longint      LIMIT       = 80000;
 
   int unsigned stream_set;
   tag_t        stream_tag[SETS / 4];
+  bit          high_at[longint];
 
   // Round robin over the first quarter of the sets, a new tag each time
   function line_addr_t next_line();
@@ -536,8 +552,6 @@ class blr_test_retry_wait_trk_wait extends blr_test_retry_wait_claims;
     end while (cfg.slice_of(la) != 0);
     return la;
   endfunction
-
-  bit high_at[longint];
 
   // trk_wait high in some cycle from c - back to c. A BI wait can be
   // shorter than the lag of a RetryAck to the ingress output.
@@ -552,13 +566,177 @@ class blr_test_retry_wait_trk_wait extends blr_test_retry_wait_claims;
     return 1;
   endfunction
 
-  virtual task body();
+  // Section 5.7 over the log of one phase. Returns the number of cycles in
+  // which a PCrdGrant would have been caught: trk_wait high through the
+  // RSP_SLACK cycles before it while a credit was owed.
+  function int check_wait(string phase, output int early);
+    int grants_in = 0, allocs_in = 0, armed = 0, owed = 0;
+    early = 0;
+    high_at.delete();
+    foreach (trk_high[i]) high_at[trk_high[i]] = 1'b1;
+    foreach (rw_log[0][i]) begin
+      rw_event_t e = rw_log[0][i];
+      if (e.kind == RW_RETRY) owed++;
+      if (e.kind == RW_GRANT && owed > 0) owed--;
+      if (e.kind == RW_TRK && owed > 0 && trk_through(e.cycle, RSP_SLACK)) armed++;
+      if (e.kind == RW_GRANT && trk_through(e.cycle, RSP_SLACK)) grants_in++;
+      if (e.kind == RW_ALLOC && e.allow_retry && trk_through(e.cycle, 2)) allocs_in++;
+      if (e.kind == RW_RETRY && trk_within(e.cycle, RSP_SLACK))
+        for (int j = i - 1; j >= 0; j--)
+          if (rw_log[0][j].kind == RW_ARRIVE && rw_log[0][j].node == e.node && rw_log[0][j].txn == e.txn) begin
+            if (e.cycle - rw_log[0][j].cycle < RETRY_WAIT) early++;
+            break;
+          end
+    end
+    $display("trk_wait %s: %0d cycles with a pass waiting for a BI tracker, %0d of them checked for PCrdGrant, %0d RetryAcks inside the wait before the count ran out",
+             phase, trk_high.size(), armed, early);
+    check(grants_in == 0, $sformatf("%s: %0d PCrdGrants while a pass waited for a BI tracker", phase, grants_in));
+    check(allocs_in == 0, $sformatf("%s: %0d new requests admitted while a pass waited for a BI tracker", phase,
+                                    allocs_in));
+    check(trk_high.size() == 0 || early > 0,
+          $sformatf("%s: no head was answered during the BI wait before its count ran out", phase));
+    return armed;
+  endfunction
+
+  function void let_go();
+    for (int i = 0; i < RSVD_TRACKERS; i++) env.cl[1 + i].release_cb_data();
+    for (int c = 0; c < CLUSTERS; c++) env.mesh.hold_snp_to[c] = 1'b0;
+  endfunction
+
+  // Longest run of consecutive cycles in trk_high from cycle from on
+  function int unsigned longest_run(longint first);
+    int unsigned run = 0, best = 0;
+    longint      last = -2;
+    foreach (trk_high[i]) begin
+      if (trk_high[i] < first) continue;
+      run  = trk_high[i] == last + 1 ? run + 1 : 1;
+      last = trk_high[i];
+      if (run > best) best = run;
+    end
+    return best;
+  endfunction
+
+  task held_phase();
+    line_addr_t  wb[RSVD_TRACKERS];
+    line_addr_t  x;
+    line_addr_t  heads[HEADS];
+    int          a_x, a_resend, a_head, early, armed;
+    longint      t0, rose, released, fell = -1, last;
+    lines_in_set(0, set_t'(BI_SET), 2 * WAYS + BI_ENTRIES, set_lines);
+    for (int i = 0; i < RSVD_TRACKERS; i++) begin
+      wb[i] = line_of(0, 2000 + i);
+      store(1 + i, wb[i]);
+    end
+
+    // Shared SF entries fill the BI set
+    for (int i = 0; i < WAYS; i++) begin
+      load(i % CLUSTERS, set_lines[i]);
+      load((i + CLUSTERS / 2) % CLUSTERS, set_lines[i]);
+    end
+    env.cycles(32);
+    next_set_line = WAYS;
+
+    // Every BI entry busy behind its held snoop, no overflow BI
+    for (int c = 0; c < CLUSTERS; c++) env.mesh.hold_snp_to[c] = 1'b1;
+    while (rw_bi_busy[0] < BI_ENTRIES) begin
+      int unsigned c = next_set_line % CLUSTERS;
+      line_addr_t  la;
+      if (next_set_line >= set_lines.size() - 1) begin
+        tb_error($sformatf("setup: %0d misses in set %0d left %0d BI entries busy", next_set_line - WAYS, BI_SET,
+                           rw_bi_busy[0]));
+        let_go();
+        return;
+      end
+      la = next_bi_line();
+      load(c, la, 0);
+      t0 = tb_cycle;
+      while (env.cl[c].by_line.exists(la) && tb_cycle - t0 < MISS_BOUND) env.cycles(1);
+      if (env.cl[c].by_line.exists(la)) begin
+        tb_error($sformatf("setup: miss in set %0d not done within %0d cycles with %0d BI entries busy", BI_SET,
+                           MISS_BOUND, rw_bi_busy[0]));
+        let_go();
+        return;
+      end
+      env.cycles(32);
+    end
+    check(rw_free[0] == TRACKERS, $sformatf("setup: %0d trackers free with the BI entries full, an overflow BI is live",
+                                            rw_free[0]));
+    x = next_bi_line();
+    io_write(x, '1);
+
+    // One tracker left free
+    fill(FILL - 1, 1000, 0);
+    for (int i = 0; i < RSVD_TRACKERS; i++) begin
+      env.cl[1 + i].hold_cb_data = 1'b1;
+      env.cl[1 + i].evict_line(wb[i]);
+    end
+    wait_count(RW_ALLOC, RSVD_TRACKERS, 200, "setup: held WriteBacks admitted");
+    env.cycles(RSP_SLACK);
+    check(rw_free[0] == 1, $sformatf("setup: %0d trackers free, expected 1", rw_free[0]));
+    watch_trk_wait();
+
+    // The read of X is retried and granted the last tracker, and heads wait
+    // behind it
+    load(5, x, 0);
+    wait_arrival(x, 1, a_x);
+    for (int i = 0; i < HEADS; i++) begin
+      heads[i] = line_of(0, 3000 + i);
+      load(6 + i, heads[i], 0);
+    end
+    t0 = tb_cycle;
+    while (trk_high.size() == 0 && tb_cycle - t0 < 4 * RETRY_WAIT + 400) env.cycles(1);
+    a_resend = find_arrival(x, 0);
+    if (trk_high.size() == 0) begin
+      tb_error($sformatf("setup: no pass waited for a BI tracker (resend of X %s, %0d trackers free, %0d held)",
+                         a_resend < 0 ? "not arrived" : "arrived", rw_free[0], rw_held[0]));
+      let_go();
+      return;
+    end
+    rose = trk_high[0];
+    check(a_resend >= 0, "setup: the resend of X did not arrive before the wait");
+
+    // Held wait, then one tracker frees and must go to the pass
+    env.cycles(HOLD);
+    check(longest_run(rose) >= HOLD - 4,
+          $sformatf("setup: the BI wait broke off, longest run %0d cycles of %0d", longest_run(rose), HOLD));
+    released = tb_cycle;
+    env.cl[1].release_cb_data();
+    last = rw_trk_wait[0];
+    t0 = tb_cycle;
+    while (fell < 0 && tb_cycle - t0 < 2000) begin
+      env.cycles(1);
+      if (rw_trk_wait[0] == last) fell = tb_cycle;
+      last = rw_trk_wait[0];
+    end
+    if (fell < 0) tb_error("the pass still waited for a BI tracker 2000 cycles after a tracker was freed");
+    else $display("trk_wait held: wait from cycle %0d, tracker freed in cycle %0d, wait over by cycle %0d", rose,
+                  released, fell);
+    a_head = find_arrival(heads[0], 1);
+    if (a_head >= 0) begin
+      longint r = rsp_cycle(a_head, RW_RETRY);
+      check(r >= 0 && r < rw_log[0][a_head].cycle + RETRY_WAIT && r <= rose + 4 + 2 * RSP_SLACK,
+            $sformatf("first head answered in cycle %0d, arrived in %0d, the BI wait began in %0d", r,
+                      rw_log[0][a_head].cycle, rose));
+    end else tb_error("first head never reached slice 0");
+
+    // Everything let go, then the checks over the log
+    env.cycles(RSP_SLACK);
+    let_go();
+    wait_line(5, x, 10000);
+    for (int i = 0; i < HEADS; i++) wait_line(6 + i, heads[i], 10000);
+    trk_watch = 0;
+    armed = check_wait("held", early);
+    check(armed > 0, "the PCrdGrant check did not run: no BI wait of RSP_SLACK + 1 cycles with a credit owed");
+    settle();
+  endtask
+
+  task stream_phase();
     longint      t_load;
     int unsigned c = 0;
-    int          early = 0, grants_in = 0, allocs_in = 0, retries = 0, grants = 0;
+    int          early;
     line_addr_t  la;
-    start();
-    fill(FILL, 1000, 0, FILL_LAT);
+    trk_high.delete();
+    fill(FILL, 5000, 0, FILL_LAT);
     watch_trk_wait();
     cfg.rd_lat = STREAM_LAT;
     for (int k = 0; k < SETS / 4; k++) stream_tag[k] = tag_t'(32'h3_0000 + k);
@@ -570,31 +748,17 @@ class blr_test_retry_wait_trk_wait extends blr_test_retry_wait_claims;
       c = (c + 1) % CLUSTERS;
       env.cycles(2);
     end
-
-    if (trk_high.size() == 0) tb_error("setup: no pass waited for a BI tracker");
-    foreach (trk_high[i]) high_at[trk_high[i]] = 1'b1;
-    foreach (rw_log[0][i]) begin
-      rw_event_t e = rw_log[0][i];
-      if (e.kind == RW_GRANT && trk_through(e.cycle, RSP_SLACK)) grants_in++;
-      if (e.kind == RW_ALLOC && e.allow_retry && trk_through(e.cycle, 2)) allocs_in++;
-      if (e.kind == RW_RETRY && trk_within(e.cycle, RSP_SLACK))
-        for (int j = i - 1; j >= 0; j--)
-          if (rw_log[0][j].kind == RW_ARRIVE && rw_log[0][j].node == e.node && rw_log[0][j].txn == e.txn) begin
-            if (e.cycle - rw_log[0][j].cycle < RETRY_WAIT) early++;
-            break;
-          end
-    end
-    $display("trk_wait: %0d cycles with a pass waiting for a BI tracker, %0d RetryAcks inside the wait before the count ran out",
-             trk_high.size(), early);
-    check(grants_in == 0, $sformatf("%0d PCrdGrants while a pass waited for a BI tracker", grants_in));
-    check(allocs_in == 0, $sformatf("%0d new requests admitted while a pass waited for a BI tracker", allocs_in));
-    check(trk_high.size() == 0 || early > 0,
-          "setup: no head was answered during the BI wait before its count ran out");
-
     trk_watch = 0;
-    rw_on = 1'b0;
-    cfg.rd_lat = RD_SHORT;
-    env.wait_quiet();
+    void'(check_wait("stream", early));
+    settle();
+  endtask
+
+  virtual task body();
+    int retries = 0, grants = 0;
+    cycle_limit(LIMIT);
+    start();
+    held_phase();
+    stream_phase();
     env.final_check();
     for (int k = 0; k < CLUSTERS; k++) begin
       retries += int'(env.cl[k].retry_acks);
