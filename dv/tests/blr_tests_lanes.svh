@@ -21,12 +21,14 @@ class blr_test_lanes_base extends blr_test_retry_wait_claims;
            env.mesh.req_q[0][blr_mesh::LANE_PRIORITY].size() != 0;
   endfunction
 
-  // Dirty lines for the held WriteBacks and n more, from clusters 0 to 3
-  task dirty_lines(int unsigned n);
-    for (int i = 0; i < HELD_WB; i++) begin
-      held_wb[i] = line_of(0, 2000 + i);
-      store(i, held_wb[i]);
-    end
+  // Dirty lines for the held WriteBacks when asked, and n more, from
+  // clusters 0 to 3
+  task dirty_lines(int unsigned n, bit reserved = 1);
+    if (reserved)
+      for (int i = 0; i < HELD_WB; i++) begin
+        held_wb[i] = line_of(0, 2000 + i);
+        store(i, held_wb[i]);
+      end
     evictions.delete();
     for (int i = 0; i < n; i++) begin
       evictions.push_back(line_of(0, 2100 + i));
@@ -122,9 +124,12 @@ class blr_test_lanes_full_mirror extends blr_test_lanes_base;
       prev = r;
     end
 
-    // Decided while the priority lane is still full
+    // Decided while the priority lane is still full. The specification
+    // gives no cycle between a RetryAck and its credit, so every new-lane
+    // credit up to now is counted, and only the reads used that lane.
     foreach (rw_log[0][i])
-      if (rw_log[0][i].kind == RW_CREDIT && rw_log[0][i].cycle <= prev) credits++;
+      if (rw_log[0][i].kind == RW_CREDIT) credits++;
+    check(priority_lane_full(), "priority lane no longer full when the reads had been answered");
     check(credits >= READS, $sformatf("%0d new-lane credits returned for %0d decided reads", credits, READS));
     a_last_wb = find_arrival(evictions[evictions.size() - 1], 1);
     last_wb_decided = a_last_wb < 0 ? -1 : retry_of(a_last_wb);
@@ -147,9 +152,11 @@ endclass
 // =============================================================================
 // Granted resend behind failing eviction heads
 // =============================================================================
-// Cluster 8's read is retried while no tracker is free. One held WriteBack is
-// let go, and its tracker is granted to the read. PRIORITY_SLOTS + EXTRA
-// WriteBacks are sent as soon as the PCrdGrant leaves the slice, so the
+// Cluster 8's read is retried while only the four reserved trackers are free.
+// A timer read then retires, and its tracker is granted to the read. As soon
+// as the PCrdGrant leaves the slice, RSVD_TRACKERS + PRIORITY_SLOTS + EXTRA
+// WriteBacks with held CBWriteData are sent. The first RSVD_TRACKERS take the
+// trackers left beyond the held one, and the rest fail their class test. The
 // resend queues at the mesh stop behind them and enters the slice with the
 // priority lane full of failing eviction heads. Section 13 of the
 // specification bounds its wait inside the slice: each failing eviction
@@ -159,6 +166,7 @@ endclass
 class blr_test_lanes_priority_full_resend extends blr_test_lanes_base;
   localparam int unsigned EXTRA        = 2;
   localparam int unsigned RESEND_SLACK = 4;
+  localparam int unsigned TIMER_LAT    = 400;
 
   // Wait of a resend with every other slot of the lane ahead of it
   function int unsigned lane_bound();
@@ -180,39 +188,38 @@ class blr_test_lanes_priority_full_resend extends blr_test_lanes_base;
 
   virtual task body();
     line_addr_t first = line_of(0, 3000);
-    int         a_first, a_resend;
-    longint     grant_at = -1, al, waited, bound, t0;
-    int          ahead;
+    int         a_first, a_resend, ahead;
+    int unsigned sent = RSVD_TRACKERS + PRIORITY_SLOTS + EXTRA;
+    longint     due, grant_at = -1, al, waited, bound, t0;
     cycle_limit(LIMIT);
     start();
-    dirty_lines(PRIORITY_SLOTS + EXTRA);
-    fill(FILL);
-    hold_reserved();
-    check(rw_free[0] == 0, $sformatf("setup: %0d trackers free with the WriteBacks held", rw_free[0]));
+    dirty_lines(sent, 0);
+    timed_reads(1, TIMER_LAT, 990, due);
+    fill(FILL - 1, 1000, 1);
 
     // One normal credit owed to cluster 8
     load(8, first, 0);
     wait_arrival(first, 1, a_first);
     env.cycles(RETRY_WAIT + RSP_SLACK + 4);
     expect_held(a_first, "first read");
+    check(due > tb_cycle, "setup: the timer read was due before the first read was retried");
 
-    // One tracker frees and is granted, then the WriteBacks
-    env.cl[0].release_cb_data();
+    // The timer read's tracker is granted, then the WriteBacks
     t0 = tb_cycle;
-    while (grant_at < 0 && tb_cycle - t0 < 2000) begin
+    while (grant_at < 0 && tb_cycle - t0 < 2 * TIMER_LAT) begin
       env.cycles(1);
       grant_at = rsp_cycle(a_first, RW_GRANT);
     end
     if (grant_at < 0) begin
       tb_error("no PCrdGrant for the first read");
-      release_reserved();
       drain();
       return;
     end
-    send_evictions(0, PRIORITY_SLOTS + EXTRA);
+    for (int c = 0; c < 4; c++) env.cl[c].hold_cb_data = 1'b1;
+    send_evictions(0, sent);
 
     // The resend's wait inside the slice
-    wait_arrival(first, 0, a_resend, PRIORITY_SLOTS * (RETRY_WAIT + RSP_SLACK) + 2000);
+    wait_arrival(first, 0, a_resend, (EXTRA + 2) * (RETRY_WAIT + RSP_SLACK) + 500);
     if (a_resend < 0) begin
       release_reserved();
       drain();
