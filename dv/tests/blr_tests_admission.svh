@@ -515,9 +515,9 @@ endclass
 //
 // The held phase keeps one such wait for HOLD cycles. Shared SF entries fill
 // the BI set, and with every snoop held in the mesh each further miss in the
-// set leaves a BI live, until all 16 BI entries are busy and no overflow BI
-// is live. The fill and four WriteBacks with held CBWriteData leave one
-// tracker free. A read of a line that the I/O agent wrote, so that it hits in
+// set leaves a BI live, until all 16 BI entries are busy with fewer than four
+// overflow BIs live. The fill and four WriteBacks with held CBWriteData leave
+// one tracker free. A read of a line that the I/O agent wrote, so that it hits in
 // the LLC and misses in the SF, is retried and granted that tracker. Its
 // resend's pass needs an overflow tracker and finds none beyond the held
 // ones, so it waits while credits are owed. One WriteBack is then let go, and
@@ -529,7 +529,8 @@ endclass
 // every other cycle, while the fill holds the normal trackers for FILL_LAT
 // cycles. Their BIs wait behind reads still in flight and the BI entries run
 // out. Whether a pass then waits for a BI tracker depends on the overflow
-// slots, so this phase is not required to raise a wait.
+// slots, so this phase is not required to raise a wait. A domain reset
+// between the phases gives the stream a clean slice.
 class blr_test_retry_wait_trk_wait extends blr_test_admit_bi_base;
   localparam int unsigned FILL_LAT    = 800;
   localparam int unsigned STREAM_LAT  = 100;
@@ -616,11 +617,26 @@ class blr_test_retry_wait_trk_wait extends blr_test_admit_bi_base;
     return best;
   endfunction
 
+  // Busy trackers and overflow slots, for setup messages
+  function void show_trackers();
+    for (int k = 0; k < TRACKERS; k++)
+      if (rw_trk_state[0][k] != 0) begin
+        blr_tracker_pkg::trk_state_e state;
+        res_e                        res;
+        state = blr_tracker_pkg::trk_state_e'(rw_trk_state[0][k]);
+        res   = res_e'(rw_trk_res[0][k]);
+        $display("  tracker %0d: %s, sleep resource %s", k, state.name(), res.name());
+      end
+    for (int k = 0; k < RSVD_TRACKERS; k++)
+      $display("  overflow slot %0d: %s, tracker %0d", k, rw_ovf_valid[0][k] ? "valid" : "free", rw_ovf_id[0][k]);
+  endfunction
+
   task held_phase();
     line_addr_t  wb[RSVD_TRACKERS];
     line_addr_t  x;
     line_addr_t  heads[HEADS];
     int          a_x, a_resend, a_head, early, armed;
+    int unsigned overflow, busy;
     longint      t0, rose, released, fell = -1, last;
     lines_in_set(0, set_t'(BI_SET), 2 * WAYS + BI_ENTRIES, set_lines);
     for (int i = 0; i < RSVD_TRACKERS; i++) begin
@@ -659,13 +675,18 @@ class blr_test_retry_wait_trk_wait extends blr_test_admit_bi_base;
       end
       env.cycles(32);
     end
-    check(rw_free[0] == TRACKERS, $sformatf("setup: %0d trackers free with the BI entries full, an overflow BI is live",
-                                            rw_free[0]));
+    overflow = 0;
+    for (int k = 0; k < RSVD_TRACKERS; k++) if (rw_ovf_valid[0][k]) overflow++;
+    $display("trk_wait held: %0d BI entries busy after %0d misses in set %0d, %0d overflow BIs live, %0d trackers busy",
+             rw_bi_busy[0], next_set_line - WAYS, BI_SET, overflow, TRACKERS - rw_free[0]);
+    show_trackers();
+    check(overflow < RSVD_TRACKERS, "setup: every overflow slot is live, so no freed tracker could serve a pass");
     x = next_bi_line();
     io_write(x, '1);
 
     // One tracker left free
-    fill(FILL - 1, 1000, 0);
+    busy = TRACKERS - rw_free[0];
+    fill(rw_free[0] - RSVD_TRACKERS - 1, 1000, busy);
     for (int i = 0; i < RSVD_TRACKERS; i++) begin
       env.cl[1 + i].hold_cb_data = 1'b1;
       env.cl[1 + i].evict_line(wb[i]);
@@ -689,6 +710,7 @@ class blr_test_retry_wait_trk_wait extends blr_test_admit_bi_base;
     if (trk_high.size() == 0) begin
       tb_error($sformatf("setup: no pass waited for a BI tracker (resend of X %s, %0d trackers free, %0d held)",
                          a_resend < 0 ? "not arrived" : "arrived", rw_free[0], rw_held[0]));
+      show_trackers();
       let_go();
       return;
     end
@@ -736,7 +758,7 @@ class blr_test_retry_wait_trk_wait extends blr_test_admit_bi_base;
     int          early;
     line_addr_t  la;
     trk_high.delete();
-    fill(FILL, 5000, 0, FILL_LAT);
+    fill(FILL, 1000, 0, FILL_LAT);
     watch_trk_wait();
     cfg.rd_lat = STREAM_LAT;
     for (int k = 0; k < SETS / 4; k++) stream_tag[k] = tag_t'(32'h3_0000 + k);
@@ -758,6 +780,12 @@ class blr_test_retry_wait_trk_wait extends blr_test_admit_bi_base;
     cycle_limit(LIMIT);
     start();
     held_phase();
+
+    // A clean slice for the stream, as the held phase leaves lines in the
+    // clusters and the SF
+    env.reset_domain(3);
+    env.wait_ready();
+    env.cycles(32);
     stream_phase();
     env.final_check();
     for (int k = 0; k < CLUSTERS; k++) begin
