@@ -516,14 +516,15 @@ endclass
 // The held phase keeps one such wait for HOLD cycles. Shared SF entries fill
 // the BI set, and with every snoop held in the mesh each further miss in the
 // set leaves a BI live, until all 16 BI entries are busy with fewer than four
-// overflow BIs live. The fill and four WriteBacks with held CBWriteData leave
-// one tracker free. A read of a line that the I/O agent wrote, so that it hits in
-// the LLC and misses in the SF, is retried and granted that tracker. Its
-// resend's pass needs an overflow tracker and finds none beyond the held
-// ones, so it waits while credits are owed. One WriteBack is then let go, and
-// its tracker must go to the pass and not to a PCrdGrant. The test fails when
-// no wait of RSP_SLACK + 1 cycles with a credit owed was seen, because the
-// PCrdGrant check did not run then.
+// overflow BIs live. The fill leaves only the reserved trackers free. A read
+// of a line that the I/O agent wrote, so that it hits in the LLC and misses in
+// the SF, is retried, and a timer read's tracker is granted to it. Four
+// WriteBacks with held CBWriteData then take the trackers beyond the held
+// one, so the resend's pass needs an overflow tracker and finds none, and
+// waits while the heads that follow it are retried and their credits owed.
+// One WriteBack is then let go, and its tracker must go to the pass and not
+// to a PCrdGrant. The test fails when no wait of RSP_SLACK + 1 cycles with a
+// credit owed was seen, because the PCrdGrant check did not run then.
 //
 // The stream phase sends reads of slice-0 lines in a quarter of the sets,
 // every other cycle, while the fill holds the normal trackers for FILL_LAT
@@ -537,6 +538,7 @@ class blr_test_retry_wait_trk_wait extends blr_test_admit_bi_base;
   localparam int unsigned LOAD_CYCLES = 5000;
   localparam int unsigned HOLD        = 200;
   localparam int unsigned HEADS       = 3;
+  localparam int unsigned TIMER_LAT   = 500;
   localparam longint      LIMIT       = 80000;
 
   int unsigned stream_set;
@@ -633,11 +635,12 @@ class blr_test_retry_wait_trk_wait extends blr_test_admit_bi_base;
 
   task held_phase();
     line_addr_t  wb[RSVD_TRACKERS];
+    line_addr_t  timer = line_of(0, 999);
     line_addr_t  x;
     line_addr_t  heads[HEADS];
     int          a_x, a_resend, a_head, early, armed;
-    int unsigned overflow, busy;
-    longint      t0, rose, released, fell = -1, last;
+    int unsigned overflow;
+    longint      t0, reads0, rose, released, grant_at = -1, fell = -1, last;
     lines_in_set(0, set_t'(BI_SET), 2 * WAYS + BI_ENTRIES, set_lines);
     for (int i = 0; i < RSVD_TRACKERS; i++) begin
       wb[i] = line_of(0, 2000 + i);
@@ -652,7 +655,7 @@ class blr_test_retry_wait_trk_wait extends blr_test_admit_bi_base;
     env.cycles(32);
     next_set_line = WAYS;
 
-    // Every BI entry busy behind its held snoop, no overflow BI
+    // Every BI entry busy behind its held snoop
     for (int c = 0; c < CLUSTERS; c++) env.mesh.hold_snp_to[c] = 1'b1;
     while (rw_bi_busy[0] < BI_ENTRIES) begin
       int unsigned c = next_set_line % CLUSTERS;
@@ -684,28 +687,44 @@ class blr_test_retry_wait_trk_wait extends blr_test_admit_bi_base;
     x = next_bi_line();
     io_write(x, '1);
 
-    // One tracker left free
-    busy = TRACKERS - rw_free[0];
-    fill(rw_free[0] - RSVD_TRACKERS - 1, 1000, busy);
+    // A timer read, then the fill leaves only the reserved trackers free
+    cfg.rd_lat = TIMER_LAT;
+    reads0 = env.mem[0].reads;
+    load(4, timer, 0);
+    t0 = tb_cycle;
+    while (env.mem[0].reads == reads0 && tb_cycle - t0 < 500) env.cycles(1);
+    check(env.mem[0].reads > reads0, "setup: the timer read never reached memory");
+    fill(rw_free[0] - RSVD_TRACKERS, 1000, TRACKERS - rw_free[0]);
+    watch_trk_wait();
+
+    // The read of X is retried, and the timer read's tracker is granted to it
+    load(5, x, 0);
+    wait_arrival(x, 1, a_x);
+    env.cycles(RETRY_WAIT + RSP_SLACK + 4);
+    expect_held(a_x, "read of X");
+    t0 = tb_cycle;
+    while (grant_at < 0 && tb_cycle - t0 < 2 * TIMER_LAT) begin
+      env.cycles(1);
+      grant_at = rsp_cycle(a_x, RW_GRANT);
+    end
+    if (grant_at < 0) begin
+      tb_error("setup: no PCrdGrant for the read of X");
+      let_go();
+      return;
+    end
+
+    // WriteBacks with held data take the trackers beyond the held one before
+    // the resend arrives, and heads wait behind them
     for (int i = 0; i < RSVD_TRACKERS; i++) begin
       env.cl[1 + i].hold_cb_data = 1'b1;
       env.cl[1 + i].evict_line(wb[i]);
     end
-    wait_count(RW_ALLOC, RSVD_TRACKERS, 200, "setup: held WriteBacks admitted");
-    env.cycles(RSP_SLACK);
-    check(rw_free[0] == 1, $sformatf("setup: %0d trackers free, expected 1", rw_free[0]));
-    watch_trk_wait();
-
-    // The read of X is retried and granted the last tracker, and heads wait
-    // behind it
-    load(5, x, 0);
-    wait_arrival(x, 1, a_x);
     for (int i = 0; i < HEADS; i++) begin
       heads[i] = line_of(0, 3000 + i);
       load(6 + i, heads[i], 0);
     end
     t0 = tb_cycle;
-    while (trk_high.size() == 0 && tb_cycle - t0 < 4 * RETRY_WAIT + 400) env.cycles(1);
+    while (trk_high.size() == 0 && tb_cycle - t0 < 400) env.cycles(1);
     a_resend = find_arrival(x, 0);
     if (trk_high.size() == 0) begin
       tb_error($sformatf("setup: no pass waited for a BI tracker (resend of X %s, %0d trackers free, %0d held)",
