@@ -513,28 +513,32 @@ Specification. The findings and the cases found sound are listed below.
      - Medium
      - Resends in a queue of their own behind the priority slots. Not built
        (Bolster-LLC Known Issues).
-     - ``dir_retry_wait_resend_behind_evict``, not written.
+     - ``dir_retry_wait_resend_behind_evict`` checks the rule of section 13
+       that replaced the fix (resend allocated after both WriteBacks are
+       answered). Passes (``make test``).
    * - AR-3
      - ``trk_wait_o`` is also raised while a pass waits for a BI entry, so new
        heads get RetryAck for as long as a full flush keeps the BIs busy.
      - Medium
-     - Only a pass waiting for an overflow tracker stops admission and
-       PCrdGrant. Not built (Bolster-LLC Known Issues).
-     - ``dir_retry_wait_bi_entry``, not written.
+     - Only a pass that a freed tracker could serve stops admission and
+       PCrdGrant (Bolster-LLC Tracker Table, section 5). Built.
+     - ``dir_retry_wait_bi_entry`` (RESULT_AR3).
    * - AR-4
      - A PCrdGrant decided just before RETENTION is never sent when the slice
        counts as idle, and the retried request hangs.
      - Medium
      - The idle definition counts every RetryAck, PCrdGrant and error Comp not
        yet sent.
-     - ``dir_retry_wait_pmu_grant_queued``, not written.
+     - ``dir_retry_wait_pmu_grant_queued``: RETENTION denied while the
+       PCrdGrant is unsent, then the resend served. Passes (``make test``).
    * - AR-5
      - A resend with no granted credit has no checkable outcome, and can stop
        the priority lane for good.
      - Low
      - Completion at the head was proposed. The ingress instead allocates it
        under the test of a new request and logs ``ERR_BAD_REQ`` reason 2.
-     - ``dir_retry_wait_bad_resend``, not written.
+     - ``dir_retry_wait_bad_resend`` checks the rule of sections 5.7 and 11,
+       with the reason and node in ``ERR_STATUS``. Passes (``make test``).
    * - AR-6
      - The change removes RW-1 to RW-3, so the RetryAck times checked by
        ``dir_retry_wait_stalled_queue`` must fail.
@@ -749,15 +753,18 @@ Specification. The findings are listed below.
      - High
      - Section 3 makes the lanes independent channels. The testbench's mesh
        stop keeps one queue per lane.
-     - ``dir_retry_wait_lane_full`` passes. The mirror case and a mesh-stop
-       assertion are not written.
+     - ``dir_retry_wait_lane_full`` and ``dir_retry_wait_lane_full_mirror``
+       pass, and the mesh stop checks in every four-slice test that a head
+       holding a credit of its lane never waits behind the other lane.
    * - LC-2
      - A sender may spend each priority-lane credit on another failing
        WriteBack, so a granted resend waits without bound.
      - Medium
      - None. Sections 3 and 13 say the slice sets no bound (Bolster-LLC Known
        Issues, with AR-2).
-     - ``dir_lane_priority_full_resend``, not written.
+     - ``dir_lane_priority_full_resend``: the wait inside the slice behind 7
+       failing heads is 229 cycles against the section 13 bound of 235.
+       Passes (``make test``). The wait at the sender is not bounded.
    * - LC-3
      - A WriteBack sent on a new-lane credit is sorted into the priority lane,
        and the sender's counts drift.

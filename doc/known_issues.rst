@@ -79,8 +79,9 @@ The feature below was proposed in a review and is not built.
    * - A queue of its own for resends behind the priority-lane slots
        (Bolster-LLC Design Review, AR-2 and LC-2).
      - Not built, so a granted resend can wait at its sender without a bound
-       behind eviction requests that fail at the priority-lane head. Its test
-       ``dir_lane_priority_full_resend`` is not written.
+       behind eviction requests that fail at the priority-lane head, and its
+       held tracker idles meanwhile. Inside the slice the wait is bounded
+       (``dir_lane_priority_full_resend``, 229 of 235 cycles, ``make test``).
 
 4 Weaknesses of the design
 ==========================
@@ -93,22 +94,23 @@ The weaknesses of the RTL and of the specification are listed below.
 
    * - Weakness
      - Reason
-   * - An overflow tracker can be lent while one BI entry is free, in the
-       cycle after that entry was offered.
-     - ``blr_tracker_alloc`` masks the previous cycle's offer, against
-       Bolster-LLC Tracker Table, section 5. Seen in ``dir_admit_bi_overflow``
-       (entry 15 free while trackers 94 and 95 were lent).
-   * - The BI-wait signal is also raised while a pass waits for a BI entry
-       with the four overflow trackers in use.
-     - The ingress then answers every failing new head at once and stops
-       PCrdGrant (Bolster-LLC Design Review, AR-3). Found by reasoning, and not
-       produced by a test.
-   * - An overflow BI offered in the cycle of a PCrdGrant, or of a new request
-       that takes the last tracker beyond the held ones, can take the
-       tracker that the grant promised.
-     - A waiting BI pass comes before owed credits, so the resend waits for the
-       next retirement. Found by reasoning. ``tracker_exhaust`` (seed 1)
-       counted 8 cycles with a resend waiting, cause not traced.
+   * - An overflow tracker is lent only with four trackers beyond the held
+       ones, five while a new request is offered.
+     - The ingress still counts the offered tracker as free in the cycle in
+       which P5 takes it, so the offer keeps a tracker for a grant and one for
+       a new request in both cycles. The effect on BI throughput is not
+       measured.
+   * - Stray WriteData or CBWriteData is written into the data buffer before
+       the tracker table drops it with ``ERR_BAD_DAT``.
+     - The ingress checks only that the home ID is below ``TRACKERS``. A
+       requester that sends write data for a home ID that does not expect it
+       can corrupt the line of a transaction that later takes that home ID.
+       Found by reading the RTL, not produced by a test.
+   * - A stray SnpRespData still queued in DAT in when its home ID sends a
+       snoop to the same cluster is taken as that cluster's answer.
+     - The check runs when the flit leaves the queue (Bolster-LLC Slice
+       Interface Specification, section 11), and the real answer is then
+       dropped. Found by reasoning.
    * - A scrub repair leaves one tracker for a PCrdGrant in every cycle, also
        when no credit is owed.
      - The tracker table does not see the owed credits, so near exhaustion a
@@ -118,11 +120,6 @@ The weaknesses of the RTL and of the specification are listed below.
      - The release flag is set from each queued flit's opcode and
        ``allow_retry`` before the source is looked up. The request itself is
        completed with an error at the head.
-   * - The ingress writes any in-range SnpRespData from a cluster into the
-       data buffer as snoop data.
-     - Bolster-LLC Slice Interface Specification, section 11, drops it.
-       Stray data can win over a line's fill or land after an allocation's
-       clear. Found by reading the RTL, and not produced by a test.
    * - A requester that breaks requester rule 1 can overflow its owed-credit
        count (``TXN_W`` + 1 bits) and lose a PCrdGrant.
      - The slice does not check the rule. The cluster agents keep it, and
@@ -223,19 +220,28 @@ listed below.
 
    * - Weakness
      - Reason
-   * - Four tests named by the admission review and two by the lane credit
-       review are not written.
-     - ``dir_retry_wait_bad_resend``, ``dir_retry_wait_bi_entry``,
-       ``dir_retry_wait_pmu_grant_queued``,
-       ``dir_retry_wait_resend_behind_evict`` (Bolster-LLC Design Review,
-       section 5), and the mirror case of LC-1 and the LC-2 test.
-   * - ``dir_stash_order`` has not been shown to fail.
-     - A copy with a planted fault (the StashWrite leaves the line's chain
-       after its first pass) was built, and neither stash test was run on it.
-       ``dir_stash_decline_txn_reuse`` may not catch it, by reasoning.
-   * - ``dir_retry_wait_trk_wait`` cannot check PCrdGrants.
-     - The PCrdGrant check needs ``trk_wait`` high for 8 cycles in a row, and
-       no BI wait lasted more than 2.
+   * - ``dir_retry_wait_bad_resend`` switches every assertion off from the bad
+       resend's send until 12 cycles after its allocation.
+     - The ingress asserts on a resend without a grant. Whether that
+       assertion fires was not checked.
+   * - The deadlock of AR-5 (a resend without a grant at the priority head
+       while 92 credits are held) is allowed by the specification and not
+       tested.
+     - The specification serves such a resend under the test of a new
+       request (section 5.7) instead of completing it with an error.
+   * - ``dir_retry_wait_pmu_grant_queued`` does not cover RETENTION requested
+       after the PCrdGrant is sent and before the resend arrives.
+     - Only the case with the PCrdGrant still queued is driven.
+   * - The planted fault in which a StashWrite leaves its line's chain after
+       its first pass survives ``dir_stash_decline_txn_reuse``.
+     - The other cluster's read still made its pass after the second pass in
+       every round, and what holds it back was not traced. ``dir_stash_order``
+       kills the fault through the scoreboard's single-writer check
+       (``dv/planted/run.sh``).
+   * - The stray SnpRespData tests cannot show at the ports that a flit sat in
+       the DAT-in stage across the retirement and reuse of its home ID.
+     - ``dir_stray_snp_data_realloc`` sweeps the send time over 45 rounds, and
+       30 of them reuse the home ID.
    * - ``dir_retry_wait_writeback_snoop`` accepts either outcome of its
        WriteBack.
      - It reached the case in which the WriteBack is retried by its own wait,
@@ -428,9 +434,9 @@ listed below.
      - The proof starts unreset registers at zero in both copies
        (``mutants/proofs/README.md``). The waivers are in
        ``mutants/waived.txt``.
-   * - Mutant rows M05 and M39 report GONE.
+   * - Mutant rows M05, M08 and M39 report GONE.
      - Their lines changed after the draw. M31 was drawn in place of M05, and
-       no row replaces M39.
+       no row replaces M08 or M39, because 37 rows stay live.
    * - The maintenance engine's mutant rows come from the job start and end
        only.
      - The patrol scrub changes the set walk and the pick output, so no row

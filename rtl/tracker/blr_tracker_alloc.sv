@@ -19,6 +19,7 @@ module blr_tracker_alloc
     input  logic       [TRK_CNT_W-1:0] held_cnt_i,
     output logic       [TRK_CNT_W-1:0] free_cnt_o,
     input  logic                       trk_wait_i,
+    input  logic                       trk_wait_next_i,
 
     // Scrub repair
     input  logic       repair_valid_i,
@@ -147,6 +148,9 @@ module blr_tracker_alloc
   logic signed [ TRK_CNT_W+1:0] spare;
   logic                         new_waits;
   logic                         room_gt3;
+  logic                         room_gt0;
+  logic                         room_gt1;
+  logic                         wait_both;
   logic                         room_gt4;
   logic                         room_gt5;
   logic                         ovf_room;
@@ -171,25 +175,35 @@ module blr_tracker_alloc
   // on flops, and the late lend and request bits only select among them.
   assign spare     = $signed({2'b00, free_cnt_o}) - $signed({2'b00, held_cnt_i});
   assign new_waits = alloc_valid_i && !alloc_req_i.held;
+  assign room_gt0  = spare > 0;
+  assign room_gt1  = spare > 1;
   assign room_gt3  = spare > 3;
   assign room_gt4  = spare > 4;
   assign room_gt5  = spare > 5;
 
+  // While the BI wait is high in this cycle and the next, the ingress neither
+  // grants nor admits, so the two reserves are dropped and the first freed
+  // tracker beyond the held ones goes to the waiting pass.
+  assign wait_both = trk_wait_i && trk_wait_next_i;
+
   always_comb begin
     unique case ({
-      pend_lend, new_waits
+      wait_both, pend_lend, new_waits
     })
-      2'b00:   ovf_room = room_gt3;
-      2'b01:   ovf_room = room_gt4;
-      2'b10:   ovf_room = room_gt4;
-      default: ovf_room = room_gt5;
+      3'b000:  ovf_room = room_gt3;
+      3'b001:  ovf_room = room_gt4;
+      3'b010:  ovf_room = room_gt4;
+      3'b011:  ovf_room = room_gt5;
+      3'b100:  ovf_room = room_gt0;
+      3'b101:  ovf_room = room_gt0;
+      default: ovf_room = room_gt1;
     endcase
   end
 
   // A taken overflow offer fills its slot only from the next cycle
   assign ovf_slot = pend_lend ? (ovf_free_cnt_i > (OVF_W + 1)'(1)) :
       (ovf_free_cnt_i != '0);
-  assign ovf_ok = !bi_valid && high_valid && ovf_room && ovf_slot;
+  assign ovf_ok = !bi_valid && high_valid && ovf_room && ovf_slot && !(alloc_valid_i && single);
 
   assign bi_free_o = bi_valid || ovf_ok;
   assign bi_free_idx_o = bi_valid ? HOME_ID_W'(TRACKERS) + HOME_ID_W'(bi_index) :

@@ -399,6 +399,31 @@ module blr_tracker_entry
   end
 
   // ===========================================================================
+  // Wait for a BI slot
+  // ===========================================================================
+  // Held from the replay for a BI slot to the next pass result, not only while
+  // asleep, so that the BI wait stays up while the woken pass goes to P4.
+  logic bi_wait_d;
+  logic bi_wait_q;
+
+  always_comb begin
+    bi_wait_d = bi_wait_q;
+    if (state_q == TRK_FREE) begin
+      bi_wait_d = 1'b0;
+    end else if ((state_q == TRK_PASS) && result_hit) begin
+      bi_wait_d = pass_i.replay && (pass_i.wake_res inside {RES_BI, RES_TRACKER});
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bi_wait_q <= 1'b0;
+    end else begin
+      bi_wait_q <= bi_wait_d;
+    end
+  end
+
+  // ===========================================================================
   // Outputs
   // ===========================================================================
   assign free_o = state_q == TRK_FREE;
@@ -409,7 +434,7 @@ module blr_tracker_entry
   assign passed_o      = second_q || !(state_q inside {TRK_FREE, TRK_ALLOC, TRK_PRE, TRK_SLEEP,
                                                         TRK_PASS});
   assign done_o = (state_q == TRK_DONE) && !wr_req_q && !wr_wait_q && !ack_wait_q;
-  assign wait_bi_o = (state_q == TRK_SLEEP) && (sleep_res_q inside {RES_BI, RES_TRACKER});
+  assign wait_bi_o = bi_wait_q;
   assign expect_ack_o = ack_wait_q;
   assign expect_data_o = expect_data;
   assign cancel_o = cancel_q;

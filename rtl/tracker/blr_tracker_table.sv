@@ -303,6 +303,7 @@ module blr_tracker_table
   // Allocation
   // ===========================================================================
   logic                   trk_wait_q;
+  logic                   trk_wait_d;
   logic                   join_valid;
   logic       [TRK_W-1:0] join_id;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -322,6 +323,7 @@ module blr_tracker_table
       .held_cnt_i     (held_cnt_i),
       .free_cnt_o     (free_cnt_o),
       .trk_wait_i     (trk_wait_q),
+      .trk_wait_next_i(trk_wait_d),
       .repair_valid_i (repair_valid_i),
       .repair_addr_i  (repair_addr_i),
       .repair_ready_o (repair_ready_o),
@@ -623,7 +625,6 @@ module blr_tracker_table
   // ===========================================================================
   logic      retire_q;
   logic      bi_create_q;
-  logic      trk_wait_d;
   logic      idle_d;
   logic      idle_q;
   id_pulse_t bi_clear_q;

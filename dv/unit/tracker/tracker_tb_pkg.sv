@@ -259,6 +259,14 @@ package tracker_tb_pkg;
     longint unsigned                  offer_check_from;
     int                               offer_prev;
     bit                               wait_allowed_q;
+    // Offer seen while trk_wait was high, judged once the next trk_wait is known
+    bit                               held_check;
+    bit                               held_free;
+    int                               held_idx;
+    int                               held_expect_wait;
+    int                               held_expect_plain;
+    int                               held_room;
+    int                               held_ovf_live;
 
     // Coverage
     int unsigned                      cov[string];
@@ -332,6 +340,7 @@ package tracker_tb_pkg;
       offer_check_from = cycle + 2;
       offer_prev       = -1;
       wait_allowed_q   = 0;
+      held_check       = 0;
     endfunction
 
     function void build_pool();
@@ -1084,10 +1093,22 @@ package tracker_tb_pkg;
       int         free_trk;
       int         high;
       int         room;
+      int         room_wait;
       int         expect_idx;
+      int         expect_wait;
       bit         entry_busy;
       create = vif.bi_create;
       lent   = create.valid ? int'(create.id) : -1;
+
+      // An offer made while trk_wait was high is judged now: with trk_wait
+      // high in both cycles the ingress can neither grant nor admit, so the
+      // reserves are dropped.
+      if (held_check) begin
+        held_check = 0;
+        expect_idx = vif.trk_wait ? held_expect_wait : held_expect_plain;
+        if (vif.trk_wait && held_expect_wait != held_expect_plain) hit("overflow_offer_in_wait");
+        judge_offer(expect_idx, held_free, held_idx, held_room, held_ovf_live);
+      end
 
       entry      = -1;
       entry_busy = 1;
@@ -1108,6 +1129,8 @@ package tracker_tb_pkg;
         end
       end
       room = free_trk - int'(vif.held_cnt) - 4 - int'(vif.alloc_valid && !vif.alloc_req.held);
+      room_wait = free_trk - int'(vif.held_cnt) - 1;
+      if (vif.alloc_valid && free_trk == 1) room_wait = -1;
 
       // trk_wait is registered, so it follows the state of the cycle before
       if (cycle >= offer_check_from && vif.trk_wait && !wait_allowed_q) begin
@@ -1119,21 +1142,39 @@ package tracker_tb_pkg;
         ovf_live++;
         if (vif.held_cnt != 0) hit("overflow_lent_while_held");
       end
-      if (entry >= 0) expect_idx = TRACKERS + entry;
-      else if (ovf_live < int'(RSVD_TRACKERS) && room >= 0 && high >= 0) expect_idx = high;
-      else expect_idx = -1;
+      if (entry >= 0) begin
+        expect_idx  = TRACKERS + entry;
+        expect_wait = expect_idx;
+      end else begin
+        expect_idx  = (ovf_live < int'(RSVD_TRACKERS) && room >= 0 && high >= 0) ? high : -1;
+        expect_wait = (ovf_live < int'(RSVD_TRACKERS) && room_wait >= 0 && high >= 0) ? high : -1;
+      end
       if (cycle < offer_check_from) begin
         offer_prev = -1;
         return;
       end
 
-      if (expect_idx < 0 && vif.bi_free) begin
+      if (vif.trk_wait) begin
+        held_check        = 1;
+        held_free         = vif.bi_free;
+        held_idx          = int'(vif.bi_free_idx);
+        held_expect_wait  = expect_wait;
+        held_expect_plain = expect_idx;
+        held_room         = room;
+        held_ovf_live     = ovf_live;
+        return;
+      end
+      judge_offer(expect_idx, vif.bi_free, int'(vif.bi_free_idx), room, ovf_live);
+    endfunction
+
+    function void judge_offer(int expect_idx, bit seen_free, int seen_idx, int room, int ovf_live);
+      if (expect_idx < 0 && seen_free) begin
         fail($sformatf("BI offer %0d, model offers none (room %0d, %0d overflow BIs live)",
-                       vif.bi_free_idx, room, ovf_live));
-      end else if (expect_idx >= 0 && !vif.bi_free) begin
+                       seen_idx, room, ovf_live));
+      end else if (expect_idx >= 0 && !seen_free) begin
         fail($sformatf("no BI offer, model offers %0d", expect_idx));
-      end else if (expect_idx >= 0 && int'(vif.bi_free_idx) != expect_idx) begin
-        fail($sformatf("BI offer %0d, model offers %0d", vif.bi_free_idx, expect_idx));
+      end else if (expect_idx >= 0 && seen_idx != expect_idx) begin
+        fail($sformatf("BI offer %0d, model offers %0d", seen_idx, expect_idx));
       end
       if (expect_idx >= TRACKERS && expect_idx == offer_prev) hit("entry_offer_kept");
       if (expect_idx >= 0 && expect_idx < TRACKERS) begin
