@@ -496,7 +496,9 @@ The BI offer of every cycle must equal the model's: the lowest BI entry that the
 holds free and that P5 does not take in that cycle, else the highest free tracker under
 the overflow test of section 5, else none. ``trk_wait_o`` may be high only when, in the
 cycle before, the model held every BI entry busy and fewer than ``RSVD_TRACKERS``
-overflow BIs live. The tests are listed in the following table.
+overflow BIs live. In every cycle ``free_cnt_o`` must not fall below ``held_cnt_i``,
+and no more than ``RSVD_TRACKERS`` overflow BIs may be live, counting one that P5
+takes in that cycle. The tests are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -538,6 +540,20 @@ overflow BIs live. The tests are listed in the following table.
        overflow tracker must be lent while credits are held, an entry offer and an
        overflow offer that P5 left must each be offered again, and ``trk_wait_o``
        must rise
+   * - ``tracker_bi_lend_grant``
+     - Every BI entry held by a BI whose SnpUnique is held, 92 trackers held by
+       WriteBacks and a read asleep waiting for a BI tracker, 20 retried WriteBacks,
+       then 30 WriteBacks released. The read must be lent an overflow tracker with a
+       PCrdGrant in both the offer cycle and the take cycle, and every resend must be
+       allocated in the cycle it is offered
+   * - ``tracker_bi_offer_steady``
+     - The same waiting read with no other traffic, then six WriteBacks released. The
+       overflow offer must stay up in every cycle from its first cycle to the lend,
+       and the read must be lent its tracker at its first P4 after it wakes
+   * - ``tracker_bi_overflow_limit``
+     - Every BI entry and three overflow slots held, then two reads whose passes reach
+       P4 in consecutive cycles. Only the first may be lent a tracker, the second must
+       wait with ``trk_wait_o`` low until a BI retires
    * - ``tracker_pick_set``
      - Two trackers of one set that become ready one cycle apart with nothing else
        ready, in each of four sets, then saturated traffic on three sets. The second

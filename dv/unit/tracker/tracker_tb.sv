@@ -221,6 +221,14 @@ module tracker_tb;
         cfg.free_pct     = 3;
         cfg.repair_pct   = 5;
       end
+      "tracker_bi_lend_grant", "tracker_bi_offer_steady", "tracker_bi_overflow_limit": begin
+        cfg.random_stream = 0;
+        cfg.sets          = 16;
+        cfg.tags          = 14;
+        cfg.replay_pct    = 0;
+        cfg.bi_pct        = 0;
+        cfg.maint_pct     = 0;
+      end
       "tracker_errors": begin
         cfg.requests = 1500;
         cfg.err_pct  = 10;
@@ -647,6 +655,240 @@ module tracker_tb;
   endfunction
 
   // ===========================================================================
+  // BI offer scripts
+  // ===========================================================================
+  // Tags 0 and 1 of each set carry the reads and victims that fill the BI
+  // entries, tags 2 and 3 the reads under test and their victims, and tags 4
+  // and up the WriteBacks that keep trackers busy.
+  localparam int WB_FIRST_TAG = 4;
+
+  function automatic line_addr_t line_at(int set, int tag);
+    int tags;
+    int index;
+    tags  = int'(cfg.tags);
+    index = set * tags + tag;
+    return env.pool[index];
+  endfunction
+
+  function automatic int live_bis(bit overflow);
+    int count = 0;
+    foreach (env.by_id[k]) if (env.by_id[k].is_bi && ((k < TRACKERS) == overflow)) count++;
+    return count;
+  endfunction
+
+  function automatic tb_item bi_read(int set);
+    tb_item it;
+    it                 = request(REQ_READ_SHARED, line_at(set, 2));
+    it.f_snp           = 0;
+    it.bi_victim_valid = 1;
+    it.bi_victim       = line_at(set, 3);
+    return it;
+  endfunction
+
+  // Reads whose passes create BIs with their SnpUnique held
+  task automatic hold_bis(int first_set, int count, int tag);
+    tb_item reads[$];
+    env.bi_hold_snoop = 1;
+    for (int i = 0; i < count; i++) begin
+      tb_item it;
+      it                 = request(REQ_READ_SHARED, line_at(first_set + i, tag));
+      it.f_snp           = 0;
+      it.bi_victim_valid = 1;
+      it.bi_victim       = line_at(first_set + i, tag + 1);
+      reads.push_back(it);
+      env.submit(it);
+    end
+    foreach (reads[i]) wait_retired(reads[i]);
+  endtask
+
+  // WriteBacks on lines of their own, with the data held when asked
+  task automatic add_wbs(ref tb_item wbs[$], input int count, input bit hold);
+    for (int i = 0; i < count; i++) begin
+      tb_item it;
+      int     index;
+      index        = wbs.size();
+      it           = request(REQ_WRITE_BACK, line_at(index % 16, WB_FIRST_TAG + index / 16));
+      it.hold_data = hold;
+      wbs.push_back(it);
+      env.submit(it);
+    end
+  endtask
+
+  task automatic release_all(ref tb_item wbs[$]);
+    env.bi_hold_snoop = 0;
+    foreach (wbs[i]) release_held(wbs[i]);
+    foreach (env.all_items[i]) if (env.all_items[i].is_bi) release_held(env.all_items[i]);
+  endtask
+
+  // Every BI entry busy and 91 trackers held by WriteBacks, then a read that
+  // needs a BI with one more WriteBack right behind it. The read reaches P4
+  // with three trackers free, one short of the overflow room, and sleeps.
+  task automatic park_waiter(ref tb_item wbs[$], output tb_item waiter);
+    int unsigned waited;
+    hold_bis(0, BI_ENTRIES, 0);
+    if (live_bis(0) != BI_ENTRIES) env.fail($sformatf("%0d BI entries live", live_bis(0)));
+    add_wbs(wbs, TRACKERS - 5, 1);
+    foreach (wbs[i]) wait_allocated(wbs[i]);
+    waiter = bi_read(0);
+    env.submit(waiter);
+    add_wbs(wbs, 1, 1);
+    wait_allocated(waiter);
+    wait_allocated(wbs[wbs.size()-1]);
+    waited = 0;
+    while (waiter.bi_waits == 0 && waiter.bi_id < 0 && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waiter.bi_id >= 0) env.fail("waiter lent a tracker with three trackers free");
+    if (waiter.bi_waits == 0) env.fail("waiter never reached P4");
+    cycles(10);
+    if (!vif.trk_wait) env.fail("trk_wait low while the waiter sleeps");
+  endtask
+
+  task automatic wait_lent(tb_item it, int unsigned limit);
+    int unsigned waited = 0;
+    while (it.bi_id < 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  // Grants in the offer cycle and the take cycle of a lend. Each resend must
+  // find its tracker in the cycle it is offered, which the model checks.
+  task automatic script_bi_lend_grant();
+    tb_item          wbs   [$];
+    tb_item          waiter;
+    int              owed_first;
+    longint unsigned take;
+    bit              grant_offer;
+    bit              grant_take;
+    park_waiter(wbs, waiter);
+
+    owed_first = wbs.size();
+    add_wbs(wbs, 20, 0);
+    cycles(60);
+    if (env.owed.size() != 20) env.fail($sformatf("%0d credits owed, 20 expected", env.owed.size()));
+
+    for (int i = 0; i < 30; i++) release_held(wbs[i]);
+    wait_lent(waiter, 2000);
+    if (waiter.bi_id < 0) env.fail("waiter got no BI slot");
+    else if (waiter.bi_id >= TRACKERS) env.fail("waiter got a BI entry, all were held");
+    cycles(2);
+    take        = waiter.bi_made_at + 1;
+    grant_offer = 0;
+    grant_take  = 0;
+    foreach (env.grant_at[i]) begin
+      if (env.grant_at[i] == take - 1) grant_offer = 1;
+      if (env.grant_at[i] == take) grant_take = 1;
+    end
+    if (!(grant_offer && grant_take)) begin
+      $display("lend taken in cycle %0d, grants in cycles %p", take, env.grant_at);
+      env.fail($sformatf("case not reached: PCrdGrant in offer cycle %0b, in take cycle %0b",
+                         grant_offer, grant_take));
+    end
+    for (int i = owed_first; i < wbs.size(); i++) wait_allocated(wbs[i]);
+
+    release_all(wbs);
+    wait_drained();
+  endtask
+
+  // With no traffic the overflow offer stays up in every cycle from the
+  // first retirement to the lend, and the waiter is lent a tracker at its
+  // first P4 after it wakes.
+  task automatic script_bi_offer_steady();
+    tb_item          wbs   [$];
+    tb_item          waiter;
+    longint unsigned start;
+    longint unsigned first;
+    bit              found;
+    park_waiter(wbs, waiter);
+
+    env.log_offer = 1;
+    start         = env.cycle;
+    for (int i = 0; i < 6; i++) release_held(wbs[i]);
+    wait_lent(waiter, 2000);
+    env.log_offer = 0;
+    if (waiter.bi_id < 0) begin
+      env.fail("waiter got no BI slot");
+    end else begin
+      if (waiter.bi_id >= TRACKERS) env.fail("waiter got a BI entry, all were held");
+      if (waiter.bi_waits != 1) begin
+        env.fail($sformatf("waiter replayed %0d times for a BI slot, once expected",
+                           waiter.bi_waits));
+      end
+      first = start;
+      found = 1;
+      while (found && first <= waiter.bi_made_at) begin
+        found = 0;
+        foreach (env.no_offer_at[i]) if (env.no_offer_at[i] == first) found = 1;
+        if (found) first++;
+      end
+      foreach (env.no_offer_at[i]) begin
+        if (env.no_offer_at[i] > first && env.no_offer_at[i] <= waiter.bi_made_at) begin
+          env.fail($sformatf("no BI offer in cycle %0d, between the first offer %0d and the lend",
+                             env.no_offer_at[i], first));
+        end
+      end
+    end
+
+    release_all(wbs);
+    wait_drained();
+  endtask
+
+  // Three overflow BIs live and two passes at P4 in consecutive cycles: only
+  // the first is lent a tracker, because the take of the first fills the
+  // fourth slot.
+  task automatic script_bi_overflow_limit();
+    tb_item      wbs[$];
+    tb_item      first;
+    tb_item      second;
+    int unsigned waited;
+    hold_bis(0, BI_ENTRIES, 0);
+    hold_bis(0, 3, 2);
+    if (live_bis(1) != 3) env.fail($sformatf("%0d overflow BIs live, 3 expected", live_bis(1)));
+
+    first  = request(REQ_READ_SHARED, line_at(5, 2));
+    second = request(REQ_READ_SHARED, line_at(10, 2));
+    first.f_snp            = 0;
+    first.bi_victim_valid  = 1;
+    first.bi_victim        = line_at(5, 3);
+    second.f_snp           = 0;
+    second.bi_victim_valid = 1;
+    second.bi_victim       = line_at(10, 3);
+    env.submit(first);
+    env.submit(second);
+    waited = 0;
+    while (!((first.bi_id >= 0 || first.bi_waits != 0) &&
+             (second.bi_id >= 0 || second.bi_waits != 0)) && waited < 500) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (first.bi_id < 0 && second.bi_id >= 0) begin
+      tb_item swap;
+      swap   = first;
+      first  = second;
+      second = swap;
+    end
+    if (first.bi_id < 0 || first.bi_id >= TRACKERS) begin
+      env.fail("neither read lent an overflow tracker");
+    end else if (second.bi_id >= 0) begin
+      env.fail($sformatf("both reads lent a BI slot (%0d and %0d)", first.bi_id, second.bi_id));
+    end else if (second.bi_wait_at != first.bi_made_at + 1) begin
+      env.fail($sformatf("case not reached: second P4 in cycle %0d, take in cycle %0d",
+                         second.bi_wait_at, first.bi_made_at + 1));
+    end
+    cycles(100);
+    if (live_bis(1) != 4) env.fail($sformatf("%0d overflow BIs live, 4 expected", live_bis(1)));
+    if (second.bi_id >= 0) env.fail("second read lent a slot while four overflow BIs were live");
+    if (vif.trk_wait) env.fail("trk_wait high with every overflow slot live");
+
+    release_all(wbs);
+    wait_lent(second, 5000);
+    if (second.bi_id < 0) env.fail("second read got no BI slot after the BIs retired");
+    wait_drained();
+  endtask
+
+  // ===========================================================================
   // Main loop
   // ===========================================================================
   task automatic run_cycles();
@@ -727,6 +969,9 @@ module tracker_tb;
           "tracker_repair":   script_repair();
           "tracker_pick_set": script_pick_set();
           "tracker_repair_grant": script_repair_grant();
+          "tracker_bi_lend_grant": script_bi_lend_grant();
+          "tracker_bi_offer_steady": script_bi_offer_steady();
+          "tracker_bi_overflow_limit": script_bi_overflow_limit();
           "tracker_reset": begin
             script_reset();
             wait_drained(500000);

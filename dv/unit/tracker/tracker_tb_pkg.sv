@@ -95,6 +95,12 @@ package tracker_tb_pkg;
     int                             f_bi_llc         = -1;
     int                             f_unique         = -1;
 
+    // BI offers seen at P4
+    int                             bi_waits;
+    longint unsigned                bi_wait_at;
+    int                             bi_id            = -1;
+    longint unsigned                bi_made_at;
+
     // Chain progress
     bit                             in_pass;
     bit                             passed;
@@ -259,6 +265,12 @@ package tracker_tb_pkg;
     longint unsigned                  offer_check_from;
     int                               offer_prev;
     bit                               wait_allowed_q;
+
+    // Hooks of the directed BI tests
+    bit                               bi_hold_snoop;
+    bit                               log_offer;
+    longint unsigned                  no_offer_at    [            $];
+    longint unsigned                  grant_at       [            $];
 
     // Coverage
     int unsigned                      cov[string];
@@ -1037,6 +1049,7 @@ package tracker_tb_pkg;
       bi.dest     = ps.bi.to_llc ? DEST_LLC : (ps.bi.excl ? DEST_WBB : DEST_NONE);
       bi.snp_sent = ps.bi.presence != '0;
       bi.alloc_at = cycle;
+      bi.hold_snoop = bi_hold_snoop;
       all_items.push_back(bi);
       if (by_id.exists(bi.id)) fail($sformatf("BI %0d given a live ID", bi.id));
       by_id[bi.id] = bi;
@@ -1108,6 +1121,10 @@ package tracker_tb_pkg;
         end
       end
       room = free_trk - int'(vif.held_cnt) - 4 - int'(vif.alloc_valid && !vif.alloc_req.held);
+      if (cycle >= offer_check_from && vif.free_cnt < vif.held_cnt) begin
+        fail($sformatf("free_cnt %0d below held_cnt %0d", vif.free_cnt, vif.held_cnt));
+      end
+      if (log_offer && !vif.bi_free) no_offer_at.push_back(cycle);
 
       // trk_wait is registered, so it follows the state of the cycle before
       if (cycle >= offer_check_from && vif.trk_wait && !wait_allowed_q) begin
@@ -1118,6 +1135,9 @@ package tracker_tb_pkg;
       if (lent >= 0 && lent < TRACKERS) begin
         ovf_live++;
         if (vif.held_cnt != 0) hit("overflow_lent_while_held");
+      end
+      if (ovf_live > int'(RSVD_TRACKERS)) begin
+        fail($sformatf("%0d overflow BIs live counting the one taken now", ovf_live));
       end
       if (entry >= 0) expect_idx = TRACKERS + entry;
       else if (ovf_live < int'(RSVD_TRACKERS) && room >= 0 && high >= 0) expect_idx = high;
@@ -1668,6 +1688,8 @@ package tracker_tb_pkg;
         ps.res.id       = ps.pick.id;
         ps.res.replay   = 1'b1;
         ps.res.wake_res = chance(50) ? RES_BI : RES_TRACKER;
+        it.bi_waits++;
+        it.bi_wait_at = cycle;
         hit("bi_replay");
         return;
       end
@@ -1678,7 +1700,7 @@ package tracker_tb_pkg;
       bi.valid    = 1'b1;
       bi.id       = vif.bi_free_idx;
       bi.addr     = victim;
-      bi.presence = chance(90) ? CLUSTERS'($urandom | 1) : '0;
+      bi.presence = (bi_hold_snoop || chance(90)) ? CLUSTERS'($urandom | 1) : '0;
       bi.excl     = (it.f_bi_excl >= 0) ? it.f_bi_excl[0] : chance(60);
       bi.to_llc   = bi.excl && ((it.f_bi_llc >= 0) ? it.f_bi_llc[0] : chance(50));
       own         = '0;
@@ -1688,6 +1710,8 @@ package tracker_tb_pkg;
         if (!ok) bi.to_llc = 1'b0;
       end
       if (bi.excl && !bi.to_llc) bi.wbb_idx = WBB_W'($urandom);
+      it.bi_id        = int'(bi.id);
+      it.bi_made_at   = cycle;
       ps.bi           = bi;
       ps.res.bi_alloc = 1'b1;
       ps.res.bi_idx   = (int'(bi.id) >= TRACKERS) ? BI_W'(int'(bi.id) - TRACKERS) : '0;
@@ -1729,6 +1753,7 @@ package tracker_tb_pkg;
             it.req.held             = 1'b1;
             it.req.flit.allow_retry = 1'b0;
             arrivals.push_front(it);
+            grant_at.push_back(cycle);
             hit("pcrd_grant");
             break;
           end
