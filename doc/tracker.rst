@@ -554,6 +554,12 @@ takes in that cycle. The tests are listed in the following table.
      - Every BI entry and three overflow slots held, then two reads whose passes reach
        P4 in consecutive cycles. Only the first may be lent a tracker, the second must
        wait with ``trk_wait_o`` low until a BI retires
+   * - ``tracker_bi_wait_reclass``
+     - Every BI entry and overflow slot held, a read asleep with ``RES_BI``, no
+       tracker free and four credits owed, then one overflow BI released.
+       ``trk_wait_o`` must be low before the release and high from the second cycle
+       after the retirement for 50 cycles, and the read must not be lent a tracker.
+       A PCrdGrant in the cycle between is not checked
    * - ``tracker_pick_set``
      - Two trackers of one set that become ready one cycle apart with nothing else
        ready, in each of four sets, then saturated traffic on three sets. The second

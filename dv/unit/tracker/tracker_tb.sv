@@ -221,7 +221,8 @@ module tracker_tb;
         cfg.free_pct     = 3;
         cfg.repair_pct   = 5;
       end
-      "tracker_bi_lend_grant", "tracker_bi_offer_steady", "tracker_bi_overflow_limit": begin
+      "tracker_bi_lend_grant", "tracker_bi_offer_steady", "tracker_bi_overflow_limit",
+          "tracker_bi_wait_reclass": begin
         cfg.random_stream = 0;
         cfg.sets          = 16;
         cfg.tags          = 14;
@@ -888,6 +889,74 @@ module tracker_tb;
     wait_drained();
   endtask
 
+  // A read asleep with RES_BI while every overflow slot is live keeps trk_wait
+  // low. When an overflow BI retires with no tracker to spare, trk_wait must
+  // rise two cycles later (slot free, then the registered output) and stay up
+  // while the read sleeps.
+  task automatic script_bi_wait_reclass();
+    tb_item          wbs   [$];
+    tb_item          owed  [$];
+    tb_item          reader;
+    tb_item          lent;
+    int              grants;
+    longint unsigned rise;
+    int unsigned     waited;
+    hold_bis(0, BI_ENTRIES, 0);
+    hold_bis(0, RSVD_TRACKERS, 2);
+    if (live_bis(1) != RSVD_TRACKERS) env.fail($sformatf("%0d overflow BIs live", live_bis(1)));
+
+    add_wbs(wbs, TRACKERS - RSVD_TRACKERS - 10, 1);
+    foreach (wbs[i]) wait_allocated(wbs[i]);
+    reader            = bi_read(6);
+    reader.f_wait_res = RES_BI;
+    env.submit(reader);
+    wait_allocated(reader);
+    add_wbs(wbs, 9, 1);
+    foreach (wbs[i]) wait_allocated(wbs[i]);
+    waited = 0;
+    while (reader.bi_waits == 0 && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (reader.bi_waits == 0 || reader.bi_id >= 0) env.fail("reader did not wait for a BI slot");
+    cycles(10);
+    if (vif.trk_wait) env.fail("trk_wait high with every overflow slot live");
+
+    for (int i = 0; i < 4; i++) begin
+      tb_item it;
+      it = request(REQ_WRITE_BACK, line_at(i, 12));
+      owed.push_back(it);
+      env.submit(it);
+    end
+    cycles(20);
+    if (env.owed.size() != 4) env.fail($sformatf("%0d credits owed, 4 expected", env.owed.size()));
+
+    lent = null;
+    foreach (env.by_id[k]) if (lent == null && k < TRACKERS && env.by_id[k].is_bi) lent = env.by_id[k];
+    env.log_offer = 1;
+    release_held(lent);
+    while (lent.retired_at == 0) @(posedge clk);
+    cycles(60);
+    env.log_offer = 0;
+    rise = lent.retired_at + 2;
+    foreach (env.no_wait_at[i]) begin
+      if (env.no_wait_at[i] >= rise && env.no_wait_at[i] <= rise + 50) begin
+        env.fail($sformatf("trk_wait low in cycle %0d, overflow BI retired in cycle %0d",
+                           env.no_wait_at[i], lent.retired_at));
+      end
+    end
+    if (reader.bi_id >= 0) env.fail("reader lent a tracker with none to spare");
+    grants = 0;
+    foreach (env.grant_at[i]) if (env.grant_at[i] >= lent.retired_at) grants++;
+    $display("PCrdGrants after the overflow BI retired: %0d", grants);
+
+    release_all(wbs);
+    wait_lent(reader, 5000);
+    if (reader.bi_id < 0) env.fail("reader got no BI slot");
+    foreach (owed[i]) wait_allocated(owed[i]);
+    wait_drained();
+  endtask
+
   // ===========================================================================
   // Main loop
   // ===========================================================================
@@ -972,6 +1041,7 @@ module tracker_tb;
           "tracker_bi_lend_grant": script_bi_lend_grant();
           "tracker_bi_offer_steady": script_bi_offer_steady();
           "tracker_bi_overflow_limit": script_bi_overflow_limit();
+          "tracker_bi_wait_reclass": script_bi_wait_reclass();
           "tracker_reset": begin
             script_reset();
             wait_drained(500000);

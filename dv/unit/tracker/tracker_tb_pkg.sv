@@ -94,6 +94,7 @@ package tracker_tb_pkg;
     int                             f_bi_excl        = -1;
     int                             f_bi_llc         = -1;
     int                             f_unique         = -1;
+    int                             f_wait_res       = -1;
 
     // BI offers seen at P4
     int                             bi_waits;
@@ -270,6 +271,7 @@ package tracker_tb_pkg;
     bit                               bi_hold_snoop;
     bit                               log_offer;
     longint unsigned                  no_offer_at    [            $];
+    longint unsigned                  no_wait_at     [            $];
     longint unsigned                  grant_at       [            $];
 
     // Coverage
@@ -1125,6 +1127,7 @@ package tracker_tb_pkg;
         fail($sformatf("free_cnt %0d below held_cnt %0d", vif.free_cnt, vif.held_cnt));
       end
       if (log_offer && !vif.bi_free) no_offer_at.push_back(cycle);
+      if (log_offer && !vif.trk_wait) no_wait_at.push_back(cycle);
 
       // trk_wait is registered, so it follows the state of the cycle before
       if (cycle >= offer_check_from && vif.trk_wait && !wait_allowed_q) begin
@@ -1688,6 +1691,7 @@ package tracker_tb_pkg;
         ps.res.id       = ps.pick.id;
         ps.res.replay   = 1'b1;
         ps.res.wake_res = chance(50) ? RES_BI : RES_TRACKER;
+        if (it.f_wait_res >= 0) ps.res.wake_res = res_e'(it.f_wait_res);
         it.bi_waits++;
         it.bi_wait_at = cycle;
         hit("bi_replay");
