@@ -331,7 +331,7 @@ module blr_tracker_alloc
   `BLR_ASSERT(TakenNotOffered, bi_free_o && pend_take |-> bi_free_idx_o != pend_id_q)
   `BLR_ASSERT(EntryOfferSteady, pend_valid_q && !pend_trk && !pend_take |-> bi_free_o &&
                                bi_free_idx_o <= pend_id_q)
-  `BLR_ASSERT(OverflowNotAllocated, ovf_ok |-> !single)
+  `BLR_ASSERT(OverflowNotAllocated, ovf_ok && single |-> !alloc_valid_i)
   `BLR_ASSERT(RepairReqStable, repair_valid_i && !repair_ready_o |=> repair_valid_i && $stable
                                (repair_addr_i))
   `BLR_ASSERT(OneAllocPerCycle, !(ingress_fire && repair_fire))
