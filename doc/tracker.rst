@@ -345,16 +345,22 @@ taken by P5 in this cycle, and only when both of the following hold:
   this cycle (their presence vectors and lines are kept in that many slots),
 * ``free_cnt_o - held_cnt_i``, less an overflow tracker that P5 takes in this cycle,
   exceeds three, or four while the ingress offers a new request (``alloc_valid_i``
-  with ``held`` clear).
+  with ``held`` clear). While ``trk_wait_o`` is high in this cycle and in the next,
+  it need only exceed zero, and the tracker must not be the only free one while the
+  ingress offers a request.
 
 The offer of one cycle is held back in the next cycle, neither offered again nor
 allocated, only when P5 takes it in that cycle. Otherwise it stays free and is offered
 again, so the offer is steady: with one BI entry free, that entry is offered in every
-cycle until a pass takes it. An overflow offer always leaves a second free tracker, so
-the offer and the allocation of one cycle never meet.
+cycle until a pass takes it. An overflow offer of the only free tracker is made only
+while no allocation is offered, so the offer and the allocation of one cycle never
+meet.
 
 The overflow test leaves, beyond the held trackers and the offered one, a tracker for
 a PCrdGrant and one for a new request, both in the cycle of the offer and in the next.
+While ``trk_wait_o`` is high in both cycles the ingress neither grants nor admits, so
+these reserves are dropped and the first tracker freed beyond the held ones goes to
+the waiting pass.
 The ingress decides admission and PCrdGrant on ``free_cnt_o``, which still counts the
 offered tracker in the cycle in which P5 takes it. A tracker promised by a PCrdGrant
 or held for a resend is therefore never lent, and a granted resend always finds its
@@ -363,8 +369,10 @@ never falls below ``held_cnt_i``.
 
 When no slot can be offered the pipeline replays the pass with ``RES_BI``
 (``RES_TRACKER`` is treated alike). The tracker sleeps until ``bi_free_o`` is high
-again. ``trk_wait_o`` is high while a tracker sleeps this way, every BI entry is busy
-and fewer than ``RSVD_TRACKERS`` overflow BIs are live, so that a freed tracker could
+again. A tracker counts as waiting for a BI slot from such a replay until its next
+pass result, so the wait does not drop while the woken pass goes to P4.
+``trk_wait_o`` is high while a tracker waits this way, every BI entry is busy and
+fewer than ``RSVD_TRACKERS`` overflow BIs are live, so that a freed tracker could
 serve the pass. It stops admission and PCrdGrant in the ingress until a freed tracker
 has gone to the waiting pass. A pass that waits while every overflow slot is live
 needs a BI to retire, not a tracker, so ``trk_wait_o`` stays low and the ingress keeps
