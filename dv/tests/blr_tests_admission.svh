@@ -403,9 +403,8 @@ endclass
 // shared entries. With the SNP credits of slice 0 held, the BI of each further
 // miss in the set cannot snoop once the slice has spent the credits it holds,
 // and stays live. Misses are sent one at a time until the 16 BI entries and
-// the four reserved trackers are all taken, which the free count shows with
-// nothing else live. The next miss in the set then makes a pass that waits for
-// a BI tracker.
+// the number of overflow BIs asked for are live, which the free count shows
+// with nothing else live.
 //
 // The first WAYS victims are made shared because the BI of a unique victim
 // that is not in the LLC reserves a WBB entry. Unique victims alone would take
@@ -423,7 +422,13 @@ class blr_test_admit_bi_base extends blr_test_retry_wait_claims;
   line_addr_t  set_lines[$];
   int unsigned next_set_line;
 
-  task fill_bis(output bit ok);
+  function int unsigned ovf_live();
+    int unsigned n = 0;
+    for (int k = 0; k < RSVD_TRACKERS; k++) n += rw_ovf_valid[0][k];
+    return n;
+  endfunction
+
+  task fill_bis(output bit ok, input int unsigned overflow = RSVD_TRACKERS);
     int unsigned cap;
     longint      t0;
     ok = 0;
@@ -442,8 +447,8 @@ class blr_test_admit_bi_base extends blr_test_retry_wait_claims;
     next_set_line = WAYS;
     env.mesh.hold_snp_crd[0] = 1;
 
-    // One miss at a time until every BI entry and reserved tracker is taken
-    while (rw_bi_busy[0] < BI_ENTRIES || rw_free[0] > TRACKERS - RSVD_TRACKERS) begin
+    // One miss at a time until every BI entry and the overflow BIs are taken
+    while (rw_bi_busy[0] < BI_ENTRIES || rw_free[0] > TRACKERS - overflow) begin
       int unsigned c = next_set_line % CLUSTERS;
       line_addr_t  la = set_lines[next_set_line];
       if (next_set_line >= cap) begin
@@ -473,10 +478,11 @@ class blr_test_admit_bi_base extends blr_test_retry_wait_claims;
       next_set_line++;
       env.cycles(32);
     end
-    check(rw_free[0] == TRACKERS - RSVD_TRACKERS,
-          $sformatf("setup: %0d trackers free with the BI table full", rw_free[0]));
-    $display("BI table full after %0d misses in set %0d: %0d BI entries and %0d trackers busy",
-             next_set_line - WAYS, BI_SET, rw_bi_busy[0], TRACKERS - rw_free[0]);
+    check(rw_free[0] == TRACKERS - overflow && ovf_live() == overflow,
+          $sformatf("setup: %0d trackers free and %0d overflow BIs live with the BI table full, expected %0d and %0d",
+                    rw_free[0], ovf_live(), TRACKERS - overflow, overflow));
+    $display("BI table full after %0d misses in set %0d: %0d BI entries, %0d overflow BIs and %0d trackers busy",
+             next_set_line - WAYS, BI_SET, rw_bi_busy[0], ovf_live(), TRACKERS - rw_free[0]);
     ok = 1;
   endtask
 
@@ -607,25 +613,55 @@ endclass
 // =============================================================================
 // BI overflow while new requests already wait
 // =============================================================================
-// The fill leaves no tracker free. A read of a line of the full BI set is
-// retried, and a short read's tracker is granted to it. Two new requests reach
-// the head ahead of the resend and wait. The resend is decided past them, and
-// its pass finds no BI tracker, so both waiting heads must be answered at once.
+// The 16 BI entries and all but one overflow slot hold BIs, the fill holds
+// every normal tracker, and WriteBacks with held CBWriteData take the reserved
+// ones. A read of a line of the full BI set is retried, and a short read's
+// tracker is granted to it. Two new requests reach the head ahead of the
+// resend and wait. The resend is decided past them, and its pass finds an
+// overflow slot free but too few free trackers for the overflow offer, so it
+// waits for a BI tracker and both waiting heads must be answered at once. The
+// CBWriteData is then let go, and the freed trackers must go to that pass
+// before any PCrdGrant.
 //
 // The line is first written by the I/O agent, so it is in the LLC and in no
 // cluster and the read hits in the LLC and misses in the SF. The fill holds
 // all 64 memory read trackers, and a read that missed in the LLC would be
 // replayed for one of them before it asked for a BI tracker.
 class blr_test_admit_bi_overflow extends blr_test_admit_bi_base;
+  localparam int unsigned OVF_LIVE   = RSVD_TRACKERS - 1;
+  localparam int unsigned WBS        = RSVD_TRACKERS;
+  localparam int unsigned WB_CLUSTER = 8;
+  localparam int unsigned TIMER_LAT  = 800;
+  localparam int unsigned LEND_BOUND = 500;
+
   virtual task body();
-    line_addr_t timer = line_of(0, 999);
-    line_addr_t bi_miss;
-    line_addr_t h[2];
-    int         a_miss, a_resend, a_h[2];
-    longint     reads0, t0, grant_at = -1, r[2], al;
-    bit         ok;
+    line_addr_t  timer = line_of(0, 999);
+    line_addr_t  bi_miss;
+    line_addr_t  h[2];
+    line_addr_t  wb[WBS];
+    int          a_miss, a_resend, a_h[2];
+    int unsigned fill_n;
+    longint      reads0, t0, grant_at = -1, r[2], al, lend_at, waited;
+    bit          ok;
     start();
-    fill_bis(ok);
+
+    // Test lines outside the BI set
+    fill_n = FILL - OVF_LIVE - 1;
+    for (int i = 0; i < 2; i++) h[i] = line_of(0, 3000 + i);
+    for (int i = 0; i < WBS; i++) wb[i] = line_of(0, 2000 + i);
+    check(set_of(timer) != BI_SET, "setup: the short read falls in the BI set");
+    foreach (h[i]) check(set_of(h[i]) != BI_SET, $sformatf("setup: head %0d falls in the BI set", i));
+    foreach (wb[i]) check(set_of(wb[i]) != BI_SET, $sformatf("setup: WriteBack %0d falls in the BI set", i));
+    for (int i = 0; i < fill_n; i++)
+      check(set_of(line_of(0, 1000 + i)) != BI_SET, $sformatf("setup: fill read %0d falls in the BI set", i));
+
+    // Dirty lines for the WriteBacks
+    foreach (wb[i]) begin
+      store(WB_CLUSTER + i, wb[i]);
+      expect_state(WB_CLUSTER + i, wb[i], ST_M, "setup, WriteBack line");
+    end
+
+    fill_bis(ok, OVF_LIVE);
     if (!ok) begin
       finish();
       return;
@@ -633,13 +669,14 @@ class blr_test_admit_bi_overflow extends blr_test_admit_bi_base;
     bi_miss = next_bi_line();
     io_write(bi_miss, '1);
 
-    cfg.rd_lat = 500;
+    // The fill leaves exactly the reserved trackers free
+    cfg.rd_lat = TIMER_LAT;
     reads0 = env.mem[0].reads;
     load(4, timer, 0);
     t0 = tb_cycle;
     while (env.mem[0].reads == reads0 && tb_cycle - t0 < 500) env.cycles(1);
     check(env.mem[0].reads > reads0, "setup: the short read never reached memory");
-    fill(FILL - 1, 1000, 1 + RSVD_TRACKERS);
+    fill(fill_n, 1000, 1 + OVF_LIVE);
     watch_trk_wait();
 
     // Read in the set, retried after its own wait
@@ -647,6 +684,15 @@ class blr_test_admit_bi_overflow extends blr_test_admit_bi_base;
     wait_arrival(bi_miss, 1, a_miss);
     env.cycles(RETRY_WAIT + RSP_SLACK + 4);
     expect_held(a_miss, "miss in the BI set");
+
+    // WriteBacks take the reserved trackers
+    foreach (wb[i]) begin
+      env.cl[WB_CLUSTER + i].hold_cb_data = 1'b1;
+      env.cl[WB_CLUSTER + i].evict_line(wb[i]);
+    end
+    env.cycles(cfg.lat + RSP_SLACK + 8);
+    check(rw_free[0] == 0, $sformatf("setup: %0d trackers free with the WriteBacks held", rw_free[0]));
+    check(rsp_cycle(a_miss, RW_GRANT) < 0, "setup: the short read retired before the WriteBacks took the reserved trackers");
     check(trk_high.size() == 0, "setup: a pass waited for a BI tracker before the resend");
 
     // The short read retires and its tracker is granted
@@ -657,15 +703,13 @@ class blr_test_admit_bi_overflow extends blr_test_admit_bi_base;
     end
     if (grant_at < 0) begin
       tb_error("no PCrdGrant for the miss in the BI set");
+      foreach (wb[i]) env.cl[WB_CLUSTER + i].release_cb_data();
       finish();
       return;
     end
 
     // Two heads ahead of the resend
-    for (int i = 0; i < 2; i++) begin
-      h[i] = line_of(0, 3000 + i);
-      load(5 + i, h[i], 0);
-    end
+    for (int i = 0; i < 2; i++) load(5 + i, h[i], 0);
     wait_arrival(bi_miss, 0, a_resend);
     for (int i = 0; i < 2; i++) a_h[i] = find_arrival(h[i], 1);
     t0 = tb_cycle;
@@ -677,8 +721,12 @@ class blr_test_admit_bi_overflow extends blr_test_admit_bi_base;
     if (al < 0) tb_error("resend not admitted past the waiting heads");
     else check(al <= rw_log[0][a_resend].cycle + 4,
                $sformatf("resend admitted %0d cycles after arrival", al - rw_log[0][a_resend].cycle));
+    check(ovf_live() == OVF_LIVE && rw_bi_busy[0] == BI_ENTRIES,
+          $sformatf("setup: %0d BI entries and %0d overflow BIs live at the resend's pass, expected %0d and %0d",
+                    rw_bi_busy[0], ovf_live(), BI_ENTRIES, OVF_LIVE));
     if (trk_high.size() == 0) begin
       tb_error("the resend's pass did not wait for a BI tracker");
+      foreach (wb[i]) env.cl[WB_CLUSTER + i].release_cb_data();
       release_bis();
       finish();
       return;
@@ -698,6 +746,27 @@ class blr_test_admit_bi_overflow extends blr_test_admit_bi_base;
     foreach (rw_log[0][i])
       if (rw_log[0][i].kind == RW_GRANT && rw_log[0][i].cycle > trk_high[0] + RSP_SLACK)
         tb_error($sformatf("PCrdGrant in cycle %0d while a pass waits for a BI tracker", rw_log[0][i].cycle));
+
+    // The WriteBacks retire, and the overflow lend goes to the waiting pass
+    foreach (wb[i]) env.cl[WB_CLUSTER + i].release_cb_data();
+    t0 = tb_cycle;
+    while (ovf_live() < RSVD_TRACKERS && tb_cycle - t0 < LEND_BOUND) env.cycles(1);
+    lend_at = tb_cycle;
+    if (ovf_live() < RSVD_TRACKERS)
+      tb_error($sformatf("no tracker lent to the waiting pass within %0d cycles of the CBWriteData, %0d trackers free",
+                         LEND_BOUND, rw_free[0]));
+    else begin
+      foreach (rw_log[0][i])
+        if (rw_log[0][i].kind == RW_GRANT && rw_log[0][i].cycle > grant_at && rw_log[0][i].cycle <= lend_at)
+          tb_error($sformatf("PCrdGrant in cycle %0d, before the waiting pass got its tracker in cycle %0d",
+                             rw_log[0][i].cycle, lend_at));
+      env.cycles(RSP_SLACK);
+      waited = rw_trk_wait[0];
+      env.cycles(16);
+      check(rw_trk_wait[0] == waited, "the BI wait stayed high after the waiting pass got its tracker");
+      wait_line(2, bi_miss, LEND_BOUND);
+      $display("bi_overflow: BI wait from cycle %0d, tracker lent in cycle %0d", trk_high[0], lend_at);
+    end
 
     release_bis();
     finish();

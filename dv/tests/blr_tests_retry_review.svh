@@ -129,12 +129,6 @@ class blr_test_retry_wait_bi_entry extends blr_test_admit_bi_base;
   line_addr_t  waiting[$];
   int unsigned waiting_cl[$];
 
-  function int unsigned ovf_live();
-    int unsigned n = 0;
-    for (int k = 0; k < RSVD_TRACKERS; k++) n += rw_ovf_valid[0][k];
-    return n;
-  endfunction
-
   function bit bis_full();
     return rw_bi_busy[0] == BI_ENTRIES && ovf_live() == RSVD_TRACKERS;
   endfunction
