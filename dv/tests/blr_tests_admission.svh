@@ -613,15 +613,17 @@ endclass
 // =============================================================================
 // BI overflow while new requests already wait
 // =============================================================================
-// The 16 BI entries and all but one overflow slot hold BIs, the fill holds
-// every normal tracker, and WriteBacks with held CBWriteData take the reserved
-// ones. A read of a line of the full BI set is retried, and a short read's
-// tracker is granted to it. Two new requests reach the head ahead of the
-// resend and wait. The resend is decided past them, and its pass finds an
-// overflow slot free but too few free trackers for the overflow offer, so it
-// waits for a BI tracker and both waiting heads must be answered at once. The
-// CBWriteData is then let go, and the freed trackers must go to that pass
-// before any PCrdGrant.
+// The 16 BI entries and all but one overflow slot hold BIs, and the fill
+// leaves only the reserved trackers free. A read of a line of the full BI set
+// is retried, and a short read's tracker is granted to it. WriteBacks with
+// held CBWriteData then take every tracker beyond the held one, and two new
+// requests reach the head ahead of the resend and wait. The resend is decided
+// past them, and its pass finds an overflow slot free but no tracker for the
+// overflow offer, so it waits for a BI tracker and both waiting heads must be
+// answered at once. A WriteBack sent during the wait is retried, so an
+// eviction credit is owed that a single free tracker could grant. The
+// CBWriteData is then let go, and the freed trackers must go to the waiting
+// pass before any PCrdGrant.
 //
 // The line is first written by the I/O agent, so it is in the LLC and in no
 // cluster and the read hits in the LLC and misses in the SF. The fill holds
@@ -631,24 +633,46 @@ class blr_test_admit_bi_overflow extends blr_test_admit_bi_base;
   localparam int unsigned OVF_LIVE   = RSVD_TRACKERS - 1;
   localparam int unsigned WBS        = RSVD_TRACKERS;
   localparam int unsigned WB_CLUSTER = 8;
-  localparam int unsigned TIMER_LAT  = 800;
   localparam int unsigned LEND_BOUND = 500;
+
+  line_addr_t wb[WBS + 1];
+
+  function void release_wbs();
+    for (int i = 0; i < WBS; i++) env.cl[WB_CLUSTER + i].release_cb_data();
+  endfunction
+
+  // Admission events and BI wait spans from the release to now
+  function void show_release(longint from);
+    longint span = -1;
+    $display("bi_overflow: CBWriteData let go in cycle %0d", from);
+    foreach (rw_log[0][i]) begin
+      rw_event_t e = rw_log[0][i];
+      if (e.cycle < from) continue;
+      if (e.kind == RW_TRK) begin
+        if (span < 0) span = e.cycle;
+        if (i + 1 < rw_log[0].size() && rw_log[0][i + 1].kind == RW_TRK && rw_log[0][i + 1].cycle == e.cycle + 1)
+          continue;
+        $display("  cycles %0d to %0d: BI wait high", span, e.cycle);
+        span = -1;
+      end else
+        $display("  cycle %0d: event %0d of node %0d, %0d trackers free", e.cycle, e.kind, e.node, e.free);
+    end
+  endfunction
 
   virtual task body();
     line_addr_t  timer = line_of(0, 999);
     line_addr_t  bi_miss;
     line_addr_t  h[2];
-    line_addr_t  wb[WBS];
-    int          a_miss, a_resend, a_h[2];
+    int          a_miss, a_resend, a_h[2], a_late;
     int unsigned fill_n;
-    longint      reads0, t0, grant_at = -1, r[2], al, lend_at, waited;
+    longint      reads0, t0, grant_at = -1, r[2], al, lend_at, waited, late_grant;
     bit          ok;
     start();
 
     // Test lines outside the BI set
     fill_n = FILL - OVF_LIVE - 1;
     for (int i = 0; i < 2; i++) h[i] = line_of(0, 3000 + i);
-    for (int i = 0; i < WBS; i++) wb[i] = line_of(0, 2000 + i);
+    for (int i = 0; i <= WBS; i++) wb[i] = line_of(0, 2000 + i);
     check(set_of(timer) != BI_SET, "setup: the short read falls in the BI set");
     foreach (h[i]) check(set_of(h[i]) != BI_SET, $sformatf("setup: head %0d falls in the BI set", i));
     foreach (wb[i]) check(set_of(wb[i]) != BI_SET, $sformatf("setup: WriteBack %0d falls in the BI set", i));
@@ -670,7 +694,7 @@ class blr_test_admit_bi_overflow extends blr_test_admit_bi_base;
     io_write(bi_miss, '1);
 
     // The fill leaves exactly the reserved trackers free
-    cfg.rd_lat = TIMER_LAT;
+    cfg.rd_lat = 500;
     reads0 = env.mem[0].reads;
     load(4, timer, 0);
     t0 = tb_cycle;
@@ -684,15 +708,6 @@ class blr_test_admit_bi_overflow extends blr_test_admit_bi_base;
     wait_arrival(bi_miss, 1, a_miss);
     env.cycles(RETRY_WAIT + RSP_SLACK + 4);
     expect_held(a_miss, "miss in the BI set");
-
-    // WriteBacks take the reserved trackers
-    foreach (wb[i]) begin
-      env.cl[WB_CLUSTER + i].hold_cb_data = 1'b1;
-      env.cl[WB_CLUSTER + i].evict_line(wb[i]);
-    end
-    env.cycles(cfg.lat + RSP_SLACK + 8);
-    check(rw_free[0] == 0, $sformatf("setup: %0d trackers free with the WriteBacks held", rw_free[0]));
-    check(rsp_cycle(a_miss, RW_GRANT) < 0, "setup: the short read retired before the WriteBacks took the reserved trackers");
     check(trk_high.size() == 0, "setup: a pass waited for a BI tracker before the resend");
 
     // The short read retires and its tracker is granted
@@ -703,12 +718,15 @@ class blr_test_admit_bi_overflow extends blr_test_admit_bi_base;
     end
     if (grant_at < 0) begin
       tb_error("no PCrdGrant for the miss in the BI set");
-      foreach (wb[i]) env.cl[WB_CLUSTER + i].release_cb_data();
       finish();
       return;
     end
 
-    // Two heads ahead of the resend
+    // WriteBacks ahead of the resend in the priority lane, two heads in the new lane
+    for (int i = 0; i < WBS; i++) begin
+      env.cl[WB_CLUSTER + i].hold_cb_data = 1'b1;
+      env.cl[WB_CLUSTER + i].evict_line(wb[i]);
+    end
     for (int i = 0; i < 2; i++) load(5 + i, h[i], 0);
     wait_arrival(bi_miss, 0, a_resend);
     for (int i = 0; i < 2; i++) a_h[i] = find_arrival(h[i], 1);
@@ -721,12 +739,13 @@ class blr_test_admit_bi_overflow extends blr_test_admit_bi_base;
     if (al < 0) tb_error("resend not admitted past the waiting heads");
     else check(al <= rw_log[0][a_resend].cycle + 4,
                $sformatf("resend admitted %0d cycles after arrival", al - rw_log[0][a_resend].cycle));
+    check(rw_free[0] == 0, $sformatf("setup: %0d trackers free with the WriteBacks and the resend admitted", rw_free[0]));
     check(ovf_live() == OVF_LIVE && rw_bi_busy[0] == BI_ENTRIES,
           $sformatf("setup: %0d BI entries and %0d overflow BIs live at the resend's pass, expected %0d and %0d",
                     rw_bi_busy[0], ovf_live(), BI_ENTRIES, OVF_LIVE));
     if (trk_high.size() == 0) begin
       tb_error("the resend's pass did not wait for a BI tracker");
-      foreach (wb[i]) env.cl[WB_CLUSTER + i].release_cb_data();
+      release_wbs();
       release_bis();
       finish();
       return;
@@ -743,14 +762,22 @@ class blr_test_admit_bi_overflow extends blr_test_admit_bi_base;
                         i, r[i] - rw_log[0][a_h[i]].cycle));
       end
     end
+
+    // An eviction credit owed during the wait
+    env.cl[WB_CLUSTER + WBS].evict_line(wb[WBS]);
+    wait_arrival(wb[WBS], 1, a_late);
+    env.cycles(RSP_SLACK + 4);
+    check(rsp_cycle(a_late, RW_RETRY) >= 0, "setup: the WriteBack sent during the BI wait got no RetryAck");
+
     foreach (rw_log[0][i])
       if (rw_log[0][i].kind == RW_GRANT && rw_log[0][i].cycle > trk_high[0] + RSP_SLACK)
         tb_error($sformatf("PCrdGrant in cycle %0d while a pass waits for a BI tracker", rw_log[0][i].cycle));
 
     // The WriteBacks retire, and the overflow lend goes to the waiting pass
-    foreach (wb[i]) env.cl[WB_CLUSTER + i].release_cb_data();
+    release_wbs();
     t0 = tb_cycle;
     while (ovf_live() < RSVD_TRACKERS && tb_cycle - t0 < LEND_BOUND) env.cycles(1);
+    show_release(t0);
     lend_at = tb_cycle;
     if (ovf_live() < RSVD_TRACKERS)
       tb_error($sformatf("no tracker lent to the waiting pass within %0d cycles of the CBWriteData, %0d trackers free",
@@ -764,8 +791,11 @@ class blr_test_admit_bi_overflow extends blr_test_admit_bi_base;
       waited = rw_trk_wait[0];
       env.cycles(16);
       check(rw_trk_wait[0] == waited, "the BI wait stayed high after the waiting pass got its tracker");
+      late_grant = rsp_cycle(a_late, RW_GRANT);
+      check(late_grant > lend_at, "the owed eviction credit was not granted after the lend");
       wait_line(2, bi_miss, LEND_BOUND);
-      $display("bi_overflow: BI wait from cycle %0d, tracker lent in cycle %0d", trk_high[0], lend_at);
+      $display("bi_overflow: BI wait from cycle %0d, tracker lent in cycle %0d, eviction credit granted in cycle %0d",
+               trk_high[0], lend_at, late_grant);
     end
 
     release_bis();
