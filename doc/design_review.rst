@@ -522,7 +522,9 @@ Specification. The findings and the cases found sound are listed below.
      - Medium
      - Only a pass that a freed tracker could serve stops admission and
        PCrdGrant (Bolster-LLC Tracker Table, section 5). Built.
-     - ``dir_retry_wait_bi_entry`` (RESULT_AR3).
+     - ``dir_retry_wait_bi_entry``: new requests admitted and the owed credit
+       granted while every BI entry and overflow BI is busy. Passes (``make
+       test``).
    * - AR-4
      - A PCrdGrant decided just before RETENTION is never sent when the slice
        counts as idle, and the retried request hangs.
@@ -785,3 +787,78 @@ Specification. The findings are listed below.
      - Section 3 gives the first cycle and the 16-cycle window.
      - A document change. The mesh stop checks the credit returns in every
        four-slice test.
+
+8 BI offer review
+=================
+
+Before its RTL was merged, the change that makes the BI offer steady, never lends
+a tracker held for a resend and raises the BI wait only for a pass that a freed
+tracker could serve (Bolster-LLC Tracker Table, section 5) was reviewed from the
+requirements, the specification and the written change only. The cases found
+sound are listed below.
+
+* One BI entry free, a waiting pass, a new request and a PCrdGrant in one cycle.
+* P5 taking the offer in the next cycle, and P5 leaving it.
+* A replayed pass reaching P4 in the cycle in which the previous offer is taken.
+* ``free_cnt - held_cnt`` at 0 and at 1.
+* Four overflow BIs live under a full flush (no deadlock, because every BI frees on
+  snoop answers alone).
+* A slice reset with BIs live and a lend pending, and RETENTION or OFF while a
+  pass waits for a BI tracker.
+
+The findings are listed below. The tracker tests named in the table run in ``make
+test``.
+
+.. list-table:: BI offer review findings
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - BO-1
+     - The ingress grants in both the offer cycle and the take cycle on a count
+       that still holds the lent tracker, so a granted resend finds none.
+     - High
+     - The overflow test keeps a tracker for a grant and one for a new request
+       in both cycles.
+     - ``tracker_bi_lend_grant`` fails on its setup (Bolster-LLC Known Issues,
+       section 1). ``tracker_grant_overflow`` checks ``free_cnt`` against
+       ``held_cnt`` every cycle and passes.
+   * - BO-2
+     - Subtracting the previous offer from the spare count makes the offer
+       alternate, and a pass in P4 on the off cycles replays forever.
+     - Medium
+     - Only a tracker that P5 takes in this cycle is subtracted.
+     - ``tracker_bi_offer_steady`` passes.
+   * - BO-3
+     - A lend taken in P5 is not yet counted in the live overflow BIs, so a
+       second lend in the next cycle makes a fifth overflow BI.
+     - High
+     - The overflow limit counts a lend that P5 takes in this cycle.
+     - ``tracker_bi_overflow_limit`` passes.
+   * - BO-4
+     - The BI wait falls when the waiting pass wakes, so the ingress grants
+       before the pass reaches P4 and the pass replays again.
+     - Medium
+     - A tracker counts as waiting from its replay for a BI slot to its next
+       pass result.
+     - ``dir_admit_bi_overflow`` (freed trackers lent before any PCrdGrant)
+       passes on seeds 1 to 3.
+   * - BO-5
+     - An overflow BI retiring under a pass that waits for a BI entry does not
+       raise the BI wait, and the freed tracker goes to a grant.
+     - Medium
+     - The wait is defined on current counts for every BI sleeper. One cycle
+       after the retirement the ingress can still grant the tracker.
+     - ``tracker_bi_wait_reclass`` passes. The one-cycle window is listed in
+       Bolster-LLC Known Issues.
+   * - BO-6
+     - While the BI wait is high the grant and admission reserves keep freed
+       trackers idle, so the waiting pass needs four free trackers.
+     - Low
+     - While the wait is high in this cycle and the next, the overflow offer
+       needs one tracker beyond the held ones.
+     - ``dir_retry_wait_trk_wait`` (freed tracker goes to the pass) passes.

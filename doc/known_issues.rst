@@ -19,12 +19,13 @@ the suite. Its checks are unchanged.
 
    * - Failure
      - Reason
-   * - ``dir_admit_bi_overflow`` stops on its own setup bound on seeds 1, 2
-       and 3, before the BI overflow case that it aims at.
-     - ``blr_tracker_alloc`` holds back the previous cycle's offer, against
-       Bolster-LLC Tracker Table, section 5, so the waiting pass reaches P4
-       only in cycles without an offer (traced on seed 1). A fix was built and
-       not merged, because ``top_random`` (seed 7) failed with it, untriaged.
+   * - ``tracker_bi_lend_grant`` does not reach its case (PCrdGrants in the
+       offer and take cycles of an overflow lend).
+     - A test setup fault. It parks a waiter that was replayed for a BI slot,
+       and the BI wait now stays high from that replay to the lend
+       (Bolster-LLC Tracker Table, section 5), so no grant can fall in those
+       cycles. The model's check that ``free_cnt`` never falls below
+       ``held_cnt`` runs and passes.
 
 2 Targets not met or not measured
 =================================
@@ -39,31 +40,22 @@ the current RTL, are listed below.
    * - Target
      - Figure or reason
    * - Tracker table over 40,000 cells.
-     - 140,764 cells in the slice, hazard CAM and chains 57,044 (``make
-       synth``, on the RTL before the per-lane REQ credits). Storage is not
-       the cause (Bolster-LLC Synthesis and Timing, section 5).
-   * - 384 MHz not timed on the current RTL, nor after placement.
-     - ``make synth`` met 2,604 ps at the slow corner with +189 ps worst slack
-       before the per-lane REQ credits, which change only the ingress's REQ
-       queues. After routing only five small units are timed (section 6).
+     - 140,687 cells in the slice, hazard CAM and chains 57,016 (``make
+       synth``). Storage is not the cause (Bolster-LLC Synthesis and Timing,
+       section 5).
+   * - 384 MHz not timed on the whole slice with this release's tracker and
+       ingress changes, nor after placement.
+     - ``make synth`` at 2,048 sets met 2,604 ps with +184 ps worst slack on
+       the RTL before them. Alone, the changed ingress gives +241 ps (``make
+       synth SYNTH_TOP=blr_ingress``) and the tracker table +420 ps (``make
+       synth SYNTH_TOP=blr_tracker_table``) before its last BI-wait change,
+       which was not synthesized. After routing only five small units are
+       timed (section 6).
    * - Full-size drain not measured on the current RTL, and its hit ratio
        has little margin.
      - ``make drain-full`` gave 36,272 cycles, 48 writes in flight and hits at
        0.516 of their unloaded rate (target 0.5) on an earlier RTL. The
        256-set form gives 4,552 cycles and 0.520 (``make test``, ``pwr_drain``).
-   * - Timing of the pick's set skip and of the repair's and the grant's
-       tracker reserves not measured.
-     - ``make synth`` was not run on them. The set compare runs from flops,
-       and the grant test gains one subtraction of a registered bit.
-   * - Area and timing of the drain logic not measured.
-     - P4 gains two 16-entry prefix counts and a 16 by 16 rank compare, and
-       the WBB compares 18 reservation lanes with its 16 entries in P5. The
-       ``make synth`` run on it did not finish.
-   * - Timing of the tag pipeline and the tracker table not measured again
-       with the three-input XOR of the set index.
-     - ``make synth SYNTH_TOP=blr_tag_pipe`` and ``make synth
-       SYNTH_TOP=blr_tracker_table`` were not rerun (Bolster-LLC Design
-       Review, SX-8).
 
 3 Features not built
 ====================
@@ -100,6 +92,11 @@ The weaknesses of the RTL and of the specification are listed below.
        which P5 takes it, so the offer keeps a tracker for a grant and one for
        a new request in both cycles. The effect on BI throughput is not
        measured.
+   * - One cycle after an overflow BI retires under a pass that waits for a BI
+       entry, the ingress can still grant the freed tracker.
+     - The BI wait is registered, so it rises one cycle after the count that
+       raises it (Bolster-LLC Design Review, BO-5). The pass then waits for the
+       next freed tracker.
    * - Stray WriteData or CBWriteData is written into the data buffer before
        the tracker table drops it with ``ERR_BAD_DAT``.
      - The ingress checks only that the home ID is below ``TRACKERS``. A
@@ -489,16 +486,19 @@ The shortfalls of CI and of its scripts are listed below.
 
    * - Shortfall
      - Reason
-   * - CI within half an hour on 8 cores is missed.
-     - ``.ci/run`` took 3,970 s (239 CPU minutes) on a clean clone with an
-       empty cache on a shared machine, of which the test stage took 2,848 s.
-   * - ``.ci/run`` was not rerun after the correction of
-       ``dir_admit_owed_drain``.
-     - The last run failed its test stage on that test's own fault. The test
-       passed on seeds 1, 2 and 3 on a 256-set build.
-   * - CI on 2 cores was not measured.
-     - At 239 CPU minutes it would take about 120 minutes with both cores
-       busy, which is at the CI limit, so it still needs a measurement and a cut.
+   * - CI within half an hour is missed.
+     - A cold ``.ci/run`` took 3,379 s (4,546 s of CPU) with two cores
+       (``taskset -c 0,1``), within the 120-minute limit (README, section CI).
+   * - The two-core measurement ran on a tree before this release's last
+       tracker, ingress and test changes, and its test stage reported a failed
+       build.
+     - A command outside the run ended the four-slice build script while its
+       compile went on to finish, and every test then ran and passed or was
+       listed.
+   * - A fault that shows only at 2,048 sets is found before a release, not on
+       each commit.
+     - CI builds only the 256-set model. The full-size tests run in ``make
+       test-full`` and ``make drain-full``.
    * - ``make formal`` can reach its 900 s limit on the two Retry proofs.
      - ``ingress_retry_nodes4`` and ``ingress_retry_nodes4_freed`` took 573 to
        592 s alone on a loaded machine (``make formal``). A time-out fails
