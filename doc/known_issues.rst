@@ -468,6 +468,12 @@ The layout and gate-level work that is missing or incomplete is listed below.
    * - The ingress and the reduced forms of the units above 40,000 cells are
        not laid out.
      - Not run. The forms are given in the README, section Physical design.
+   * - The memory port has no form under 40,000 cells.
+     - At 16 read slots, 12 write slots and 8 WBB entries it has 62,552 cells,
+       and at 8, 8 and 4 it has 56,235 (``make pnr-synth PNR_TOP=blr_mem_port``
+       with ``PNR_DEFINES``), because its 512-bit data paths and WBB lanes do
+       not shrink with the slot counts. The memory-port unit test fails at 8,
+       8 and 4 on its own assumption of a free WBB entry.
    * - The four-slice test with slice 0 as the netlist has not run (``make
        gate``).
      - Its Verilator build was still verilating after 80 minutes, at 6.8 GB.

@@ -442,6 +442,10 @@ on ``top_random`` (seed 7) unless the row names another test.
        plusarg, on ``top_random_s8``, seed 8)
      - Snoop and grant flags from cycle 504 on, test failed
 
+Deliberate test bugs in the RTL are kept as patches in ``dv/planted``, each
+applied only to a copy of the tree by ``dv/planted/run.sh``, and listed with
+their results in that folder's README.
+
 3 Tests
 =======
 
@@ -452,7 +456,9 @@ section 1. Four-slice directed tests are named ``dir_``, random and
 throughput tests ``top_``, and power, maintenance and scrub tests ``pwr_``,
 ``maint_`` and ``scrub_``. Each four-slice test ends with the end check of
 section 2. The random, throughput, power and scrub tests run on the 256-set
-build, and ``top_smoke`` is the random test that runs at full size.
+build. The directed tests of the full-size build are listed again in
+``dv/tests_full.txt``, which ``make test-full`` runs at 2,048 sets before each
+release, and ``make drain-full`` runs ``pwr_drain`` at full size.
 
 The four-slice tests are listed below by group, one row per test. The
 review cases in parentheses are those of Bolster-LLC Design Review.
@@ -601,6 +607,37 @@ review cases in parentheses are those of Bolster-LLC Design Review.
        allocated within 10 cycles of arrival, and is allocated before the
        last queued new request is answered and before any new request is
        allocated. The new requests still get RetryAck (AR-1).
+   * - ``dir_retry_wait_lane_full_mirror``
+     - The priority lane full of failing WriteBacks, with more at the mesh
+       stop, while new-lane first sends arrive.
+     - The first sends enter on their own credits without waiting, and each
+       is answered after its own count (LC-1).
+   * - ``dir_lane_priority_full_resend``
+     - A granted resend enters a priority lane full of failing eviction
+       heads.
+     - Its wait from arrival to allocation (``RESULT
+       priority_lane_resend_wait``) within heads x (``RETRY_WAIT`` + 1) + 4
+       cycles (LC-2).
+   * - ``dir_retry_wait_resend_behind_evict``
+     - A granted resend queued behind two WriteBacks that fail on its held
+       tracker.
+     - Each WriteBack answered after its own wait, and the resend allocated
+       after the second answer (AR-2).
+   * - ``dir_retry_wait_bi_entry``
+     - Every BI entry and overflow BI live and a pass waiting for a BI, with
+       trackers free.
+     - New requests admitted, a failing head waits out its count, and the
+       owed credit is granted (AR-3).
+   * - ``dir_retry_wait_pmu_grant_queued``
+     - A PCrdGrant decided while the mesh stop withholds RSP credits, then
+       RETENTION with no tracker live.
+     - RETENTION denied while the PCrdGrant is unsent, and the resend served
+       (AR-4).
+   * - ``dir_retry_wait_bad_resend``
+     - A resend from a node that holds no PCrdGrant.
+     - It waits at the priority head, is allocated when a second tracker
+       frees, logs ``ERR_BAD_REQ`` with reason 2 and its node in the
+       syndrome, and is served; the resend behind it is allocated next (AR-5).
    * - ``dir_retry_wait_bad_req``
      - An illegal request alone at the head and behind a waiting head.
      - Completed with ``RESP_NDERR``, never retried or granted (RW-5).
@@ -640,13 +677,16 @@ review cases in parentheses are those of Bolster-LLC Design Review.
        WriteBack is answered within its wait and its CBWriteData is
        cancelled (RW-8).
    * - ``dir_retry_wait_trk_wait``
-     - New reads every other cycle of slice-0 lines taken round robin from 64
-       of the 256 sets, while the fill holds every normal tracker for 800
-       cycles, so SF sets overflow, BIs wait behind reads in flight, and
-       passes wait for a BI tracker.
-     - No PCrdGrant and no new request admitted during such a wait, at least
-       one head answered in it before its count runs out
-       (``RetryForTrkWait_C``), and every RetryAck granted in the end (RW-9).
+     - A held phase, with every BI entry kept busy by snoops held in the mesh,
+       a granted resend whose pass needs an overflow tracker, and WriteBacks
+       with held data taking the other trackers while credits are owed, then
+       one WriteBack released. After a domain reset, new reads every other
+       cycle while the fill holds every normal tracker for 800 cycles.
+     - No PCrdGrant and no new request admitted during a wait for a BI
+       tracker, heads answered early (``RetryForTrkWait_C``), the freed
+       tracker lent to the waiting pass, every RetryAck granted in the end,
+       and the test fails if no wait was long enough for the PCrdGrant check
+       (RW-9, BO-6).
    * - ``dir_retry_wait_scrub_repair``
      - Patrol scrub repairs of single-bit flips while 91 normal trackers are
        held and 120 new reads are sent one at a time.
@@ -681,17 +721,19 @@ review cases in parentheses are those of Bolster-LLC Design Review.
      - The read reaches the slice only after the Evict's resend has
        completed (rule 1), and the ReadUnique snoops the reader.
    * - ``dir_admit_bi_overflow``
-     - One SF set filled with lines read by two clusters (so the BIs of those
-       victims reserve no WBB entry), the SNP credits held, and one miss at a
-       time in that set until all 16 BI entries and the four reserved
-       trackers hold BIs. Then two new requests wait at the head when a
-       resend, of a line of that set that the I/O agent wrote, is decided
-       past them and its pass finds no BI tracker. None of the fill reads
-       falls in the set.
-     - Both new requests get RetryAck within 20 cycles of the start of that
-       wait, before their counts run out, and no PCrdGrant is sent during
-       it. The setup fails with its own message when a miss is not done
-       within 2,000 cycles.
+     - One SF set filled with lines read by two clusters and the SNP credits
+       held, then misses one at a time until 16 BI entries and three overflow
+       BIs are live, with the four reserved trackers left free. A read of an
+       I/O-written line of that set is retried and granted, four WriteBacks
+       with held CBWriteData take the remaining trackers, two new requests
+       wait at the head when the resend is decided past them, and its pass
+       finds no tracker for the overflow offer. A WriteBack sent during the
+       wait is retried, then the CBWriteData is let go.
+     - Both heads get RetryAck within 20 cycles of the start of the wait and
+       before their counts run out, no PCrdGrant is sent during the wait, the
+       freed trackers are lent to the waiting pass before any PCrdGrant, the
+       BI wait then falls, and the eviction credit is granted after the lend
+       (BO-4).
    * - ``dir_admit_heads_reset``
      - Domain reset while a new request and an Evict wait at the two lane
        heads and a credit is owed.
@@ -756,7 +798,10 @@ review cases in parentheses are those of Bolster-LLC Design Review.
        of the slice with a TxnID equal to the StashWrite's home ID, which
        takes the same tracker on the idle slice. Four rounds.
      - At least one round sees that read's CompData with ``txn_id`` equal to
-       ``dbid``, and the home model takes it as the read's.
+       ``dbid``, and the home model takes it as the read's. A ReadShared of
+       the line from another cluster sent while the SnpStash is held is
+       granted E, returns the golden data, and the declined target gets no
+       SnpShared.
    * - ``dir_part_mask_shrink``
      - The mask of a partition loses way 0 while its fill to way 0 waits on
        memory, then further misses and an empty mask.
@@ -838,20 +883,28 @@ review cases in parentheses are those of Bolster-LLC Design Review.
      - Logged as ``ERR_BAD_DAT`` (specification, section 11), with the
        checks of ``dir_bad_flits``.
    * - ``dir_two_bad_snp``
-     - Snoop answers for home IDs with no snoop outstanding, sent to slice 0
-       so that they reach its snoop engine in one cycle: SnpResps for home
-       IDs 40 and 41 on the two RSP lanes, then a SnpResp with a SnpRespData
-       for home ID 50 at every offset from 12 cycles ahead to 12 behind, then
-       all three at the offset that brought the pair together.
-     - A probe on the snoop engine's error ports sees exactly one cycle with
-       the expected ports for the lane pair and the triple, and for at least
-       one offset. After each group, log 2 holds ``ERR_BAD_RSP`` (or
-       ``ERR_BAD_DAT`` with a SnpRespData in the group) with a count of every
-       answer sent, zero address and location and ``IRQ_STATUS[2]``, and
-       ``EVT_CNT[8]`` rises by the same number. The overflow bit is not
-       compared, because the specification does not say whether errors of
-       one cycle set it. Every inbound credit then comes back, and reads and
-       writes of 12 lines return the right data and leave the log empty.
+     - Answers that section 11 of the specification drops, sent to slice 0:
+       SnpResps for home IDs 40 and 41 with no snoop, SnpResps from clusters 2
+       and 3 for a snoop of cluster 0, a SnpResp with a SnpRespData at offsets
+       from 12 cycles ahead to 12 behind, then all three.
+     - A probe sees one cycle with both RSP lanes reporting for each SnpResp
+       pair and the triple, and one cycle with the data port and a lane if an
+       offset brings the SnpRespData to the snoop engine. Log 2 and
+       ``EVT_CNT[8]`` count every answer, with zero address and location and
+       ``IRQ_STATUS[2]``. The overflow bit is not compared.
+   * - ``dir_stray_snp_data_live``
+     - A SnpRespData for the home ID of a read miss whose fill is held, then
+       one for a read whose SnpShared to an M holder is held in the mesh.
+     - Each flit's credit returns, it is logged alone in log 2 as
+       ``ERR_BAD_DAT`` and counted, and each reader gets the golden line.
+   * - ``dir_stray_snp_data_realloc``
+     - 45 rounds in which a read is held at its CompAck and a second read
+       follows it by 0, 2 or 4 cycles, with a stray SnpRespData for the first
+       read's home ID at offsets from 4 cycles before to 10 after the
+       CompAck, then a stray held at the mesh stop until a WriteBack takes
+       its home ID.
+     - As ``dir_stray_snp_data_live``, at least one read takes the retired
+       home ID, and the WriteBack takes it.
    * - ``dir_axi_bad_id``
      - With a read held 3,000 cycles at the memory, one R beat on each of
        the other 63 IDs, then, with allocation off and B responses held, one
