@@ -43,8 +43,8 @@ What is built and connected at the top level (`rtl/top/blr_slice.sv`):
 
 | Unit | Built |
 | --- | --- |
-| Ingress | Credited REQ (a new-request lane of 16 slots and a lane of 8 slots for eviction requests and resends, each with its own credit return), RSP (two lanes) and DAT queues; classification; Retry after each head's own bounded wait, owed credits, PCrdGrant and held trackers; error completion |
-| Tracker table | 96 trackers for all seven request types and the scrub repair, 16-entry BI table, hazard CAM with same-line chains, busy-way CAM, pick arbiter that skips the set picked the cycle before, payload RAM |
+| Ingress | Credited REQ (a new-request lane of 16 slots and a lane of 8 slots for eviction requests and resends, each with its own credit return), RSP (two lanes) and DAT queues; classification; Retry after each head's own bounded wait, owed credits, PCrdGrant and held trackers; error completion; snoop data dropped unless its cluster's snoop is outstanding |
+| Tracker table | 96 trackers for all seven request types and the scrub repair, 16-entry BI table, hazard CAM with same-line chains, busy-way CAM, pick arbiter that skips the set picked the cycle before, payload RAM, a steady BI offer with overflow trackers that never take a tracker held for a resend |
 | Tag pipeline | P0 to P5 over four banks of tag and snoop-filter macros, SECDED, partition-aware SRRIP, SF victim and BI creation, reservation and replay, rows and reserved ways forwarded to a pass two or three cycles behind on the same set, stage clock gates |
 | Snoop engine | One SNP flit per target cluster, response collection per home ID, clock gate |
 | Data array | Four banks of way-group macros, in-order queues, SECDED (72,64) with poison, light sleep, bank clock gates |
@@ -216,21 +216,20 @@ known weakness.
 ## Synthesis
 
 The table below gives the cells of each unit in the hierarchical synthesis of the
-2,048-set slice by `make synth` (ASAP7, slow corner), on the RTL before this
-release's per-lane REQ credits, which change only the ingress's REQ queues. The
+2,048-set slice by `make synth` (ASAP7, slow corner). It ran on the RTL before
+this release's changes to the tracker table's BI offer, the ingress's snoop data
+check and the register syndrome, and took 69 minutes on the 8-core machine. The
 units that synthesis did not keep as modules (egress, snoop issue, power
 controller, maintenance engine and the unit top levels) are counted in the
-slice's own logic. Synthesis took 2 hours 3 minutes on the shared 8-core
-machine (6,199 s of CPU), most of it in ABC on the hazard chains, with a Yosys
-peak of 2.1 GB.
+slice's own logic.
 
 | Unit | Cells | Flops | Macros |
 | --- | ---: | ---: | ---: |
-| Tracker table | 140,764 | 13,669 | 4 |
+| Tracker table | 140,687 | 13,669 | 4 |
 | Memory port (read 52,171, WBB 43,493, write 32,435) | 128,099 | 13,506 | 9 |
 | Data array | 115,963 | 20,115 | 240 |
 | Tag pipeline | 109,752 | 12,954 | 56 |
-| Ingress | 44,612 | 7,852 | 10 |
+| Ingress | 41,489 | 7,274 | 10 |
 | Partition unit | 33,001 | 2,828 | 0 |
 | Snoop engine (collection) | 31,948 | 2,557 | 0 |
 | Data buffer | 26,589 | 3,771 | 38 |
@@ -238,30 +237,36 @@ peak of 2.1 GB.
 | Maintenance engine | 3,242 | 673 | 0 |
 | FIFO of a flattened unit | 2,831 | 548 | 0 |
 | Flattened into the slice | 5,005 | 1,032 | 0 |
-| Slice | 663,508 | 81,608 | 357 |
+| Slice | 660,308 | 81,030 | 357 |
 
 The tracker table's sub-modules in the same run are listed below. The 96 tracker
 entries and the ID decoders were flattened into the table's own logic.
 
 | Tracker sub-module | Cells | Flops | Macros |
 | --- | ---: | ---: | ---: |
-| Hazard CAM and chains (`blr_tracker_chain`) | 57,044 | 5,935 | 0 |
-| Pick (`blr_tracker_pick`) | 14,739 | 299 | 1 |
+| Hazard CAM and chains (`blr_tracker_chain`) | 57,016 | 5,935 | 0 |
+| Pick (`blr_tracker_pick`) | 14,394 | 299 | 1 |
 | Responses and snoop requests (`blr_tracker_resp`) | 12,127 | 981 | 3 |
 | Data writes and WBB commands (`blr_tracker_write`) | 10,126 | 436 | 0 |
 | Busy-way CAM (`blr_tracker_busy_way`) | 5,233 | 16 | 0 |
-| BI table (`blr_tracker_bi_table`) | 4,745 | 856 | 0 |
-| Allocation (`blr_tracker_alloc`) | 3,030 | 109 | 0 |
-| Entries, decoders and status (own logic) | 33,720 | 5,037 | 0 |
+| BI table (`blr_tracker_bi_table`) | 4,725 | 856 | 0 |
+| Allocation (`blr_tracker_alloc`) | 3,244 | 109 | 0 |
+| Entries, decoders and status (own logic) | 33,822 | 5,037 | 0 |
 
-No endpoint fails. The worst slack is +189 ps, from the tracker table's free
+No endpoint fails. The worst slack is +184 ps, from the tracker table's free
 count into itself, followed by the tag pipeline's P5 flags into themselves
-(+252 ps) and into the P5 effect (+400 ps). Among the worst path families
-that the report prints, the first to cross a unit boundary has +480 ps (18 % of
-the cycle), the tracker table's free count into the ingress's granted
-credits. Before placement the nets that cross a kept module
-boundary are not buffered and wires have no delay. `doc/synthesis.rst`
-describes the flow and the earlier runs.
+(+252 ps). The first path family that crosses a unit boundary has +381 ps, the
+tracker table's free count into the ingress's granted credits. Before placement
+the nets that cross a kept module boundary are not buffered and wires have no
+delay.
+
+The units changed after that run were synthesized alone at 2,048 sets. The
+table below gives their figures.
+
+| Unit | RTL | Cells | Worst slack | Worst path family | Target |
+| --- | --- | ---: | ---: | --- | --- |
+| Ingress | with the snoop data check | 43,823 | +241 ps | free count input into the owed-credit class | `make synth SYNTH_TOP=blr_ingress` |
+| Tracker table | with the steady BI offer, before the BI wait held to the waiting pass's result | 139,050 | +420 ps | bank block input into the pick | `make synth SYNTH_TOP=blr_tracker_table` |
 
 ## Physical design
 
@@ -301,10 +306,12 @@ the shared build machine, so each of the larger units takes hours.
 A unit over 40,000 cells at 256 sets is laid out at reduced values of its own
 parameters (`PNR_PARAMS`), at reduced package sizes (`PNR_DEFINES`), or as
 its sub-modules. The package sizes are the defines `BLR_NODE_W`,
-`BLR_TRACKERS`, `BLR_BI_ENTRIES` and `BLR_WBB_ENTRIES` of `blr_pkg`, which
-the unit proofs also use. The slice is built without them. The form chosen for each unit
-that is left is given in the table below, smallest first. None of these
-forms has been laid out yet, and none has been simulated at reduced sizes.
+`BLR_TRACKERS`, `BLR_BI_ENTRIES`, `BLR_WBB_ENTRIES`, `BLR_AXI_RD_TRK` and
+`BLR_AXI_WR_TRK` of `blr_pkg`, which the unit proofs also use. The slice is
+built without them. The form chosen for each unit that is left is given in the
+table below, smallest first. None of these forms has been laid out yet. Of
+them only the memory port has been simulated at reduced sizes (its unit test,
+as above).
 
 The full unit was counted by `make synth SYNTH_TOP=<unit> SYNTH_SETS=256`,
 which keeps every module above 2,000 NAND2 equivalents, and the chosen form
@@ -335,9 +342,14 @@ Three of the large units are only partly covered by these layouts:
   each bank's command queue and return buffer, and the four banks would stay
   well over 40,000 cells at the smallest depths. This is an estimate from the
   bank's flops and was not synthesized.
-- The memory port's read side (`blr_mem_rd`, 52,228 cells) holds 64 read
-  slots, which follow the AXI ID width and have no parameter or define, so it
-  has no form under 40,000 cells and is not in the table.
+- The memory port's read and write slot counts are the defines
+  `BLR_AXI_RD_TRK` and `BLR_AXI_WR_TRK`, and the AXI ID width follows them.
+  The whole port has 62,552 cells at 16 read slots, 12 write slots and 8 WBB
+  entries, and 56,235 at 8, 8 and 4 (`make pnr-synth PNR_TOP=blr_mem_port
+  PNR_DEFINES="BLR_AXI_RD_TRK=16 BLR_AXI_WR_TRK=12 BLR_WBB_ENTRIES=8"`),
+  because its 512-bit data paths and WBB lanes do not shrink with the slot
+  counts, so it has no form under 40,000 cells. Its unit test passes at 16,
+  12 and 8 and fails at 8, 8 and 4 on its own assumption of a free WBB entry.
 - The tag pipeline has no size parameter. Its own logic (52,893 cells, with
   the 13,639 flops of its stage registers) follows the 16 ways and four
   banks, which are package constants without a define, so only its two
