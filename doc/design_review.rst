@@ -128,7 +128,7 @@ Slice Microarchitecture. The findings are listed below.
      - Medium
      - Layout runs unit by unit at the reduced size, with the tracker payload
        in a RAM wrapper and the tracker table under 40,000 cells.
-     - Missed. The tracker table has 140,764 cells (``make synth``), listed in
+     - Missed. The tracker table has 140,687 cells (``make synth``), listed in
        Bolster-LLC Known Issues.
    * - DR-15
      - An SF victim held in M is resident clean in the LLC. The BI writes the
