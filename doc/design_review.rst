@@ -824,8 +824,8 @@ test``.
      - High
      - The overflow test keeps a tracker for a grant and one for a new request
        in both cycles.
-     - ``tracker_bi_lend_grant`` fails on its setup (Bolster-LLC Known Issues,
-       section 1). ``tracker_grant_overflow`` checks ``free_cnt`` against
+     - ``tracker_bi_lend_grant`` reaches grants in both cycles of an overflow
+       lend and passes. ``tracker_grant_overflow`` checks ``free_cnt`` against
        ``held_cnt`` every cycle and passes.
    * - BO-2
      - Subtracting the previous offer from the spare count makes the offer

@@ -9,23 +9,8 @@ Bolster-LLC Known Issues
 1 Failing tests
 ===============
 
-Every test in ``dv/tests.txt`` runs in ``make test``. The test below fails on
-the current RTL and is named in ``dv/known_failures.txt``, so it does not fail
-the suite. Its checks are unchanged.
-
-.. list-table:: Failing tests
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Failure
-     - Reason
-   * - ``tracker_bi_lend_grant`` does not reach its case (PCrdGrants in the
-       offer and take cycles of an overflow lend).
-     - A test setup fault. It parks a waiter that was replayed for a BI slot,
-       and the BI wait now stays high from that replay to the lend
-       (Bolster-LLC Tracker Table, section 5), so no grant can fall in those
-       cycles. The model's check that ``free_cnt`` never falls below
-       ``held_cnt`` runs and passes.
+Every test in ``dv/tests.txt`` runs in ``make test``. No test fails on the
+current RTL, and ``dv/known_failures.txt`` names none.
 
 2 Targets not met or not measured
 =================================

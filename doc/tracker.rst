@@ -549,11 +549,14 @@ takes in that cycle. The tests are listed in the following table.
        overflow offer that P5 left must each be offered again, and ``trk_wait_o``
        must rise
    * - ``tracker_bi_lend_grant``
-     - Every BI entry held by a BI whose SnpUnique is held, 92 trackers held by
-       WriteBacks and a read asleep waiting for a BI tracker, 20 retried WriteBacks,
-       then 30 WriteBacks released. The read must be lent an overflow tracker with a
-       PCrdGrant in both the offer cycle and the take cycle, and every resend must be
-       allocated in the cycle it is offered
+     - Every BI entry held by a BI whose SnpUnique is held, a read that needs a BI
+       chained behind a WriteBack, every other tracker held by WriteBacks, and 20
+       retried WriteBacks. Fourteen WriteBacks, the one ahead of the read among
+       them, then pass and write with their write completions held, and the
+       completions are released in one step. The read must be lent an overflow
+       tracker without a replay for a BI slot, with a PCrdGrant in both the offer
+       cycle and the take cycle, and every resend must be allocated in the cycle
+       it is offered
    * - ``tracker_bi_offer_steady``
      - The same waiting read with no other traffic, then six WriteBacks released. The
        overflow offer must stay up in every cycle from its first cycle to the lend,

@@ -221,14 +221,22 @@ module tracker_tb;
         cfg.free_pct     = 3;
         cfg.repair_pct   = 5;
       end
-      "tracker_bi_lend_grant", "tracker_bi_offer_steady", "tracker_bi_overflow_limit",
-          "tracker_bi_wait_reclass": begin
+      "tracker_bi_offer_steady", "tracker_bi_overflow_limit", "tracker_bi_wait_reclass": begin
         cfg.random_stream = 0;
         cfg.sets          = 16;
         cfg.tags          = 14;
         cfg.replay_pct    = 0;
         cfg.bi_pct        = 0;
         cfg.maint_pct     = 0;
+      end
+      "tracker_bi_lend_grant": begin
+        cfg.random_stream = 0;
+        cfg.sets          = 16;
+        cfg.tags          = 14;
+        cfg.replay_pct    = 0;
+        cfg.bi_pct        = 0;
+        cfg.maint_pct     = 0;
+        cfg.cancel_pct    = 0;
       end
       "tracker_errors": begin
         cfg.requests = 1500;
@@ -298,6 +306,7 @@ module tracker_tb;
     it.hold_data  = 0;
     it.hold_snoop = 0;
     it.hold_read  = 0;
+    it.hold_write = 0;
     foreach (env.snp_q[i])
     if (env.snp_q[i].id == it.id && env.snp_q[i].due == HOLD) env.snp_q[i].due = env.cycle;
     foreach (env.mem_q[i])
@@ -307,7 +316,16 @@ module tracker_tb;
     for (int b = 0; b < BANKS; b++) begin
       foreach (env.rd_q[b][i])
       if (env.rd_q[b][i].id == it.id && env.rd_q[b][i].due == HOLD) env.rd_q[b][i].due = env.cycle;
+      foreach (env.wr_q[b][i])
+      if (env.wr_q[b][i].id == it.id && env.wr_q[b][i].due == HOLD) env.wr_q[b][i].due = env.cycle;
     end
+  endfunction
+
+  // Releases the held data of one transaction and nothing else
+  function automatic void release_data(tb_item it);
+    it.hold_data = 0;
+    foreach (env.data_q[i])
+    if (env.data_q[i].id == it.id && env.data_q[i].due == HOLD) env.data_q[i].due = env.cycle;
   endfunction
 
   function automatic tb_item request(req_op_e op, line_addr_t addr);
@@ -677,6 +695,12 @@ module tracker_tb;
     return count;
   endfunction
 
+  function automatic int free_trackers();
+    int count = TRACKERS;
+    foreach (env.by_id[k]) if (k < TRACKERS) count--;
+    return count;
+  endfunction
+
   function automatic tb_item bi_read(int set);
     tb_item it;
     it                 = request(REQ_READ_SHARED, line_at(set, 2));
@@ -755,35 +779,97 @@ module tracker_tb;
   endtask
 
   // Grants in the offer cycle and the take cycle of a lend. Each resend must
-  // find its tracker in the cycle it is offered, which the model checks.
+  // find its tracker in the cycle it is offered, which the model checks. The
+  // read under test waits in the chain of its line behind a WriteBack, so it
+  // is first picked when that WriteBack retires. That WriteBack and the
+  // released ones have passed and written with their write completions held;
+  // the completions then come in one step, four banks a cycle, faster than
+  // the grant stream takes trackers. The read reaches P4 with an overflow
+  // offer up while owed credits are granted, and it has never been replayed
+  // for a BI slot, so trk_wait stays low.
+  localparam int LEND_SET     = 15;
+  localparam int LEND_OWED    = 20;
+  localparam int LEND_RELEASE = 14;
+
   task automatic script_bi_lend_grant();
-    tb_item          wbs   [$];
-    tb_item          waiter;
+    tb_item          wbs     [$];
+    tb_item          released[$];
+    tb_item          reader;
+    tb_item          gate;
     int              owed_first;
+    int unsigned     waited;
+    bit              written;
     longint unsigned take;
     bit              grant_offer;
     bit              grant_take;
-    park_waiter(wbs, waiter);
+    hold_bis(0, BI_ENTRIES, 0);
+    if (live_bis(0) != BI_ENTRIES) env.fail($sformatf("%0d BI entries live", live_bis(0)));
 
+    // Read chained behind a held WriteBack
+    reader          = bi_read(LEND_SET);
+    gate            = request(REQ_WRITE_BACK, reader.addr);
+    gate.hold_data  = 1;
+    gate.hold_write = 1;
+    gate.f_dest     = DEST_LLC;
+    env.submit(gate);
+    wait_allocated(gate);
+    env.submit(reader);
+    wait_allocated(reader);
+
+    // Every other tracker taken, then credits owed
+    add_wbs(wbs, TRACKERS - 2, 1);
+    foreach (wbs[i]) wait_allocated(wbs[i]);
     owed_first = wbs.size();
-    add_wbs(wbs, 20, 0);
+    add_wbs(wbs, LEND_OWED, 0);
     cycles(60);
-    if (env.owed.size() != 20) env.fail($sformatf("%0d credits owed, 20 expected", env.owed.size()));
+    if (env.owed.size() != LEND_OWED) begin
+      env.fail($sformatf("%0d credits owed, %0d expected", env.owed.size(), LEND_OWED));
+    end
 
-    for (int i = 0; i < 30; i++) release_held(wbs[i]);
-    wait_lent(waiter, 2000);
-    if (waiter.bi_id < 0) env.fail("waiter got no BI slot");
-    else if (waiter.bi_id >= TRACKERS) env.fail("waiter got a BI entry, all were held");
+    // Passes and writes with the completions held
+    released.push_back(gate);
+    for (int i = 0; i < LEND_RELEASE - 1; i++) begin
+      wbs[i].hold_write = 1;
+      wbs[i].f_dest     = DEST_LLC;
+      released.push_back(wbs[i]);
+    end
+    foreach (released[i]) release_data(released[i]);
+    waited  = 0;
+    written = 0;
+    while (!written && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+      written = 1;
+      foreach (released[i]) if (released[i].wr_cnt == 0) written = 0;
+    end
+    if (!written) env.fail("released WriteBacks did not write");
+    if (free_trackers() != 0 || env.owed.size() != LEND_OWED) begin
+      env.fail($sformatf("%0d trackers free and %0d credits owed before the completions",
+                         free_trackers(), env.owed.size()));
+    end
+    if (reader.passed || reader.bi_waits != 0 || reader.bi_id >= 0) begin
+      env.fail("read passed before the WriteBack ahead of it retired");
+    end
+    if (vif.trk_wait) env.fail("trk_wait high with no pass waiting for a BI slot");
+
+    // Write completions in one step
+    foreach (released[i]) release_held(released[i]);
+    wait_lent(reader, 2000);
+    if (reader.bi_id < 0) env.fail("read got no BI slot");
+    else if (reader.bi_id >= TRACKERS) env.fail("read got a BI entry, all were held");
+    if (reader.bi_waits != 0) begin
+      env.fail($sformatf("read replayed %0d times for a BI slot", reader.bi_waits));
+    end
     cycles(2);
-    take        = waiter.bi_made_at + 1;
+    take        = reader.bi_made_at + 1;
     grant_offer = 0;
     grant_take  = 0;
     foreach (env.grant_at[i]) begin
       if (env.grant_at[i] == take - 1) grant_offer = 1;
       if (env.grant_at[i] == take) grant_take = 1;
     end
+    $display("lend taken in cycle %0d, grants in cycles %p", take, env.grant_at);
     if (!(grant_offer && grant_take)) begin
-      $display("lend taken in cycle %0d, grants in cycles %p", take, env.grant_at);
       env.fail($sformatf("case not reached: PCrdGrant in offer cycle %0b, in take cycle %0b",
                          grant_offer, grant_take));
     end

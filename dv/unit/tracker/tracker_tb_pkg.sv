@@ -89,6 +89,7 @@ package tracker_tb_pkg;
     bit                             hold_data;
     bit                             hold_snoop;
     bit                             hold_read;
+    bit                             hold_write;
     bit                             bi_victim_valid;
     line_addr_t                     bi_victim;
     int                             f_bi_excl        = -1;
@@ -1457,7 +1458,8 @@ package tracker_tb_pkg;
         fail($sformatf("data-array write command of ID %0d", it.id));
       end
       it.wr_cnt++;
-      wr_q[bank].push_back(make_pulse(PULSE_WR, it.id, cycle + delay(cfg.delay_max)));
+      wr_q[bank].push_back(make_pulse(PULSE_WR, it.id,
+                                      it.hold_write ? HOLD : cycle + delay(cfg.delay_max)));
     endfunction
 
     function void observe_wbb(wbb_copy_t cmd);
