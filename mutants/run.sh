@@ -109,7 +109,7 @@ while read -r status id _; do
       ;;
     *)
       if grep -q "^$id\b" mutants/known_survivors.txt 2>/dev/null; then
-        echo "KNOWN $id (listed in mutants/known_survivors.txt and doc/known_issues.rst)"
+        echo "KNOWN $id (listed in mutants/known_survivors.txt and Bolster-LLC Known Issues)"
       else
         bad=1
       fi

@@ -127,7 +127,7 @@ while read -r name _; do
     unexpected="$unexpected $name"
   fi
 done <"$out/tests"
-[ -n "$known" ] && echo "known failures, listed in doc/known_issues.rst:$known"
+[ -n "$known" ] && echo "known failures, listed in Bolster-LLC Known Issues:$known"
 [ -n "$unexpected" ] && echo "unexpected failures:$unexpected"
 [ "$build_fail" = 1 ] && echo "a simulation build failed"
 echo "$passed passed, $failed failed"

@@ -56,7 +56,7 @@ What is built and connected at the top level (`rtl/top/blr_slice.sv`):
 | Power controller | PMU handshake, RETENTION with the core clock stopped and the link front on, tag and SF light sleep, WAYS_REDUCED and OFF through the maintenance engine's drain and flush |
 
 The features that are specified but not built yet, and every failing test and missed
-or unmeasured target, are listed in `doc/known_issues.rst`.
+or unmeasured target, are listed in Bolster-LLC Known Issues (`doc/`).
 
 ## Running
 
