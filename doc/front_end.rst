@@ -102,16 +102,10 @@ The ingress (``blr_ingress``) has the following ports.
      - out
      - 1, ``HOME_ID_W``, 1
      - WriteData or CBWriteData taken, pulse to the tracker table
-   * - ``snp_dat_o``, ``snp_dat_taken_o``
+   * - ``snp_dat_o``
      - out
-     - ``snp_rsp_t``, 1
-     - SnpRespData offered to the data buffer, and its handshake, to the snoop
-       engine
-   * - ``dat_check_id_o``, ``dat_check_cluster_o``, ``dat_expected_i``
-     - out, out, in
-     - ``HOME_ID_W``, ``CLUSTER_W``, 1
-     - Lookup of the snoop engine's pending bit for the DAT flit in the check
-       register in the next cycle
+     - ``snp_rsp_t``
+     - SnpRespData written, pulse to the snoop engine
    * - ``err_o``
      - out
      - ``err_report_t [ING_ERR_PORTS]``
@@ -156,7 +150,7 @@ counts are listed below.
      - Flop FIFO
    * - DAT
      - ``DAT_IN_SLOTS`` (8)
-     - 1R1W RAM wrapper, then a three-entry skid FIFO and a check register
+     - 1R1W RAM wrapper, then a three-entry skid FIFO
 
 A flit that arrives while the sender holds no credit (for REQ, no credit of the
 flit's lane) is a protocol error. The ingress counts the credits of each REQ lane
@@ -164,23 +158,14 @@ by the lane that the flit's opcode and AllowRetry select, because it cannot see
 which credit the sender spent. It therefore detects only a flit that arrives at
 a lane with no credit out: an assertion fires and that flit is dropped. A
 request sent on a credit of the other lane is found later, on a correct flit of
-that lane, or never. The DAT skid entries and the check register are extra to the
-credited slots, so a DAT slot's credit is returned when the flit is read from the RAM.
+that lane, or never. The DAT skid entries are extra to the credited slots, so
+a DAT slot's credit is returned when the flit is read from the RAM.
 
 The route of a DAT flit (tracker write data, snoop data, cancel or drop) and its source
 cluster are decided as the flit leaves the RAM, and they travel with it through the skid
-FIFO. This keeps the node-map lookup off the path into the data buffer. A NODE_MAP
-write under traffic is outside the specification, so a flit waiting in the skid FIFO
-keeps the route it was given.
-
-The check register sits between the skid head and the data buffer and takes one flit per
-cycle. For the flit that it will hold in the next cycle, it asks the snoop engine
-whether that flit's source cluster is still pending for its home ID once the current
-edge has taken effect, and registers the answer. A SnpStash never counts, because its
-target answers with SnpResp only. The answer therefore holds in every cycle for the flit
-in the register, including a home ID that is freed and allocated again while the flit
-waits, and the lookup of the 112 pending vectors stays off the path into the data
-buffer. A SnpRespData whose answer is clear is dropped there.
+FIFO. This keeps the node-map lookup off the path from the skid head into the data
+buffer. A NODE_MAP write under traffic is outside the specification, so a flit waiting
+in the skid FIFO keeps the route it was given.
 
 2.3 Classification
 ------------------
@@ -300,22 +285,14 @@ pulse is registered and appears one cycle after the flit leaves its queue.
      - data buffer write, then ``wr_data_valid_o``; when cancelled, no write and
        ``wr_data_cancel_o`` set
    * - SnpRespData
-     - home ID below ``HOME_IDS``, source a mapped cluster, and that cluster
-       pending for the home ID in the snoop engine for a snoop other than
-       SnpStash
-     - data buffer write, offered on ``snp_dat_o`` until the data buffer takes
-       it
+     - home ID below ``HOME_IDS`` and source a mapped cluster
+     - data buffer write, then ``snp_dat_o``
    * - Anything else
      - never
      - dropped, ``ERR_BAD_RSP`` or ``ERR_BAD_DAT``
 
-The write-data pulses follow the data buffer transfer by one cycle. A SnpRespData is
-offered to the snoop engine for as long as it is offered to the data buffer, and the
-engine counts it in the cycle of the handshake (``snp_dat_taken_o``). While it is
-offered, the engine drops an RSP-lane answer of the same cluster for the same home ID,
-so the offer is never withdrawn, and a second answer of that cluster finds its pending
-bit clear. A written flit with any poison bit set is stored as poison and reported as
-``ERR_POISON_IN``.
+The written pulse follows the data buffer transfer by one cycle. A written flit with
+any poison bit set is stored as poison and reported as ``ERR_POISON_IN``.
 
 2.6 Error reports
 -----------------

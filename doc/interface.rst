@@ -1470,14 +1470,6 @@ Every error is logged in the log of its class (section 8.3) and counted by
      - None
      - ``apb_pslverr_o`` with the transfer. No effect.
 
-A home ID expects a SnpResp or SnpRespData from a cluster while it has a snoop
-outstanding to that cluster which the cluster has not yet answered, and only a
-SnpResp when that snoop is a SnpStash. Of two answers from one cluster to one
-snoop, either can be taken, and the other is dropped as not expected. A dropped
-SnpRespData writes none of its data. An answer is checked when the slice takes
-it from its inbound queue, so an answer that is still queued when its home ID
-sends a snoop to the same cluster is taken as that snoop's answer.
-
 An error that can be located logs its line address, set and way. For tag and
 SF errors the address is that of the pass that found the error. When two errors
 of one class arrive in one cycle, one of them is logged as the first error (the

@@ -28,12 +28,6 @@ module blr_ingress_dat
     output logic     [HOME_ID_W-1:0] wr_data_id_o,
     output logic                     wr_data_cancel_o,
     output snp_rsp_t                 snp_dat_o,
-    output logic                     snp_dat_taken_o,
-
-    // Snoop engine lookup for the entry in the check stage next cycle
-    output logic [HOME_ID_W-1:0] dat_check_id_o,
-    output logic [CLUSTER_W-1:0] dat_check_cluster_o,
-    input  logic                 dat_expected_i,
 
     output err_report_t err_o,
     output logic        busy_o
@@ -83,6 +77,10 @@ module blr_ingress_dat
   logic                           skid_valid;
   skid_entry_t                    skid_in;
   skid_entry_t                    skid_out;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The source and cancel bits were used by the route before the skid buffer
+  dati_flit_t                     skid_flit;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                           skid_pop;
   logic        [SKID_COUNT_W-1:0] skid_count;
 
@@ -91,20 +89,14 @@ module blr_ingress_dat
   logic                           to_tracker;
   logic                           to_snoop;
   action_e                        action;
-
-  logic                           check_valid_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The source and cancel bits were used by the route before the skid buffer
-  skid_entry_t                    check_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                           expected_q;
-  action_e                        check_action;
-  logic                           check_leave;
-  logic                           snoop_offered;
+  logic                           head_to_tracker;
+  logic                           head_to_snoop;
+  action_e                        head_action;
 
   logic                           wr_data_valid_q;
   logic        [   HOME_ID_W-1:0] wr_data_id_q;
   logic                           wr_data_cancel_q;
+  snp_rsp_t                       snp_dat_q;
   err_report_t                    err_q;
 
   // ===========================================================================
@@ -124,6 +116,7 @@ module blr_ingress_dat
 
   // A slot is read only from the cycle after its write, so a read never meets
   // a write to the same row.
+  assign skid_pop = skid_valid && run_i && (head_action != ACT_WRITE || dbuf_wr_ready_i);
   assign read = run_i && filled_q != '0 && (reserved_q != SKID_FULL || skid_pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -216,82 +209,51 @@ module blr_ingress_dat
       .count_o    (skid_count)
   );
 
-  // ===========================================================================
-  // Check stage
-  // ===========================================================================
-  // A SnpRespData is written only while the snoop engine still expects its
-  // cluster's answer for the home ID. The engine is asked about the entry that
-  // will sit here in the next cycle and answers for the state after this
-  // edge, so expected_q holds for the entry in every cycle, including one
-  // whose home ID is freed and allocated again while it waits.
-  assign check_action = (check_q.to_snoop && !expected_q) ? ACT_DROP : check_q.action;
-  assign check_leave = check_valid_q && run_i && (check_action != ACT_WRITE || dbuf_wr_ready_i);
-  assign skid_pop = skid_valid && run_i && (!check_valid_q || check_leave);
+  assign skid_flit = skid_out.flit;
+  assign head_action = skid_out.action;
+  assign head_to_tracker = skid_out.to_tracker;
+  assign head_to_snoop = skid_out.to_snoop;
 
-  assign dat_check_id_o = skid_pop ? skid_out.flit.txn_id : check_q.flit.txn_id;
-  assign dat_check_cluster_o = skid_pop ? skid_out.src_cluster : check_q.src_cluster;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      check_valid_q <= 1'b0;
-      expected_q    <= 1'b0;
-    end else begin
-      check_valid_q <= skid_pop || (check_valid_q && !check_leave);
-      expected_q    <= dat_expected_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (skid_pop) begin
-      check_q <= skid_out;
-    end
-  end
-
-  assign dbuf_wr_valid_o = check_valid_q && run_i && check_action == ACT_WRITE;
+  assign dbuf_wr_valid_o = skid_valid && run_i && head_action == ACT_WRITE;
   assign dbuf_wr_o = '{
-          id: check_q.flit.txn_id,
-          src: check_q.to_snoop ? FILL_SNOOP : FILL_WRITE,
-          be: check_q.flit.be,
-          poison: check_q.flit.poison,
-          data: check_q.flit.data
+          id: skid_flit.txn_id,
+          src: head_to_snoop ? FILL_SNOOP : FILL_WRITE,
+          be: skid_flit.be,
+          poison: skid_flit.poison,
+          data: skid_flit.data
       };
 
   // ===========================================================================
   // Pulses and error report
   // ===========================================================================
-  // The snoop engine counts the answer in the cycle of the data buffer
-  // handshake. While it is offered, an answer of the same cluster for the
-  // same home ID on an RSP lane is dropped, so the offer is never withdrawn.
-  assign snoop_offered = dbuf_wr_valid_o && check_q.to_snoop;
-  assign snp_dat_o = '{
-          valid: snoop_offered,
-          id: check_q.flit.txn_id,
-          src_is_cluster: 1'b1,
-          src_cluster: check_q.src_cluster,
-          resp: check_q.flit.resp,
-          pull: 1'b0
-      };
-  assign snp_dat_taken_o = snoop_offered && dbuf_wr_ready_i;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_data_valid_q  <= 1'b0;
       wr_data_id_q     <= '0;
       wr_data_cancel_q <= 1'b0;
+      snp_dat_q        <= '0;
       err_q            <= '0;
     end else begin
-      wr_data_valid_q <= check_leave && check_q.to_tracker;
-      wr_data_id_q <= check_q.flit.txn_id;
-      wr_data_cancel_q <= check_action == ACT_CANCEL;
+      wr_data_valid_q <= skid_pop && head_to_tracker;
+      wr_data_id_q <= skid_flit.txn_id;
+      wr_data_cancel_q <= head_action == ACT_CANCEL;
+      snp_dat_q <= '{
+          valid: skid_pop && head_to_snoop,
+          id: skid_flit.txn_id,
+          src_is_cluster: 1'b1,
+          src_cluster: skid_out.src_cluster,
+          resp: skid_flit.resp,
+          pull: 1'b0
+      };
       err_q <= '0;
-      if (check_leave && check_action == ACT_DROP) begin
+      if (skid_pop && head_action == ACT_DROP) begin
         err_q.valid    <= 1'b1;
         err_q.etype    <= ERR_BAD_DAT;
-        err_q.syndrome <= {1'b0, check_q.flit.txn_id};
-      end else if (check_leave && check_action == ACT_WRITE && check_q.flit.poison != '0) begin
+        err_q.syndrome <= {1'b0, skid_flit.txn_id};
+      end else if (skid_pop && head_action == ACT_WRITE && skid_flit.poison != '0) begin
         err_q.valid    <= 1'b1;
         err_q.etype    <= ERR_POISON_IN;
-        err_q.syndrome <= check_q.flit.poison;
+        err_q.syndrome <= skid_flit.poison;
       end
     end
   end
@@ -299,8 +261,9 @@ module blr_ingress_dat
   assign wr_data_valid_o  = wr_data_valid_q;
   assign wr_data_id_o     = wr_data_id_q;
   assign wr_data_cancel_o = wr_data_cancel_q;
+  assign snp_dat_o        = snp_dat_q;
   assign err_o            = err_q;
-  assign busy_o           = filled_q != '0 || reserved_q != '0 || check_valid_q;
+  assign busy_o           = filled_q != '0 || reserved_q != '0;
 
   // ===========================================================================
   // Assertions
@@ -313,13 +276,11 @@ module blr_ingress_dat
   `BLR_ASSERT(SkidReserved_A, skid_count <= reserved_q)
   `BLR_ASSERT(WriteHeld_A, dbuf_wr_valid_o && !dbuf_wr_ready_i |=> dbuf_wr_valid_o)
   `BLR_ASSERT(WriteStable_A, dbuf_wr_valid_o && !dbuf_wr_ready_i |=> $stable(dbuf_wr_o))
-  `BLR_ASSERT(OneOutcome_A, $onehot0({check_leave && check_q.to_tracker, snp_dat_taken_o,
-                                      check_leave && check_action == ACT_DROP}))
+  `BLR_ASSERT(OneOutcome_A, $onehot0({wr_data_valid_q, snp_dat_q.valid,
+                                      err_q.valid && err_q.etype == ERR_BAD_DAT}))
   `BLR_ASSERT_KNOWN(WriteReadyKnown_A, dbuf_wr_ready_i)
   `BLR_COVER(SkidFull_C, skid_count == SKID_FULL)
   `BLR_COVER(WriteStalled_C, dbuf_wr_valid_o && !dbuf_wr_ready_i)
-  `BLR_COVER(SnoopOfferStalled_C, snp_dat_o.valid && !snp_dat_taken_o)
-  `BLR_COVER(StraySnoopDropped_C, check_leave && check_q.to_snoop && !expected_q)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

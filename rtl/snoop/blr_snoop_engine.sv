@@ -27,12 +27,7 @@ module blr_snoop_engine
     // Responses
     input  snp_rsp_t    [RSP_IN_LANES-1:0] snp_rsp_i,
     input  snp_rsp_t                       snp_dat_i,
-    input  logic                           snp_dat_taken_i,
     output snp_done_t                      snp_done_o,
-    // Ingress check of a SnpRespData
-    input  logic        [   HOME_ID_W-1:0] dat_check_id_i,
-    input  logic        [   CLUSTER_W-1:0] dat_check_cluster_i,
-    output logic                           dat_expected_o,
     // Errors and events
     output err_report_t [SNP_ERR_PORTS-1:0] err_o,
     output logic                           evt_snp_sent_o,
@@ -111,19 +106,15 @@ module blr_snoop_engine
   // Collection
   // ===========================================================================
   blr_snoop_collect u_collect (
-      .clk_i              (gated_clk),
-      .rst_ni             (rst_ni),
-      .start_i            (start),
-      .start_req_i        (start_req),
-      .snp_rsp_i          (snp_rsp_i),
-      .snp_dat_i          (snp_dat_i),
-      .snp_dat_taken_i    (snp_dat_taken_i),
-      .dat_check_id_i     (dat_check_id_i),
-      .dat_check_cluster_i(dat_check_cluster_i),
-      .dat_expected_o     (dat_expected_o),
-      .snp_done_o         (snp_done_o),
-      .err_o              (err_o),
-      .held_o             (collect_held)
+      .clk_i      (gated_clk),
+      .rst_ni     (rst_ni),
+      .start_i    (start),
+      .start_req_i(start_req),
+      .snp_rsp_i  (snp_rsp_i),
+      .snp_dat_i  (snp_dat_i),
+      .snp_done_o (snp_done_o),
+      .err_o      (err_o),
+      .held_o     (collect_held)
   );
 
   // ===========================================================================
