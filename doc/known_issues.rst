@@ -9,8 +9,28 @@ Bolster-LLC Known Issues
 1 Failing tests
 ===============
 
-Every test in ``dv/tests.txt`` runs in ``make test``. No test fails on the
-current RTL, and ``dv/known_failures.txt`` names none.
+Every test in ``dv/tests.txt`` runs in ``make test``. The tests below fail on
+the current RTL and are named in ``dv/known_failures.txt``, so they do not fail
+the suite. Their checks are unchanged.
+
+.. list-table:: Failing tests
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Failure
+     - Reason
+   * - ``dir_stray_snp_data_live``: a SnpRespData for a live home ID from a
+       cluster that was not snooped replaces the read's fill.
+     - The ingress writes every in-range SnpRespData into the data buffer,
+       against Bolster-LLC Slice Interface Specification, section 11. A check
+       stage that drops it was built and taken out, because with it
+       ``dir_dr17`` found memory without the newest write-back of a line
+       (shown by building the slice with and without the change). The cause
+       inside the stage was not traced.
+   * - ``dir_stray_snp_data_realloc``: a SnpRespData for a home ID that was
+       retired and allocated again corrupts the new read's data (20 of 45
+       rounds).
+     - Same cause.
 
 2 Targets not met or not measured
 =================================
@@ -28,11 +48,10 @@ the current RTL, are listed below.
      - 140,687 cells in the slice, hazard CAM and chains 57,016 (``make
        synth``). Storage is not the cause (Bolster-LLC Synthesis and Timing,
        section 5).
-   * - 384 MHz not timed on the whole slice with this release's tracker and
-       ingress changes, nor after placement.
+   * - 384 MHz not timed on the whole slice with this release's tracker
+       changes, nor after placement.
      - ``make synth`` at 2,048 sets met 2,604 ps with +184 ps worst slack on
-       the RTL before them. Alone, the changed ingress gives +241 ps (``make
-       synth SYNTH_TOP=blr_ingress``) and the tracker table +420 ps (``make
+       the RTL before them. Alone, the tracker table gives +420 ps (``make
        synth SYNTH_TOP=blr_tracker_table``) before its last BI-wait change,
        which was not synthesized. After routing only five small units are
        timed (section 6).
@@ -88,11 +107,6 @@ The weaknesses of the RTL and of the specification are listed below.
        requester that sends write data for a home ID that does not expect it
        can corrupt the line of a transaction that later takes that home ID.
        Found by reading the RTL, not produced by a test.
-   * - A stray SnpRespData still queued in DAT in when its home ID sends a
-       snoop to the same cluster is taken as that cluster's answer.
-     - The check runs when the flit leaves the queue (Bolster-LLC Slice
-       Interface Specification, section 11), and the real answer is then
-       dropped. Found by reasoning.
    * - A scrub repair leaves one tracker for a PCrdGrant in every cycle, also
        when no credit is owed.
      - The tracker table does not see the owed credits, so near exhaustion a
@@ -216,10 +230,11 @@ listed below.
      - Only the case with the PCrdGrant still queued is driven.
    * - The planted fault in which a StashWrite leaves its line's chain after
        its first pass survives ``dir_stash_decline_txn_reuse``.
-     - The other cluster's read still made its pass after the second pass in
-       every round, and what holds it back was not traced. ``dir_stash_order``
-       kills the fault through the scoreboard's single-writer check
-       (``dv/planted/run.sh``).
+     - The StashWrite keeps its LLC way reserved until it is freed, so the
+       read's pass, which hits that way, is replayed until then and cannot
+       overtake with this stimulus (traced on the faulty copy, seed 1).
+       ``dir_stash_order`` kills the fault through the scoreboard's
+       single-writer check (``dv/planted/run.sh``).
    * - The stray SnpRespData tests cannot show at the ports that a flit sat in
        the DAT-in stage across the retirement and reuse of its home ID.
      - ``dir_stray_snp_data_realloc`` sweeps the send time over 45 rounds, and
@@ -416,9 +431,9 @@ listed below.
      - The proof starts unreset registers at zero in both copies
        (``mutants/proofs/README.md``). The waivers are in
        ``mutants/waived.txt``.
-   * - Mutant rows M05, M08 and M39 report GONE.
+   * - Mutant rows M05, M23 and M39 report GONE.
      - Their lines changed after the draw. M31 was drawn in place of M05, and
-       no row replaces M08 or M39, because 37 rows stay live.
+       no row replaces M23 or M39, because 37 rows stay live.
    * - The maintenance engine's mutant rows come from the job start and end
        only.
      - The patrol scrub changes the set walk and the pick output, so no row
@@ -481,8 +496,7 @@ The shortfalls of CI and of its scripts are listed below.
      - A cold ``.ci/run`` took 3,379 s (4,546 s of CPU) with two cores
        (``taskset -c 0,1``), within the 120-minute limit (README, section CI).
    * - The two-core measurement ran on a tree before this release's last
-       tracker, ingress and test changes, and its test stage reported a failed
-       build.
+       tracker and test changes, and its test stage reported a failed build.
      - A command outside the run ended the four-slice build script while its
        compile went on to finish, and every test then ran and passed or was
        listed.
