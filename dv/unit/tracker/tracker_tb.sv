@@ -221,14 +221,7 @@ module tracker_tb;
         cfg.free_pct     = 3;
         cfg.repair_pct   = 5;
       end
-      "tracker_bi_offer_steady", "tracker_bi_overflow_limit", "tracker_bi_wait_reclass": begin
-        cfg.random_stream = 0;
-        cfg.sets          = 16;
-        cfg.tags          = 14;
-        cfg.replay_pct    = 0;
-        cfg.bi_pct        = 0;
-        cfg.maint_pct     = 0;
-      end
+      "tracker_bi_offer_steady", "tracker_bi_overflow_limit", "tracker_bi_wait_reclass",
       "tracker_bi_lend_grant": begin
         cfg.random_stream = 0;
         cfg.sets          = 16;
@@ -236,7 +229,8 @@ module tracker_tb;
         cfg.replay_pct    = 0;
         cfg.bi_pct        = 0;
         cfg.maint_pct     = 0;
-        cfg.cancel_pct    = 0;
+        // A released WriteBack must write, so the lend test sends no cancels
+        if (test == "tracker_bi_lend_grant") cfg.cancel_pct = 0;
       end
       "tracker_errors": begin
         cfg.requests = 1500;
