@@ -492,9 +492,10 @@ The shortfalls of CI and of its scripts are listed below.
 
    * - Shortfall
      - Reason
-   * - CI within half an hour is missed.
+   * - CI within half an hour is missed on two cores.
      - A cold ``.ci/run`` took 3,379 s (4,546 s of CPU) with two cores
-       (``taskset -c 0,1``), within the 120-minute limit (README, section CI).
+       (``taskset -c 0,1``), within the 120-minute limit, and 1,163 s on eight
+       (README, section CI).
    * - The two-core measurement ran on a tree before this release's last
        tracker and test changes, and its test stage reported a failed build.
      - A command outside the run ended the four-slice build script while its
