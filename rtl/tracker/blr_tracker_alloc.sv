@@ -68,7 +68,7 @@ module blr_tracker_alloc
   // P5 takes last cycle's offer or leaves it. Only a taken offer is masked, so
   // an offer that P5 leaves stays free and is offered again. The take bit
   // leaves the P5 flops through two gates and then fans out to the candidate
-  // masks, which the pend flop alone drove before (not yet timed by synthesis).
+  // masks, which the pend flop alone drove before.
   logic                  pend_valid_q;
   logic [ HOME_ID_W-1:0] pend_id_q;
   logic                  pend_trk;

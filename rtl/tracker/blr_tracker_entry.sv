@@ -106,6 +106,9 @@ module blr_tracker_entry
   logic data_in_d, data_in_q;
   logic cancel_d, cancel_q;
   res_e sleep_res_d, sleep_res_q;
+  // Held from the replay for a BI slot to the next pass result, not only while
+  // asleep, so that the BI wait stays up while the woken pass goes to P4.
+  logic bi_wait_d, bi_wait_q;
   logic need_snp_d, need_snp_q;
   logic need_rd_d, need_rd_q;
   logic rd_llc_d, rd_llc_q;
@@ -147,6 +150,7 @@ module blr_tracker_entry
     data_in_d   = data_in_q;
     cancel_d    = cancel_q;
     sleep_res_d = sleep_res_q;
+    bi_wait_d   = bi_wait_q;
     need_snp_d  = need_snp_q;
     need_rd_d   = need_rd_q;
     rd_llc_d    = rd_llc_q;
@@ -192,6 +196,7 @@ module blr_tracker_entry
 
     unique case (state_q)
       TRK_FREE: begin
+        bi_wait_d = 1'b0;
         if (take_i || lend) begin
           state_d     = take_i ? TRK_ALLOC : TRK_BI_WAIT;
           is_bi_d     = lend;
@@ -251,6 +256,7 @@ module blr_tracker_entry
 
       TRK_PASS: begin
         if (result_hit) begin
+          bi_wait_d = pass_i.replay && (pass_i.wake_res inside {RES_BI, RES_TRACKER});
           if (pass_i.replay) begin
             sleep_res_d = pass_i.wake_res;
             state_d     = info_i.pass_wake ? TRK_PRE : TRK_SLEEP;
@@ -354,6 +360,7 @@ module blr_tracker_entry
       data_in_q   <= 1'b0;
       cancel_q    <= 1'b0;
       sleep_res_q <= RES_NONE;
+      bi_wait_q   <= 1'b0;
       need_snp_q  <= 1'b0;
       need_rd_q   <= 1'b0;
       rd_llc_q    <= 1'b0;
@@ -379,6 +386,7 @@ module blr_tracker_entry
       data_in_q   <= data_in_d;
       cancel_q    <= cancel_d;
       sleep_res_q <= sleep_res_d;
+      bi_wait_q   <= bi_wait_d;
       need_snp_q  <= need_snp_d;
       need_rd_q   <= need_rd_d;
       rd_llc_q    <= rd_llc_d;
@@ -395,31 +403,6 @@ module blr_tracker_entry
       wr_req_q    <= wr_req_d;
       wr_wait_q   <= wr_wait_d;
       ack_wait_q  <= ack_wait_d;
-    end
-  end
-
-  // ===========================================================================
-  // Wait for a BI slot
-  // ===========================================================================
-  // Held from the replay for a BI slot to the next pass result, not only while
-  // asleep, so that the BI wait stays up while the woken pass goes to P4.
-  logic bi_wait_d;
-  logic bi_wait_q;
-
-  always_comb begin
-    bi_wait_d = bi_wait_q;
-    if (state_q == TRK_FREE) begin
-      bi_wait_d = 1'b0;
-    end else if ((state_q == TRK_PASS) && result_hit) begin
-      bi_wait_d = pass_i.replay && (pass_i.wake_res inside {RES_BI, RES_TRACKER});
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bi_wait_q <= 1'b0;
-    end else begin
-      bi_wait_q <= bi_wait_d;
     end
   end
 
