@@ -22,11 +22,9 @@ the suite. Their checks are unchanged.
    * - ``dir_stray_snp_data_live``: a SnpRespData for a live home ID from a
        cluster that was not snooped replaces the read's fill.
      - The ingress writes every in-range SnpRespData into the data buffer,
-       against Bolster-LLC Slice Interface Specification, section 11. A check
-       stage that drops it was built and taken out, because with it
-       ``dir_dr17`` found memory without the newest write-back of a line
-       (shown by building the slice with and without the change). The cause
-       inside the stage was not traced.
+       where Bolster-LLC Slice Interface Specification, section 11, drops it.
+       A check stage that drops it made ``dir_dr17`` lose the newest
+       write-back of a line, for a cause not found, and is not in the RTL.
    * - ``dir_stray_snp_data_realloc``: a SnpRespData for a home ID that was
        retired and allocated again corrupts the new read's data (20 of 45
        rounds).
@@ -45,21 +43,22 @@ the current RTL, are listed below.
    * - Target
      - Figure or reason
    * - Tracker table over 40,000 cells.
-     - 140,687 cells in the slice, hazard CAM and chains 57,016 (``make
+     - 140,687 cells, of which the hazard CAM and chains 57,016 (``make
        synth``). Storage is not the cause (Bolster-LLC Synthesis and Timing,
        section 5).
-   * - 384 MHz not timed on the whole slice with this release's tracker
-       changes, nor after placement.
-     - ``make synth`` at 2,048 sets met 2,604 ps with +184 ps worst slack on
-       the RTL before them. Alone, the tracker table gives +420 ps (``make
-       synth SYNTH_TOP=blr_tracker_table``) before its last BI-wait change,
-       which was not synthesized. After routing only five small units are
-       timed (section 6).
+   * - 384 MHz not timed on the current RTL of the whole slice, nor after
+       placement.
+     - ``make synth`` at 2,048 sets gave +184 ps worst slack on the RTL before
+       the last tracker changes, and the tracker table alone +420 ps before
+       its last BI-wait change (``make synth SYNTH_TOP=blr_tracker_table``).
+       After routing only five small units are timed (section 6).
    * - Full-size drain not measured on the current RTL, and its hit ratio
        has little margin.
      - ``make drain-full`` gave 36,272 cycles, 48 writes in flight and hits at
-       0.516 of their unloaded rate (target 0.5) on an earlier RTL. The
-       256-set form gives 4,552 cycles and 0.520 (``make test``, ``pwr_drain``).
+       0.516 of their unloaded rate (target 0.5) on an earlier RTL.
+   * - ``dir_energy`` at 2,048 sets has no result on the current RTL.
+     - ``make test-full`` runs outside CI, and the 256-set figure of ``make
+       test`` stands for it.
 
 3 Features not built
 ====================
@@ -74,10 +73,10 @@ The feature below was proposed in a review and is not built.
      - Reason
    * - A queue of its own for resends behind the priority-lane slots
        (Bolster-LLC Design Review, AR-2 and LC-2).
-     - Not built, so a granted resend can wait at its sender without a bound
-       behind eviction requests that fail at the priority-lane head, and its
-       held tracker idles meanwhile. Inside the slice the wait is bounded
-       (``dir_lane_priority_full_resend``, 229 of 235 cycles, ``make test``).
+     - A granted resend can wait at its sender without a bound behind failing
+       eviction requests, with its held tracker idle. Inside the slice the
+       wait is bounded (``dir_lane_priority_full_resend``, 229 of 235 cycles,
+       ``make test``).
 
 4 Weaknesses of the design
 ==========================
@@ -92,42 +91,37 @@ The weaknesses of the RTL and of the specification are listed below.
      - Reason
    * - An overflow tracker is lent only with four trackers beyond the held
        ones, five while a new request is offered.
-     - The ingress still counts the offered tracker as free in the cycle in
-       which P5 takes it, so the offer keeps a tracker for a grant and one for
-       a new request in both cycles. The effect on BI throughput is not
-       measured.
+     - The ingress counts the offered tracker as free in the cycle P5 takes
+       it, so the offer keeps a tracker for a grant and one for a new
+       request. The cost in BI throughput is not measured.
    * - One cycle after an overflow BI retires under a pass that waits for a BI
        entry, the ingress can still grant the freed tracker.
-     - The BI wait is registered, so it rises one cycle after the count that
-       raises it (Bolster-LLC Design Review, BO-5). The pass then waits for the
-       next freed tracker.
+     - The BI wait is registered (Bolster-LLC Design Review, BO-5), so the
+       pass waits for the next freed tracker.
    * - Stray WriteData or CBWriteData is written into the data buffer before
        the tracker table drops it with ``ERR_BAD_DAT``.
-     - The ingress checks only that the home ID is below ``TRACKERS``. A
-       requester that sends write data for a home ID that does not expect it
-       can corrupt the line of a transaction that later takes that home ID.
-       Found by reading the RTL, not produced by a test.
+     - The ingress checks only that the home ID is below ``TRACKERS``, so the
+       data can corrupt a later transaction on that home ID. Found by
+       reading the RTL, not by a test.
    * - A scrub repair leaves one tracker for a PCrdGrant in every cycle, also
        when no credit is owed.
-     - The tracker table does not see the owed credits, so near exhaustion a
-       repair waits for one tracker more than it needs.
+     - The tracker table does not see the owed credits.
    * - An illegal WriteBack or Evict (from a node that is not a cluster)
        behind a waiting head answers that head at once.
-     - The release flag is set from each queued flit's opcode and
-       ``allow_retry`` before the source is looked up. The request itself is
-       completed with an error at the head.
+     - The release flag is set from the opcode and ``allow_retry`` before the
+       source is looked up. The request itself is completed with an error.
    * - A requester that breaks requester rule 1 can overflow its owed-credit
        count (``TXN_W`` + 1 bits) and lose a PCrdGrant.
-     - The slice does not check the rule. The cluster agents keep it, and
-       ``dir_rule1_monitor`` checks it at the ports.
+     - The slice does not check the rule. The cluster agents keep it, and the
+       testbench's monitor checks it at the ports.
    * - A flit sent without a credit and a ``NODE_MAP`` write under traffic are
-       not detected, and a resend without a PCrdGrant is logged only when it is
-       allocated.
-     - These are requester or software rule violations with an undefined
-       outcome. Such a resend holds the priority lane while it waits
-       (Bolster-LLC Ingress, Egress and Registers, section 2.4).
+       not detected, and a resend without a PCrdGrant is logged only when it
+       is allocated.
+     - These are rule violations with an undefined outcome. Such a resend
+       holds the priority lane while it waits (Bolster-LLC Ingress, Egress
+       and Registers, section 2.4).
    * - A poisoned granule with two further bit flips can decode as a
-       corrected single-bit error and lose its poison.
+       corrected error and lose its poison.
      - The poison pattern inverts seven check bits, and about half of the
        double flips on top of it land on a single-error syndrome.
    * - An AXI write error loses the line's data (Bolster-LLC Design Review,
@@ -137,10 +131,10 @@ The weaknesses of the RTL and of the specification are listed below.
    * - A reset of the slice alone cannot be recovered from.
      - The SF and the dirty lines are lost, so the link partners and every
        requester must be reset with the slice.
-   * - A tag double-bit error can lose a dirty line, and the lost line stays
-       counted in its partition's ``PART_OCC``.
-     - The way is treated as invalid and its PartID cannot be trusted, so no
-       counter is decremented. The error is logged as fatal.
+   * - A tag double-bit error can lose a dirty line, which stays counted in
+       its partition's ``PART_OCC``.
+     - The way is taken as invalid and its PartID cannot be trusted. The
+       error is logged as fatal.
    * - The specification does not say whether two errors of one class in one
        cycle set ``ERR_STATUS.overflow``.
      - The RTL sets it, and ``dir_two_bad_snp`` does not compare it.
@@ -150,24 +144,22 @@ The weaknesses of the RTL and of the specification are listed below.
        scrub or operation 2 pass the pass address names no line.
    * - The end of operation 4 (full flush) waits for a recorded WBB entry to
        be freed once.
-     - Traffic that keeps reserving or reading that line back to back keeps
-       the entry allocated and extends the wait. Found by reasoning, and not
-       produced by a test.
+     - Traffic that keeps reserving or reading that line keeps the entry
+       allocated and extends the wait. Found by reasoning, not by a test.
    * - A set whose selected line stays reserved is revisited about every
        seven cycles.
      - Each revisit takes a maintenance slot of the pick until the
-       transaction retires. A scrub pass on a busy way repeats the same way.
+       transaction retires, and a scrub pass on a busy way repeats that way.
    * - The patrol scrub has one pass in flight at a time.
-     - A line takes at least seven cycles plus the check read, so a shorter
-       ``SCRUB_INTVL`` gives less than one line per interval. Sets with no
-       valid line pass at about one per seven cycles.
+     - A line takes at least seven cycles plus the check read, and a set with
+       no valid line about seven, so a shorter ``SCRUB_INTVL`` is not met.
    * - A PMU request for WAYS_REDUCED decoded in the cycle in which a
        ``MAINT_CMD`` starts is not denied.
      - The engine's busy flag rises a cycle later, so the accept waits for the
-       whole operation and nothing is lost (``maint_unit_held_drain``).
+       operation and nothing is lost (``maint_unit_held_drain``).
    * - A bank holds one drain command at a time.
      - A drain pass whose bank still expands an earlier one invalidates only
-       its clean lines and revisits the set, even when WBB entries are free.
+       its clean lines and revisits the set, even with WBB entries free.
    * - The tag pipeline's own write-bandwidth pulse leaves out drain lines.
      - ``bw_wr_valid_o`` carries one line per pass, so the slice charges
        ``PART_BW_WR`` from the memory port's launches and leaves it unused.
@@ -175,19 +167,19 @@ The weaknesses of the RTL and of the specification are listed below.
        ``FILL_WRITE`` to it acts before that write.
      - Stated in Bolster-LLC Snoop Engine, Data Array and Data Buffer,
        section 4.3. The slice clears a line only after its last DAT done
-       pulse, and only ``dbuf_strict`` produces the case.
+       pulse, and only ``dbuf_strict`` makes the case.
    * - The data array's return arbiter picks a bank before it knows whether
        that bank's output register has room.
-     - This took the output readies off the arbiter's path, and a pick whose
-       register is busy waits a cycle. Its effect is seen only in the figures
-       of ``make test``.
+     - This keeps the output readies off the arbiter's path, and a pick whose
+       register is busy waits a cycle. The cost shows only in the figures of
+       ``make test``.
    * - The DAT-in queue and the data buffer use more macro area than their
        data needs.
      - The 1R1W macros available are 64 bits wide and 32 to 128 rows deep.
    * - The accept of WAYS_REDUCED blocks the pick in a data bank that is not
        empty 32 cycles after the drain.
-     - The bank's queue is not visible outside the data array. The time a
-       blocked bank takes to empty was not measured at the top level.
+     - The bank's queue is not visible outside the data array, and the time a
+       blocked bank takes to empty is not measured at the top level.
    * - An accepted request for the current power state sets no power
        interrupt.
      - ``IRQ_STATUS[4]`` is set when the state changes, which is how the
@@ -201,14 +193,14 @@ The weaknesses of the RTL and of the specification are listed below.
        (``make test``, ``pwr_bank_idle``).
    * - The enables of the snoop-engine and memory-port clock gates combine
        terms from other units, and the memory port's enable is not timed.
-     - The snoop engine's enable meets the gate cell's setup with 1,753 ps
-       to spare before placement (``make synth SYNTH_TOP=blr_snoop_engine``).
+     - The snoop engine's enable meets the gate cell's setup with 1,753 ps to
+       spare before placement (``make synth SYNTH_TOP=blr_snoop_engine``).
 
 5 Weaknesses of the testbench and checks
 ========================================
 
-The weaknesses of the tests, the home model, the coverage and the proofs are
-listed below.
+The weaknesses of the tests, the reference model, the coverage and the proofs
+are listed below.
 
 .. list-table:: Weaknesses of the testbench and checks
    :header-rows: 1
@@ -216,10 +208,82 @@ listed below.
 
    * - Weakness
      - Reason
+   * - The scoreboard accepts any prefix of a line's pending writes and does
+       not learn the order of a write against a read whose requests overlap.
+     - A read served before a write that it should follow is not caught while
+       the write's Comp is still in flight.
+   * - Poison is checked as possible, not as required.
+     - A line that lost its poison is caught only where a directed test
+       checks it.
+   * - The scoreboard places every cluster store ahead of every pending
+       write of the line.
+     - A write pass that leaves a holder in E or M lets it store after the
+       write. The holders check at the Comp and the single-writer check catch
+       this only while the holder keeps the line.
+   * - Several writes of one line in flight in the slice are driven only by
+       ``dir_write_unique``, without Retry.
+     - The I/O agent keeps one outstanding write per line in the random
+       tests.
+   * - The home model assumes the reset ``NODE_MAP`` and knows of an SF
+       double-bit error only on the line that ``ecc`` names.
+     - A test that remaps ``NODE_MAP`` under traffic or damages another SF
+       entry would get false flags. No test does either.
+   * - The home model checks that each snoop goes to a cluster of its grant
+       record, not that every cluster of the record is snooped.
+     - A holder left unsnooped is found only through its stale data or a
+       second writer.
+   * - The home model allows a BI snoop to a cluster whose WriteBack or Evict
+       was applied, or whose SnpStash was declined, after the line's last
+       grant.
+     - The ports do not show whether the BI was made before the pass that
+       removed the cluster.
+   * - The home model matches a WriteUnique's or StashWrite's snoops by home
+       ID from its arrival on, with no end.
+     - A later request that reuses the tracker while the Comp waits outbound
+       can raise a false flag. Found by reasoning, not seen in a test.
+   * - The home model tells a stash CompData from an ordinary one only by
+       ``txn_id`` equal to ``dbid`` and an open SnpStash to that node.
+     - A read by the target whose TxnID equals the StashWrite's home ID while
+       the SnpStash is open is taken for stash data.
+   * - The home model orders two requests of a line in different REQ lanes by
+       the answers it sees.
+     - A slice that served one order but answered as for the other is not
+       caught where the ports do not show the order.
+   * - The home model takes a request that arrived after the head was
+       accepted, but before the head's first answer, as queued with it.
+     - This allows an order that the slice cannot produce.
+   * - The home model does not check that the answers agree with the order it
+       builds.
+     - Two requests of one lane served out of arrival order are caught only
+       through the grant and snoop checks.
+   * - The CleanUnique, BI snoop and settled checks of the home model have not
+       been shown to fail.
+     - The deliberate test bugs of Bolster-LLC Slice Verification, section
+       2.4, cover the other checks only.
+   * - After an AXI write error, a read may return either the lost value or
+       the older memory value.
+     - Both stay candidates until later writes make them equal.
+   * - The skipped-read bound and the home model's settled check run only in
+       ``final_check``.
+     - The power and scrub tests that compare their own rows end without it.
+   * - The partition scoreboard's gated-way check has never met a gated way.
+     - The partition tests do not enter WAYS_REDUCED. The power tests check
+       gated ways through the power probes.
+   * - The testbench's mesh stop sends the older of its two REQ lane heads.
+     - A mesh stop that always prefers one lane is allowed by the
+       specification and is not modelled.
+   * - The testbench watchdog sees only the traffic that its agents hold.
+     - A test that waits while the slice holds the work runs to the wall-clock
+       limit unless it sets ``cycle_limit()``, which only
+       ``dir_drain_wbb_line`` does.
+   * - Tests that place lines in named sets use the package function of the
+       set index.
+     - They are not independent of it. Lines below 2\ :sup:`SET_W+1` rebuild
+       the same under the old and new index (Bolster-LLC Design Review, SX-2).
    * - ``dir_retry_wait_bad_resend`` switches every assertion off from the bad
        resend's send until 12 cycles after its allocation.
      - The ingress asserts on a resend without a grant. Whether that
-       assertion fires was not checked.
+       assertion fires is not checked.
    * - The deadlock of AR-5 (a resend without a grant at the priority head
        while 92 credits are held) is allowed by the specification and not
        tested.
@@ -228,20 +292,9 @@ listed below.
    * - ``dir_retry_wait_pmu_grant_queued`` does not cover RETENTION requested
        after the PCrdGrant is sent and before the resend arrives.
      - Only the case with the PCrdGrant still queued is driven.
-   * - The planted fault in which a StashWrite leaves its line's chain after
-       its first pass survives ``dir_stash_decline_txn_reuse``.
-     - The StashWrite keeps its LLC way reserved until it is freed, so the
-       read's pass, which hits that way, is replayed until then and cannot
-       overtake with this stimulus (traced on the faulty copy, seed 1).
-       ``dir_stash_order`` kills the fault through the scoreboard's
-       single-writer check (``dv/planted/run.sh``).
-   * - The stray SnpRespData tests cannot show at the ports that a flit sat in
-       the DAT-in stage across the retirement and reuse of its home ID.
-     - ``dir_stray_snp_data_realloc`` sweeps the send time over 45 rounds, and
-       30 of them reuse the home ID.
    * - ``dir_retry_wait_writeback_snoop`` accepts either outcome of its
        WriteBack.
-     - It reached the case in which the WriteBack is retried by its own wait,
+     - It reaches the case in which the WriteBack is retried by its own wait,
        not the one in which it is admitted.
    * - ``dir_retry_wait_order_io`` times its stimulus from a measured fill
        retirement.
@@ -255,13 +308,48 @@ listed below.
      - The flits lag the decision, so an admission against a claim that had
        just risen can be missed. ``dir_retry_wait_owed`` also needs two reads
        of 900 cycles to retire while its head waits.
-   * - The four ``dir_retry_wait_*`` tests that check the wait have not been
-       shown to fail on the RTL without the wait.
-     - The build of that RTL was stopped for time. Their failure there was
-       reasoned, not run.
+   * - The four ``dir_retry_wait_*`` tests that check the wait are not shown to
+       fail on the RTL without the wait.
+     - Their failure there is reasoned, not shown by a test run.
    * - The ``dir_retry_wait_*`` tests allow the ingress 8 cycles from a head's
        decision to its flit.
      - The specification gives no cycle figure for it.
+   * - The storm of ``top_random`` closes the normal class in only 3.3 % of
+       its cycles on seed 7.
+     - A head waits ``RETRY_WAIT`` cycles before RetryAck, and only the slow
+       storm reads (``+storm_rd_lat=1500``) keep trackers taken that long.
+   * - The triage of ``top_random_bp400`` rests on the slice's own tracker
+       count.
+     - From the ports, only the REQ flit rate and the absence of cycles
+       without a REQ credit support it.
+   * - The random tests' WBB forwarding and BI counts are worked out at the
+       ports.
+     - Forwarding is inferred from read timing, and BIs held in a reserved
+       tracker are not counted.
+   * - ``dir_dr16`` and ``dir_sr3`` make their race likely but do not force
+       it.
+     - ``dir_dr16`` loads the bank queue from outside, and ``dir_sr3``
+       releases the older WBB data at fixed delays.
+   * - The planted fault in which a StashWrite leaves its line's chain after
+       its first pass survives ``dir_stash_decline_txn_reuse``.
+     - The StashWrite keeps its LLC way reserved, so the read's pass replays
+       until then and cannot overtake. ``dir_stash_order`` kills the fault
+       through the single-writer check (``dv/planted/run.sh``).
+   * - The stray SnpRespData tests cannot show at the ports that a flit sat in
+       the DAT-in stage across the retirement and reuse of its home ID.
+     - ``dir_stray_snp_data_realloc`` sweeps the send time over 45 rounds, 30
+       of which reuse the home ID.
+   * - The stash decline check compares no data in the random tests.
+     - Random traffic requests every line again after its StashWrite, so no
+       record qualifies.
+   * - ``dir_stash_clear_behind_bi`` reads Y again before the stash scoreboard
+       runs.
+     - The check that a declined target is no longer present applies to none
+       of its rounds.
+   * - The PartID check accepts any PartID that some request for the line
+       named.
+     - A WriteBack naming another requester's PartID is not caught. The
+       bandwidth sums are compared per slice, not per partition.
    * - The full-flush check of ``maint_ops`` leaves out the lines of the
        background traffic.
      - The I/O agent can stash a background line into clusters 4 to 7 after
@@ -270,53 +358,13 @@ listed below.
        allowances, leave some inputs out and model the memory port's masks.
      - The specification gives no latency. No line is allocated during
        operations 1 to 4, the patrol scrub is off, and no WBB rule is modelled.
-   * - The home model assumes the reset ``NODE_MAP`` and knows of an SF
-       double-bit error only on the line that ``ecc`` names.
-     - A test that remaps ``NODE_MAP`` under traffic or damages another SF
-       entry would get false grant and snoop flags. No test does either.
-   * - The home model checks that each snoop goes to a cluster of its grant
-       record, but not that every cluster of the record is snooped.
-     - A holder left unsnooped is found only through its stale data or a
-       second writer.
-   * - The home model allows a BI snoop to a cluster whose WriteBack or Evict
-       was applied, or whose SnpStash was declined, after the line's last
-       grant.
-     - The ports do not show whether the BI was made before the pass that
-       removed the cluster.
-   * - The home model matches a WriteUnique's or StashWrite's snoops by home
-       ID from its arrival on, with no end.
-     - A later request that reuses the tracker while the Comp waits outbound
-       can raise a false flag. Found by reasoning, and not seen in a run.
-   * - The home model tells a stash CompData from an ordinary one only by
-       ``txn_id`` equal to ``dbid`` and an open SnpStash to that node.
-     - A read by the target whose TxnID equals the StashWrite's home ID while
-       the SnpStash is open is taken for stash data.
-   * - The home model orders two requests of a line in different REQ lanes by
-       the answers it sees.
-     - A slice that served one order but answered as for the other is not
-       caught where the ports do not show the order.
-   * - After an AXI write error, a read may return either the lost value or
-       the older memory value.
-     - Both stay candidates until later writes make them equal, so a read of
-       the wrong one is not caught.
-   * - The skipped-read bound and the home model's settled check run only in
-       ``final_check``.
-     - The power and scrub tests that compare their own rows end without it.
-   * - The testbench's mesh stop sends the older of its two REQ lane heads.
-     - A mesh stop that always prefers one lane is allowed by the
-       specification and is not modelled.
-   * - The testbench watchdog sees only the traffic that its agents hold.
-     - A test that waits while the slice holds the work runs to the wall-clock
-       limit unless it sets ``cycle_limit()``, which only
-       ``dir_drain_wbb_line`` does.
+   * - A ``MAINT_CMD`` write made while the slice is entering RETENTION or OFF
+       is not tested.
+     - The testbench cannot place the write inside the entry.
    * - ``dir_drain_wbb_line`` depends on the memory port's four-deep AW and W
        queues.
      - That depth is not in the specification, and with deeper queues the
        test would fail on its cycle limit.
-   * - Tests that place lines in named sets use the package function of the
-       set index.
-     - They are not independent of it. Lines below 2\ :sup:`SET_W+1` rebuild
-       the same under the old and new index (Bolster-LLC Design Review, SX-2).
    * - The scrub tests' walk bound assumes that no way the walk reaches stays
        busy.
      - A scrub pass repeats on a busy way, as specified, so such a stimulus
@@ -333,21 +381,24 @@ listed below.
        repair in a given round.
      - The race is likely but not forced. The read-back catches an
        overwrite whenever it happens.
+   * - ``dir_scrub_offer`` does not check that the REQ queue was full when
+       its scrub repairs were offered.
+     - Only the restored rows and the count of corrected errors are checked.
    * - ``scrub_random`` counts every corrected error logged, and slows its
        storm's memory reads (``+storm_rd_lat=1500``).
      - Traffic rewrites most flipped rows first (3 of 27 still flipped on
-       seed 11). Without the slow reads its storm reached no RetryAck.
+       seed 11). Without the slow reads its storm reaches no RetryAck.
    * - ``scrub_off_pending`` has not shown that the testbench's own checks
        catch its fault.
-     - On the RTL before its fix the design's assertion ``ScrubNotInSweep``
+     - On the RTL without its fix the design's assertion ``ScrubNotInSweep``
        stops the run first.
-   * - ``scrub_retry_storm`` passes on the RTL before its fix, and reads
+   * - ``scrub_retry_storm`` passes on the RTL without its fix, and reads
        ``held_cnt`` and ``free_cnt`` inside the slice.
-     - No scrub repair met a PCrdGrant in 33,644 slice cycles checked. A
+     - No scrub repair met a PCrdGrant in the 33,644 slice cycles checked. A
        tracker taken from a resend is not visible at the ports.
-   * - ``pwr_ways_reduced_hits`` passes on the RTL before its fix, and
+   * - ``pwr_ways_reduced_hits`` passes on the RTL without its fix, and
        bounds the answer by the drain target counted from the request.
-     - That stimulus was answered in 1,288 cycles. The drain end is not seen
+     - That stimulus is answered in 1,288 cycles. The drain end is not seen
        at the ports, so a long wait for empty banks passes within 6,000 cycles.
    * - The power-state table is judged in ``pwr_random`` only where the
        testbench can decide idleness.
@@ -364,31 +415,6 @@ listed below.
    * - ``pwr_off_abort`` does not check that lines flushed before the stop
        stay invalid.
      - Only the denial, the power state and the data read back are checked.
-   * - The stash decline check compares no data in the random tests.
-     - Random traffic requests every line again after its StashWrite, so no
-       record qualifies.
-   * - ``dir_stash_clear_behind_bi`` reads Y again before the stash scoreboard
-       runs.
-     - The check that a declined target is no longer present applies to none
-       of its rounds.
-   * - The PartID check accepts any PartID that some request for the line
-       named.
-     - A WriteBack naming another requester's PartID is not caught. The
-       bandwidth sums are compared per slice, not per partition.
-   * - ``dir_part_bw`` was changed and not run.
-     - It needs the full-size build, which was not made for this change.
-   * - The storm of ``top_random`` closes the normal class in only 3.3 % of
-       its cycles on seed 7.
-     - With the tracker table's admission changes it closed the class in no
-       cycle, so its RetryAck count check failed.
-   * - The triage of ``top_random_bp400`` rests on the slice's own tracker
-       count.
-     - From the ports, only the REQ flit rate and the absence of cycles
-       without a REQ credit support it.
-   * - The random tests' WBB forwarding and BI counts are worked out at the
-       ports.
-     - Forwarding is inferred from read timing, and BIs held in a reserved
-       tracker are not counted.
    * - The energy proxy counts one enable per logical data macro.
      - The RAM wrapper spreads a 576-bit row over several physical macros.
    * - The tag pipeline's reference model was written by the pipeline's
@@ -402,8 +428,8 @@ listed below.
        copy without ``rd_busy`` in the gate enable passed ``memport_wbb_s1``.
    * - ``VictimDropped`` and ``DrainLaneRedirected`` are hit only by the
        memory-port unit test.
-     - ``dir_victim_after_bi`` did not reach ``VictimDropped`` in 32 rounds on
-       seed 1.
+     - ``dir_victim_after_bi`` does not reach ``VictimDropped`` in 32 rounds
+       on seed 1.
    * - The clock-gate enables of the snoop engine and the memory port are
        checked against their units' flops by reading the RTL only.
      - No assertion checks the enable's terms, and the snoop engine's gate
@@ -415,15 +441,43 @@ listed below.
    * - The test-plan cover points are sampled once, at the end of a test.
      - A test that stops before ``env.report()`` records none, and
        ``domain_reset`` counts from the second reset.
+   * - The quiesce branch of the power controller for a bank still busy when
+       the count expires is reached by no test.
+     - The bank's queue is not visible at the ports, so a test can make the
+       case likely but not force it.
+   * - The hazard chains are proved for every depth only at four nodes (three
+       trackers and one BI entry), and at six nodes to 6 cycles.
+     - PDR at five and six nodes and deeper bounded runs at six do not finish
+       within minutes.
+   * - ``RetryGrantWait`` bounds a pair's wait only over the cycles in which
+       it passes its class test.
+     - A normal-class pair that fails its test when the round-robin pointer
+       reaches it waits another round, so no bound on the whole wait holds
+       without the tracker assumption of the second Retry proof.
+   * - That a PCrdGrant never leaves two clusters able to write one line is
+       not proved.
+     - A grant carries a credit and no line. Write permission comes from the
+       pass of the line's active transaction, of which ``ChainOneActive`` is
+       proved.
    * - The WBB's one entry per line is proved at two entries only.
-     - At 3 and 4 entries ``make formal`` did not decide within 10 minutes,
+     - At 3 and 4 entries ``make formal`` does not decide within 10 minutes,
        and at 16 the RAM macro has no model in the proof.
+   * - The WBB proof rests on lane rules that its harness assumes, and that no
+       WBB entry is lost is not proved.
+     - The lane rules are checked only by the unit's own assertions in
+       simulation.
+   * - Tracker allocation and the BI table with its overflow slots are not
+       proved.
+     - That trackers and BI entries are never lost or duplicated rests on
+       their own assertions in simulation.
+   * - The FIFO's ready and valid rules are the only handshake proved.
+     - No other handshake has a proof harness.
    * - The Murphi protocol model runs three requests per start state.
      - Bigger runs exceed five minutes. Bolster-LLC Protocol Models lists what
        is left out.
    * - Mutant row M10 is killed only by the data array unit test.
-     - With the row applied ``top_smoke`` passes, and no other top-level test
-       was run against it.
+     - ``top_smoke`` passes with the row, and no other top-level test is
+       named for it.
    * - Mutant row M31 (WBB match) survives ``dir_dr17`` and ``memport_wbb_s1``.
      - It changes only when a pass is replayed. ``dir_wbb_full`` kills it.
    * - Mutant row M24 is proved equivalent, not killed, and rows M04 and M27
@@ -454,32 +508,32 @@ The layout and gate-level work that is missing or incomplete is listed below.
      - Only the egress, the power controller, the maintenance engine, the
        snoop issue queues and the partition unit are timed after routing
        (``make pnr``, both corners, all met).
-   * - The data buffer missed its layout after two attempts on the current
-       constraints.
-     - The global-route step stopped on legalization (DPL-0036), then the
-       router was killed at 12.9 GB in detailed routing (``make pnr
-       PNR_TOP=blr_dbuf``).
-   * - The snoop engine's layout was killed by the out-of-memory handler.
-     - 12.3 GB in detailed routing with 16,237 violations, after 2 hours of
-       routing. No second attempt was made.
-   * - The registers missed their layout after two attempts.
-     - Their 4,565 port bits did not fit a die for 40 % utilization, and on a
-       die sized for the pins the router was killed at 9.9 GB.
+   * - The data buffer has no layout on the current constraints.
+     - The global-route step stops on legalization (DPL-0036), and with a
+       wider legalizer reach the router is killed at 12.9 GB in detailed
+       routing (``make pnr PNR_TOP=blr_dbuf``).
+   * - The snoop engine has no layout.
+     - The router is killed at 12.3 GB in detailed routing with 16,237
+       violations (``make pnr``).
+   * - The registers have no layout.
+     - Their 4,565 port bits do not fit a die for 40 % utilization, and on a
+       die sized for the pins the router is killed at 9.9 GB.
    * - The ingress and the reduced forms of the units above 40,000 cells are
        not laid out.
      - Not run. The forms are given in the README, section Physical design.
    * - The memory port has no form under 40,000 cells.
-     - At 16 read slots, 12 write slots and 8 WBB entries it has 62,552 cells,
-       and at 8, 8 and 4 it has 56,235 (``make pnr-synth PNR_TOP=blr_mem_port``
-       with ``PNR_DEFINES``), because its 512-bit data paths and WBB lanes do
-       not shrink with the slot counts. The memory-port unit test fails at 8,
-       8 and 4 on its own assumption of a free WBB entry.
-   * - The four-slice test with slice 0 as the netlist has not run (``make
+     - It has 62,552 cells at 16 read slots, 12 write slots and 8 WBB entries,
+       and 56,235 at 8, 8 and 4 (``make pnr-synth PNR_TOP=blr_mem_port``),
+       because its 512-bit data paths and WBB lanes do not shrink with the
+       slot counts. Its unit test fails at 8, 8 and 4 on its own assumption
+       of a free WBB entry.
+   * - The four-slice test with slice 0 as the netlist has no result (``make
        gate``).
-     - Its Verilator build was still verilating after 80 minutes, at 6.8 GB.
-   * - The Icarus reset check of ``make gate`` has not run on the current RTL.
-     - It passed on the 256-set netlist before the per-lane REQ credits, with
-       all 16 control outputs known in each of 408 cycles.
+     - Its Verilator build does not finish within 80 minutes, at 6.8 GB.
+   * - The Icarus reset check of ``make gate`` has no result on the current
+       RTL.
+     - Its last pass, with all 16 control outputs known in each of 408
+       cycles, is on a 256-set netlist from before the per-lane REQ credits.
 
 7 CI
 ====
@@ -493,22 +547,20 @@ The shortfalls of CI and of its scripts are listed below.
    * - Shortfall
      - Reason
    * - CI within half an hour is missed on two cores.
-     - A cold ``.ci/run`` took 3,379 s (4,546 s of CPU) with two cores
-       (``taskset -c 0,1``), within the 120-minute limit, and 1,163 s on eight
-       (README, section CI).
-   * - The two-core measurement ran on a tree before this release's last
-       tracker and test changes, and its test stage reported a failed build.
+     - A cold ``.ci/run`` takes 3,379 s (4,546 s of CPU) on two cores
+       (``taskset -c 0,1``), within the 120-minute limit, and 1,163 s on
+       eight (README, section CI).
+   * - The two-core CI time is from a tree before the last tracker and test
+       changes, whose test stage shows a failed build.
      - A command outside the run ended the four-slice build script while its
-       compile went on to finish, and every test then ran and passed or was
-       listed.
+       compile finished, and every test then passed or was listed.
    * - A fault that shows only at 2,048 sets is found before a release, not on
        each commit.
      - CI builds only the 256-set model. The full-size tests run in ``make
        test-full`` and ``make drain-full``.
    * - ``make formal`` can reach its 900 s limit on the two Retry proofs.
-     - ``ingress_retry_nodes4`` and ``ingress_retry_nodes4_freed`` took 573 to
-       592 s alone on a loaded machine (``make formal``). A time-out fails
-       the target.
+     - ``ingress_retry_nodes4`` and ``ingress_retry_nodes4_freed`` take 573 to
+       592 s alone on a loaded machine. A time-out fails the target.
    * - ``build_sim.sh`` reuses a finished build folder whatever its compile
        level.
      - Changing ``SIM_OPT`` has no effect until the folder is removed. A clean

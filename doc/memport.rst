@@ -391,5 +391,5 @@ the four-slice tests (``make test``), ``dir_dr17`` and ``dir_wbb_full`` among th
 own testbench in ``dv/unit/memport`` tests only the joins of rules 2 and 7 (a BI lane
 for the line of an LLC victim) and of a drain lane for a line whose data waits in the
 WBB, with rules 3 and 7 for the data that memory receives. The maintenance
-engine has two unit testbenches in ``dv/unit/maint`` (Bolster-LLC Slice Verification, section 3.2, and Bolster-LLC Tag
-Pipeline and Partitions, section 9.5).
+engine has two unit testbenches in ``dv/unit/maint`` (Bolster-LLC Tag Pipeline and
+Partitions, section 9.5).

@@ -1182,21 +1182,100 @@ memory contents and the clusters' states. The scrub rules of the pass are checke
 ``tagpipe_scrub`` and the random tag pipeline tests.
 
 The jobs are checked by the unit testbench ``tb_maint_ops`` in ``dv/unit/maint``
-(``maint_unit_ops_*``), which models the pick, the pass results, the tracker table's
-idle flag, and BIs and write-backs of random life. It checks the passes of the sweep,
-operations 1 to 4, the drain and the flush for OFF, their done flags and busy flags,
-and stops and dropped commands. It models the BI home IDs, the 16 WBB entries and
-the 48 write trackers behind ``bi_live_i``, ``wbb_free_i`` and ``wr_live_i``. A dirty
-line reserves an entry at its pass, a BI with dirty data reserves one too and its
-data arrives two cycles after the BI retires, a launch takes a free write tracker,
-the entry frees three to six cycles later and the tracker one cycle after its B
-response. ``maint_unit_ops_full_flush_s1`` and ``_s2`` run operation 4 ten times
-with BIs that live up to 300 cycles and write-backs up to 400 cycles, and fail if
-``maint_done_o`` rises while a BI or write-back of the operation is live.
-``maint_unit_ops_full_flush_bg`` runs it six times while background BIs and
-write-backs keep a BI, a WBB entry and a write tracker in use in at least 99 % of
-the cycles, and fails if the operation has not ended 1,600 cycles after its walk
-(twice the sum of the longest BI and write lives, plus 200).
+(``maint_unit_ops_*``), which drives ``blr_maint`` alone at 256 sets. Its pick takes
+an offer in 70 % of cycles, and each pass result returns five cycles later from a
+model that holds the LLC lines and SF entries of every set, takes the lowest selected
+way that is not busy, keeps a dirty line or SF entry when a resource is short (20 %),
+sets ``revisit`` when anything selected is left, and replays 5 % of the passes. Half
+of the drain passes take every clean line of the draining groups and as many dirty
+ones as 1 to 4 free WBB entries allow. The model also stands for the BI home IDs,
+the 16 WBB entries and the 48 write trackers behind ``bi_live_i``, ``wbb_free_i`` and
+``wr_live_i``. A dirty line reserves an entry at its pass, a BI with dirty data
+reserves one too and its data arrives two cycles after the BI retires, a launch takes
+a free write tracker, the entry frees three to six cycles later and the tracker one
+cycle after its B response. A BI lives 1 to 40 cycles and a cleaned line is written
+in 1 to 40 cycles unless a test sets longer lives. The tracker table's idle flag and
+the memory port's write flag follow three cycles late, and other tracker work holds
+the idle flag low at random during the flush. In 20 % of the cycles without an engine result a random tracker result is
+given, which the engine must ignore. The patrol scrub is off. The expected job comes
+from the rules of section 9.3, and the checks are listed below.
+
+.. list-table:: Maintenance engine unit checks
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Job
+     - Check
+   * - Every pass
+     - Taken only while a job is expected, with the kind, home ID and tag field of
+       the selection table and a set in range. An offer is held until taken.
+   * - Sweep
+     - Every set initialized once before ``init_done_o`` rises, no ``PASS_INIT``
+       while it is high, ``init_done_o`` low in the cycle after ``init_req_i`` and
+       falling at no other time.
+   * - Operations 1 to 4
+     - ``maint_busy_o`` and ``sw_busy_o`` high from the second cycle after the
+       command. ``maint_done_o`` a one-cycle pulse only when every set is visited,
+       nothing selected is left and no pass is in flight, and for operation 4 no BI
+       or write-back is live. Both busy flags low in the next cycle.
+   * - Drain
+     - ``drain_done_o`` only when every set is visited, no line of the groups is
+       left and no pass is in flight, held while ``drain_req_i`` stays high, also
+       through an operation.
+   * - Flush for OFF
+     - ``flush_done_o`` only when every set is visited, no line or SF entry is left
+       and no BI is live, held while ``flush_req_i`` stays high.
+   * - Stop
+     - After the request drops before its done, at most the offered pass is taken,
+       no done flag rises, and ``maint_busy_o`` falls once that pass is back.
+   * - Dropped command
+     - A command during a sweep, operation, drain or flush starts no pass and gives
+       no ``maint_done_o``.
+
+The specification gives no latency for the done flags. Once a job has nothing left,
+its done flag must come within 8 cycles, or 14 for the flush and operation 4, whose
+idle flags lag. A stopped job drops ``maint_busy_o`` within 4 cycles of its last
+pass, and a sweep with the pick always ready and no replays ends within ``SETS`` + 19
+cycles. No line is allocated during operations 1 to 4 or the flush, because the
+specification lets such a line be cleaned or not and a request stops the flush.
+``init_req_i`` is not pulsed during a sweep, and no command is sent while a flush is
+requested and done. Each test has a cycle watchdog of 20,000 to 200,000 cycles in
+``dv/tests.txt``. The tests are listed below, at seed 1 unless named.
+
+.. list-table:: Maintenance engine job tests
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Stimulus
+   * - ``maint_unit_ops_sweep``
+     - The sweep after reset, reruns at full rate, under back-pressure with busy
+       ways, and during operation 4, which must finish first, with commands during
+       the sweeps.
+   * - ``maint_unit_ops_sw_s1``
+     - 40 random operations over random contents with busy ways, operation 1 on a
+       resident line three times in four, stray commands during operations 3 and 4.
+   * - ``maint_unit_ops_sw_s2``
+     - As ``maint_unit_ops_sw_s1``, seed 2.
+   * - ``maint_unit_ops_drain``
+     - 12 drains of random groups while requests allocate in the other ways, every
+       fourth stopped, an operation during the held drain in 40 % of the rounds.
+   * - ``maint_unit_ops_flush_s1``
+     - 8 flushes for OFF with BIs and tracker work, two stopped partway and rerun.
+   * - ``maint_unit_ops_flush_s2``
+     - As ``maint_unit_ops_flush_s1``, seed 2.
+   * - ``maint_unit_ops_full_flush_s1``
+     - 10 runs of operation 4 with BIs that live up to 300 cycles, write-backs up to
+       400 cycles and tracker work in every other run. The test fails if
+       ``maint_done_o`` rises while a BI or write-back of the operation is live, and
+       cycles in which the walk is over but one is live must occur.
+   * - ``maint_unit_ops_full_flush_s2``
+     - As ``maint_unit_ops_full_flush_s1``, seed 2.
+   * - ``maint_unit_ops_full_flush_bg``
+     - 6 runs of operation 4 while background BIs and write-backs keep a BI, a WBB
+       entry and a write tracker in use in at least 99 % of the cycles. It fails if
+       the operation has not ended 1,600 cycles after its walk (twice the sum of the
+       longest BI and write lives, plus 200).
 
 The testbench ``tb_maint_held`` (``maint_unit_held_*``) connects the register block,
 the power controller and the engine as the slice does, with a pick that takes
