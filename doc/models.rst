@@ -423,108 +423,125 @@ The model checks the properties below.
 
 ``make model`` runs every verifier below and passes when the current models
 pass and every old variant fails on its own property. The table gives the
-state counts and times of each verifier on one core of the shared build
-machine, so the times vary with its load.
+state and rule counts and the time of each verifier as it prints them in
+``make model``.
 
 .. list-table:: Model runs
    :header-rows: 1
-   :widths: 30 28 18 12 12
+   :widths: 28 26 18 10 12 6
 
    * - Variant
      - Rule checked
      - Result
      - States
+     - Rules fired
      - Time (s)
    * - ``protocol``
      - Current rules, 3 requests
      - Pass
      - 1,020,867
-     - 649 (see below)
+     - 4,092,497
+     - 107
    * - ``protocol_progress``
      - Current rules, 2 requests, liveness on
      - Pass
      - 23,853
-     - 16
+     - 85,784
+     - 5
    * - ``protocol_old_stash_decline``
      - SR-1 old rule
      - ``data value``
-     - 279,910
-     - 24
+     - 298,389
+     - 882,724
+     - 23
    * - ``protocol_old_stash_presence``
      - SR-2 old rule
      - Assertion, CleanUnique without data
-     - 324,057
-     - 28
+     - 350,248
+     - 1,058,101
+     - 27
    * - ``protocol_old_wb_early``
      - DR-1 old rule
      - ``data value``
      - 72,047
-     - 6
+     - 203,949
+     - 5
    * - ``protocol_old_bi_trackers``
      - DR-12 old rule (no BI table, 2 trackers)
      - Deadlock
-     - 693,397
-     - 43
+     - 780,574
+     - 2,469,932
+     - 47
    * - ``protocol_old_one_lane``
      - One REQ lane (2 trackers)
      - ``resend waits behind a new request``
      - 566,123
-     - 114
+     - 1,724,702
+     - 35
    * - ``protocol_old_shared_wait``
      - Retry wait shared by successive heads (2 trackers)
      - Assertion, ``RetryAck before the head's own wait ran out``
      - 64,025
-     - 9
+     - 176,307
+     - 3
    * - ``protocol_old_answer_behind``
      - Head answered for an eviction request or resend queued behind it (2
        trackers)
      - Assertion, ``RetryAck before the head's own wait ran out``
      - 12,794
-     - 3
+     - 34,858
+     - Under 1
    * - ``pipeline``
      - Current rules, 5 requests, liveness on, every cover point hit
      - Pass
      - 1,198,146
-     - 155
+     - 3,105,404
+     - 84
    * - ``pipeline_old_wbb_release``
      - SR-3 old rule
      - ``no WBB entry double-booked``
      - 110,058
-     - 6
+     - 181,683
+     - 2
    * - ``pipeline_old_sf_victim_way``
      - DR-6 old rule
      - ``no way double-booked``
      - 12,806
-     - 1
+     - 18,743
+     - Under 1
    * - ``pipeline_old_bi_dirty_bit``
      - DR-15 old rule
      - Assertion, dirty data into a clean way
      - 9,169
+     - 12,567
      - Under 1
    * - ``pipeline_old_no_row_forward``
      - SS-2, no row forwarded in P3
      - Assertion, ``pass decided on a stale row``
      - 1,639
+     - 1,931
      - Under 1
    * - ``pipeline_old_no_way_forward``
      - SS-2, reserved ways not forwarded
      - ``no way double-booked``
      - 1,643
+     - 1,936
      - Under 1
    * - ``pipeline_old_no_removed_replay``
      - SS-2, no replay of removed lines
      - Assertion, ``pass overtakes a BI of its line``
      - 29,412
+     - 44,386
      - 1
    * - ``pipeline_old_no_victim_replay``
      - SS-2, no replay of a line removed from the LLC row
      - Assertion, ``memory read of a line with newer data in the LLC or WBB``
      - 44,519
-     - 2
+     - 69,720
+     - 1
 
-The ``protocol`` verifier can exceed the 300 s limit of ``make model`` on a
-loaded machine, and its time above was measured with ``model/run.sh`` and a
-longer limit. A verifier that reaches the limit fails the target.
+The times are those of one core of the shared build machine and vary with its
+load.
 
 5 Counterexamples
 =================
