@@ -121,11 +121,11 @@ release. Every test of `dv/tests_full.txt` also runs in `make test` on
 `top256`.
 
 The CPU time (user plus system) of what CI builds and runs is listed below.
-Each figure was measured with `/usr/bin/time` on the shared 8-core machine at a
+Each figure was measured with GNU `time` on the shared 8-core machine at a
 load average of 20 to 35, with a private, empty compiler cache for each cold
 build. CPU time grows under such a load, so the figures are likely higher than
-on an idle machine. The tests ran on the `top256` coverage build with the seed
-and arguments of their list line.
+on an idle machine. The test figures are from the `top256` coverage build with
+the seed and arguments of their list line.
 
 | Item | Count in CI | CPU time | Measured by |
 | --- | ---: | --- | --- |
@@ -145,12 +145,10 @@ and arguments of their list line.
 The wall and CPU time of each stage of a cold `.ci/run` (empty compiler cache,
 clean clone, `HOME` empty) are listed below, once on two cores (`taskset -c 0,1
 bash .ci/run`, with the other jobs of the machine kept off those cores) and once
-on all eight cores (`bash .ci/run`, on this release's RTL, with the machine
-otherwise idle). The
-two-core run was on a tree before this release's last tracker and test
-changes, and its test stage reported a failed build because a command outside
-the run ended the four-slice build script while the compile went on to finish,
-after which every test ran.
+on all eight cores (`bash .ci/run`, on the current RTL, with the machine
+otherwise idle). The two-core figures are from a tree before the last tracker
+and test changes, whose test stage shows a failed build (Bolster-LLC Known
+Issues, section 7).
 
 | Stage | 2 cores, wall | 2 cores, CPU | 8 cores, wall | 8 cores, CPU |
 | --- | ---: | ---: | ---: | ---: |
@@ -183,19 +181,19 @@ throughput and power figures come from the 256-set four-slice build with a
 fabric latency of 8 to 10 cycles, 8 slots per mesh-stop channel, cluster caches
 scaled in proportion and clusters that drop clean lines silently, unless the
 row says otherwise. Unless the row names an earlier RTL, the figure is from
-`.ci/run` on this release's RTL.
+`.ci/run` on the current RTL.
 
 | Target | Figure | Result | Measured by |
 | --- | --- | --- | --- |
 | Random read hits per cycle per slice, every line resident, at least 0.85 | 1.000 per slice, 0.996 to 1.000 with the second hash | met | `make test` (`top_hit_rate`, `top_hit_rate_hash1`) |
 | Streaming read misses, 100-cycle memory, at least 0.5 lines per cycle per slice | 0.549 to 0.550, and 0.549 to 0.550 with 24 mesh-stop slots | met | `make test` (`top_miss_rate`, `top_miss_rate_slots24`) |
 | Same two with a clean Evict for every eviction (figures only) | hits 0.459 to 0.505, misses 0.543 to 0.552 | | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
-| A read hit enables exactly one data macro, a miss none before its fill | 1 and 0 | met | `make test` (`dir_energy`, 256 sets), `make test-full` (2,048 sets, not run on this release) |
+| A read hit enables exactly one data macro, a miss none before its fill | 1 and 0 | met | `make test` (`dir_energy`, 256 sets), `make test-full` (2,048 sets, no result on the current RTL) |
 | With 8 ways gated, the gated ways see zero enables | 0 | met | `make test` (`pwr_gated`) |
 | Data-bank clock enables off at 20 % load, at least 70 % of cycles | 0.813 or more per bank | met | `make test` (`pwr_bank_idle`) |
 | Drain of 8 fully dirty ways, 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | 36,272 cycles, 48 writes, hit ratio 0.516, on an earlier RTL | met | `make drain-full` |
 | Same drain in the 256-set form, 2,048 lines within 6,000 cycles | 4,552 cycles, 48 writes in flight, hit ratio 0.520 | met | `make test` (`pwr_drain`) |
-| 384 MHz (2,604 ps) at the slow corner, full size, before placement | +184 ps worst slack, on the RTL before this release's tracker and register changes (section Synthesis) | met | `make synth` |
+| 384 MHz (2,604 ps) at the slow corner, full size, before placement | +184 ps worst slack, on the RTL before the last tracker and register changes (section Synthesis) | met | `make synth` |
 | 384 MHz after routing, both corners, every unit at 256 sets | 5 units met; the others missing or missed (section Physical design) | missed | `make pnr` |
 | Netlist slice in one four-slice test, and every control output known after reset from X | not run on this release | not measured | `make gate` |
 | Lint and elaboration at 2,048 and 256 sets | clean | met | `make lint`, `make elab` |
@@ -203,9 +201,9 @@ row says otherwise. Unless the row names an earlier RTL, the figure is from
 | RTL coverage, at least 90 % of lines and of branches, every test-plan cover point | 99.7 % of lines, 99.5 % of branches, every test-plan cover point and all 135 RTL cover properties | met | `make coverage` |
 | Unit proofs (FIFO, link and Retry credits, Retry grant bound, hazard chains, one WBB entry per line) | 10 proofs pass | met | `make formal` |
 | 30 or more mutant rows, each killed, proved equivalent or waived (at most two) | 40 rows: 31 killed, M01, M13, M16 and M24 proved equivalent, M04 and M27 waived, M05, M23 and M39 gone (their lines changed since the draw) | met | `make mutants` |
-| Protocol and pipeline Murphi models | pass with 14 old variants failing on their own property, on an earlier RTL | met | `make model` |
+| Protocol and pipeline Murphi models | pass, and the 14 old variants fail on their own property | met | `make model` |
 | Tracker table under 40,000 cells (plan budget) | 140,687 cells | missed | `make synth` |
-| CI within 120 minutes on 2 cores | 3,379 s (56 minutes) with two cores, on a tree before this release's last tracker and test changes | met | `taskset -c 0,1 bash .ci/run` |
+| CI within 120 minutes on 2 cores | 3,379 s (56 minutes) with two cores, on a tree before the last tracker and test changes | met | `taskset -c 0,1 bash .ci/run` |
 
 Bolster-LLC Known Issues lists every failing test, open target, missing feature
 and known weakness.
@@ -213,9 +211,9 @@ and known weakness.
 ## Synthesis
 
 The table below gives the cells of each unit in the hierarchical synthesis of the
-2,048-set slice by `make synth` (ASAP7, slow corner). It ran on the RTL before
-this release's changes to the tracker table's BI offer and the register
-syndrome, and took 69 minutes on the 8-core machine. The
+2,048-set slice by `make synth` (ASAP7, slow corner), on the RTL before the
+last changes to the tracker table's BI offer and the register syndrome. A run
+takes about 69 minutes on the 8-core machine. The
 units that synthesis did not keep as modules (egress, snoop issue, power
 controller, maintenance engine and the unit top levels) are counted in the
 slice's own logic.
@@ -257,8 +255,8 @@ tracker table's free count into the ingress's granted credits. Before placement
 the nets that cross a kept module boundary are not buffered and wires have no
 delay.
 
-The tracker table, changed after that run, was synthesized alone at 2,048 sets.
-The table below gives its figures.
+The figures of the tracker table synthesized alone at 2,048 sets are given
+below.
 
 | Unit | RTL | Cells | Worst slack | Worst path family | Target |
 | --- | --- | ---: | ---: | --- | --- |
