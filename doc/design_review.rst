@@ -95,8 +95,8 @@ Slice Microarchitecture. The findings are listed below.
      - High
      - The throughput tests drop clean lines silently, as MESI allows. The
        Evict variant is reported as a figure.
-     - ``top_hit_rate_evict``, ``top_miss_rate_evict`` give 0.459 hits and
-       0.541 miss lines per cycle, worst slice (``make test``).
+     - ``top_hit_rate_evict``, ``top_miss_rate_evict`` print the figures
+       (``make test``, Bolster-LLC Slice Verification, section 5).
    * - DR-11
      - With a plain-bit slice hash (for example slice = a[7:6]) every line of
        a slice falls in one bank and a quarter of the sets.
@@ -128,8 +128,7 @@ Slice Microarchitecture. The findings are listed below.
      - Medium
      - Layout runs unit by unit at the reduced size, with the tracker payload
        in a RAM wrapper and the tracker table under 40,000 cells.
-     - Missed. The tracker table has 140,687 cells (``make synth``), listed in
-       Bolster-LLC Known Issues.
+     - Missed (``make synth``, Bolster-LLC Known Issues, section 2).
    * - DR-15
      - An SF victim held in M is resident clean in the LLC. The BI writes the
        dirty data into that way, but its tag stays clean.
@@ -393,7 +392,7 @@ the cases found sound are listed below.
      - None
      - No fault found.
      - ``dir_retry_wait_trk_wait``, ``tracker_exhaust`` pass.
-       ``dir_admit_bi_overflow`` fails (Bolster-LLC Known Issues).
+       ``dir_admit_bi_overflow`` passes (``make test``).
    * - RW-10
      - Owed credits and grants while the head waits. A freed tracker goes to a
        grant first, so owed credits cannot starve.
@@ -505,8 +504,8 @@ Specification. The findings and the cases found sound are listed below.
      - High
      - Fixed by a credit return per lane (16 new-lane and 8 priority-lane
        slots), reviewed in section 7.
-     - ``dir_retry_wait_lane_full`` passes on the 256-set build, and was not
-       run on the RTL before the change.
+     - ``dir_retry_wait_lane_full`` passes (``make test``). It is not shown to
+       fail on the RTL before the change.
    * - AR-2
      - Eviction heads fail on the tracker held for a resend behind them, so
        the bound of section 13 holds for one head only.
@@ -553,8 +552,7 @@ Specification. The findings and the cases found sound are listed below.
        lane could decide 0.5 requests per cycle.
      - Low
      - A decided head is replaced in the same cycle.
-     - ``top_hit_rate`` passes, 1.000 hits per cycle per slice (``make
-       test``).
+     - ``top_hit_rate`` passes (``make test``).
    * - AR-8
      - Bolster-LLC Slice Microarchitecture, section 7, had no row for the two
        lanes and the per-head wait.
@@ -697,8 +695,9 @@ findings and the cases found sound are listed below.
        measured with the old fold.
      - Medium
      - Every figure is measured again on the new RTL.
-     - ``top_hit_rate`` 1.000, ``top_miss_rate`` 0.549 to 0.551, ``pwr_drain``
-       4,552 cycles at 0.520 (``make test``). ``make drain-full`` not rerun.
+     - ``top_hit_rate``, ``top_miss_rate`` and ``pwr_drain`` pass (``make
+       test``, Bolster-LLC Slice Verification, section 5). ``make drain-full``
+       has no result on the new RTL.
    * - SX-12
      - The fix column of DR-11 still gave the old fold.
      - Low
@@ -846,7 +845,7 @@ test``.
      - A tracker counts as waiting from its replay for a BI slot to its next
        pass result.
      - ``dir_admit_bi_overflow`` (freed trackers lent before any PCrdGrant)
-       passes on seeds 1 to 3.
+       passes (``make test``).
    * - BO-5
      - An overflow BI retiring under a pass that waits for a BI entry does not
        raise the BI wait, and the freed tracker goes to a grant.

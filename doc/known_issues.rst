@@ -311,6 +311,9 @@ are listed below.
    * - The four ``dir_retry_wait_*`` tests that check the wait are not shown to
        fail on the RTL without the wait.
      - Their failure there is reasoned, not shown by a test run.
+   * - ``dir_retry_wait_lane_full`` is not shown to fail on the RTL before the
+       per-lane REQ credits (Bolster-LLC Design Review, AR-1).
+     - It has not been run on that RTL.
    * - The ``dir_retry_wait_*`` tests allow the ingress 8 cycles from a head's
        decision to its flit.
      - The specification gives no cycle figure for it.
