@@ -464,7 +464,7 @@ The library is checked by the unit tests in ``dv/unit/common``. Each test
 compares the blocks with a model written in the testbench and runs with
 assertions on, from random initial state. ``make test`` runs the tests below
 with the seeds of ``dv/tests.txt``, and they pass. The random tests also pass
-with seeds 2, 3, 7, 11 and 12345, run by hand.
+with seeds 2, 3, 7, 11 and 12345, which are not in the test list.
 
 =========================  =====================================================
 Test                       Checks

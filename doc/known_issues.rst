@@ -420,12 +420,14 @@ are listed below.
      - Only the denial, the power state and the data read back are checked.
    * - The energy proxy counts one enable per logical data macro.
      - The RAM wrapper spreads a 576-bit row over several physical macros.
-   * - The tag pipeline's reference model was written by the pipeline's
-       designer.
-     - A misreading shared by both would not be caught by its testbench.
-   * - The data array's unit testbench was written with its RTL at hand.
-     - It checks report syndromes only to be nonzero and does not exercise
-       gated way groups or the early bank wake.
+   * - The tag pipeline's reference model is not independent of the
+       pipeline's design.
+     - A misreading of the specification shared by both would not be caught
+       by its testbench.
+   * - The data array's unit testbench is not independent of the array's RTL.
+     - It checks report syndromes only to be nonzero, for want of a SECDED
+       model of its own, and does not exercise gated way groups or the early
+       bank wake.
    * - The memory-port unit testbench ties ``mem_rd_i`` to zero.
      - The read side and its gate terms are not exercised at unit level. A
        copy without ``rd_busy`` in the gate enable passed ``memport_wbb_s1``.
