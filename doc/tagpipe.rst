@@ -815,8 +815,8 @@ RTL, every tag pipeline test passes with the seeds of the test list.
 
 To show which tests see each part of the rule, the four changes below were made to
 the reference model. They are deliberate test bugs, applied only to a copy of the
-reference model and run outside the test list against the RTL with the forward. Each row lists
-the directed tests that failed. ``tagpipe_random_sameset`` and ``tagpipe_fwd_random``
+reference model and run outside the test list against the RTL with the forward.
+Each row lists the directed tests that failed. ``tagpipe_random_sameset`` and ``tagpipe_fwd_random``
 (30,000 cycles, seed 1) failed with every change.
 
 .. list-table:: Same-set tests that fail with a weakened reference model
