@@ -718,8 +718,8 @@ Test                       Drives                               Checks
 ``pwr_maint_held``         ``MAINT_CMD`` written in RETENTION   At rest ``MAINT_CMD.busy`` and
                            (by address from ON, by partition    ``STATUS.maint_busy`` read 1, ``IRQ_STATUS[3]``
                            from WAYS_REDUCED) and in OFF (full  clear, no memory write. After the wake the
-                           flush).                              operation runs, after OFF writing nothing, every
-                                                                line missing.
+                           flush).                              operation runs with its usual checks. After OFF
+                                                                it writes nothing and every line misses.
 ``pwr_reset_drain``        Domain reset during the drain for    A ``STATUS`` read in the first cycle after reset
                            WAYS_REDUCED, the request held.      within one wait state, the request answered
                                                                 after the sweep.
