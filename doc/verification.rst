@@ -348,125 +348,126 @@ The Retry wait and admission tests are listed below. The count of a head is
 ``RETRY_WAIT`` (specification, section 5.7), and the ingress is allowed 8
 cycles from a head's decision to its flit.
 
-======================================  ===============================  =======================================
-Test                                    Drives                           Checks
-======================================  ===============================  =======================================
-``dir_retry_wait_evict_behind_head``    WriteBacks at slots 2 and 16     WriteBacks admitted on a reserved
-                                        behind waiting new requests.     tracker within 10 cycles, each new
-                                                                         request answered 32 to 40 cycles after
-                                                                         the one before (RW-1).
-``dir_retry_wait_resend_behind_head``   A resend behind a waiting new    Resend on its held tracker within 4
-                                        request.                         cycles, the new request still waits its
-                                                                         count (RW-2).
-``dir_retry_wait_stalled_queue``        16 new requests fill the new     No new-lane credit while the first head
-                                        lane, a seventeenth waits at     waits, heads 32 to 40 cycles apart, the
-                                        the stop, a WriteBack behind     WriteBack admitted first on a priority
-                                        them.                            credit, the seventeenth in only after a
-                                                                         slot frees (RW-3, RW-7, AR-1).
-``dir_retry_wait_lane_full``            16 ReadShared fill the new lane  Each arrives within the mesh latency
-                                        and 16 wait at the stop, then a  and 2 cycles and is allocated within
-                                        WriteBack and a granted resend.  10, before the last queued new request
-                                                                         is answered or any is allocated, new
-                                                                         requests still retried (AR-1).
-``dir_retry_wait_lane_full_mirror``     The priority lane full of        First sends enter on their own credits,
-                                        failing WriteBacks while first   each answered after its own count
-                                        sends arrive.                    (LC-1).
-``dir_lane_priority_full_resend``       A granted resend enters a        Arrival to allocation (``RESULT
-                                        priority lane full of failing    priority_lane_resend_wait``) within
-                                        heads.                           heads x (``RETRY_WAIT`` + 1) + 4 cycles
-                                                                         (LC-2).
-``dir_retry_wait_resend_behind_evict``  A granted resend behind two      Each WriteBack answered after its own
-                                        WriteBacks that fail on its      wait, the resend allocated after the
-                                        held tracker.                    second (AR-2).
-``dir_retry_wait_bi_entry``             Every BI entry and overflow BI   New requests admitted, a failing head
-                                        live, a pass waiting for a BI,   waits its count, the owed credit
-                                        trackers free.                   granted (AR-3).
-``dir_retry_wait_pmu_grant_queued``     A PCrdGrant decided while RSP    RETENTION denied while the grant is
-                                        credits are withheld, then       unsent, the resend served (AR-4).
+======================================  =============================  =========================================
+Test                                    Drives                         Checks
+======================================  =============================  =========================================
+``dir_retry_wait_evict_behind_head``    WriteBacks at slots 2 and 16   WriteBacks admitted on a reserved tracker
+                                        behind waiting new requests.   within 10 cycles, each new request
+                                                                       answered 32 to 40 cycles after the one
+                                                                       before (RW-1).
+``dir_retry_wait_resend_behind_head``   A resend behind a waiting new  Resend on its held tracker within 4
+                                        request.                       cycles, the new request still waits its
+                                                                       count (RW-2).
+``dir_retry_wait_stalled_queue``        16 new requests fill the new   No new-lane credit while the first head
+                                        lane, a seventeenth waits at   waits, heads 32 to 40 cycles apart, the
+                                        the stop, a WriteBack behind   WriteBack admitted first on a priority
+                                        them.                          credit, the seventeenth in only after a
+                                                                       slot frees (RW-3, RW-7, AR-1).
+``dir_retry_wait_lane_full``            16 ReadShared fill the new     Each arrives within the mesh latency and
+                                        lane and 16 wait at the stop,  2 cycles and is allocated within 10,
+                                        then a WriteBack and a         before the last queued new request is
+                                        granted resend.                answered and before any is allocated, new
+                                                                       requests still retried (AR-1).
+``dir_retry_wait_lane_full_mirror``     The priority lane full of      First sends enter on their own credits,
+                                        failing WriteBacks while       each answered after its own count (LC-1).
+                                        first sends arrive.
+``dir_lane_priority_full_resend``       A granted resend enters a      Arrival to allocation (``RESULT
+                                        priority lane full of failing  priority_lane_resend_wait``) within heads
+                                        heads.                         x (``RETRY_WAIT`` + 1) + 4 cycles (LC-2).
+``dir_retry_wait_resend_behind_evict``  A granted resend behind two    Each WriteBack answered after its own
+                                        WriteBacks that fail on its    wait, the resend allocated after the
+                                        held tracker.                  second (AR-2).
+``dir_retry_wait_bi_entry``             Every BI entry and overflow    New requests admitted, a failing head
+                                        BI live, a pass waiting for a  waits its count, the owed credit granted
+                                        BI, trackers free.             (AR-3).
+``dir_retry_wait_pmu_grant_queued``     A PCrdGrant decided while RSP  RETENTION denied while the grant is
+                                        credits are withheld, then     unsent, the resend served (AR-4).
                                         RETENTION.
-``dir_retry_wait_bad_resend``           A resend from a node that holds  Waits at the priority head, allocated
-                                        no PCrdGrant.                    when a second tracker frees,
-                                                                         ``ERR_BAD_REQ`` reason 2 with its node,
-                                                                         served, the resend behind it next
-                                                                         (AR-5).
-``dir_retry_wait_bad_req``              An illegal request alone at the  ``RESP_NDERR``, never retried or
-                                        head and behind a waiting head.  granted (RW-5).
-``dir_retry_wait_evict_claim``          Two WriteBacks at the head, ten  Admitted at once under the eviction
-                                        normal credits owed, three or    claim (RW-6).
-                                        four trackers free.
-``dir_retry_wait_owed``                 One credit owed and two          The grant, the head admitted or retried
-                                        trackers freed while a head      within its wait, every admission
-                                        waits.                           against the claims (RW-10).
-``dir_retry_wait_credits``              20 new requests after the        16 new-lane and 8 priority credits,
-                                        sweep.                           none while the head waits, at most 16
-                                                                         flits held, one per decided head, all
-                                                                         back after the resends (RW-12).
-``dir_retry_wait_reset``                Domain reset during a head's     No response after it, full credits, the
-                                        wait.                            first request admitted at once, a full
-                                                                         wait again once trackers are busy
-                                                                         (RW-13).
-``dir_retry_wait_pmu``                  RETENTION and OFF while a head   Both denied before the head's RetryAck,
-                                        waits.                           the head waits its count (RW-14).
-``dir_retry_wait_order_io``             Two full I/O WriteUniques of     The read returns the write accepted
-                                        one line, the second admitted    last (RW-4).
-                                        while the first one's resend is
-                                        in flight, then a read.
-``dir_retry_wait_writeback_snoop``      A ReadUnique's SnpUnique held    The ReadUnique gets the WriteBack's
-                                        by spent SNP credits while the   data, the WriteBack answered within its
-                                        holder's WriteBack waits at the  wait, its CBWriteData cancelled (RW-8).
-                                        priority head, every tracker
-                                        taken.
-``dir_retry_wait_trk_wait``             Every BI entry busy, a granted   No grant or admission in a wait for a
-                                        resend needing an overflow       BI tracker, heads answered early
-                                        tracker, WriteBacks holding the  (``RetryForTrkWait_C``), the freed
-                                        rest with credits owed. After a  tracker lent to the pass, every
-                                        reset, reads every other cycle   RetryAck granted, one wait long enough
-                                        while a fill holds every normal  for the grant check (RW-9, BO-6).
+``dir_retry_wait_bad_resend``           A resend from a node that      Waits at the priority head, allocated
+                                        holds no PCrdGrant.            when a second tracker frees,
+                                                                       ``ERR_BAD_REQ`` reason 2 with its node,
+                                                                       served, the resend behind it next (AR-5).
+``dir_retry_wait_bad_req``              An illegal request alone at    ``RESP_NDERR``, never retried or granted
+                                        the head and behind a waiting  (RW-5).
+                                        head.
+``dir_retry_wait_evict_claim``          Two WriteBacks at the head,    Admitted at once under the eviction claim
+                                        ten normal credits owed,       (RW-6).
+                                        three or four trackers free.
+``dir_retry_wait_owed``                 One credit owed and two        The grant, the head admitted or retried
+                                        trackers freed while a head    within its wait, every admission checked
+                                        waits.                         against the claims (RW-10).
+``dir_retry_wait_credits``              20 new requests after the      16 new-lane and 8 priority credits, none
+                                        sweep.                         while the head waits, at most 16 flits
+                                                                       held, one per decided head, all back
+                                                                       after the resends (RW-12).
+``dir_retry_wait_reset``                Domain reset during a head's   No response after it, full credits, the
+                                        wait.                          first request admitted at once, a full
+                                                                       wait again once trackers are busy
+                                                                       (RW-13).
+``dir_retry_wait_pmu``                  RETENTION and OFF while a      Both denied before the head's RetryAck,
+                                        head waits.                    the head waits its count (RW-14).
+``dir_retry_wait_order_io``             Two full I/O WriteUniques of   The read returns the write accepted last
+                                        one line, the second admitted  (RW-4).
+                                        while the first one's resend
+                                        is in flight, then a read.
+``dir_retry_wait_writeback_snoop``      A ReadUnique's SnpUnique held  The ReadUnique gets the WriteBack's data,
+                                        by spent SNP credits while     the WriteBack answered within its wait,
+                                        the holder's WriteBack waits   its CBWriteData cancelled (RW-8).
+                                        at the priority head, every
+                                        tracker taken.
+``dir_retry_wait_trk_wait``             Every BI entry busy, a         No grant or admission in a wait for a BI
+                                        granted resend needing an      tracker, heads answered early
+                                        overflow tracker, WriteBacks   (``RetryForTrkWait_C``), the freed
+                                        holding the rest with credits  tracker lent to the pass, every RetryAck
+                                        owed. After a reset, reads     granted, one wait long enough for the
+                                        every other cycle while a      grant check (RW-9, BO-6).
+                                        fill holds every normal
                                         tracker 800 cycles.
-``dir_retry_wait_scrub_repair``         Scrub repairs while 91 normal    Every head decided within its wait,
-                                        trackers are held and 120 reads  none admitted against the claims
-                                        arrive one at a time.            (RW-11).
-``dir_retry_wait_scrub_rows``           One bit flipped in 48 lines      Every row repaired within one walk
-                                        while 91 trackers hold fills     bound, heads within their wait, none
-                                        (allocation off), 80 reads one   admitted with fewer than four trackers
-                                        at a time.                       free (RW-11).
-``dir_rule1_monitor``                   Made-up flits into the rule 1    Each raises exactly its flag, the legal
-                                        monitor: a second request, a     steps none.
-                                        read while an Evict awaits its
-                                        resend, a resend without grant
-                                        or RetryAck, a stash CompData
-                                        matching a live TxnID, a reused
-                                        TxnID.
-``dir_admit_pass_head``                 A resend and a WriteBack behind  Admitted within 4 and 10 cycles, in
-                                        a waiting new request.           different cycles, the new request
-                                                                         answered when its count runs out.
-``dir_admit_owed_drain``                Reads every other cycle while a  Owed credits drain to zero within 1,000
-                                        fill holds every normal tracker  cycles of the first PCrdGrant, no
-                                        for 800 cycles.                  RetryAck after, every RetryAck granted.
-``dir_admit_evict_read``                An Evict retried while its       The read arrives only after the Evict's
-                                        cluster asks for the line every  resend completes, the ReadUnique snoops
-                                        cycle, then another cluster's    the reader.
-                                        ReadUnique.
-``dir_admit_bi_overflow``               SNP credits held while misses    Both heads retried within 20 cycles of
-                                        in one SF set make 16 BI         the wait and before their counts, no
-                                        entries and three overflow BIs   PCrdGrant in it, freed trackers lent
-                                        live. A retried read granted     first, the BI wait falls, the eviction
-                                        past two waiting heads while     credit granted after the lend (BO-4).
-                                        four WriteBacks with held data
-                                        take the trackers, one more
-                                        WriteBack retried in the wait.
-``dir_admit_heads_reset``               Domain reset while both lane     No response or grant after it, 16
-                                        heads wait and a credit is       credits, the first request admitted at
-                                        owed.                            once.
-``dir_admit_heads_pmu``                 RETENTION and OFF while both     Both denied, both heads wait their own
-                                        heads wait.                      counts.
-``dir_head_rsp_full``                   RSP credits withheld while a     RetryAcks on the credits held,
-                                        fill holds every normal tracker  ``HEAD_RSP_DEPTH`` (4) more queued,
-                                        and 16 reads wait, then          exactly that many heads decided, then
-                                        released.                        every RetryAck in arrival order and
-                                                                         every read granted, resent and
-                                                                         completed with the reference data.
-======================================  ===============================  =======================================
+``dir_retry_wait_scrub_repair``         Scrub repairs while 91 normal  Every head decided within its wait, none
+                                        trackers are held and 120      admitted against the claims (RW-11).
+                                        reads arrive one at a time.
+``dir_retry_wait_scrub_rows``           One bit flipped in 48 lines    Every row repaired within one walk bound,
+                                        while 91 trackers hold fills   heads within their wait, none admitted
+                                        (allocation off), 80 reads     with fewer than four trackers free
+                                        one at a time.                 (RW-11).
+``dir_rule1_monitor``                   Made-up flits into the rule 1  Each raises exactly its flag, the legal
+                                        monitor: a second request, a   steps none.
+                                        read while an Evict awaits
+                                        its resend, a resend without
+                                        grant or RetryAck, a stash
+                                        CompData matching a live
+                                        TxnID, a reused TxnID.
+``dir_admit_pass_head``                 A resend and a WriteBack       Admitted within 4 and 10 cycles, in
+                                        behind a waiting new request.  different cycles, the new request
+                                                                       answered when its count runs out.
+``dir_admit_owed_drain``                Reads every other cycle while  Owed credits drain to zero within 1,000
+                                        a fill holds every normal      cycles of the first PCrdGrant, no
+                                        tracker for 800 cycles.        RetryAck after, every RetryAck granted.
+``dir_admit_evict_read``                An Evict retried while its     The read arrives only after the Evict's
+                                        cluster asks for the line      resend completes, the ReadUnique snoops
+                                        every cycle, then another      the reader.
+                                        cluster's ReadUnique.
+``dir_admit_bi_overflow``               SNP credits held while misses  Both heads retried within 20 cycles of
+                                        in one SF set make 16 BI       the wait and before their counts, no
+                                        entries and three overflow     PCrdGrant in it, freed trackers lent
+                                        BIs live. A retried read       first, the BI wait falls, the eviction
+                                        granted past two waiting       credit granted after the lend (BO-4).
+                                        heads while four WriteBacks
+                                        with held data take the
+                                        trackers, one more WriteBack
+                                        retried in the wait.
+``dir_admit_heads_reset``               Domain reset while both lane   No response or grant after it, 16
+                                        heads wait and a credit is     credits, the first request admitted at
+                                        owed.                          once.
+``dir_admit_heads_pmu``                 RETENTION and OFF while both   Both denied, both heads wait their own
+                                        heads wait.                    counts.
+``dir_head_rsp_full``                   RSP credits withheld while a   RetryAcks on the credits held,
+                                        fill holds every normal        ``HEAD_RSP_DEPTH`` (4) more queued,
+                                        tracker and 16 reads wait,     exactly that many heads decided, then
+                                        then released.                 every RetryAck in arrival order and every
+                                                                       read granted, resent and completed with
+                                                                       the reference data.
+======================================  =============================  =========================================
 
 The stash and partition tests are listed below.
 
