@@ -202,7 +202,7 @@ row says otherwise. Unless the row names an earlier RTL, the figure is from
 | Unit proofs (FIFO, link and Retry credits, Retry grant bound, hazard chains, one WBB entry per line) | 10 proofs pass | met | `make formal` |
 | 30 or more mutant rows, each killed, proved equivalent or waived (at most two) | 40 rows: 31 killed, M01, M13, M16 and M24 proved equivalent, M04 and M27 waived, M05, M23 and M39 gone (their lines changed since the draw) | met | `make mutants` |
 | Protocol and pipeline Murphi models | pass, and the 14 old variants fail on their own property | met | `make model` |
-| Tracker table under 40,000 cells (plan budget) | 140,687 cells | missed | `make synth` |
+| Tracker table under 40,000 cells (Bolster-LLC Slice Microarchitecture, section 6) | 140,687 cells | missed | `make synth` |
 | CI within 120 minutes on 2 cores | 3,379 s (56 minutes) with two cores, on a tree before the last tracker and test changes | met | `taskset -c 0,1 bash .ci/run` |
 
 Bolster-LLC Known Issues lists every failing test, open target, missing feature
