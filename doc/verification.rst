@@ -793,15 +793,18 @@ review cases in parentheses are those of Bolster-LLC Design Review.
        pulls, the line reads back with the golden data, and at least one
        round has the BI snoop the target.
    * - ``dir_stash_decline_txn_reuse``
-     - A StashWrite to a target whose cache set is full, a ReadShared of the
-       line from another cluster, then a read by the target of another line
-       of the slice with a TxnID equal to the StashWrite's home ID, which
-       takes the same tracker on the idle slice. Four rounds.
+     - The stash partition has no way, so the line goes to memory through
+       the WBB. A StashWrite to a target whose cache set is full, every
+       snoop to the target held in the mesh for 200 cycles, a ReadShared of
+       the line from another cluster sent after the StashWrite's Comp, then
+       a read by the target of another line of the slice with a TxnID equal
+       to the StashWrite's home ID, which takes the same tracker on the idle
+       slice. Four rounds.
      - At least one round sees that read's CompData with ``txn_id`` equal to
-       ``dbid``, and the home model takes it as the read's. A ReadShared of
-       the line from another cluster sent while the SnpStash is held is
-       granted E, returns the golden data, and the declined target gets no
-       SnpShared.
+       ``dbid``, and the home model takes it as the read's. The other
+       cluster's ReadShared is not answered while the SnpStash is held and
+       is answered only after the target's decline, is granted E, returns
+       the golden data, and the declined target gets no SnpShared.
    * - ``dir_part_mask_shrink``
      - The mask of a partition loses way 0 while its fill to way 0 waits on
        memory, then further misses and an empty mask.

@@ -575,18 +575,26 @@ endclass
 // =============================================================================
 // The target's cache set for Y is full, so it declines the SnpStash and the
 // StashWrite retires after its second pass. A ReadShared of Y from another
-// cluster is sent while the SnpStash is held in the mesh, so it waits behind
-// the StashWrite and its pass comes after the second pass has removed the
-// target. The target's next read of another line of the slice is given the
-// TxnID equal to the StashWrite's home ID, and on the idle slice it takes the
-// same tracker, so its CompData has txn_id equal to dbid like a stash
-// CompData. Every model must take it as the read's CompData.
+// cluster is sent after the StashWrite's Comp while the SnpStash is held in
+// the mesh, so it waits behind the StashWrite, its pass comes after the
+// second pass has removed the target, and it is answered only after the
+// target's decline. The target's next read of another line of the slice is
+// given the TxnID equal to the StashWrite's home ID, and on the idle slice it
+// takes the same tracker, so its CompData has txn_id equal to dbid like a
+// stash CompData. Every model must take it as the read's CompData.
+//
+// The stash partition has no way, so the StashWrite sends Y to memory through
+// the WBB and reserves no LLC way. A StashWrite that allocates keeps its way
+// reserved until it retires, and the read, which finds the target unique,
+// marks the way it hits dirty, so its pass would repeat on the busy way until
+// the StashWrite retired whatever the order on the chain.
 class blr_test_stash_decline_txn_reuse extends blr_test_part;
 
   localparam int unsigned Target = 5;
   localparam int unsigned Other = 9;
   localparam int unsigned Rounds = 4;
   localparam int unsigned Hold = 200;
+  localparam int unsigned StashPart = 31;
 
   virtual function void configure(blr_tb_cfg cfg);
     super.configure(cfg);
@@ -615,6 +623,7 @@ class blr_test_stash_decline_txn_reuse extends blr_test_part;
     int unsigned s = 2;
     int unsigned hits = 0;
     start_part();
+    qsb.set_mask(s, StashPart, '0);
     for (int i = 0; i < Rounds; i++) begin
       line_addr_t  y = line_of(s, 1300 + 4 * i);
       line_addr_t  z = line_of(s, 1302 + 4 * i);
@@ -622,6 +631,8 @@ class blr_test_stash_decline_txn_reuse extends blr_test_part;
       longint      shared0;
       line_state_e other_state;
       longint      t0;
+      longint      declined_at = -1;
+      longint      served_at = -1;
       int          h = -1;
       bit          seen = 0;
 
@@ -651,12 +662,29 @@ class blr_test_stash_decline_txn_reuse extends blr_test_part;
       for (int t = 0; t < Hold; t++) begin
         env.cycles(1);
         tb_last_progress = tb_cycle;
+        if (served_at < 0 && env.cl[Other].state_of(y) != ST_I) served_at = tb_cycle;
       end
+      check(served_at < 0,
+            $sformatf("round %0d: the ReadShared of 0x%011h was answered at %0d while the SnpStash ahead of it was held",
+                      i, y, served_at));
       env.mesh.hold_snp_to[Target] = 1'b0;
+
+      // The read is answered after the target's decline
+      t0 = tb_cycle;
+      while (env.cl[Other].by_line.exists(y) && tb_cycle - t0 < 50000) begin
+        if (declined_at < 0 && env.cl[Target].declines != declines0) declined_at = tb_cycle;
+        if (served_at < 0 && env.cl[Other].state_of(y) != ST_I) served_at = tb_cycle;
+        env.cycles(1);
+      end
+      if (declined_at < 0 && env.cl[Target].declines != declines0) declined_at = tb_cycle;
+      if (served_at < 0 && env.cl[Other].state_of(y) != ST_I) served_at = tb_cycle;
       wait_line(Other, y);
       env.wait_quiet();
       check(env.cl[Target].declines == declines0 + 1,
             $sformatf("round %0d: the target declined %0d times", i, env.cl[Target].declines - declines0));
+      check(declined_at >= 0 && served_at > declined_at,
+            $sformatf("round %0d: the ReadShared of 0x%011h was answered at %0d, the SnpStash at %0d",
+                      i, y, served_at, declined_at));
 
       // The read's pass follows the second pass, so Y has no holder and the
       // read is granted E without a snoop
