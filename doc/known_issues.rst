@@ -231,10 +231,12 @@ listed below.
      - Only the case with the PCrdGrant still queued is driven.
    * - The planted fault in which a StashWrite leaves its line's chain after
        its first pass survives ``dir_stash_decline_txn_reuse``.
-     - The other cluster's read still made its pass after the second pass in
-       every round, and what holds it back was not traced. ``dir_stash_order``
-       kills the fault through the scoreboard's single-writer check
-       (``dv/planted/run.sh``).
+     - The other cluster's read became active before the second pass but was
+       replayed on the LLC way that the StashWrite kept reserved until it
+       retired, so it made its pass after the second pass in every round. The
+       test now gives the stash partition no way, and it has not yet been run
+       against the fault with that change. ``dir_stash_order`` kills the fault
+       through the scoreboard's single-writer check (``dv/planted/run.sh``).
    * - The stray SnpRespData tests cannot show at the ports that a flit sat in
        the DAT-in stage across the retirement and reuse of its home ID.
      - ``dir_stray_snp_data_realloc`` sweeps the send time over 45 rounds, and
