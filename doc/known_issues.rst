@@ -9,9 +9,9 @@ Bolster-LLC Known Issues
 1 Failing tests
 ===============
 
-Every test in ``dv/tests.txt`` runs in ``make test``. The test below fails on
-the current RTL and is named in ``dv/known_failures.txt``, so it does not fail
-the suite. Its checks are unchanged.
+Every test in ``dv/tests.txt`` runs in ``make test``. The tests below fail on
+the current RTL and are named in ``dv/known_failures.txt``, so they do not fail
+the suite. Their checks are unchanged.
 
 .. list-table:: Failing tests
    :header-rows: 1
@@ -19,13 +19,18 @@ the suite. Its checks are unchanged.
 
    * - Failure
      - Reason
-   * - ``tracker_bi_lend_grant`` does not reach its case (PCrdGrants in the
-       offer and take cycles of an overflow lend).
-     - A test setup fault. It parks a waiter that was replayed for a BI slot,
-       and the BI wait now stays high from that replay to the lend
-       (Bolster-LLC Tracker Table, section 5), so no grant can fall in those
-       cycles. The model's check that ``free_cnt`` never falls below
-       ``held_cnt`` runs and passes.
+   * - ``dir_stray_snp_data_live``: a SnpRespData for a live home ID from a
+       cluster that was not snooped replaces the read's fill.
+     - The ingress writes every in-range SnpRespData into the data buffer,
+       against Bolster-LLC Slice Interface Specification, section 11. A check
+       stage that drops it was built and taken out, because with it
+       ``dir_dr17`` found memory without the newest write-back of a line
+       (shown by building the slice with and without the change). The cause
+       inside the stage was not traced.
+   * - ``dir_stray_snp_data_realloc``: a SnpRespData for a home ID that was
+       retired and allocated again corrupts the new read's data (20 of 45
+       rounds).
+     - Same cause.
 
 2 Targets not met or not measured
 =================================
@@ -43,11 +48,10 @@ the current RTL, are listed below.
      - 140,687 cells in the slice, hazard CAM and chains 57,016 (``make
        synth``). Storage is not the cause (Bolster-LLC Synthesis and Timing,
        section 5).
-   * - 384 MHz not timed on the whole slice with this release's tracker and
-       ingress changes, nor after placement.
+   * - 384 MHz not timed on the whole slice with this release's tracker
+       changes, nor after placement.
      - ``make synth`` at 2,048 sets met 2,604 ps with +184 ps worst slack on
-       the RTL before them. Alone, the changed ingress gives +241 ps (``make
-       synth SYNTH_TOP=blr_ingress``) and the tracker table +420 ps (``make
+       the RTL before them. Alone, the tracker table gives +420 ps (``make
        synth SYNTH_TOP=blr_tracker_table``) before its last BI-wait change,
        which was not synthesized. After routing only five small units are
        timed (section 6).
@@ -103,11 +107,6 @@ The weaknesses of the RTL and of the specification are listed below.
        requester that sends write data for a home ID that does not expect it
        can corrupt the line of a transaction that later takes that home ID.
        Found by reading the RTL, not produced by a test.
-   * - A stray SnpRespData still queued in DAT in when its home ID sends a
-       snoop to the same cluster is taken as that cluster's answer.
-     - The check runs when the flit leaves the queue (Bolster-LLC Slice
-       Interface Specification, section 11), and the real answer is then
-       dropped. Found by reasoning.
    * - A scrub repair leaves one tracker for a PCrdGrant in every cycle, also
        when no credit is owed.
      - The tracker table does not see the owed credits, so near exhaustion a
@@ -433,9 +432,9 @@ listed below.
      - The proof starts unreset registers at zero in both copies
        (``mutants/proofs/README.md``). The waivers are in
        ``mutants/waived.txt``.
-   * - Mutant rows M05, M08 and M39 report GONE.
+   * - Mutant rows M05, M23 and M39 report GONE.
      - Their lines changed after the draw. M31 was drawn in place of M05, and
-       no row replaces M08 or M39, because 37 rows stay live.
+       no row replaces M23 or M39, because 37 rows stay live.
    * - The maintenance engine's mutant rows come from the job start and end
        only.
      - The patrol scrub changes the set walk and the pick output, so no row
@@ -494,12 +493,12 @@ The shortfalls of CI and of its scripts are listed below.
 
    * - Shortfall
      - Reason
-   * - CI within half an hour is missed.
+   * - CI within half an hour is missed on two cores.
      - A cold ``.ci/run`` took 3,379 s (4,546 s of CPU) with two cores
-       (``taskset -c 0,1``), within the 120-minute limit (README, section CI).
+       (``taskset -c 0,1``), within the 120-minute limit, and 1,163 s on eight
+       (README, section CI).
    * - The two-core measurement ran on a tree before this release's last
-       tracker, ingress and test changes, and its test stage reported a failed
-       build.
+       tracker and test changes, and its test stage reported a failed build.
      - A command outside the run ended the four-slice build script while its
        compile went on to finish, and every test then ran and passed or was
        listed.
