@@ -228,14 +228,14 @@ listed below.
    * - ``dir_retry_wait_pmu_grant_queued`` does not cover RETENTION requested
        after the PCrdGrant is sent and before the resend arrives.
      - Only the case with the PCrdGrant still queued is driven.
-   * - The planted fault in which a StashWrite leaves its line's chain after
-       its first pass survives ``dir_stash_decline_txn_reuse``.
-     - The other cluster's read became active before the second pass but was
-       replayed on the LLC way that the StashWrite kept reserved until it
-       retired, so it made its pass after the second pass in every round. The
-       test now gives the stash partition no way, and it has not yet been run
-       against the fault with that change. ``dir_stash_order`` kills the fault
-       through the scoreboard's single-writer check (``dv/planted/run.sh``).
+   * - The checks of ``dir_stash_order`` and ``dir_stash_decline_txn_reuse``
+       that a read behind a StashWrite is not answered while the SnpStash is
+       held cannot fire against a read that overtakes the StashWrite.
+     - That read snoops the target, whose snoops both tests hold in the mesh,
+       so it is answered only after the SnpStash is released. The planted
+       fault in which a StashWrite leaves its line's chain is killed in both
+       tests by the scoreboard, the home model and the grant checks
+       (``dv/planted/run.sh``).
    * - The stray SnpRespData tests cannot show at the ports that a flit sat in
        the DAT-in stage across the retirement and reuse of its home ID.
      - ``dir_stray_snp_data_realloc`` sweeps the send time over 45 rounds, and
