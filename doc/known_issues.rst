@@ -292,6 +292,14 @@ are listed below.
    * - ``dir_retry_wait_pmu_grant_queued`` does not cover RETENTION requested
        after the PCrdGrant is sent and before the resend arrives.
      - Only the case with the PCrdGrant still queued is driven.
+   * - The checks of ``dir_stash_order`` and ``dir_stash_decline_txn_reuse``
+       that a read behind a StashWrite is not answered while the SnpStash is
+       held cannot fire against a read that overtakes the StashWrite.
+     - That read snoops the target, whose snoops both tests hold in the mesh,
+       so it is answered only after the SnpStash is released. The planted
+       fault in which a StashWrite leaves its line's chain is killed in both
+       tests by the scoreboard, the home model and the grant checks
+       (``dv/planted/run.sh``).
    * - ``dir_retry_wait_writeback_snoop`` accepts either outcome of its
        WriteBack.
      - It reaches the case in which the WriteBack is retried by its own wait,
@@ -333,11 +341,6 @@ are listed below.
        it.
      - ``dir_dr16`` loads the bank queue from outside, and ``dir_sr3``
        releases the older WBB data at fixed delays.
-   * - The planted fault in which a StashWrite leaves its line's chain after
-       its first pass survives ``dir_stash_decline_txn_reuse``.
-     - The StashWrite keeps its LLC way reserved, so the read's pass replays
-       until then and cannot overtake. ``dir_stash_order`` kills the fault
-       through the single-writer check (``dv/planted/run.sh``).
    * - The stray SnpRespData tests cannot show at the ports that a flit sat in
        the DAT-in stage across the retirement and reuse of its home ID.
      - ``dir_stray_snp_data_realloc`` sweeps the send time over 45 rounds, 30

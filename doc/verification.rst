@@ -492,12 +492,14 @@ Test                                    Drives                                  
                                         snoops held 400 cycles, a ReadShared    target pulls, golden data reads
                                         of Y behind it, a 17th line placing a   back, one round has the BI snoop
                                         BI between, eight rounds.               the target.
-``dir_stash_decline_txn_reuse``         A declined StashWrite, a ReadShared of  That CompData, with ``txn_id``
-                                        the line, then a target read of         equal to ``dbid``, taken as the
-                                        another line with TxnID equal to the    read's in one round. A
-                                        StashWrite's home ID, four rounds.      ReadShared during the held
-                                                                                SnpStash gets E and golden data,
-                                                                                the target no SnpShared.
+``dir_stash_decline_txn_reuse``         The stash partition has no way, so      That CompData, with ``txn_id``
+                                        the line goes to memory. A declined     equal to ``dbid``, taken as the
+                                        StashWrite with the target's snoops     read's in one round. The
+                                        held 200 cycles, a ReadShared of the    ReadShared is answered only after
+                                        line after the Comp, then a target      the decline, gets E and golden
+                                        read of another line with TxnID         data, the target no SnpShared.
+                                        equal to the StashWrite's home ID,
+                                        four rounds.
 ``dir_part_mask_shrink``                A mask loses way 0 while its fill to    The fill lands in way 0 and hits
                                         way 0 waits, then more misses and an    with its PartID, the next miss
                                         empty mask.                             takes way 1, an empty mask
