@@ -6,8 +6,10 @@
 `define BLR_SETS 2048
 `endif
 
-// Smaller node, home ID, AXI slot and WBB entry counts for unit proofs and for the
-// reduced layouts of large units. The slice is built with the defaults.
+// Smaller node, home ID, AXI slot, WBB entry and partition counts for unit proofs
+// and for the reduced layouts of large units. The slice is built with the
+// defaults. The partition count must stay a power of two of at most 32, because
+// the partition ID keeps its five bits.
 `ifndef BLR_NODE_W
 `define BLR_NODE_W 6
 `endif
@@ -25,6 +27,9 @@
 `endif
 `ifndef BLR_AXI_WR_TRK
 `define BLR_AXI_WR_TRK 48
+`endif
+`ifndef BLR_PARTS
+`define BLR_PARTS 32
 `endif
 
 package blr_pkg;
@@ -64,7 +69,7 @@ package blr_pkg;
   localparam int unsigned CLUSTERS      = 16;
   localparam int unsigned CLUSTER_W     = 4;
   localparam int unsigned TXN_W         = 8;
-  localparam int unsigned PARTS         = 32;
+  localparam int unsigned PARTS         = `BLR_PARTS;
   localparam int unsigned PART_W        = 5;
 
   localparam int unsigned TRACKERS      = `BLR_TRACKERS;
