@@ -13,8 +13,10 @@ SYNTH_TOP  ?= blr_slice
 SYNTH_SETS ?= 2048
 PNR_TOP    ?= blr_egress
 PNR_SETS   ?= 256
-PNR_PARAMS ?=
+PNR_PARAMS  ?=
 PNR_DEFINES ?=
+PNR_BLOCKS  ?=
+PNR_UTIL    ?=
 
 # The tests run on builds instrumented for coverage, so that make coverage and
 # the mutant rows reuse the builds and the compiler cache of make test.
@@ -87,12 +89,13 @@ synth:
 
 # ASAP7 layout of one unit, timed at both corners (outside CI)
 pnr:
-	@PNR_PARAMS="$(PNR_PARAMS)" PNR_DEFINES="$(PNR_DEFINES)" bash syn/pnr.sh $(PNR_TOP) $(PNR_SETS)
+	@PNR_PARAMS="$(PNR_PARAMS)" PNR_DEFINES="$(PNR_DEFINES)" PNR_BLOCKS="$(PNR_BLOCKS)" \
+	  PNR_UTIL="$(PNR_UTIL)" bash syn/pnr.sh $(PNR_TOP) $(PNR_SETS)
 
 # Flat synthesis of one unit as the layout runs it (outside CI)
 pnr-synth:
-	@PNR_PARAMS="$(PNR_PARAMS)" PNR_DEFINES="$(PNR_DEFINES)" PNR_SYNTH_ONLY=1 \
-	  bash syn/pnr.sh $(PNR_TOP) $(PNR_SETS)
+	@PNR_PARAMS="$(PNR_PARAMS)" PNR_DEFINES="$(PNR_DEFINES)" PNR_BLOCKS="$(PNR_BLOCKS)" \
+	  PNR_UTIL="$(PNR_UTIL)" PNR_SYNTH_ONLY=1 bash syn/pnr.sh $(PNR_TOP) $(PNR_SETS)
 
 # Gate-level runs of the 256-set slice netlist (outside CI)
 GATE_TEST ?= smoke

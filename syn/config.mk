@@ -2,11 +2,13 @@
 # config.mk : OpenROAD flow settings for ASAP7
 # =============================================================================
 # synth.sh and pnr.sh set SYN_TOP, SYN_NAME, SYN_FILES, SYN_SETS and SYN_ROOT.
-# pnr.sh also sets SYN_PNR=1 and, for a reduced unit, SYN_PARAMS or SYN_DEFINES.
+# pnr.sh also sets SYN_PNR=1, for a reduced unit SYN_PARAMS or SYN_DEFINES,
+# and for a unit with hard blocks SYN_BLOCKS and SYN_ABSTRACTS. A block's own
+# config.mk sets SYN_BLOCK and includes this file.
 
 export PLATFORM         = asap7
-export DESIGN_NAME      = $(SYN_TOP)
-export DESIGN_NICKNAME  = $(SYN_NAME)
+export DESIGN_NAME      = $(if $(SYN_BLOCK),$(SYN_BLOCK),$(SYN_TOP))
+export DESIGN_NICKNAME  = $(SYN_NAME)$(if $(SYN_BLOCK),_$(SYN_BLOCK))
 
 # Sources
 export VERILOG_FILES        = $(SYN_FILES)
@@ -31,14 +33,31 @@ export SYNTH_MEMORY_MAX_BITS   = 8192
 MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
          fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 \
          fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+MACRO_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
-export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export ADDITIONAL_LIBS = $(MACRO_LIBS)
+
+# Hard blocks of a unit
+# The unit's synthesis keeps each block as a black box, and its layout adds
+# the blocks' abstracts (LEF, GDS and a timing model per corner). They are
+# added here rather than through the flow's BLOCKS, which also gives the
+# block's library to synthesis, where the liberty cell has none of the
+# parameters that Yosys writes on the black-box instance and hierarchy stops.
+# A block has no blocks of its own.
+ifeq ($(SYN_BLOCK),)
+export SYNTH_BLACKBOXES = $(SYN_BLOCKS)
+ifeq ($(SYN_ABSTRACTS),1)
+BLOCK_VIEWS = $(foreach b,$(SYN_BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(b)/base/$(b))
+export ADDITIONAL_LEFS += $(addsuffix .lef,$(BLOCK_VIEWS))
+export ADDITIONAL_GDS  += $(foreach v,$(BLOCK_VIEWS),$(dir $(v))6_final.gds)
+endif
+endif
 
 # Slow corner for timing, fast corner for hold
 export CORNER        = WC
 export CORNERS       = WC BC
-export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(MACRO_LIBS) $(addsuffix _WC.lib,$(BLOCK_VIEWS))
+export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(MACRO_LIBS) $(addsuffix _BC.lib,$(BLOCK_VIEWS))
 
 # Layout settings, unused by the synthesis step
 export MACRO_PLACE_HALO = 2 2

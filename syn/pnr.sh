@@ -14,15 +14,25 @@ case "${TERM:-dumb}" in dumb) export TERM=xterm ;; esac
 # A unit over 40,000 cells at 256 sets is laid out at reduced values of its
 # own parameters, given as name value pairs in PNR_PARAMS (for example
 # "QUEUE_DEPTH 4"), or of the package sizes in PNR_DEFINES (for example
-# "BLR_TRACKERS=48"). Both also name the run.
+# "BLR_TRACKERS=48"), or with sub-modules laid out first as hard blocks
+# (PNR_BLOCKS, each with its own syn/<block>/config.mk). PNR_UTIL replaces
+# the default core utilization of 40 %, which the pin count can still lower.
+# All four name the run.
 params=${PNR_PARAMS:-}
 defines=${PNR_DEFINES:-}
-suffix=$(echo "$params $defines" | tr -s ' =' '__' | sed 's/^_//; s/_$//')
+blocks=${PNR_BLOCKS:-}
+util_cap=${PNR_UTIL:-40}
+if ! [[ $util_cap =~ ^[0-9]+([.][0-9]+)?$ ]] || ! python3 -c "import sys; sys.exit(not 0 < $util_cap < 100)"; then
+  echo "FAIL pnr: PNR_UTIL must be a percentage above 0 and below 100"
+  exit 1
+fi
+suffix=$(echo "$params $defines ${blocks:+blocks $blocks} ${PNR_UTIL:+util $PNR_UTIL}" |
+  tr -s ' =' '__' | sed 's/^_//; s/_$//')
 
 name=${top}_$sets${suffix:+_$suffix}
 work=$root/build/pnr/$name
-results=$work/results/asap7/$name/base
 mkdir -p "$work"
+synth_only=${PNR_SYNTH_ONLY:-0}
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
   echo "FAIL pnr: FLOW_HOME does not point at the OpenROAD flow"
@@ -30,6 +40,12 @@ if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
 fi
 for tool in yosys openroad python3; do
   command -v "$tool" >/dev/null || { echo "FAIL pnr: missing tool $tool"; exit 1; }
+done
+for block in $blocks; do
+  if [ ! -f "syn/$block/config.mk" ]; then
+    echo "FAIL pnr: no syn/$block/config.mk for the block $block"
+    exit 1
+  fi
 done
 
 expand() {
@@ -43,36 +59,81 @@ expand() {
 }
 files=$(expand rtl/blr_slice.f | tr '\n' ' ')
 
-flow=(make -C "$FLOW_HOME" --no-print-directory
-  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
+# The unit's synthesis keeps its blocks as black boxes. Its layout reads the
+# blocks' abstracts (SYN_ABSTRACTS=1), which exist only after their layouts.
+abstracts=0
+[ "$synth_only" = 1 ] || abstracts=1
+flow=(make -C "$FLOW_HOME" --no-print-directory WORK_HOME="$work"
   SYN_TOP="$top" SYN_NAME="$name" SYN_SETS="$sets" SYN_ROOT="$root" SYN_FILES="$files"
-  SYN_PNR=1 SYN_PARAMS="$params" SYN_DEFINES="$defines" NUM_CORES="${NUM_CORES:-4}")
+  SYN_PNR=1 SYN_PARAMS="$params" SYN_DEFINES="$defines" SYN_BLOCKS="$blocks"
+  NUM_CORES="${NUM_CORES:-4}")
 
-# Synthesis
-if [ "${PNR_SYNTH_ONLY:-0}" = 1 ]; then
-  echo "synthesizing $top at $sets sets for layout in build/pnr/$name"
-else
-  echo "laying out $top at $sets sets in build/pnr/$name"
-fi
-if ! "${flow[@]}" synth >"$work/flow.log" 2>&1; then
-  grep -E "ERROR|Error" "$work/flow.log" | head -20
-  tail -n 20 "$work/flow.log"
-  echo "FAIL pnr: synthesis of $top"
-  exit 1
-fi
+# Synthesis of one design: the unit (config.mk) or a block (its own config.mk).
+# Sets util to the core utilization for the pins and the cap, and records the
+# design's die area.
+declare -A block_die=()
+synthesize() {
+  local config=$1 nick=$2 design=$3
+  local results=$work/results/asap7/$nick/base
+  local stat=$work/reports/asap7/$nick/base/synth_stat.txt
+  local log=$work/flow_$nick.log
+  # The netlist is the target, because a unit with black boxes cannot be read
+  # into OpenROAD before its blocks have abstracts
+  echo "synthesizing $design at $sets sets in build/pnr/$name"
+  if ! "${flow[@]}" DESIGN_CONFIG="$config" SYN_ABSTRACTS="$abstracts" \
+      "$results/1_2_yosys.v" >"$log" 2>&1; then
+    grep -E "ERROR|Error" "$log" | head -20
+    tail -n 20 "$log"
+    echo "FAIL pnr: synthesis of $design"
+    exit 1
+  fi
 
-# Die size for the pin count
-# The pin placer finds about ten positions per micrometre of die edge (two
-# tracks of M4 or M5). A unit with many ports, such as the registers, would
-# not fit its pins on a die sized for 40 % utilization, so the utilization is
-# lowered until the pins fill about 90 % of the edge. A larger die is avoided,
-# because the detailed router's memory grows with the die area.
-if ! util=$(python3 - "$results/1_2_yosys.v" "$work/reports/asap7/$name/base/synth_stat.txt" \
-    "$top" <<'PY'
+  # Yosys writes every parameter of a black box, local ones included, on its
+  # instances, which OpenSTA's netlist reader rejects. They are taken out,
+  # because a block is laid out with the same parameters as the unit.
+  if [ "$design" = "$top" ] && [ -n "$blocks" ]; then
+    if ! python3 - "$results/1_2_yosys.v" $blocks <<'PY'
 import re
 import sys
 
-netlist, stat, top = sys.argv[1:]
+netlist, blocks = sys.argv[1], sys.argv[2:]
+text = open(netlist).read()
+for block in blocks:
+    pattern = re.compile(rf"^(\s*{re.escape(block)}) #\(\n(?:\s*\.\w+\([^()]*\),?\n)*\s*\)", re.M)
+    text, count = pattern.subn(r"\1", text)
+    left = len(re.findall(rf"^\s*{re.escape(block)} #\(", text, re.M))
+    if left or not (count or re.search(rf"^\s*{re.escape(block)} \S+\s*\(", text, re.M)):
+        sys.exit(f"no instance of {block}, or parameters left on {left}")
+open(netlist, "w").write(text)
+PY
+    then
+      echo "FAIL pnr: block instances of $design not cleaned"
+      exit 1
+    fi
+  fi
+
+  # Die size for the pin count
+  # The pin placer finds about ten positions per micrometre of die edge (two
+  # tracks of M4 or M5). A unit with many ports, such as the registers, would
+  # not fit its pins on a die sized for the cap, so the utilization is
+  # lowered until the pins fill about 90 % of the edge. A larger die is
+  # avoided, because the detailed router's memory grows with the die area.
+  # A block instance counts with the area of its die, from its abstract once
+  # it is laid out and estimated from its synthesis before.
+  local dies=()
+  if [ "$design" = "$top" ]; then
+    for block in $blocks; do
+      dies+=("$block=${block_die[$block]:-0}")
+    done
+  fi
+  local sizing
+  if ! sizing=$(python3 - "$results/1_2_yosys.v" "$stat" "$design" "$util_cap" "${dies[@]}" <<'PY'
+import math
+import re
+import sys
+
+netlist, stat, top, cap = sys.argv[1:5]
+dies = dict(arg.split("=") for arg in sys.argv[5:])
 text = open(netlist).read()
 start = re.search(rf"^module {re.escape(top)}\(", text, re.M)
 if not start:
@@ -81,31 +142,40 @@ body = text[start.start():text.index("endmodule", start.start())]
 pins = 0
 for high, low in re.findall(r"^\s*(?:input|output)\s+(?:\[(\d+):(\d+)\]\s+)?\S+\s*;", body, re.M):
     pins += abs(int(high) - int(low)) + 1 if high else 1
-area = re.search(rf"Chip area for module '\\{re.escape(top)}': ([\d.]+)", open(stat).read())
+report = open(stat).read()
+area = re.search(rf"Chip area for module '\\{re.escape(top)}': ([\d.]+)", report)
 if not pins or not area:
     sys.exit("no pin count or cell area")
+area = float(area.group(1))
+for block, die in dies.items():
+    row = re.search(rf"^\s*(\d+)\s+(\S+)\s+{re.escape(block)}$", report, re.M)
+    if not row or float(die) <= 0:
+        sys.exit(f"no instance or die area of the block {block}")
+    count, listed = int(row.group(1)), row.group(2)
+    area += count * (float(die) - (float(listed) if listed != "-" else 0.0))
 side = max(pins / 9.0 / 4.0 - 2 * 2, 1.0)
-util = min(40.0, 100.0 * float(area.group(1)) / (side * side))
-print(f"{util:.1f} {pins}")
+util = min(float(cap), 100.0 * area / (side * side))
+die = (math.sqrt(area * 100.0 / util) + 2 * 2) ** 2
+print(f"{util:.1f} {pins} {die:.0f}")
 PY
-); then
-  echo "FAIL pnr: no pin count or cell area after synthesis"
-  exit 1
-fi
-pins=${util#* }
-util=${util% *}
-echo "$pins pins, core utilization $util %"
-flow+=(CORE_UTILIZATION="$util")
+  ); then
+    echo "FAIL pnr: no pin count or cell area after synthesis of $design"
+    exit 1
+  fi
+  read -r util pins die_area <<<"$sizing"
+  block_die[$design]=$die_area
+  echo "$pins pins, core utilization $util % (cap $util_cap %), die about $die_area um2"
 
-# Cell count of the flat netlist, which is the one that is placed
-stat=$work/reports/asap7/$name/base/synth_stat.txt
-if ! cells=$(python3 - "$stat" "$top" <<'PY'
+  # Cell count of the flat netlist, which is the one that is placed
+  local cells
+  if ! cells=$(python3 - "$stat" "$design" "$blocks" <<'PY'
 import re
 import sys
 
-stat, top = sys.argv[1:]
-blocks = re.split(r"^=== (.+?) ===$", open(stat).read(), flags=re.M)
-body = dict(zip(blocks[1::2], blocks[2::2])).get(top)
+stat, top, blocks = sys.argv[1:]
+blocks = blocks.split()
+parts = re.split(r"^=== (.+?) ===$", open(stat).read(), flags=re.M)
+body = dict(zip(parts[1::2], parts[2::2])).get(top)
 if body is None:
     sys.exit(f"no block for {top} in {stat}")
 total = re.search(r"^\s*(\d+)\s+(?:\S+\s+)?cells$", body, re.M)
@@ -116,39 +186,85 @@ if re.search(r"^\s*\d+\s+(?:\S+\s+)?submodules$", body, re.M):
     sys.exit(f"{top} kept submodules, so the netlist is not flat")
 flops = sum(int(n) for n, kind in kinds if re.match(r"(ASYNC_DFF|DFF|SDF)", kind))
 macros = sum(int(n) for n, kind in kinds if kind.startswith("fake"))
-print(f"{int(total.group(1)):,} cells, {flops:,} flops, {macros} macros after synthesis")
+hard = sum(int(n) for n, kind in kinds if kind in blocks)
+line = f"{int(total.group(1)):,} cells, {flops:,} flops, {macros} macros"
+if blocks and top not in blocks:
+    line += f", {hard} block instances"
+print(line + " after synthesis")
 PY
-); then
+  ); then
+    echo "$cells"
+    echo "FAIL pnr: no cell count after synthesis of $design"
+    exit 1
+  fi
   echo "$cells"
-  echo "FAIL pnr: no cell count after synthesis"
-  exit 1
-fi
-echo "$cells"
-if [ "${PNR_SYNTH_ONLY:-0}" = 1 ]; then
-  echo "synthesis only, no layout"
-  exit 0
-fi
+}
 
-# Layout to the final report
-if ! "${flow[@]}" finish >>"$work/flow.log" 2>&1; then
-  grep -E "ERROR|Error" "$work/flow.log" | head -20
-  tail -n 20 "$work/flow.log"
-  echo "FAIL pnr: flow of $top"
-  exit 1
-fi
+# Layout of one design to the final report, at the utilization of its synthesis
+lay_out() {
+  local config=$1 nick=$2 design=$3 target=$4
+  echo "laying out $design at $sets sets in build/pnr/$name"
+  if ! "${flow[@]}" DESIGN_CONFIG="$config" SYN_ABSTRACTS="$abstracts" CORE_UTILIZATION="$util" \
+      "$target" >>"$work/flow_$nick.log" 2>&1; then
+    grep -E "ERROR|Error" "$work/flow_$nick.log" | head -20
+    tail -n 20 "$work/flow_$nick.log"
+    echo "FAIL pnr: flow of $design"
+    exit 1
+  fi
+}
 
 # Timing per corner on the routed design with its parasitics
 # The platform already appends the macro libraries, so each file is read once
 libs_of() {
-  "${flow[@]}" "print-$1" 2>/dev/null | sed -n "s/^$1: //p" | tr ' ' '\n' | awk 'NF && !seen[$0]++' |
-    tr '\n' ' '
+  "${flow[@]}" DESIGN_CONFIG="$1" SYN_ABSTRACTS="$abstracts" "print-$2" 2>/dev/null |
+    sed -n "s/^$2: //p" | tr ' ' '\n' | awk 'NF && !seen[$0]++' | tr '\n' ' '
 }
-wc_libs=$(libs_of WC_LIB_FILES)
-bc_libs=$(libs_of BC_LIB_FILES)
-if [ -z "$wc_libs" ] || [ -z "$bc_libs" ]; then
-  echo "FAIL pnr: no liberty files per corner from the flow"
-  exit 1
+time_corners() {
+  local config=$1 nick=$2 report=$3
+  local wc_libs bc_libs
+  wc_libs=$(libs_of "$config" WC_LIB_FILES)
+  bc_libs=$(libs_of "$config" BC_LIB_FILES)
+  if [ -z "$wc_libs" ] || [ -z "$bc_libs" ]; then
+    echo "FAIL pnr: no liberty files per corner from the flow"
+    exit 1
+  fi
+  PNR_WC_LIBS="$wc_libs" PNR_BC_LIBS="$bc_libs" PNR_RESULTS="$work/results/asap7/$nick/base" \
+    openroad -no_init -no_splash -exit syn/pnr_sta.tcl >"$work/$report" 2>&1
+}
+
+# Blocks first
+# Each block is laid out whole and reduced to an abstract (LEF and a timing
+# model per corner), which the unit's layout places as a macro.
+for block in $blocks; do
+  nick=${name}_$block
+  synthesize "$root/syn/$block/config.mk" "$nick" "$block"
+  [ "$synth_only" = 1 ] && continue
+  lay_out "$root/syn/$block/config.mk" "$nick" "$block" generate_abstract
+  block_results=$work/results/asap7/$nick/base
+  for corner in WC BC; do
+    if [ ! -s "$block_results/${block}_$corner.lib" ]; then
+      echo "FAIL pnr: no $corner timing model of $block"
+      exit 1
+    fi
+  done
+  if ! block_die[$block]=$(awk '$1 == "SIZE" { print $2 * $4; found = 1 } END { exit !found }' \
+      "$block_results/$block.lef"); then
+    echo "FAIL pnr: no size in the abstract of $block"
+    exit 1
+  fi
+  time_corners "$root/syn/$block/config.mk" "$nick" "corners_$block.rpt"
+done
+
+# Unit
+synthesize "$root/syn/config.mk" "$name" "$top"
+if [ "$synth_only" = 1 ]; then
+  echo "synthesis only, no layout"
+  exit 0
 fi
-PNR_WC_LIBS="$wc_libs" PNR_BC_LIBS="$bc_libs" PNR_RESULTS="$results" \
-  openroad -no_init -no_splash -exit syn/pnr_sta.tcl >"$work/corners.rpt" 2>&1
-python3 syn/pnr_report.py build/pnr "$name"
+lay_out "$root/syn/config.mk" "$name" "$top" finish
+time_corners "$root/syn/config.mk" "$name" corners.rpt
+rows=("$name")
+for block in $blocks; do
+  rows+=("$name:$block")
+done
+python3 syn/pnr_report.py build/pnr "${rows[@]}"

@@ -2,10 +2,11 @@
 # =============================================================================
 # pnr_report.py : per-unit layout results from the flow's reports
 # =============================================================================
-"""usage: pnr_report.py PNR_DIR [NAME ...]
+"""usage: pnr_report.py PNR_DIR [NAME[:BLOCK] ...]
 
 Reads corners.rpt (written by pnr_sta.tcl) and the detailed-route DRC report
-of each layout under PNR_DIR and prints one row per unit. Exits 1 when a
+of each layout under PNR_DIR and prints one row per unit. NAME:BLOCK reads
+the hard block BLOCK of the layout NAME from its corners_BLOCK.rpt. Exits 1 when a
 report or a section is missing or a line cannot be parsed, or when a unit
 misses routing, DRC or timing."""
 
@@ -49,8 +50,10 @@ def slacks(lines, what, empty_ok):
     raise ReportError(f"no slack rows in {what}")
 
 
-def unit(work, name):
-    corners = work / "corners.rpt"
+def unit(work, name, block=None):
+    corners = work / (f"corners_{block}.rpt" if block else "corners.rpt")
+    if block:
+        name = f"{name}_{block}"
     drc = work / "reports" / "asap7" / name / "base" / "5_route_drc.rpt"
     route = work / "logs" / "asap7" / name / "base" / "5_2_route.log"
     for path in (corners, drc, route):
@@ -117,8 +120,9 @@ def main():
     print(" ".join(f"{h:>12}" for h in header))
     status = 0
     for name in names:
+        layout, _, block = name.partition(":")
         try:
-            row = unit(root / name, name)
+            row = unit(root / layout, layout, block or None)
         except ReportError as error:
             print(f"{name:>12} FAIL report: {error}")
             status = 1
