@@ -43,13 +43,17 @@ export ADDITIONAL_LIBS = $(MACRO_LIBS)
 # added here rather than through the flow's BLOCKS, which also gives the
 # block's library to synthesis, where the liberty cell has none of the
 # parameters that Yosys writes on the black-box instance and hierarchy stops.
-# A block has no blocks of its own.
+# The blocks are placed on a grid by pnr_blocks.tcl and powered by the M7
+# stripes of pnr_pdn.tcl. A block has no blocks of its own.
 ifeq ($(SYN_BLOCK),)
 export SYNTH_BLACKBOXES = $(SYN_BLOCKS)
 ifeq ($(SYN_ABSTRACTS),1)
 BLOCK_VIEWS = $(foreach b,$(SYN_BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(b)/base/$(b))
 export ADDITIONAL_LEFS += $(addsuffix .lef,$(BLOCK_VIEWS))
 export ADDITIONAL_GDS  += $(foreach v,$(BLOCK_VIEWS),$(dir $(v))6_final.gds)
+export PNR_HARD_BLOCKS      = $(SYN_BLOCKS)
+export MACRO_PLACEMENT_TCL  = $(SYN_ROOT)/syn/pnr_blocks.tcl
+export PDN_TCL              = $(SYN_ROOT)/syn/pnr_pdn.tcl
 endif
 endif
 

@@ -16,8 +16,8 @@ case "${TERM:-dumb}" in dumb) export TERM=xterm ;; esac
 # "QUEUE_DEPTH 4"), or of the package sizes in PNR_DEFINES (for example
 # "BLR_TRACKERS=48"), or with sub-modules laid out first as hard blocks
 # (PNR_BLOCKS, each with its own syn/<block>/config.mk). PNR_UTIL replaces
-# the default core utilization of 40 %, which the pin count can still lower.
-# All four name the run.
+# the unit's core utilization of 40 %, which the pin count can still lower.
+# Blocks keep 40 %. All four name the run.
 params=${PNR_PARAMS:-}
 defines=${PNR_DEFINES:-}
 blocks=${PNR_BLOCKS:-}
@@ -127,7 +127,9 @@ PY
     done
   fi
   local sizing
-  if ! sizing=$(python3 - "$results/1_2_yosys.v" "$stat" "$design" "$util_cap" "${dies[@]}" <<'PY'
+  local cap=40
+  [ "$design" = "$top" ] && cap=$util_cap
+  if ! sizing=$(python3 - "$results/1_2_yosys.v" "$stat" "$design" "$cap" "${dies[@]}" <<'PY'
 import math
 import re
 import sys
@@ -164,7 +166,7 @@ PY
   fi
   read -r util pins die_area <<<"$sizing"
   block_die[$design]=$die_area
-  echo "$pins pins, core utilization $util % (cap $util_cap %), die about $die_area um2"
+  echo "$pins pins, core utilization $util % (cap $cap %), die about $die_area um2"
 
   # Cell count of the flat netlist, which is the one that is placed
   local cells

@@ -1,0 +1,41 @@
+# =============================================================================
+# pnr_pdn.tcl : power grid of a unit with hard blocks
+# =============================================================================
+
+# A block brings its own grid up to M6, where its power pins are, and its
+# abstract blocks M1 to M6. The unit's grid is the platform's one with M7
+# stripes added, which run over the blocks and connect to their M6 pins.
+
+# Global connections
+add_global_connection -net {VDD} -inst_pattern {.*} -pin_pattern {^VDD$} -power
+add_global_connection -net {VSS} -inst_pattern {.*} -pin_pattern {^VSS$} -ground
+global_connect
+
+# Voltage domain
+set_voltage_domain -name {CORE} -power {VDD} -ground {VSS}
+
+# Standard cell grid
+define_pdn_grid -name {top} -voltage_domains {CORE} -pins {M7}
+add_pdn_stripe -grid {top} -layer {M1} -width {0.018} -pitch {0.54} -offset {0} -followpins
+add_pdn_stripe -grid {top} -layer {M2} -width {0.018} -pitch {0.54} -offset {0} -followpins
+add_pdn_stripe -grid {top} -layer {M5} -width {0.12} -spacing {0.072} -pitch {5.4} -offset {0.300}
+add_pdn_stripe -grid {top} -layer {M6} -width {0.288} -spacing {0.096} -pitch {5.4} -offset {0.513}
+add_pdn_stripe -grid {top} -layer {M7} -width {0.288} -spacing {0.096} -pitch {10.8} -offset {0.513}
+add_pdn_connect -grid {top} -layers {M1 M2}
+add_pdn_connect -grid {top} -layers {M2 M5}
+add_pdn_connect -grid {top} -layers {M5 M6}
+add_pdn_connect -grid {top} -layers {M6 M7}
+
+# Blocks
+set pnr_pdn_blocks {}
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [[$inst getMaster] getName]
+  if { [lsearch -exact $::env(PNR_HARD_BLOCKS) $master] >= 0 } {
+    dict set pnr_pdn_blocks $master 1
+  }
+}
+if { [dict size $pnr_pdn_blocks] > 0 } {
+  define_pdn_grid -name {blocks} -voltage_domains {CORE} -macro \
+    -cells [dict keys $pnr_pdn_blocks] -halo {2.0 2.0 2.0 2.0}
+  add_pdn_connect -grid {blocks} -layers {M6 M7}
+}
