@@ -465,15 +465,36 @@ The layout and gate-level work that is missing or incomplete is listed below.
    * - The registers missed their layout after two attempts.
      - Their 4,565 port bits did not fit a die for 40 % utilization, and on a
        die sized for the pins the router was killed at 9.9 GB.
-   * - The ingress and the reduced forms of the units above 40,000 cells are
-       not laid out.
-     - Not run. The forms are given in the README, section Physical design.
-   * - The memory port has no form under 40,000 cells.
-     - At 16 read slots, 12 write slots and 8 WBB entries it has 62,552 cells,
-       and at 8, 8 and 4 it has 56,235 (``make pnr-synth PNR_TOP=blr_mem_port``
-       with ``PNR_DEFINES``), because its 512-bit data paths and WBB lanes do
-       not shrink with the slot counts. The memory-port unit test fails at 8,
-       8 and 4 on its own assumption of a free WBB entry.
+   * - The forms chosen for the ingress, the registers, the data buffer, the
+       snoop engine and the units above 40,000 cells are not laid out.
+     - Not run. The forms and their commands are given in the README,
+       section Physical design.
+   * - The tag pipeline has no layout form.
+     - Its own logic outside the two stage modules is 52,893 cells, so it must
+       first be split into stage modules that hold their own registers
+       (Bolster-LLC Synthesis and Timing, section 7). The split is not
+       started.
+   * - A unit with hard blocks (``PNR_BLOCKS``) has not been laid out.
+     - The floorplans of the data array and the memory port ran only on
+       block abstracts made from the blocks' floorplans, which have no pins
+       placed, so pin access, the timing of blocks and the clock tree of the
+       memory port's gated clock into its blocks are untried.
+   * - The layout forms of the registers (4 partitions) and the ingress (32
+       nodes) are not simulated.
+     - The registers have no unit test and are tested only at 32 partitions
+       in the four-slice tests. The memory port's form passes its unit test.
+   * - At 20 trackers and 4 BI entries, ``tracker_chain`` fails and
+       ``tracker_smoke`` and ``tracker_random`` pass (seed 1, tracker
+       testbench built with the two defines).
+     - The test sends 300 requests to one line. With 20 trackers they queue
+       for a tracker behind one chain and wait 5,028 to 5,408 cycles, over
+       the testbench's fixed bound of 5,000, while allocations go on. By
+       reasoning, the bound was set for 96 trackers. The slice's size is not
+       affected, and this run is not in the suite.
+   * - The data array's layout has a die of 693 um a side at 80 %.
+     - The four bank dies count in the utilization. The detailed router's
+       memory grows with the die area, which no layout run so far has
+       reached.
    * - The four-slice test with slice 0 as the netlist has not run (``make
        gate``).
      - Its Verilator build was still verilating after 80 minutes, at 6.8 GB.

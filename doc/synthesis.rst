@@ -347,7 +347,8 @@ below were run two at a time, each with ``NUM_CORES=3``.
    * - ``CORE_UTILIZATION``, ``CORE_ASPECT_RATIO``, ``CORE_MARGIN``
      - 40 at most, 1, 2
      - Room for the hold buffers of the fast corner and the reset and
-       clock-gate trees, lowered for the pins as described below
+       clock-gate trees, lowered for the pins as described below.
+       ``PNR_UTIL`` replaces the 40.
    * - ``PLACE_DENSITY_LB_ADDON``
      - 0.20
      - Spreads the cells beyond the minimum density to ease routing
@@ -384,17 +385,54 @@ than that, because the detailed router's memory grows with the die area. In
 utilization, 163 um a side), the detailed router reached 9.9 GB.
 
 A unit that exceeds 40,000 cells at 256 sets is laid out at reduced values of
-its own parameters, at reduced package sizes, or as its sub-modules. The
-parameters are given as name and value pairs in ``PNR_PARAMS`` (for example
-``make pnr PNR_TOP=blr_data_array PNR_PARAMS="QUEUE_DEPTH 4"``), which
-``syn/pnr.sh`` passes through ``VERILOG_TOP_PARAMS``. Most sizes of the slice
-are constants of ``blr_pkg`` rather than parameters of a unit. The node ID
-width and the tracker, BI entry and WBB entry counts can be changed with the
-defines ``BLR_NODE_W``, ``BLR_TRACKERS``, ``BLR_BI_ENTRIES`` and
-``BLR_WBB_ENTRIES``, which the unit proofs use (Bolster-LLC Slice
-Verification, section 9). They are given in
-``PNR_DEFINES`` (for example ``PNR_DEFINES="BLR_WBB_ENTRIES=8"``) and added
-to ``VERILOG_DEFINES``. Both variables also name the run folder.
+its own parameters, at reduced package sizes, or with sub-modules laid out
+first as hard blocks. The parameters are given as name and value pairs in
+``PNR_PARAMS`` (for example ``make pnr PNR_TOP=blr_data_array
+PNR_PARAMS="QUEUE_DEPTH 4"``), which ``syn/pnr.sh`` passes through
+``VERILOG_TOP_PARAMS``. Most sizes of the slice are constants of ``blr_pkg``
+rather than parameters of a unit. The node ID width and the tracker, BI
+entry, WBB entry, AXI read and write slot and partition counts can be changed
+with the defines ``BLR_NODE_W``, ``BLR_TRACKERS``, ``BLR_BI_ENTRIES``,
+``BLR_WBB_ENTRIES``, ``BLR_AXI_RD_TRK``, ``BLR_AXI_WR_TRK`` and
+``BLR_PARTS``, some of which the unit proofs also use (Bolster-LLC Slice
+Verification, section 9). They are given in ``PNR_DEFINES`` (for example
+``PNR_DEFINES="BLR_WBB_ENTRIES=8"``) and added to ``VERILOG_DEFINES``. The
+partition count must be a power of two of at most 32, because the partition
+ID keeps its five bits. ``PNR_UTIL`` replaces the utilization of 40 % for a
+unit that stopped on routing congestion, and the pin count can still lower
+it. All four variables, ``PNR_BLOCKS`` included, name the run folder.
+
+``PNR_BLOCKS`` names sub-modules that are laid out as hard blocks. Each block
+has its own ``syn/<block>/config.mk``, which sets ``SYN_BLOCK`` and includes
+``syn/config.mk``, so it is laid out with the same settings, SDC, defines and
+parameters as the unit, in the unit's run folder. ``syn/pnr.sh`` runs every
+block through the whole flow first and reduces it to an abstract with the
+flow's ``generate_abstract`` target (LEF, GDS and a timing model per corner).
+The unit is then synthesized with the blocks as black boxes
+(``SYNTH_BLACKBOXES``), and its layout places the abstracts as macros and
+times them with their own models at each corner. ``make pnr`` prints one
+result row for each block and one for the unit.
+
+The flow's own ``BLOCKS`` variable is not used. It gives each block's
+library to the unit's synthesis, where the liberty cell has none of the
+parameters that Yosys writes on the black-box instance, and the hierarchy
+pass stops with an error (seen on the data array with a bank abstract).
+``syn/config.mk`` adds the same LEF, GDS and libraries to the layout steps
+only. OpenSTA's netlist reader rejects the parameter list on a black-box
+instance, so ``syn/pnr.sh`` removes it from the unit's netlist after
+synthesis. For the die size, each block instance counts with the area of its
+die, taken from its abstract, or before the block's layout estimated from its
+synthesis at its utilization. ``PNR_UTIL`` sets the unit's utilization
+only, and the blocks keep 40 %. ``PNR_PARAMS`` reach every block as well, so
+they can be used only with blocks that have the same parameters.
+
+The flow's macro placer stopped with MPL-0045 (no balanced partitioning) on
+the data array, whose only macros are its four banks, and the platform's
+power grid found nothing to connect to the banks' M6 power pins (PDN-0233).
+In a unit with blocks, ``syn/pnr_blocks.tcl`` therefore places the blocks on
+a grid centred in the core with equal channels, and the placer finds no macro
+left to place. ``syn/pnr_pdn.tcl`` is the platform's grid with M7 stripes
+added, which run over the blocks and connect to their M6 pins.
 
 ``make pnr-synth`` takes the same variables as ``make pnr`` and stops after
 the flow's synthesis step, in the same run folder. It prints the pin count,
@@ -471,83 +509,130 @@ adds 300 ps for the neighbour's clock insertion delay, because with less the
 hold repair of the data buffer's clock-tree step reached the flow's buffer
 limit.
 
-The ingress and the units above 40,000 cells (tracker table,
-data array, memory port and tag pipeline) are not laid out. The forms
-chosen for them are listed below, with the full unit counted by ``make synth
-SYNTH_TOP=<unit> SYNTH_SETS=256`` and the chosen form by ``make pnr-synth``
-with the values shown. The tag pipeline's lookup stage is given with its
-count in the hierarchical run. None of the reduced forms has been simulated.
+The ingress and the units above 40,000 cells (tracker table, data array,
+memory port and tag pipeline) are not laid out, and the registers, the data
+buffer and the snoop engine get new forms. The forms are listed below in the
+order in which they should be laid out, smallest and most likely to pass
+first. The counts come from ``make pnr-synth`` with the values shown, on this
+release's RTL. None of these forms has been laid out.
 
-.. list-table:: Layout forms at 256 sets, not laid out, smallest first
+.. list-table:: Layout forms at 256 sets, not laid out
    :header-rows: 1
-   :widths: 16 30 20 14 20
+   :widths: 18 38 22 22
 
    * - Unit
-     - Laid out as
-     - Full unit
-     - Laid-out form
-     - Counted by
-   * - Tag pipeline
-     - ``blr_tag_pipe_decide``
-     - 92,221 (stage 19,444)
-     - 18,797
-     - ``make pnr-synth``
-   * - Tag pipeline
-     - ``blr_tag_pipe_lookup``
-     - 92,221
-     - 19,852
-     - ``make synth``
-   * - Data array
-     - One ``blr_data_bank`` at the default depths
-     - 112,306
-     - 22,662
-     - ``make pnr-synth``
-   * - Memory port
-     - ``blr_mem_wbb``, ``BLR_WBB_ENTRIES=8``
-     - 128,465 (WBB 43,660)
-     - 23,748
-     - ``make pnr-synth``
+     - Form
+     - Cells, flops, macros
+     - Values
+   * - Registers
+     - Whole, 1,373 port bits
+     - 10,214, 1,170, 0
+     - ``BLR_PARTS=4``
    * - Data buffer
-     - Whole unit
-     - 26,518
-     - 25,992
-     - ``make pnr-synth``
+     - Whole
+     - 26,817, 3,771, 38
+     - ``PNR_UTIL=30``
    * - Tracker table
-     - Whole unit, ``BLR_TRACKERS=20``, ``BLR_BI_ENTRIES=4``
-     - Not measured at 256 sets
-     - 32,412
-     - ``make pnr-synth``
-   * - Memory port
-     - ``blr_mem_wr`` at default sizes
-     - 128,465 (write side 32,542)
-     - 32,668
-     - ``make pnr-synth``
+     - Whole
+     - 33,051, 3,968, 4
+     - ``BLR_TRACKERS=20``, ``BLR_BI_ENTRIES=4``
    * - Ingress
-     - Whole unit
-     - 38,083
-     - 39,978
-     - ``make pnr-synth``
+     - Whole
+     - 34,423, 6,072, 10
+     - ``BLR_NODE_W=5``
+   * - Snoop engine
+     - Whole
+     - 35,066, 3,331, 0
+     - ``PNR_UTIL=30``
+   * - Memory port
+     - ``blr_mem_rd``, ``blr_mem_wr`` and ``blr_mem_wbb`` as blocks, and
+       the port's own logic around them
+     - Read side 21,906, 3,947, 0. Write side 16,677, 2,871, 0. WBB
+       23,413, 1,157, 9. Own logic 38, 9, 0
+     - ``BLR_AXI_RD_TRK=16``, ``BLR_AXI_WR_TRK=12``,
+       ``BLR_WBB_ENTRIES=8``
+   * - Data array
+     - ``blr_data_bank`` as a block placed four times, and the array's own
+       logic beside the banks
+     - Bank 22,937, 4,536, 12. Own logic 17,157, 1,779, 0
+     - Default depths, ``PNR_UTIL=80``
+   * - Tag pipeline
+     - None yet, see below
+     -
+     -
 
-The data array's queue and return depths size only each bank's command queue
-and return buffer, and by an estimate from the bank's flops, not synthesized,
-its four banks stay well over 40,000 cells at the smallest depths. One bank
-is therefore laid out, and the array's own logic (18,085 cells) is not. The
-memory port's read side (``blr_mem_rd``, 52,228 cells) holds 64 read slots, which
-follow the AXI ID width and have no parameter or define, so it has no form
-under 40,000 cells. The tag pipeline has no size parameter, and its
-own logic (52,893 cells, 13,639 of them flops of the stage registers) follows
-the 16 ways and four banks, which are package constants without a define, so
-only its two combinational stages are laid out. They hold no flops, so every
-path in their layouts runs from an input to an output and is timed against
-the port delays of both sides (1,562 ps are left of the cycle). Whether the
-clock tree step accepts a unit without a clock sink is not known. The
-decision stage has 4,856 port bits, so its die is sized at 11.4 %
-utilization for the pins, and the registers, with 4,565 port bits, ran out of
-memory in the detailed router. The ingress is 22 cells under 40,000 after its flat synthesis, and layout added
-19 % to the partition unit, so the ingress is expected to pass 40,000 cells
-after layout. With ``BLR_NODE_W=5`` (32 requester nodes instead of 64) it has
-30,454 cells after ``make pnr-synth``, which is the form to use if the default
-one cannot be laid out.
+The registers' port bits come mostly from the 32 partitions (masks, quotas,
+occupancies and two bandwidth counters each, 3,648 of the 4,565 bits). With
+4 partitions the die is sized for 40 % utilization instead of 14.9 %. The
+data buffer and the snoop engine stopped in detailed routing with thousands
+of violations, which is congestion, so they are laid out at 30 %. The
+ingress has 43,399 cells at its default sizes after flat synthesis, so it is
+laid out with 32 requester nodes.
+
+The memory port has no whole form under 40,000 cells. At 8 read slots, 8
+write slots and 4 WBB entries it still has 56,235 cells, because its 512-bit
+data paths and the WBB's reservation and drain lanes do not shrink with the
+slot counts, and the read side has 3,947 flops at 16 slots. Its three
+sub-modules are therefore laid out as blocks, each well under 40,000 cells,
+and the port's layout holds the clock gate and the busy terms around them.
+At these values the memory port's unit test passes with both of its seeds
+(``tb_mem_port`` built with the three defines). The blocks
+take the port's gated clock at their clock pins, and whether the unit's
+clock-tree step balances that clock with the blocks' own trees has not been
+tried. The floorplan step ran in the same way as for the data array below,
+on abstracts made from each block's floorplan. The blocks' dies are 91 um
+(read side), 81 um (write side) and 117 um (WBB) a side, and the port's die
+is 272 um a side at 40 %.
+
+The data bank is laid out once and placed four times beside the array's
+encoders, decoders and arbiters, so every cell of the array is in one of the
+two layouts. The bank's die is 307 um a side at 40 % utilization. The four
+bank dies count in the array's utilization, so at 40 % the array's die is
+979 um a side with channels of 120 um, and at 80 % it is 693 um with channels
+of 25 um, for 2,336 um2 of the array's own cells. Both sizes come from the
+floorplan step. The bank's floorplan ran in the array's run folder. The
+array's floorplans ran in a copy of that folder, on an abstract that the
+flow's ``generate_abstract`` made from the bank's floorplan
+(``ABSTRACT_SOURCE=2_floorplan``), so they show that the flow takes the
+array's netlist, block placement and power grid, but not timing or pin
+access, because that abstract has no pins placed.
+
+The tag pipeline has no form. It has no size parameter, and its own logic
+outside the lookup and decision stages is 52,893 cells with 13,639 flops in
+the hierarchical run, so laying the two stages out as blocks would leave the
+unit's layout over 40,000 cells. The stage modules must first hold their own
+registers. The split that is planned is listed below. It keeps the ports of
+``blr_tag_pipe``, its testbench and its tests, and each file stays under 600
+lines of logic. It has not been started, because it moves every stage
+register of a 729-line module and must then pass the 40 ``tagpipe`` unit
+tests.
+
+.. list-table:: Planned split of the tag pipeline
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Contents
+   * - Array stage
+     - The tag and SF RAM wrappers of the four banks, the bank port choice
+       between the P1 read and the P5 write, the P5 row encoders, and the
+       P2 registers
+   * - Lookup stage
+     - The P3 registers, the forward from the pass in P5 and from the hold,
+       the existing lookup, and the P4 lookup register (1,757 bits)
+   * - Decision stage
+     - The P4 registers, the existing decision, the quota delta and the P5
+       effect register (2,853 bits)
+   * - Result stage
+     - The P5 registers and flags, the P6 hold (1,571 bits) with its clock
+       gate, the bank block and the P5 outputs
+   * - ``blr_tag_pipe``
+     - The stage clock gates and the connections, with the assertions that
+       span stages
+
+With these modules the unit can be laid out either as stage layouts that
+together hold every cell, or as one layout with the stages as blocks. The
+cell count of each stage is not known until the split is synthesized.
 
 8 Gate-level simulation
 =======================

@@ -299,68 +299,67 @@ on the router's memory (Bolster-LLC Synthesis and Timing, section 7). The
 other units have not been laid out. About 30,000 cells route in an hour on
 the shared build machine, so each of the larger units takes hours.
 
-A unit over 40,000 cells at 256 sets is laid out at reduced values of its own
-parameters (`PNR_PARAMS`), at reduced package sizes (`PNR_DEFINES`), or as
-its sub-modules. The package sizes are the defines `BLR_NODE_W`,
-`BLR_TRACKERS`, `BLR_BI_ENTRIES`, `BLR_WBB_ENTRIES`, `BLR_AXI_RD_TRK` and
-`BLR_AXI_WR_TRK` of `blr_pkg`, which the unit proofs also use. The slice is
-built without them. The form chosen for each unit that is left is given in the
-table below, smallest first. None of these forms has been laid out yet. Of
-them only the memory port has been simulated at reduced sizes (its unit test,
-as above).
+A unit over 40,000 cells at 256 sets is laid out at reduced values of its
+own parameters (`PNR_PARAMS`), at reduced package sizes (`PNR_DEFINES`), or
+with sub-modules laid out first as hard blocks (`PNR_BLOCKS`), which the
+unit's own layout then places as macros. `PNR_UTIL` sets the unit's core
+utilization in place of 40 %, lower for a unit that stopped on routing
+congestion and higher for one that is mostly blocks. The package sizes
+are the defines `BLR_NODE_W`, `BLR_TRACKERS`, `BLR_BI_ENTRIES`,
+`BLR_WBB_ENTRIES`, `BLR_AXI_RD_TRK`, `BLR_AXI_WR_TRK` and `BLR_PARTS` of
+`blr_pkg`. The slice is built without them.
 
-The full unit was counted by `make synth SYNTH_TOP=<unit> SYNTH_SETS=256`,
-which keeps every module above 2,000 NAND2 equivalents, and the chosen form
-by `make pnr-synth` with the variables of the command, which runs the
-layout's own synthesis step alone on a flat netlist. The lookup stage's
-row gives its count from the hierarchical run. The flat
-count was 2 % lower on the data buffer (25,992 cells against 26,518) and 5 %
-higher on the ingress (39,978 against 38,083). Layout
-adds buffers, so the count after layout is higher (the partition unit went
-from 32,185 cells to 38,184).
+The form chosen for each unit that is left is given in the table below, in
+the order in which the layouts should be run, smallest and most likely to
+pass first. The counts are those of `make pnr-synth` with the variables of
+the command, which runs the layout's own flat synthesis step alone, on this
+release's RTL. None of these forms has been laid out yet. Layout adds
+buffers, so the count after layout is higher (the partition unit went from
+32,185 cells to 38,184).
 
-| Unit | Laid out as | Cells, full unit | Cells, laid-out form | Command |
-| --- | --- | ---: | ---: | --- |
-| Tag pipeline (`blr_tag_pipe`) | Decision stage (`blr_tag_pipe_decide`) | 92,221 (the stage 19,444) | 18,797 | `make pnr PNR_TOP=blr_tag_pipe_decide` |
-| Tag pipeline | Lookup stage (`blr_tag_pipe_lookup`) | 92,221 | 19,852 | `make pnr PNR_TOP=blr_tag_pipe_lookup` |
-| Data array (`blr_data_array`) | One bank (`blr_data_bank`), default parameters | 112,306 | 22,662 | `make pnr PNR_TOP=blr_data_bank` |
-| Memory port (`blr_mem_port`) | WBB (`blr_mem_wbb`) with 8 entries | 128,465 (the WBB 43,660) | 23,748 | `make pnr PNR_TOP=blr_mem_wbb PNR_DEFINES="BLR_WBB_ENTRIES=8"` |
-| Data buffer (`blr_dbuf`) | Whole unit, default sizes | 26,518 | 25,992 | `make pnr PNR_TOP=blr_dbuf` |
-| Tracker table (`blr_tracker_table`) | Whole unit with 20 trackers and 4 BI entries | not measured at 256 sets (135,558 at 2,048 sets on an earlier RTL) | 32,412 | `make pnr PNR_TOP=blr_tracker_table PNR_DEFINES="BLR_TRACKERS=20 BLR_BI_ENTRIES=4"` |
-| Memory port | Write side (`blr_mem_wr`), default sizes | 128,465 (the write side 32,542) | 32,668 | `make pnr PNR_TOP=blr_mem_wr` |
-| Ingress (`blr_ingress`) | Whole unit, default sizes | 38,083 | 39,978 | `make pnr PNR_TOP=blr_ingress` |
+| Unit | Form | Cells | Flops | Macros | Command |
+| --- | --- | ---: | ---: | ---: | --- |
+| Registers (`blr_regs`) | Whole, 4 partitions (1,373 port bits) | 10,214 | 1,170 | 0 | `make pnr PNR_TOP=blr_regs PNR_DEFINES="BLR_PARTS=4"` |
+| Data buffer (`blr_dbuf`) | Whole, default sizes, 30 % utilization | 26,817 | 3,771 | 38 | `make pnr PNR_TOP=blr_dbuf PNR_UTIL=30` |
+| Tracker table (`blr_tracker_table`) | Whole, 20 trackers, 4 BI entries | 33,051 | 3,968 | 4 | `make pnr PNR_TOP=blr_tracker_table PNR_DEFINES="BLR_TRACKERS=20 BLR_BI_ENTRIES=4"` |
+| Ingress (`blr_ingress`) | Whole, 32 requester nodes | 34,423 | 6,072 | 10 | `make pnr PNR_TOP=blr_ingress PNR_DEFINES="BLR_NODE_W=5"` |
+| Snoop engine (`blr_snoop_engine`) | Whole, default sizes, 30 % utilization | 35,066 | 3,331 | 0 | `make pnr PNR_TOP=blr_snoop_engine PNR_UTIL=30` |
+| Memory port (`blr_mem_port`) | Whole, 16 read slots, 12 write slots, 8 WBB entries, with three blocks | 38 and 3 blocks | 9 | 0 | `make pnr PNR_TOP=blr_mem_port PNR_DEFINES="BLR_AXI_RD_TRK=16 BLR_AXI_WR_TRK=12 BLR_WBB_ENTRIES=8" PNR_BLOCKS="blr_mem_rd blr_mem_wr blr_mem_wbb"` |
+| Memory port block | Read side (`blr_mem_rd`) | 21,906 | 3,947 | 0 | Same |
+| Memory port block | Write side (`blr_mem_wr`) | 16,677 | 2,871 | 0 | Same |
+| Memory port block | WBB (`blr_mem_wbb`) | 23,413 | 1,157 | 9 | Same |
+| Data array (`blr_data_array`) | Whole, default depths, 80 % utilization, with the bank placed four times as a block | 17,157 and 4 blocks | 1,779 | 0 | `make pnr PNR_TOP=blr_data_array PNR_BLOCKS=blr_data_bank PNR_UTIL=80` |
+| Data array block | Bank (`blr_data_bank`) | 22,937 | 4,536 | 12 | Same |
+| Tag pipeline (`blr_tag_pipe`) | No form yet | | | | |
 
-Three of the large units are only partly covered by these layouts:
+Each of these forms holds every cell of its unit, registers included. The
+notes below give the reason for each.
 
-- The data array is laid out as one of its four identical banks, and the
-  array's own logic (18,085 cells of encoders, decoders and arbiters) is not
-  laid out. Its queue and return depths are parameters, but they size only
-  each bank's command queue and return buffer, and the four banks would stay
-  well over 40,000 cells at the smallest depths. This is an estimate from the
-  bank's flops and was not synthesized.
-- The memory port's read and write slot counts are the defines
-  `BLR_AXI_RD_TRK` and `BLR_AXI_WR_TRK`, and the AXI ID width follows them.
-  The whole port has 62,552 cells at 16 read slots, 12 write slots and 8 WBB
-  entries, and 56,235 at 8, 8 and 4 (`make pnr-synth PNR_TOP=blr_mem_port
-  PNR_DEFINES="BLR_AXI_RD_TRK=16 BLR_AXI_WR_TRK=12 BLR_WBB_ENTRIES=8"`),
-  because its 512-bit data paths and WBB lanes do not shrink with the slot
-  counts, so it has no form under 40,000 cells. Its unit test passes at 16,
-  12 and 8 and fails at 8, 8 and 4 on its own assumption of a free WBB entry.
-- The tag pipeline has no size parameter. Its own logic (52,893 cells, with
-  the 13,639 flops of its stage registers) follows the 16 ways and four
-  banks, which are package constants without a define, so only its two
-  combinational stages are laid out. They hold no flops, so every path in
-  their layouts runs from an input to an output against the port delays of
-  both sides (1,562 ps of the cycle), and whether the clock tree step accepts
-  a unit without a clock sink has not been tried. The decision stage has
-  4,856 port bits, which gives a die at 11.4 % utilization, more ports than
-  the registers, whose layout ran out of memory in the detailed router.
-
-The tracker table at 20 trackers and 4 BI entries keeps every structure of
-the full table (entries, hazard chains, BI table, busy-way CAM, pick and
-payload RAMs). The ingress is 22 cells under 40,000 after its flat synthesis,
-and layout added 19 % to the partition unit, so the ingress is expected to
-pass 40,000 cells after layout. With 32 requester nodes instead of 64
-(`PNR_DEFINES="BLR_NODE_W=5"`, a define that the Retry proofs also use) it
-has 30,454 cells after `make pnr-synth`, which is the form to use if the
-default one cannot be laid out.
+- The registers have 4,565 port bits with 32 partitions, of which the
+  partition masks, quotas, occupancies and bandwidth counters take 3,648.
+  With 4 partitions they have 1,373, so the die can be sized for 40 %
+  utilization.
+- The data buffer and the snoop engine were killed in detailed routing with
+  thousands of violations (section above), which is congestion, so they are
+  laid out at 30 % instead of 40 %.
+- The tracker table at 20 trackers and 4 BI entries keeps every structure of
+  the full table (entries, hazard chains, BI table, busy-way CAM, pick and
+  payload RAMs). At these sizes `tracker_smoke` and `tracker_random` pass
+  and `tracker_chain` fails on its wait bound (Bolster-LLC Known Issues).
+- The ingress has 43,399 cells at its default sizes, so it is laid out with
+  32 requester nodes instead of 64 (a define that the Retry proofs also use).
+- The memory port has no whole form under 40,000 cells, because its 512-bit
+  data paths and WBB lanes do not shrink with the slot counts (56,235 cells
+  at 8, 8 and 4). Its three sub-modules are laid out as blocks, and the
+  port's own logic (clock gate and busy terms) in the port's layout around
+  them. At these sizes the memory port's unit test passes with both seeds.
+- The data array's bank is laid out once and placed four times beside the
+  array's own logic (encoders, decoders and arbiters). The four bank dies
+  count in the array's utilization, so the array is sized at 80 %, which
+  leaves channels of about 25 µm between the banks (die 693 µm a side, 979 µm
+  at 40 %).
+- The tag pipeline has no size parameter, and its own logic outside the two
+  stage modules is 52,893 cells (13,639 flops) in the hierarchical run, so
+  those stage modules as blocks would leave the unit's layout over 40,000
+  cells. It must first be split into stage modules that hold their own
+  registers (Bolster-LLC Synthesis and Timing, section 7).
