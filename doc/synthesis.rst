@@ -576,10 +576,9 @@ slot counts, and the read side has 3,947 flops at 16 slots. Its three
 sub-modules are therefore laid out as blocks, each well under 40,000 cells,
 and the port's layout holds the clock gate and the busy terms around them.
 At these values the memory port's unit test passes with both of its seeds
-(``tb_mem_port`` built with the three defines). The blocks
-take the port's gated clock at their clock pins, and whether the unit's
-clock-tree step balances that clock with the blocks' own trees has not been
-tried. The floorplan step ran in the same way as for the data array below,
+(``tb_mem_port`` built with the three defines). The blocks take the port's
+gated clock at their clock pins, and whether the unit's clock-tree step
+balances that clock with the blocks' own trees has not been tried. The floorplan step ran in the same way as for the data array below,
 on abstracts made from each block's floorplan. The blocks' dies are 91 um
 (read side), 81 um (write side) and 117 um (WBB) a side, and the port's die
 is 272 um a side at 40 %.
@@ -604,7 +603,7 @@ unit's layout over 40,000 cells. The stage modules must first hold their own
 registers. The split that is planned is listed below. It keeps the ports of
 ``blr_tag_pipe``, its testbench and its tests, and each file stays under 600
 lines of logic. It has not been started, because it moves every stage
-register of a 729-line module and must then pass the 40 ``tagpipe`` unit
+register of a 729-line module and must then pass the 36 ``tagpipe`` unit
 tests.
 
 .. list-table:: Planned split of the tag pipeline
