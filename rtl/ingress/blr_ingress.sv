@@ -15,9 +15,9 @@ module blr_ingress
     input node_map_t [CLUSTERS-1:0] node_map_i,
 
     // Fabric REQ in
-    input  logic                 req_valid_i,
-    input  req_flit_t            req_flit_i,
-    output logic [REQ_LANES-1:0] req_crd_o,
+    input  logic                      req_valid_i,
+    input  req_flit_t                 req_flit_i,
+    output logic      [REQ_LANES-1:0] req_crd_o,
 
     // Fabric RSP in
     input  logic       [RSP_IN_LANES-1:0] rspi_valid_i,
@@ -47,13 +47,17 @@ module blr_ingress
     output snp_rsp_t  [RSP_IN_LANES-1:0] snp_rsp_o,
 
     // Inbound data
-    output logic                     dbuf_wr_valid_o,
-    output dbuf_wr_t                 dbuf_wr_o,
-    input  logic                     dbuf_wr_ready_i,
-    output logic                     wr_data_valid_o,
-    output logic     [HOME_ID_W-1:0] wr_data_id_o,
-    output logic                     wr_data_cancel_o,
-    output snp_rsp_t                 snp_dat_o,
+    output logic                                    dbuf_wr_valid_o,
+    output dbuf_wr_t                                dbuf_wr_o,
+    input  logic                                    dbuf_wr_ready_i,
+    output logic                                    wr_data_valid_o,
+    output logic     [HOME_ID_W-1:0]                wr_data_id_o,
+    output logic                                    wr_data_cancel_o,
+    output snp_rsp_t                                snp_dat_o,
+    output logic                                    snp_dat_taken_o,
+    output logic     [          1:0][HOME_ID_W-1:0] dat_check_id_o,
+    output logic     [          1:0][CLUSTER_W-1:0] dat_check_cluster_o,
+    input  logic     [          1:0]                dat_expected_i,
 
     // Errors, events and idle
     output err_report_t [ING_ERR_PORTS-1:0] err_o,
@@ -133,23 +137,27 @@ module blr_ingress
   // Data
   // ===========================================================================
   blr_ingress_dat u_dat (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .init_done_i     (init_done_i),
-      .run_i           (run),
-      .node_map_i      (node_map_i),
-      .dati_valid_i    (dati_valid_i),
-      .dati_flit_i     (dati_flit_i),
-      .dati_crd_o      (dati_crd_o),
-      .dbuf_wr_valid_o (dbuf_wr_valid_o),
-      .dbuf_wr_o       (dbuf_wr_o),
-      .dbuf_wr_ready_i (dbuf_wr_ready_i),
-      .wr_data_valid_o (wr_data_valid_o),
-      .wr_data_id_o    (wr_data_id_o),
-      .wr_data_cancel_o(wr_data_cancel_o),
-      .snp_dat_o       (snp_dat_o),
-      .err_o           (err_o[ERR_DAT]),
-      .busy_o          (dat_busy)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .init_done_i        (init_done_i),
+      .run_i              (run),
+      .node_map_i         (node_map_i),
+      .dati_valid_i       (dati_valid_i),
+      .dati_flit_i        (dati_flit_i),
+      .dati_crd_o         (dati_crd_o),
+      .dbuf_wr_valid_o    (dbuf_wr_valid_o),
+      .dbuf_wr_o          (dbuf_wr_o),
+      .dbuf_wr_ready_i    (dbuf_wr_ready_i),
+      .wr_data_valid_o    (wr_data_valid_o),
+      .wr_data_id_o       (wr_data_id_o),
+      .wr_data_cancel_o   (wr_data_cancel_o),
+      .snp_dat_o          (snp_dat_o),
+      .snp_dat_taken_o    (snp_dat_taken_o),
+      .dat_check_id_o     (dat_check_id_o),
+      .dat_check_cluster_o(dat_check_cluster_o),
+      .dat_expected_i     (dat_expected_i),
+      .err_o              (err_o[ERR_DAT]),
+      .busy_o             (dat_busy)
   );
 
   assign busy_o = req_busy || |rsp_busy || dat_busy;

@@ -23,11 +23,18 @@ module blr_ingress_dat
     output dbuf_wr_t dbuf_wr_o,
     input  logic     dbuf_wr_ready_i,
 
-    // Written data to the tracker table and the snoop engine
+    // Written data to the tracker table, snoop data to the snoop engine
     output logic                     wr_data_valid_o,
     output logic     [HOME_ID_W-1:0] wr_data_id_o,
     output logic                     wr_data_cancel_o,
     output snp_rsp_t                 snp_dat_o,
+    output logic                     snp_dat_taken_o,
+
+    // Snoop engine lookup: entry 0 for the head if it stays, entry 1 for the
+    // flit that replaces it
+    output logic [1:0][HOME_ID_W-1:0] dat_check_id_o,
+    output logic [1:0][CLUSTER_W-1:0] dat_check_cluster_o,
+    input  logic [1:0]                dat_expected_i,
 
     output err_report_t err_o,
     output logic        busy_o
@@ -38,11 +45,18 @@ module blr_ingress_dat
   localparam int unsigned FILLED_W = $clog2(DAT_IN_SLOTS + 1);
   localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(DAT_IN_SLOTS - 1);
 
-  // Three skid slots cover the two-cycle RAM read and the cycle in which the
-  // head waits, so the queue drains one flit per cycle.
+  // Three skid entries cover the two-cycle RAM read and the cycle in which the
+  // head waits, so the queue drains one flit per cycle. The head register is
+  // one of them and the FIFO behind it holds the other two.
   localparam int unsigned SKID_DEPTH = 3;
   localparam int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
   localparam logic [SKID_COUNT_W-1:0] SKID_FULL = SKID_COUNT_W'(SKID_DEPTH);
+  localparam int unsigned BEHIND_DEPTH = SKID_DEPTH - 1;
+  localparam int unsigned BEHIND_COUNT_W = $clog2(BEHIND_DEPTH + 1);
+
+  // Snoop engine lookup entries
+  localparam int unsigned CHECK_KEEP = 0;
+  localparam int unsigned CHECK_LOAD = 1;
 
   typedef enum logic [1:0] {
     ACT_WRITE,
@@ -64,40 +78,46 @@ module blr_ingress_dat
   // ===========================================================================
   // Signals
   // ===========================================================================
-  logic                           accept;
-  logic        [      SLOT_W-1:0] write_slot_q;
-  logic        [      SLOT_W-1:0] read_slot_q;
-  logic        [    FILLED_W-1:0] filled_q;
-  logic                           read;
-  logic                           ram_valid;
-  dati_flit_t                     ram_flit;
+  logic                             accept;
+  logic        [        SLOT_W-1:0] write_slot_q;
+  logic        [        SLOT_W-1:0] read_slot_q;
+  logic        [      FILLED_W-1:0] filled_q;
+  logic                             read;
+  logic                             ram_valid;
+  dati_flit_t                       ram_flit;
 
-  logic        [SKID_COUNT_W-1:0] reserved_q;
-  logic                           skid_ready;
-  logic                           skid_valid;
-  skid_entry_t                    skid_in;
-  skid_entry_t                    skid_out;
+  logic        [  SKID_COUNT_W-1:0] reserved_q;
+  logic                             behind_ready;
+  logic                             behind_valid;
+  logic                             behind_push;
+  logic                             behind_pop;
+  skid_entry_t                      behind_out;
+  logic        [BEHIND_COUNT_W-1:0] behind_count;
+  skid_entry_t                      skid_in;
+
+  logic                             head_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // The source and cancel bits were used by the route before the skid buffer
-  dati_flit_t                     skid_flit;
+  skid_entry_t                      head_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                           skid_pop;
-  logic        [SKID_COUNT_W-1:0] skid_count;
+  logic                             expected_q;
+  skid_entry_t                      next_head;
+  logic                             head_free;
+  logic                             head_load;
+  logic                             head_leave;
+  action_e                          head_action;
 
-  logic                           src_is_cluster;
-  logic        [   CLUSTER_W-1:0] src_cluster;
-  logic                           to_tracker;
-  logic                           to_snoop;
-  action_e                        action;
-  logic                           head_to_tracker;
-  logic                           head_to_snoop;
-  action_e                        head_action;
+  logic                             src_is_cluster;
+  logic        [     CLUSTER_W-1:0] src_cluster;
+  logic                             to_tracker;
+  logic                             to_snoop;
+  action_e                          action;
 
-  logic                           wr_data_valid_q;
-  logic        [   HOME_ID_W-1:0] wr_data_id_q;
-  logic                           wr_data_cancel_q;
-  snp_rsp_t                       snp_dat_q;
-  err_report_t                    err_q;
+  logic                             snoop_offered;
+  logic                             wr_data_valid_q;
+  logic        [     HOME_ID_W-1:0] wr_data_id_q;
+  logic                             wr_data_cancel_q;
+  err_report_t                      err_q;
 
   // ===========================================================================
   // Link credits and RAM queue
@@ -116,8 +136,7 @@ module blr_ingress_dat
 
   // A slot is read only from the cycle after its write, so a read never meets
   // a write to the same row.
-  assign skid_pop = skid_valid && run_i && (head_action != ACT_WRITE || dbuf_wr_ready_i);
-  assign read = run_i && filled_q != '0 && (reserved_q != SKID_FULL || skid_pop);
+  assign read = run_i && filled_q != '0 && (reserved_q != SKID_FULL || head_leave);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -133,7 +152,7 @@ module blr_ingress_dat
         read_slot_q <= (read_slot_q == LAST_SLOT) ? '0 : read_slot_q + 1'b1;
       end
       filled_q   <= filled_q + FILLED_W'(accept) - FILLED_W'(read);
-      reserved_q <= reserved_q + SKID_COUNT_W'(read) - SKID_COUNT_W'(skid_pop);
+      reserved_q <= reserved_q + SKID_COUNT_W'(read) - SKID_COUNT_W'(head_leave);
     end
   end
 
@@ -194,34 +213,88 @@ module blr_ingress_dat
   // ===========================================================================
   // Skid buffer
   // ===========================================================================
+  // The head register takes a flit from the FIFO behind it, or straight from
+  // the RAM when the FIFO is empty, so a flit reaches the data buffer in the
+  // cycle after it leaves the RAM.
+  assign head_free = !head_valid_q || head_leave;
+  assign head_load = head_free && (behind_valid || ram_valid);
+  assign next_head = behind_valid ? behind_out : skid_in;
+  assign behind_push = ram_valid && !(head_free && !behind_valid);
+  assign behind_pop = head_free && behind_valid;
+
   blr_fifo #(
       .WIDTH(ENTRY_W),
-      .DEPTH(SKID_DEPTH)
-  ) u_skid (
+      .DEPTH(BEHIND_DEPTH)
+  ) u_behind (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (ram_valid),
-      .in_ready_o (skid_ready),
+      .in_valid_i (behind_push),
+      .in_ready_o (behind_ready),
       .in_data_i  (skid_in),
-      .out_valid_o(skid_valid),
-      .out_ready_i(skid_pop),
-      .out_data_o (skid_out),
-      .count_o    (skid_count)
+      .out_valid_o(behind_valid),
+      .out_ready_i(behind_pop),
+      .out_data_o (behind_out),
+      .count_o    (behind_count)
   );
 
-  assign skid_flit = skid_out.flit;
-  assign head_action = skid_out.action;
-  assign head_to_tracker = skid_out.to_tracker;
-  assign head_to_snoop = skid_out.to_snoop;
+  // Only the head's register is reset. Its payload is loaded with the flit
+  // and read only while the head is valid.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+      expected_q   <= 1'b0;
+    end else begin
+      head_valid_q <= head_load || (head_valid_q && !head_leave);
+      expected_q   <= head_load ? dat_expected_i[CHECK_LOAD] : dat_expected_i[CHECK_KEEP];
+    end
+  end
 
-  assign dbuf_wr_valid_o = skid_valid && run_i && head_action == ACT_WRITE;
+  always_ff @(posedge clk_i) begin
+    if (head_load) begin
+      head_q <= next_head;
+    end
+  end
+
+  // ===========================================================================
+  // SnpRespData check
+  // ===========================================================================
+  // The snoop engine answers both lookups for the pending state after this
+  // edge, so expected_q holds for the head in every cycle, including a home ID
+  // that is freed and allocated again while the flit waits. The select comes
+  // last, so the ready of the data buffer does not reach the pending lookup.
+  assign dat_check_id_o[CHECK_KEEP] = head_q.flit.txn_id;
+  assign dat_check_cluster_o[CHECK_KEEP] = head_q.src_cluster;
+  assign dat_check_id_o[CHECK_LOAD] = next_head.flit.txn_id;
+  assign dat_check_cluster_o[CHECK_LOAD] = next_head.src_cluster;
+
+  assign head_action = (head_q.to_snoop && !expected_q) ? ACT_DROP : head_q.action;
+  assign head_leave = head_valid_q && run_i && (head_action != ACT_WRITE || dbuf_wr_ready_i);
+
+  // ===========================================================================
+  // Data buffer write
+  // ===========================================================================
+  assign dbuf_wr_valid_o = head_valid_q && run_i && head_action == ACT_WRITE;
   assign dbuf_wr_o = '{
-          id: skid_flit.txn_id,
-          src: head_to_snoop ? FILL_SNOOP : FILL_WRITE,
-          be: skid_flit.be,
-          poison: skid_flit.poison,
-          data: skid_flit.data
+          id: head_q.flit.txn_id,
+          src: head_q.to_snoop ? FILL_SNOOP : FILL_WRITE,
+          be: head_q.flit.be,
+          poison: head_q.flit.poison,
+          data: head_q.flit.data
       };
+
+  // The snoop engine counts a SnpRespData in the cycle in which the data
+  // buffer takes it. An RSP-lane answer of the same cluster for the same home
+  // ID loses to the offer, so the offer is never withdrawn.
+  assign snoop_offered = dbuf_wr_valid_o && head_q.to_snoop;
+  assign snp_dat_o = '{
+          valid: snoop_offered,
+          id: head_q.flit.txn_id,
+          src_is_cluster: 1'b1,
+          src_cluster: head_q.src_cluster,
+          resp: head_q.flit.resp,
+          pull: 1'b0
+      };
+  assign snp_dat_taken_o = snoop_offered && dbuf_wr_ready_i;
 
   // ===========================================================================
   // Pulses and error report
@@ -231,29 +304,20 @@ module blr_ingress_dat
       wr_data_valid_q  <= 1'b0;
       wr_data_id_q     <= '0;
       wr_data_cancel_q <= 1'b0;
-      snp_dat_q        <= '0;
       err_q            <= '0;
     end else begin
-      wr_data_valid_q <= skid_pop && head_to_tracker;
-      wr_data_id_q <= skid_flit.txn_id;
+      wr_data_valid_q <= head_leave && head_q.to_tracker;
+      wr_data_id_q <= head_q.flit.txn_id;
       wr_data_cancel_q <= head_action == ACT_CANCEL;
-      snp_dat_q <= '{
-          valid: skid_pop && head_to_snoop,
-          id: skid_flit.txn_id,
-          src_is_cluster: 1'b1,
-          src_cluster: skid_out.src_cluster,
-          resp: skid_flit.resp,
-          pull: 1'b0
-      };
       err_q <= '0;
-      if (skid_pop && head_action == ACT_DROP) begin
+      if (head_leave && head_action == ACT_DROP) begin
         err_q.valid    <= 1'b1;
         err_q.etype    <= ERR_BAD_DAT;
-        err_q.syndrome <= {1'b0, skid_flit.txn_id};
-      end else if (skid_pop && head_action == ACT_WRITE && skid_flit.poison != '0) begin
+        err_q.syndrome <= {1'b0, head_q.flit.txn_id};
+      end else if (head_leave && head_action == ACT_WRITE && head_q.flit.poison != '0) begin
         err_q.valid    <= 1'b1;
         err_q.etype    <= ERR_POISON_IN;
-        err_q.syndrome <= skid_flit.poison;
+        err_q.syndrome <= head_q.flit.poison;
       end
     end
   end
@@ -261,7 +325,6 @@ module blr_ingress_dat
   assign wr_data_valid_o  = wr_data_valid_q;
   assign wr_data_id_o     = wr_data_id_q;
   assign wr_data_cancel_o = wr_data_cancel_q;
-  assign snp_dat_o        = snp_dat_q;
   assign err_o            = err_q;
   assign busy_o           = filled_q != '0 || reserved_q != '0;
 
@@ -272,15 +335,20 @@ module blr_ingress_dat
   // synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
   `BLR_ASSERT(RamHasRoom_A, !accept || filled_q != FILLED_W'(DAT_IN_SLOTS))
-  `BLR_ASSERT(SkidHasRoom_A, !ram_valid || skid_ready)
-  `BLR_ASSERT(SkidReserved_A, skid_count <= reserved_q)
+  `BLR_ASSERT(BehindHasRoom_A, !behind_push || behind_ready)
+  `BLR_ASSERT(SkidReserved_A,
+              SKID_COUNT_W'(behind_count) + SKID_COUNT_W'(head_valid_q) <= reserved_q)
+  `BLR_ASSERT(HeadFirst_A, behind_valid |-> head_valid_q)
   `BLR_ASSERT(WriteHeld_A, dbuf_wr_valid_o && !dbuf_wr_ready_i |=> dbuf_wr_valid_o)
   `BLR_ASSERT(WriteStable_A, dbuf_wr_valid_o && !dbuf_wr_ready_i |=> $stable(dbuf_wr_o))
-  `BLR_ASSERT(OneOutcome_A, $onehot0({wr_data_valid_q, snp_dat_q.valid,
-                                      err_q.valid && err_q.etype == ERR_BAD_DAT}))
+  `BLR_ASSERT(OneOutcome_A, $onehot0({head_leave && head_q.to_tracker, snp_dat_taken_o,
+                                      head_leave && head_action == ACT_DROP}))
   `BLR_ASSERT_KNOWN(WriteReadyKnown_A, dbuf_wr_ready_i)
-  `BLR_COVER(SkidFull_C, skid_count == SKID_FULL)
+  `BLR_COVER(SkidFull_C, head_valid_q && behind_count == BEHIND_COUNT_W'(BEHIND_DEPTH))
   `BLR_COVER(WriteStalled_C, dbuf_wr_valid_o && !dbuf_wr_ready_i)
+  `BLR_COVER(SnoopOfferStalled_C, snp_dat_o.valid && !snp_dat_taken_o)
+  `BLR_COVER(StraySnoopDropped_C, head_leave && head_q.to_snoop && !expected_q)
+  `BLR_COVER(HeadFromRam_C, head_load && !behind_valid)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -7,25 +7,30 @@
 module blr_snoop_collect
   import blr_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
     // Accepted requests
-    input  logic        [             1:0] start_i,
+    input  logic        [              1:0]                start_i,
     // The valid field is replaced by start_i
     /* verilator lint_off UNUSEDSIGNAL */
-    input  snp_req_t    [             1:0] start_req_i,
+    input  snp_req_t    [              1:0]                start_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Responses
-    input  snp_rsp_t    [RSP_IN_LANES-1:0] snp_rsp_i,
+    input  snp_rsp_t    [ RSP_IN_LANES-1:0]                snp_rsp_i,
     // The pull bit of a data response is ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  snp_rsp_t                       snp_dat_i,
+    input  snp_rsp_t                                       snp_dat_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                           snp_dat_taken_i,
+    // Lookups for the ingress DAT head
+    input  logic        [              1:0][HOME_ID_W-1:0] dat_check_id_i,
+    input  logic        [              1:0][CLUSTER_W-1:0] dat_check_cluster_i,
+    output logic        [              1:0]                dat_expected_o,
     // Results
-    output snp_done_t                      snp_done_o,
-    output err_report_t [SNP_ERR_PORTS-1:0] err_o,
+    output snp_done_t                                      snp_done_o,
+    output err_report_t [SNP_ERR_PORTS-1:0]                err_o,
     // A response is registered or a snoop is outstanding
-    output logic                           held_o
+    output logic                                           held_o
 );
 
   localparam int unsigned Ports = SNP_ERR_PORTS;
@@ -36,22 +41,24 @@ module blr_snoop_collect
   // ===========================================================================
   // Response registers
   // ===========================================================================
-  snp_rsp_t [Ports-1:0] rsp_in;
-  snp_rsp_t [Ports-1:0] rsp_q;
-
-  // SnpRespData carries no pull
-  always_comb begin
-    rsp_in[RSP_IN_LANES-1:0] = snp_rsp_i;
-    rsp_in[DataPort]         = snp_dat_i;
-    rsp_in[DataPort].pull    = 1'b0;
-  end
+  // The RSP lanes are registered here. The data answer comes straight from
+  // the ingress check stage, offered until the data buffer takes it.
+  snp_rsp_t [RSP_IN_LANES-1:0] rsp_q;
+  snp_rsp_t [       Ports-1:0] answer;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_q <= '0;
     end else begin
-      rsp_q <= rsp_in;
+      rsp_q <= snp_rsp_i;
     end
+  end
+
+  // SnpRespData carries no pull
+  always_comb begin
+    answer[RSP_IN_LANES-1:0] = rsp_q;
+    answer[DataPort]         = snp_dat_i;
+    answer[DataPort].pull    = 1'b0;
   end
 
   // ===========================================================================
@@ -68,10 +75,13 @@ module blr_snoop_collect
   // Response check
   // ===========================================================================
   // A response counts only when its cluster is still pending for the ID.
-  // Two responses from one cluster for one ID in the same cycle count once.
+  // Two responses from one cluster for one ID in the same cycle count once,
+  // and an offered data answer wins over the RSP lanes, because the ingress
+  // has already decided to write its data.
   logic [   Ports-1:0]               in_range;
   logic [   Ports-1:0]               expected;
   logic [   Ports-1:0]               duplicate;
+  logic [   Ports-1:0]               taken;
   logic [   Ports-1:0]               accept;
   logic [   Ports-1:0]               bad;
   logic [   Ports-1:0]               bad_pull;
@@ -79,26 +89,68 @@ module blr_snoop_collect
 
   always_comb begin
     for (int unsigned port = 0; port < Ports; port++) begin
-      in_range[port] = {1'b0, rsp_q[port].id} < (HOME_ID_W + 1)'(HOME_IDS);
-      cluster_onehot[port] = CLUSTERS'(1) << rsp_q[port].src_cluster;
-      expected[port]       = rsp_q[port].valid && rsp_q[port].src_is_cluster && in_range[port] &&
-          pending_q[rsp_q[port].id[HOME_ID_W-1:0]][rsp_q[port].src_cluster];
+      in_range[port] = {1'b0, answer[port].id} < (HOME_ID_W + 1)'(HOME_IDS);
+      cluster_onehot[port] = CLUSTERS'(1) << answer[port].src_cluster;
+      expected[port]       = answer[port].valid && answer[port].src_is_cluster && in_range[port] &&
+          pending_q[answer[port].id[HOME_ID_W-1:0]][answer[port].src_cluster];
+      // A SnpStash is answered by SnpResp only
+      if (port == DataPort && stash_q[answer[port].id[HOME_ID_W-1:0]]) begin
+        expected[port] = 1'b0;
+      end
+      taken[port] = (port == DataPort) ? snp_dat_taken_i : answer[port].valid;
       duplicate[port] = 1'b0;
-      for (int unsigned other = 0; other < port; other++) begin
-        if (rsp_q[other].valid && rsp_q[other].src_is_cluster &&
-            rsp_q[other].id == rsp_q[port].id &&
-            rsp_q[other].src_cluster == rsp_q[port].src_cluster) begin
+      for (int unsigned other = 0; other < Ports; other++) begin
+        if (port != DataPort && (other == DataPort || other < port) &&
+            answer[other].valid && answer[other].src_is_cluster &&
+            answer[other].id == answer[port].id &&
+            answer[other].src_cluster == answer[port].src_cluster) begin
           duplicate[port] = 1'b1;
         end
       end
-      accept[port]   = expected[port] && !duplicate[port];
-      bad[port]      = rsp_q[port].valid && !accept[port];
+      accept[port]   = taken[port] && expected[port] && !duplicate[port];
+      bad[port]      = taken[port] && !accept[port];
       bad_pull[port] = 1'b0;
     end
 
     // A pull answers only a SnpStash; anything else is counted but flagged
     for (int unsigned port = 0; port < RSP_IN_LANES; port++) begin
-      bad_pull[port] = accept[port] && rsp_q[port].pull && !stash_q[rsp_q[port].id];
+      bad_pull[port] = accept[port] && answer[port].pull && !stash_q[answer[port].id];
+    end
+  end
+
+  // ===========================================================================
+  // Ingress lookup
+  // ===========================================================================
+  // Pending bit of the asked cluster as it will stand after this edge, clear
+  // for a SnpStash
+  logic [1:0] check_in_range;
+  logic [1:0] check_started;
+  logic [1:0] check_start_bit;
+  logic [1:0] check_answered;
+
+  always_comb begin
+    for (int unsigned check = 0; check < 2; check++) begin
+      check_in_range[check]  = {1'b0, dat_check_id_i[check]} < (HOME_ID_W + 1)'(HOME_IDS);
+      check_started[check]   = 1'b0;
+      check_start_bit[check] = 1'b0;
+      check_answered[check]  = 1'b0;
+      for (int unsigned index = 0; index < 2; index++) begin
+        if (start_i[index] && start_req_i[index].id == dat_check_id_i[check]) begin
+          check_started[check] = 1'b1;
+          check_start_bit[check] = start_req_i[index].targets[dat_check_cluster_i[check]] &&
+              start_req_i[index].opcode != SNP_STASH;
+        end
+      end
+      for (int unsigned port = 0; port < Ports; port++) begin
+        if (accept[port] && answer[port].id == dat_check_id_i[check] &&
+            answer[port].src_cluster == dat_check_cluster_i[check]) begin
+          check_answered[check] = 1'b1;
+        end
+      end
+      dat_expected_o[check] = check_in_range[check] && (check_started[check] ?
+          check_start_bit[check] :
+          pending_q[dat_check_id_i[check]][dat_check_cluster_i[check]] &&
+          !stash_q[dat_check_id_i[check]] && !check_answered[check]);
     end
   end
 
@@ -124,13 +176,13 @@ module blr_snoop_collect
       shared_here = 1'b0;
       pull_here   = 1'b0;
       for (int unsigned port = 0; port < Ports; port++) begin
-        if (accept[port] && rsp_q[port].id == home_id_t'(i)) begin
+        if (accept[port] && answer[port].id == home_id_t'(i)) begin
           answered    = answered | cluster_onehot[port];
-          shared_here = shared_here || (rsp_q[port].resp == ST_S);
+          shared_here = shared_here || (answer[port].resp == ST_S);
           if (port == DataPort) begin
             dirty_here = 1'b1;
           end else begin
-            pull_here = pull_here || (rsp_q[port].pull && stash_q[i]);
+            pull_here = pull_here || (answer[port].pull && stash_q[i]);
           end
         end
       end
@@ -228,8 +280,8 @@ module blr_snoop_collect
       if (bad[port] || bad_pull[port]) begin
         err_d[port].valid    = 1'b1;
         err_d[port].etype    = (port == DataPort) ? ERR_BAD_DAT : ERR_BAD_RSP;
-        err_d[port].way      = way_t'(rsp_q[port].src_cluster);
-        err_d[port].syndrome = 8'(rsp_q[port].id);
+        err_d[port].way      = way_t'(answer[port].src_cluster);
+        err_d[port].syndrome = 8'(answer[port].id);
       end
     end
   end
@@ -247,10 +299,10 @@ module blr_snoop_collect
   // ===========================================================================
   // Held state
   // ===========================================================================
-  logic [Ports-1:0] rsp_q_valid;
+  logic [RSP_IN_LANES-1:0] rsp_q_valid;
 
-  for (genvar port = 0; port < Ports; port++) begin : g_rsp_valid
-    assign rsp_q_valid[port] = rsp_q[port].valid;
+  for (genvar lane = 0; lane < RSP_IN_LANES; lane++) begin : g_rsp_valid
+    assign rsp_q_valid[lane] = rsp_q[lane].valid;
   end
 
   assign held_o = (rsp_q_valid != '0) || (pending_q != '0) || (done_q != '0);
@@ -262,12 +314,25 @@ module blr_snoop_collect
   // synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
   `BLR_ASSERT_KNOWN(StartKnown, start_i)
-  `BLR_ASSERT_KNOWN(RspValidKnown, {snp_dat_i.valid, snp_rsp_i[0].valid, snp_rsp_i[1].valid})
+  `BLR_ASSERT_KNOWN(RspValidKnown, {snp_dat_i.valid, snp_dat_taken_i, snp_rsp_i[0].valid,
+                                    snp_rsp_i[1].valid})
   `BLR_ASSERT(DoneOneHot, $onehot0(grant))
+  `BLR_ASSERT(TakenOnlyOffered, snp_dat_taken_i |-> snp_dat_i.valid)
+
+  // No snoop data reaches the data buffer for a home ID without its
+  // cluster's snoop outstanding
+  `BLR_ASSERT(DataAnswerExpected, snp_dat_i.valid |-> expected[DataPort])
+
+  // Each lookup of the previous edge matches the table
+  for (genvar check = 0; check < 2; check++) begin : g_lookup_check
+    `BLR_ASSERT(LookupMatchesTable, $past(dat_expected_o[check]) == ($past(check_in_range[check]
+                ) && pending_q[$past(dat_check_id_i[check])][$past(dat_check_cluster_i[check]
+                )] && !stash_q[$past(dat_check_id_i[check])]))
+  end
+
   `BLR_COVER(TwoAnswersOneCycle, $countones(accept) >= 2)
   `BLR_COVER(ThreeFinishOneCycle, $countones(finish) >= 3)
   `BLR_COVER(BadResponse, |bad)
-  `BLR_COVER(BadDataAnswer, bad[DataPort])
   `BLR_COVER(TwoBadOneCycle, $countones(bad) >= 2)
 
   for (genvar index = 0; index < 2; index++) begin : g_start_check
@@ -278,5 +343,6 @@ module blr_snoop_collect
         start_i[index] |-> pending_q[start_req_i[index].id] == '0 && !done_q[start_req_i[index].id])
   end
   /* verilator lint_on SYNCASYNCNET */
+
 
 endmodule

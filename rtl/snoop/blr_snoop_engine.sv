@@ -9,30 +9,35 @@ module blr_snoop_engine
 #(
     parameter int unsigned QUEUE_DEPTH = 8
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic        [      NODE_W-1:0] node_id_i,
-    input  node_map_t   [    CLUSTERS-1:0] node_map_i,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic        [       NODE_W-1:0]                node_id_i,
+    input  node_map_t   [     CLUSTERS-1:0]                node_map_i,
     // Requests
-    input  snp_req_t                       snp_req_i,
-    output logic                           snp_q_free_o,
-    output logic                           free_snp_q_o,
-    input  logic                           trk_snp_valid_i,
-    input  snp_req_t                       trk_snp_req_i,
-    output logic                           trk_snp_ready_o,
+    input  snp_req_t                                       snp_req_i,
+    output logic                                           snp_q_free_o,
+    output logic                                           free_snp_q_o,
+    input  logic                                           trk_snp_valid_i,
+    input  snp_req_t                                       trk_snp_req_i,
+    output logic                                           trk_snp_ready_o,
     // SNP out
-    output logic                           snp_valid_o,
-    output snp_flit_t                      snp_flit_o,
-    input  logic                           snp_ready_i,
+    output logic                                           snp_valid_o,
+    output snp_flit_t                                      snp_flit_o,
+    input  logic                                           snp_ready_i,
     // Responses
-    input  snp_rsp_t    [RSP_IN_LANES-1:0] snp_rsp_i,
-    input  snp_rsp_t                       snp_dat_i,
-    output snp_done_t                      snp_done_o,
+    input  snp_rsp_t    [ RSP_IN_LANES-1:0]                snp_rsp_i,
+    input  snp_rsp_t                                       snp_dat_i,
+    input  logic                                           snp_dat_taken_i,
+    output snp_done_t                                      snp_done_o,
+    // Ingress check of a SnpRespData
+    input  logic        [              1:0][HOME_ID_W-1:0] dat_check_id_i,
+    input  logic        [              1:0][CLUSTER_W-1:0] dat_check_cluster_i,
+    output logic        [              1:0]                dat_expected_o,
     // Errors and events
-    output err_report_t [SNP_ERR_PORTS-1:0] err_o,
-    output logic                           evt_snp_sent_o,
+    output err_report_t [SNP_ERR_PORTS-1:0]                err_o,
+    output logic                                           evt_snp_sent_o,
     // Clock gate enable
-    output logic                           busy_o
+    output logic                                           busy_o
 );
 
   // ===========================================================================
@@ -41,13 +46,13 @@ module blr_snoop_engine
   // Every flop of the engine but the reset counter runs on the gated clock.
   // The payload of an empty response register is loaded without its valid
   // and is never read, so it may go stale while the gate is off.
-  logic       gated_clk;
-  logic       issue_held;
-  logic       collect_held;
-  logic       request_in;
-  logic       response_in;
-  logic       output_held;
-  logic       err_valid;
+  logic gated_clk;
+  logic issue_held;
+  logic collect_held;
+  logic request_in;
+  logic response_in;
+  logic output_held;
+  logic err_valid;
 
   always_comb begin
     err_valid = 1'b0;
@@ -106,15 +111,19 @@ module blr_snoop_engine
   // Collection
   // ===========================================================================
   blr_snoop_collect u_collect (
-      .clk_i      (gated_clk),
-      .rst_ni     (rst_ni),
-      .start_i    (start),
-      .start_req_i(start_req),
-      .snp_rsp_i  (snp_rsp_i),
-      .snp_dat_i  (snp_dat_i),
-      .snp_done_o (snp_done_o),
-      .err_o      (err_o),
-      .held_o     (collect_held)
+      .clk_i              (gated_clk),
+      .rst_ni             (rst_ni),
+      .start_i            (start),
+      .start_req_i        (start_req),
+      .snp_rsp_i          (snp_rsp_i),
+      .snp_dat_i          (snp_dat_i),
+      .snp_dat_taken_i    (snp_dat_taken_i),
+      .dat_check_id_i     (dat_check_id_i),
+      .dat_check_cluster_i(dat_check_cluster_i),
+      .dat_expected_o     (dat_expected_o),
+      .snp_done_o         (snp_done_o),
+      .err_o              (err_o),
+      .held_o             (collect_held)
   );
 
   // ===========================================================================

@@ -212,6 +212,10 @@ module blr_slice
   id_pulse_t [ RSP_IN_LANES-1:0]              comp_ack;
   snp_rsp_t  [ RSP_IN_LANES-1:0]              snp_rsp;
   snp_rsp_t                                   snp_dat;
+  logic                                       snp_dat_taken;
+  logic      [              1:0][HOME_ID_W-1:0] dat_check_id;
+  logic      [              1:0][CLUSTER_W-1:0] dat_check_cluster;
+  logic      [              1:0]              dat_expected;
   logic                                       dat_wr_valid;
   dbuf_wr_t                                   dat_wr;
   logic                                       dat_wr_ready;
@@ -564,6 +568,10 @@ module blr_slice
       .wr_data_id_o       (wr_data_id),
       .wr_data_cancel_o   (wr_data_cancel),
       .snp_dat_o          (snp_dat),
+      .snp_dat_taken_o    (snp_dat_taken),
+      .dat_check_id_o     (dat_check_id),
+      .dat_check_cluster_o(dat_check_cluster),
+      .dat_expected_i     (dat_expected),
       .err_o              (err_report[ErrIngress+:ING_ERR_PORTS]),
       .evt_retry_o        (evt_retry),
       .evt_pcrd_grant_o   (evt_pcrd_grant),
@@ -753,25 +761,29 @@ module blr_slice
   // Snoop engine
   // ===========================================================================
   blr_snoop_engine u_snoop_engine (
-      .clk_i          (core_clk),
-      .rst_ni         (rst_n),
-      .node_id_i      (node_id_i),
-      .node_map_i     (node_map),
-      .snp_req_i      (snp_req),
-      .snp_q_free_o   (snp_q_free),
-      .free_snp_q_o   (free_snp_q),
-      .trk_snp_valid_i(trk_snp_valid),
-      .trk_snp_req_i  (trk_snp_req),
-      .trk_snp_ready_o(trk_snp_ready),
-      .snp_valid_o    (snp_out_valid),
-      .snp_flit_o     (snp_out_flit),
-      .snp_ready_i    (snp_out_ready),
-      .snp_rsp_i      (snp_rsp),
-      .snp_dat_i      (snp_dat),
-      .snp_done_o     (snp_done),
-      .err_o          (err_report[ErrSnoop+:SNP_ERR_PORTS]),
-      .evt_snp_sent_o (evt_snp_sent),
-      .busy_o         (snoop_busy)
+      .clk_i              (core_clk),
+      .rst_ni             (rst_n),
+      .node_id_i          (node_id_i),
+      .node_map_i         (node_map),
+      .snp_req_i          (snp_req),
+      .snp_q_free_o       (snp_q_free),
+      .free_snp_q_o       (free_snp_q),
+      .trk_snp_valid_i    (trk_snp_valid),
+      .trk_snp_req_i      (trk_snp_req),
+      .trk_snp_ready_o    (trk_snp_ready),
+      .snp_valid_o        (snp_out_valid),
+      .snp_flit_o         (snp_out_flit),
+      .snp_ready_i        (snp_out_ready),
+      .snp_rsp_i          (snp_rsp),
+      .snp_dat_i          (snp_dat),
+      .snp_dat_taken_i    (snp_dat_taken),
+      .dat_check_id_i     (dat_check_id),
+      .dat_check_cluster_i(dat_check_cluster),
+      .dat_expected_o     (dat_expected),
+      .snp_done_o         (snp_done),
+      .err_o              (err_report[ErrSnoop+:SNP_ERR_PORTS]),
+      .evt_snp_sent_o     (evt_snp_sent),
+      .busy_o             (snoop_busy)
   );
 
   // ===========================================================================
