@@ -68,9 +68,12 @@ next, so a steady P5 stream cannot hold off the tracker table. One flit leaves
 per cycle while the egress is ready, and the last flit of one request is
 followed in the next cycle by the first flit of the next.
 
-A SnpResp (on either RSP lane) or a SnpRespData (reported by the ingress once
-the data buffer has taken the data) clears the bit of its source cluster in
-the pending vector of its home ID. Up to three answers are taken per cycle.
+A SnpResp (on either RSP lane) or a SnpRespData (counted in the cycle in
+which the data buffer takes its data from the ingress) clears the bit of its
+source cluster in the pending vector of its home ID. Up to three answers are
+taken per cycle. The ingress writes a SnpRespData only while its cluster is
+pending for its home ID, which it learns from the engine's lookup ports
+(section 2.3).
 When the last pending bit clears, ``snp_done_o`` is pulsed with the flags
 collected for that ID. Completions that fall in the same cycle leave one per
 cycle, round robin over the home IDs.
@@ -150,8 +153,22 @@ The ports of ``blr_snoop_engine`` are listed below. The parameter
    * - ``snp_dat_i``
      - in
      - ``snp_rsp_t``
-     - SnpRespData pulse after the data buffer wrote the data. ``pull`` is
-       ignored.
+     - SnpRespData offered to the data buffer by the ingress, held until the
+       handshake. ``pull`` is ignored.
+   * - ``snp_dat_taken_i``
+     - in
+     - 1
+     - The data buffer takes the offered SnpRespData in this cycle.
+   * - ``dat_check_id_i``, ``dat_check_cluster_i``
+     - in
+     - ``[2] HOME_ID_W``, ``[2] CLUSTER_W``
+     - Home ID and source cluster of the ingress DAT head (0) and of the flit
+       that would replace it (1).
+   * - ``dat_expected_o``
+     - out
+     - 2
+     - Per lookup, the cluster is pending for the home ID after this edge, for
+       a request other than SnpStash (section 2.3).
    * - ``snp_done_o``
      - out
      - ``snp_done_t``
@@ -175,15 +192,32 @@ The ports of ``blr_snoop_engine`` are listed below. The parameter
 
 A request whose target vector is zero completes at once and sends no flit.
 A home ID must not get a new request before its completion pulse. An answer is
-dropped and reported when its source is not a mapped cluster, its home ID is
-112 or more, or its cluster is not pending for the ID (nothing pending, a
-cluster that was not snooped, or a second answer from the same cluster). A
-dropped SnpResp is reported as ``ERR_BAD_RSP`` and a dropped SnpRespData as
-``ERR_BAD_DAT``, the types that section 11 of the Slice Interface
-Specification gives for an RSP or DAT flit whose home ID is not live or does
-not expect it. A SnpResp with ``pull`` set for a request that is not a
-SnpStash is counted as an answer and also reported as ``ERR_BAD_RSP``. Each
-answer port has its own report, one cycle after the answer is registered, so
+expected when its source is a mapped cluster, its home ID is below 112, and
+its cluster is pending for the ID. A cluster that was not snooped, or that has
+already answered, is not pending. A SnpRespData is also not expected for a
+SnpStash, which its target answers with SnpResp only.
+
+A SnpResp that is not expected is dropped and reported as ``ERR_BAD_RSP``, the
+type that section 11 of the Slice Interface Specification gives for an RSP
+flit whose home ID is not live or does not expect it. A SnpResp with ``pull``
+set for a request that is not a SnpStash is counted as an answer and also
+reported as ``ERR_BAD_RSP``. Two answers of one cluster for one ID in the same
+cycle count once. The lower RSP lane wins between the lanes, and an offered
+SnpRespData wins over both, so that its data, which is already on its way
+into the data buffer, is never left uncounted.
+
+SnpRespData is checked before its data is written. The ingress asks
+``dat_expected_o`` for its DAT head and for the flit that would replace the
+head, and registers the answer that matches the head of the next cycle. Each
+answer is the pending bit after the current edge. It is the bit set by a
+request that starts in this cycle, or else the registered bit cleared by any
+answer of that cluster for the ID accepted in this cycle, and it is clear for
+a SnpStash. The ingress drops a SnpRespData whose answer is clear and reports
+it as ``ERR_BAD_DAT`` itself, so no SnpRespData that reaches ``snp_dat_i`` can
+be unexpected. Assertions check that every offered SnpRespData is expected and
+that each lookup matches the table at the next edge.
+
+Each answer port has its own report, one cycle after the answer is taken, so
 answers dropped in the same cycle are all logged and counted.
 
 The fields of the report are used as follows.
@@ -195,7 +229,8 @@ The fields of the report are used as follows.
    * - Field
      - Content
    * - ``etype``
-     - ``ERR_BAD_RSP`` on an RSP lane, ``ERR_BAD_DAT`` on the data port
+     - ``ERR_BAD_RSP`` on an RSP lane, ``ERR_BAD_DAT`` on the data port (never
+       raised while the ingress check holds)
    * - ``way``
      - Source cluster of the dropped answer
    * - ``syndrome``
@@ -235,9 +270,10 @@ empty register is never read, so it may go stale while the gate is off. An outst
 flop changes until its answer arrives.
 
 Every input term of the enable leaves a flop in the unit that drives it: the P5
-flags of the tag pipeline, the tracker table's snoop FIFO and the SnpResp and
-SnpRespData registers of the ingress. No assertion checks the enable
-against the unit's flops.
+flags of the tag pipeline, the tracker table's snoop FIFO, the SnpResp registers
+of the ingress, and the ingress DAT head register, whose offer is an AND of its
+flops with the ingress run flag. No assertion checks the enable against the
+unit's flops.
 
 3 Data array
 ============

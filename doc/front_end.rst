@@ -102,10 +102,16 @@ The ingress (``blr_ingress``) has the following ports.
      - out
      - 1, ``HOME_ID_W``, 1
      - WriteData or CBWriteData taken, pulse to the tracker table
-   * - ``snp_dat_o``
+   * - ``snp_dat_o``, ``snp_dat_taken_o``
      - out
-     - ``snp_rsp_t``
-     - SnpRespData written, pulse to the snoop engine
+     - ``snp_rsp_t``, 1
+     - SnpRespData offered to the data buffer, and its handshake, to the snoop
+       engine
+   * - ``dat_check_id_o``, ``dat_check_cluster_o``, ``dat_expected_i``
+     - out, out, in
+     - ``[2] HOME_ID_W``, ``[2] CLUSTER_W``, 2
+     - Two lookups of the snoop engine's pending bit, for the DAT head if it
+       stays (0) and for the flit that replaces it (1)
    * - ``err_o``
      - out
      - ``err_report_t [ING_ERR_PORTS]``
@@ -150,7 +156,8 @@ counts are listed below.
      - Flop FIFO
    * - DAT
      - ``DAT_IN_SLOTS`` (8)
-     - 1R1W RAM wrapper, then a three-entry skid FIFO
+     - 1R1W RAM wrapper, then a three-entry skid buffer (a head register and
+       a two-entry FIFO)
 
 A flit that arrives while the sender holds no credit (for REQ, no credit of the
 flit's lane) is a protocol error. The ingress counts the credits of each REQ lane
@@ -163,9 +170,22 @@ a DAT slot's credit is returned when the flit is read from the RAM.
 
 The route of a DAT flit (tracker write data, snoop data, cancel or drop) and its source
 cluster are decided as the flit leaves the RAM, and they travel with it through the skid
-FIFO. This keeps the node-map lookup off the path from the skid head into the data
-buffer. A NODE_MAP write under traffic is outside the specification, so a flit waiting
-in the skid FIFO keeps the route it was given.
+buffer. This keeps the node-map lookup off the path into the data buffer. A NODE_MAP
+write under traffic is outside the specification, so a flit waiting in the skid buffer
+keeps the route it was given.
+
+The head register of the skid buffer drives the data buffer write. It is loaded from
+the FIFO behind it, or straight from the RAM output when the FIFO is empty, so a flit
+can be written in the cycle after it leaves the RAM. In every cycle the ingress asks the
+snoop engine whether the head's source cluster is pending for its home ID, and the same
+for the flit that would replace the head. Each answer gives the
+pending state after the current edge, and the one that matches the head's next
+occupant is registered beside it. The registered bit therefore holds for the head in
+every cycle, including a home ID that is freed and allocated again while the flit
+waits. The ready of the data buffer only selects between the two answers, so it does
+not reach the lookup of the 112 pending vectors. A SnpRespData whose bit is clear is
+dropped at the head, and a SnpStash never sets the bit, because its target answers
+with SnpResp only.
 
 2.3 Classification
 ------------------
@@ -285,14 +305,21 @@ pulse is registered and appears one cycle after the flit leaves its queue.
      - data buffer write, then ``wr_data_valid_o``; when cancelled, no write and
        ``wr_data_cancel_o`` set
    * - SnpRespData
-     - home ID below ``HOME_IDS`` and source a mapped cluster
-     - data buffer write, then ``snp_dat_o``
+     - home ID below ``HOME_IDS``, source a mapped cluster, and that cluster
+       pending for the home ID in the snoop engine for a snoop other than
+       SnpStash
+     - data buffer write, offered on ``snp_dat_o`` until the data buffer takes
+       it
    * - Anything else
      - never
      - dropped, ``ERR_BAD_RSP`` or ``ERR_BAD_DAT``
 
-The written pulse follows the data buffer transfer by one cycle. A written flit with
-any poison bit set is stored as poison and reported as ``ERR_POISON_IN``.
+The write-data pulses follow the data buffer transfer by one cycle. A SnpRespData is
+offered to the snoop engine for as long as it is offered to the data buffer, and the
+engine counts it in the cycle of the handshake (``snp_dat_taken_o``). The offer is never
+withdrawn, because the engine keeps the cluster pending while it is offered (Bolster-LLC
+Snoop Engine, Data Array and Data Buffer, section 2.3). A written flit with any poison
+bit set is stored as poison and reported as ``ERR_POISON_IN``.
 
 2.6 Error reports
 -----------------

@@ -84,7 +84,9 @@ Inbound responses are routed by the ingress:
      - data buffer write (valid/ready), then tracker table pulse when written
      - home ID, byte enables, poison, cancel
    * - SnpRespData
-     - data buffer write (valid/ready), then snoop engine pulse when written
+     - data buffer write (valid/ready), offered to the snoop engine with the
+       write and counted at the handshake, only while its cluster is pending
+       for the home ID in a snoop other than SnpStash
      - home ID, source cluster, resp
 
 A response whose home ID is not live or not expecting it is dropped and reported on
