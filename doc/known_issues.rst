@@ -9,28 +9,10 @@ Bolster-LLC Known Issues
 1 Failing tests
 ===============
 
-Every test in ``dv/tests.txt`` runs in ``make test``. The tests below fail on
-the current RTL and are named in ``dv/known_failures.txt``, so they do not fail
-the suite. Their checks are unchanged.
-
-.. list-table:: Failing tests
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Failure
-     - Reason
-   * - ``dir_stray_snp_data_live``: a SnpRespData for a live home ID from a
-       cluster that was not snooped replaces the read's fill.
-     - The ingress writes every in-range SnpRespData into the data buffer,
-       against Bolster-LLC Slice Interface Specification, section 11. A check
-       stage that drops it was built and taken out, because with it
-       ``dir_dr17`` found memory without the newest write-back of a line
-       (shown by building the slice with and without the change). The cause
-       inside the stage was not traced.
-   * - ``dir_stray_snp_data_realloc``: a SnpRespData for a home ID that was
-       retired and allocated again corrupts the new read's data (20 of 45
-       rounds).
-     - Same cause.
+Every test in ``dv/tests.txt`` runs in ``make test``, and
+``dv/known_failures.txt`` names none of them, so any failure fails the suite.
+The whole suite has not been run on the current RTL, only the four-slice
+snoop, stash, error, design-review, drain and random tests.
 
 2 Targets not met or not measured
 =================================
@@ -239,6 +221,14 @@ listed below.
        the DAT-in stage across the retirement and reuse of its home ID.
      - ``dir_stray_snp_data_realloc`` sweeps the send time over 45 rounds, and
        30 of them reuse the home ID.
+   * - ``dir_dr17`` checks memory for the newest write-back about as soon as
+       the slice can have written it.
+     - The test reads memory once the mesh, the clusters and the memory have
+       been idle for 20 cycles, and does not watch the slice. On seed 1 the
+       slice sends the last write-back's AW in the 20th cycle after its
+       CBWriteData leaves the mesh, so one more cycle of DAT-in latency fails
+       the check although the write lands and reads back correctly. A DAT-in
+       check stage with that extra cycle failed it this way.
    * - ``dir_retry_wait_writeback_snoop`` accepts either outcome of its
        WriteBack.
      - It reached the case in which the WriteBack is retried by its own wait,

@@ -199,10 +199,10 @@ row says otherwise. Unless the row names an earlier RTL, the figure is from
 | 384 MHz after routing, both corners, every unit at 256 sets | 5 units met; the others missing or missed (section Physical design) | missed | `make pnr` |
 | Netlist slice in one four-slice test, and every control output known after reset from X | not run on this release | not measured | `make gate` |
 | Lint and elaboration at 2,048 and 256 sets | clean | met | `make lint`, `make elab` |
-| Unit and four-slice tests, directed and random, with the scoreboard, home model, quota and stash scoreboards | 213 pass; `dir_stray_snp_data_live` and `dir_stray_snp_data_realloc` fail as listed | met | `make test` |
-| RTL coverage, at least 90 % of lines and of branches, every test-plan cover point | 99.7 % of lines, 99.5 % of branches, every test-plan cover point and all 135 RTL cover properties | met | `make coverage` |
+| Unit and four-slice tests, directed and random, with the scoreboard, home model, quota and stash scoreboards | 213 pass and `dir_stray_snp_data_live` and `dir_stray_snp_data_realloc` fail, on the RTL before the SnpRespData check | met | `make test` |
+| RTL coverage, at least 90 % of lines and of branches, every test-plan cover point | 99.7 % of lines, 99.5 % of branches, every test-plan cover point and all 135 RTL cover properties, on the RTL before the SnpRespData check | met | `make coverage` |
 | Unit proofs (FIFO, link and Retry credits, Retry grant bound, hazard chains, one WBB entry per line) | 10 proofs pass | met | `make formal` |
-| 30 or more mutant rows, each killed, proved equivalent or waived (at most two) | 40 rows: 31 killed, M01, M13, M16 and M24 proved equivalent, M04 and M27 waived, M05, M23 and M39 gone (their lines changed since the draw) | met | `make mutants` |
+| 30 or more mutant rows, each killed, proved equivalent or waived (at most two) | 40 rows: 31 killed, M01, M13, M16 and M24 proved equivalent, M04 and M27 waived, M05, M23 and M39 gone (their lines changed since the draw), with M08 and M25 run on their lines before the SnpRespData check | met | `make mutants` |
 | Protocol and pipeline Murphi models | pass with 14 old variants failing on their own property, on an earlier RTL | met | `make model` |
 | Tracker table under 40,000 cells (plan budget) | 140,687 cells | missed | `make synth` |
 | CI within 120 minutes on 2 cores | 3,379 s (56 minutes) with two cores, on a tree before this release's last tracker and test changes | met | `taskset -c 0,1 bash .ci/run` |
