@@ -11,8 +11,8 @@ Bolster-LLC Known Issues
 
 Every test in ``dv/tests.txt`` runs in ``make test``, and
 ``dv/known_failures.txt`` names none of them, so any failure fails the suite.
-The whole suite has not been run on the current RTL, only the four-slice
-snoop, stash, error, design-review, drain and random tests.
+The whole suite has not been run on the current RTL. Its four-slice tests
+pass there, and the unit tests, none of whose units changed, were not run.
 
 2 Targets not met or not measured
 =================================

@@ -2331,11 +2331,11 @@ are listed with the case that reaches each and the tests that hit it.
      - Case
      - Tests that hit it
    * - ``blr_ingress_dat.SkidFull_C``
-     - DAT flits held in the skid FIFO for several cycles in a row. The data
+     - DAT flits held in the skid buffer for several cycles in a row. The data
        buffer takes a write-data flit at once and a SnpRespData within three
-       cycles, so the FIFO fills only when SnpRespData arrives every cycle
+       cycles, so the buffer fills only when SnpRespData arrives every cycle
        while array and memory fills keep the same data-buffer bank busy.
-     - ``dir_dat_burst``, also ``top_random_err`` and ``top_random_reset``
+     - ``dir_dat_burst``
    * - ``blr_mem_wbb.VictimDropped``
      - A dirty LLC victim whose data-array read reaches its WBB entry after
        the snoop data of the same line, from the back-invalidation that the

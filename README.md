@@ -202,7 +202,7 @@ row says otherwise. Unless the row names an earlier RTL, the figure is from
 | Unit and four-slice tests, directed and random, with the scoreboard, home model, quota and stash scoreboards | 213 pass and `dir_stray_snp_data_live` and `dir_stray_snp_data_realloc` fail, on the RTL before the SnpRespData check | met | `make test` |
 | RTL coverage, at least 90 % of lines and of branches, every test-plan cover point | 99.7 % of lines, 99.5 % of branches, every test-plan cover point and all 135 RTL cover properties, on the RTL before the SnpRespData check | met | `make coverage` |
 | Unit proofs (FIFO, link and Retry credits, Retry grant bound, hazard chains, one WBB entry per line) | 10 proofs pass | met | `make formal` |
-| 30 or more mutant rows, each killed, proved equivalent or waived (at most two) | 40 rows: 31 killed, M01, M13, M16 and M24 proved equivalent, M04 and M27 waived, M05, M23 and M39 gone (their lines changed since the draw), with M08 and M25 run on their lines before the SnpRespData check | met | `make mutants` |
+| 30 or more mutant rows, each killed, proved equivalent or waived (at most two) | 40 rows: 31 killed, M01, M13, M16 and M24 proved equivalent, M04 and M27 waived, M05, M23 and M39 gone (their lines changed since the draw) | met | `make mutants` |
 | Protocol and pipeline Murphi models | pass with 14 old variants failing on their own property, on an earlier RTL | met | `make model` |
 | Tracker table under 40,000 cells (plan budget) | 140,687 cells | missed | `make synth` |
 | CI within 120 minutes on 2 cores | 3,379 s (56 minutes) with two cores, on a tree before this release's last tracker and test changes | met | `taskset -c 0,1 bash .ci/run` |
