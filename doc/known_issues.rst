@@ -9,26 +9,8 @@ Bolster-LLC Known Issues
 1 Failing tests
 ===============
 
-Every test in ``dv/tests.txt`` runs in ``make test``. The tests below fail on
-the current RTL and are named in ``dv/known_failures.txt``, so they do not fail
-the suite. Their checks are unchanged.
-
-.. list-table:: Failing tests
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Failure
-     - Reason
-   * - ``dir_stray_snp_data_live``: a SnpRespData for a live home ID from a
-       cluster that was not snooped replaces the read's fill.
-     - The ingress writes every in-range SnpRespData into the data buffer,
-       where Bolster-LLC Slice Interface Specification, section 11, drops it.
-       A check stage that drops it made ``dir_dr17`` lose the newest
-       write-back of a line, for a cause not found, and is not in the RTL.
-   * - ``dir_stray_snp_data_realloc``: a SnpRespData for a home ID that was
-       retired and allocated again corrupts the new read's data (20 of 45
-       rounds).
-     - Same cause.
+Every test in ``dv/tests.txt`` runs in ``make test``, and
+``dv/known_failures.txt`` names none of them, so any failure fails the suite.
 
 2 Targets not met or not measured
 =================================
@@ -300,6 +282,13 @@ are listed below.
        fault in which a StashWrite leaves its line's chain is killed in both
        tests by the scoreboard, the home model and the grant checks
        (``dv/planted/run.sh``).
+   * - ``dir_dr17`` checks memory for the newest write-back about as soon as
+       the slice can have written it.
+     - The test reads memory once the mesh, the clusters and the memory have
+       been idle for 20 cycles, and does not watch the slice. On seed 1 the
+       slice sends the last write-back's AW in the 20th cycle after its
+       CBWriteData leaves the mesh, so one more cycle of DAT-in latency would
+       fail the check although the write lands.
    * - ``dir_retry_wait_writeback_snoop`` accepts either outcome of its
        WriteBack.
      - It reaches the case in which the WriteBack is retried by its own wait,
