@@ -1327,7 +1327,32 @@ RTL cover properties                Every one hit    All 135 hit
 The cover properties below are hard to reach through the slice's ports. They
 are listed with the case that reaches each and the tests that hit it.
 
-======================================  ===================================  ================
+======================================  ===================================  =======================
+Property                                Case                                 Tests that hit it
+======================================  ===================================  =======================
+``blr_ingress_dat.SkidFull_C``          DAT flits held in the skid FIFO for  ``dir_dat_burst``
+                                        several cycles, which needs
+                                        SnpRespData every cycle while fills
+                                        keep one data-buffer bank busy.
+``blr_mem_wbb.VictimDropped``           A dirty victim's data-array read     ``memport_wbb_s1``,
+                                        reaching its WBB entry after the     ``memport_wbb_s2``
+                                        snoop data of its own BI.
+``blr_mem_wbb.DrainLaneRedirected``     A way drain of a dirty line that     ``memport_wbb_s1``,
+                                        already holds a WBB entry.           ``memport_wbb_s2``,
+                                                                             ``dir_drain_wbb_line``
+``blr_data_bank.DrainBehindWrite``      A drain read of a line whose data    ``data_array_s1`` to
+                                        write is queued ahead of it in the   ``data_array_s3``
+                                        bank.
+``blr_dbuf_bank.ReadHeldByWrite``       A data-buffer read requested in the  ``dbuf_s1``
+                                        cycle of a write to its line.
+``blr_snoop_collect.TwoBadOneCycle``    Two stray snoop answers reaching     ``dir_two_bad_snp``
+                                        the snoop engine in one cycle.
+``blr_ingress_req.HeadRspQueueFull_C``  A head due for RetryAck while the    ``dir_head_rsp_full``
+                                        queue of head answers holds
+                                        ``HEAD_RSP_DEPTH`` (4) flits and
+                                        the slice has no RSP credit.
+======================================  ===================================  =======================
+
 10.2 Code not reached
 ---------------------
 
