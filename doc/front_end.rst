@@ -182,10 +182,12 @@ for the flit that would replace the head. Each answer gives the
 pending state after the current edge, and the one that matches the head's next
 occupant is registered beside it. The registered bit therefore holds for the head in
 every cycle, including a home ID that is freed and allocated again while the flit
-waits. The ready of the data buffer only selects between the two answers, so it does
-not reach the lookup of the 112 pending vectors. A SnpRespData whose bit is clear is
-dropped at the head, and a SnpStash never sets the bit, because its target answers
-with SnpResp only.
+waits. The answer is chosen by whether the head leaves in this cycle (its write taken,
+a cancel or a drop), so the data buffer's ready enters only that choice and does not
+reach the lookup of the 112 pending vectors. A SnpRespData whose bit is clear is
+dropped at the head in its first cycle there, without waiting for the data buffer, and
+a SnpStash never sets the bit, because its target answers with SnpResp only. A dropped
+flit's poison is not reported.
 
 2.3 Classification
 ------------------
