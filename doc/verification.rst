@@ -1054,74 +1054,74 @@ killed, four are proved equivalent (``mutants/proofs/README.md``), two are
 waived with their reasons in ``mutants/waived.txt`` and three are gone, so 37
 rows have their line.
 
-=====  ========================  ============================  ========  ==============================================
-Row    Module                    Test or proof                 Result    Failure recorded
-=====  ========================  ============================  ========  ==============================================
-M01    ``blr_tracker_entry``     ``prove.sh``                  Proved
-M02    ``blr_tracker_pick``      ``tracker_random_1``          Killed
-M03    ``blr_tag_pipe_decide``   ``tagpipe_random_s1``         Killed
-M04    ``blr_snoop_issue``       ``top_smoke``                 Waived
-M05    ``blr_slice``             ``top_smoke``                 Gone
-M06    ``blr_tracker_chain``     ``tracker_random_1``          Killed
-M07    ``blr_ram_1r1w``          ``common_ram``                Killed
-M08    ``blr_snoop_collect``     ``top_smoke``                 Killed
-M09    ``blr_tracker_chain``     ``tracker_random_1``          Killed
-M10    ``blr_data_array``        ``data_array_s1``             Killed    Return wait bound, with the return arbiter
-                                                                         never advancing
-M11    ``blr_tracker_pick``      ``tracker_random_1``          Killed
-M12    ``blr_tracker_alloc``     ``tracker_random_1``          Killed
-M13    ``blr_tracker_entry``     ``prove.sh``                  Proved
-M14    ``blr_tracker_bi_entry``  ``tracker_bi_place``          Killed
-M15    ``blr_tag_pipe_decide``   ``tagpipe_random_s1``         Killed
-M16    ``blr_tracker_entry``     ``prove.sh``                  Proved
-M17    ``blr_tracker_chain``     ``tracker_random_1``          Killed
-M18    ``blr_tag_pipe``          ``tagpipe_random_s1``         Killed
-M19    ``blr_tracker_entry``     ``tracker_dr1``               Killed
-M20    ``blr_data_array``        ``data_array_s1``             Killed    Poison compare of the buffer and WBB lines,
-                                                                         with poison only where a double error and
-                                                                         the stored poison coincide. ``ecc`` kills it
-                                                                         too.
-M21    ``blr_partition``         ``top_smoke``                 Killed
-M22    ``blr_tracker_chain``     ``tracker_random_1``          Killed
-M23    ``blr_tracker_entry``     ``tracker_exhaust``           Gone
-M24    ``blr_mem_wr``            ``prove.sh``                  Proved    An extra iteration ``t = Trackers`` of
-                                                                         ``g_retire``, outside ``retire_onehot``,
-                                                                         proved equivalent with ``abc scorr; pdr``
-M25    ``blr_ingress_dat``       ``top_smoke``                 Killed
-M26    ``blr_tracker_entry``     ``tracker_random_1``          Killed
-M27    ``blr_ram_sp``            ``common_ram``                Waived
-M28    ``blr_secded_dec``        ``common_secded``             Killed
-M29    ``blr_data_bank_queue``   ``data_array_s1``             Killed    A head reported exactly when the queue is
-                                                                         empty. ``top_smoke`` kills it too.
-M30    ``blr_mem_rd``            ``memport_wbb_s1``            Killed    AXI reads that no slot requested, with AR
-                                                                         raised for every slot not waiting to send
-                                                                         it. ``top_smoke`` kills it too.
-M31    ``blr_mem_wbb``           ``dir_wbb_full``              Killed    The read behind Y's second write-back not
-                                                                         done within 3,000 cycles, with the WBB match
-                                                                         hitting only when every entry holds the line
-M32    ``blr_power_ctrl``        ``power_ctrl_s1``             Killed    ``PgateOnlyOff`` in cycle 3, with the reset
-                                                                         polarity inverted
-M33    ``blr_power_ctrl``        ``power_ctrl_s1``             Killed    First request for ON not accepted after the
-                                                                         sweep, with a request for the current state
-                                                                         neither accepted nor denied
-M34    ``blr_power_sleep``       ``power_ctrl_s1``             Killed    Sleep high where the idle-count model has it
-                                                                         low, with the macros asleep only while
-                                                                         ``PWR_CFG[15:8]`` is 0
-M35    ``blr_power_ctrl``        ``power_ctrl_s1``             Killed    No answer to ON from OFF within the limit,
-                                                                         with no ``init_req_o`` pulse
-M36    ``blr_power_ctrl``        ``power_ctrl_s1``             Killed    Initialization request outside OFF to ON,
-                                                                         with ``init_req_o`` always high
-M37    ``blr_maint``             ``maint_unit_ops_sweep``      Killed    ``PASS_INIT`` offered while ``init_done`` is
-                                                                         high in cycle 389, with the sweep's pending
-                                                                         flag never cleared
-M38    ``blr_maint``             ``maint_unit_ops_flush_s1``   Killed    ``flush_done`` high at the flush request in
-                                                                         cycle 389 with 789 lines left, with the flag
-                                                                         set while no flush is requested
-M39    ``blr_maint``             ``maint_unit_ops_flush_s1``   Gone
-M40    ``blr_maint``             ``maint_unit_ops_sweep``      Killed    ``init_done`` still low 9 cycles after every
-                                                                         set was initialized, with the sweep never
-                                                                         setting it
-=====  ========================  ============================  ========  ==============================================
+=====  =============================  ============================  ========  ==============================================
+Row    Module                         Test or proof                 Result    Failure recorded
+=====  =============================  ============================  ========  ==============================================
+M01    ``blr_tracker_entry``          ``prove.sh``                  Proved
+M02    ``blr_tracker_pick``           ``tracker_random_1``          Killed
+M03    ``blr_tag_pipe_decide``        ``tagpipe_random_s1``         Killed
+M04    ``blr_snoop_issue``            ``top_smoke``                 Waived
+M05    ``blr_slice``                  ``top_smoke``                 Gone
+M06    ``blr_tracker_chain``          ``tracker_random_1``          Killed
+M07    ``blr_ram_1r1w``               ``common_ram``                Killed
+M08    ``blr_snoop_collect``          ``top_smoke``                 Killed
+M09    ``blr_tracker_chain``          ``tracker_random_1``          Killed
+M10    ``blr_data_array``             ``data_array_s1``             Killed    Return wait bound, with the return arbiter
+                                                                              never advancing
+M11    ``blr_tracker_pick``           ``tracker_random_1``          Killed
+M12    ``blr_tracker_alloc``          ``tracker_random_1``          Killed
+M13    ``blr_tracker_entry``          ``prove.sh``                  Proved
+M14    ``blr_tracker_bi_entry``       ``tracker_bi_place``          Killed
+M15    ``blr_tag_pipe_decide``        ``tagpipe_random_s1``         Killed
+M16    ``blr_tracker_entry``          ``prove.sh``                  Proved
+M17    ``blr_tracker_chain``          ``tracker_random_1``          Killed
+M18    ``blr_tag_pipe_decide_stage``  ``tagpipe_random_s1``         Killed
+M19    ``blr_tracker_entry``          ``tracker_dr1``               Killed
+M20    ``blr_data_array``             ``data_array_s1``             Killed    Poison compare of the buffer and WBB lines,
+                                                                              with poison only where a double error and
+                                                                              the stored poison coincide. ``ecc`` kills it
+                                                                              too.
+M21    ``blr_partition``              ``top_smoke``                 Killed
+M22    ``blr_tracker_chain``          ``tracker_random_1``          Killed
+M23    ``blr_tracker_entry``          ``tracker_exhaust``           Gone
+M24    ``blr_mem_wr``                 ``prove.sh``                  Proved    An extra iteration ``t = Trackers`` of
+                                                                              ``g_retire``, outside ``retire_onehot``,
+                                                                              proved equivalent with ``abc scorr; pdr``
+M25    ``blr_ingress_dat``            ``top_smoke``                 Killed
+M26    ``blr_tracker_entry``          ``tracker_random_1``          Killed
+M27    ``blr_ram_sp``                 ``common_ram``                Waived
+M28    ``blr_secded_dec``             ``common_secded``             Killed
+M29    ``blr_data_bank_queue``        ``data_array_s1``             Killed    A head reported exactly when the queue is
+                                                                              empty. ``top_smoke`` kills it too.
+M30    ``blr_mem_rd``                 ``memport_wbb_s1``            Killed    AXI reads that no slot requested, with AR
+                                                                              raised for every slot not waiting to send
+                                                                              it. ``top_smoke`` kills it too.
+M31    ``blr_mem_wbb``                ``dir_wbb_full``              Killed    The read behind Y's second write-back not
+                                                                              done within 3,000 cycles, with the WBB match
+                                                                              hitting only when every entry holds the line
+M32    ``blr_power_ctrl``             ``power_ctrl_s1``             Killed    ``PgateOnlyOff`` in cycle 3, with the reset
+                                                                              polarity inverted
+M33    ``blr_power_ctrl``             ``power_ctrl_s1``             Killed    First request for ON not accepted after the
+                                                                              sweep, with a request for the current state
+                                                                              neither accepted nor denied
+M34    ``blr_power_sleep``            ``power_ctrl_s1``             Killed    Sleep high where the idle-count model has it
+                                                                              low, with the macros asleep only while
+                                                                              ``PWR_CFG[15:8]`` is 0
+M35    ``blr_power_ctrl``             ``power_ctrl_s1``             Killed    No answer to ON from OFF within the limit,
+                                                                              with no ``init_req_o`` pulse
+M36    ``blr_power_ctrl``             ``power_ctrl_s1``             Killed    Initialization request outside OFF to ON,
+                                                                              with ``init_req_o`` always high
+M37    ``blr_maint``                  ``maint_unit_ops_sweep``      Killed    ``PASS_INIT`` offered while ``init_done`` is
+                                                                              high in cycle 389, with the sweep's pending
+                                                                              flag never cleared
+M38    ``blr_maint``                  ``maint_unit_ops_flush_s1``   Killed    ``flush_done`` high at the flush request in
+                                                                              cycle 389 with 789 lines left, with the flag
+                                                                              set while no flush is requested
+M39    ``blr_maint``                  ``maint_unit_ops_flush_s1``   Gone
+M40    ``blr_maint``                  ``maint_unit_ops_sweep``      Killed    ``init_done`` still low 9 cycles after every
+                                                                              set was initialized, with the sweep never
+                                                                              setting it
+=====  =============================  ============================  ========  ==============================================
 
 9 Formal Proofs
 ===============

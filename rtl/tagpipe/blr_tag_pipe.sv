@@ -102,200 +102,33 @@ module blr_tag_pipe
 );
 
   // ===========================================================================
-  // Stage registers
+  // Stage signals
   // ===========================================================================
-  logic p2_valid_q, p3_valid_q, p4_valid_q, p5_valid_q;
-  pass_t p2_q, p3_q, p4_q;
+  logic p2_valid, p3_valid, p4_valid, p5_valid;
+  pass_t p2_pass, p3_pass, p4_pass;
   /* verilator lint_off UNUSEDSIGNAL */
-  // P5 needs the set, ID, address and kill flag of the pass only
-  pass_t p5_q;
+  // The top reads the set and kill flag of the pass in P5 only
+  pass_t p5_pass;
   /* verilator lint_on UNUSEDSIGNAL */
-  pass_ctx_t p3_ctx_q, p4_ctx_q;
-  lookup_t p4_lookup_q;
-  effect_t p5_effect_q;
+  pass_ctx_t p2_ctx, p3_ctx;
+  lookup_t p4_lookup;
+  quota_delta_t quota_delta;
+  effect_t p5_effect, p5_flags, out;
+  logic hold_match;
+  fwd_t hold;
+  logic fwd_near, fwd_tag, fwd_sf;
 
   // ===========================================================================
-  // P1: array read and same-set check
+  // Stage clock gates
   // ===========================================================================
-  set_t pick_set;
-  bank_t pick_bank;
-  logic same_set;
-  pass_t p1;
-
-  assign pick_set = set_of(pick_i.addr);
-  assign pick_bank = bank_of(pick_set);
-
-  // A pass one cycle behind a live pass on its set is killed. It travels on
-  // and returns a replay result. Passes further behind take the rows of the
-  // pass ahead in P3.
-  assign same_set = p2_valid_q && !p2_q.kill && (p2_q.set == pick_set);
-
-  always_comb begin
-    p1.kill   = same_set;
-    p1.kind   = pick_i.kind;
-    p1.id     = pick_i.id;
-    p1.addr   = pick_i.addr;
-    p1.opcode = pick_i.opcode;
-    p1.set    = pick_set;
-  end
-
-  assign bw_set_o          = pick_set;
-  assign mem_match_valid_o = pick_i.valid;
-  assign mem_match_addr_o  = pick_i.addr;
-
-  // ===========================================================================
-  // P2: payload, busy ways and memory match
-  // ===========================================================================
-  pass_ctx_t p2_ctx;
-
-  always_comb begin
-    p2_ctx.payload = pick_payload_i;
-    p2_ctx.part = (p2_q.kind == PASS_REQ && p2_q.opcode == REQ_STASH_WRITE) ?
-        stash_part_i : pick_payload_i.part_id;
-    p2_ctx.busy = bw_mask_i;
-    p2_ctx.mem = mem_match_i;
-  end
-
-  // ===========================================================================
-  // P3: forward from the pass ahead on the same set
-  // ===========================================================================
-  // The completed pass two cycles ahead is in P5, and the one three cycles
-  // ahead is in the hold. Both match at once only if those two passes were
-  // one cycle apart on the set, which the P1 kill prevents.
-  // The P5 flags leave reset flops that are cleared while P5 is empty, and
-  // the payload that only a flag qualifies skips the P5 valid. The other
-  // payload reads as zero while P5 is empty. This keeps p5_valid_q off the
-  // paths through the resource offers back into P4.
-  localparam effect_t EffectFlags = effect_flags();
-  localparam effect_t EffectQualified = effect_qualified();
-  localparam effect_t EffectGated = ~(EffectFlags | EffectQualified);
-
-  effect_t out, p5_flags_q;
-  logic fwd_near, fwd_far, fwd_any;
-  fwd_t fwd_near_data, fwd;
-  logic hold_match_q;
-  fwd_t hold_q;
-
-  always_comb begin
-    out = (p5_effect_q & EffectQualified) | p5_flags_q;
-    if (p5_valid_q) out = out | (p5_effect_q & EffectGated);
-  end
-
-  assign fwd_near      = p3_valid_q && out.complete && (p5_q.set == p3_q.set);
-  assign fwd_far       = p3_valid_q && hold_match_q;
-  assign fwd_any       = fwd_near || fwd_far;
-  assign fwd_near_data = forward_of(out, p3_q.kind, p3_q.addr);
-  assign fwd           = fwd_near ? fwd_near_data : hold_q;
-
-  // ===========================================================================
-  // P3: ECC, compare and SF slot
-  // ===========================================================================
-  tag_row_t [BANKS-1:0] tag_rdata;
-  sf_row_t  [BANKS-1:0] sf_rdata;
-  logic [BANKS-1:0] tag_rvalid, sf_rvalid;
-  lookup_t p3_lookup, p3_result;
-  pass_ctx_t p3_ctx;
-
-  blr_tag_pipe_lookup u_lookup (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .valid_i      (p3_valid_q),
-      .kind_i       (p3_q.kind),
-      .addr_i       (p3_q.addr),
-      .set_i        (p3_q.set),
-      .part_i       (p3_ctx_q.part),
-      .tag_row_i    (tag_rdata[bank_of(p3_q.set)]),
-      .sf_row_i     (sf_rdata[bank_of(p3_q.set)]),
-      .fwd_tag_i    (fwd_any && fwd.tag_we),
-      .fwd_tag_row_i(fwd.tag_row),
-      .fwd_sf_i     (fwd_any && fwd.sf_we),
-      .fwd_sf_row_i (fwd.sf_row),
-      .lookup_o     (p3_lookup)
-  );
-
-  // The busy-way mask was captured before the reservations of the pass
-  // ahead reached the busy-way CAM.
-  always_comb begin
-    p3_result         = p3_lookup;
-    p3_result.removed = fwd_any && fwd.removed;
-    p3_ctx            = p3_ctx_q;
-    p3_ctx.busy       = p3_ctx_q.busy | (fwd_any ? fwd.rsv : '0);
-  end
-
-  // ===========================================================================
-  // P4: decision
-  // ===========================================================================
-  effect_t p4_effect;
-  quota_delta_t quota_delta_d, quota_delta_q;
-
-  assign part_lookup_o = p4_ctx_q.part;
-
-  blr_tag_pipe_decide u_decide (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .valid_i          (p4_valid_q),
-      .pass_i           (p4_q),
-      .ctx_i            (p4_ctx_q),
-      .lookup_i         (p4_lookup_q),
-      .alloc_en_i       (alloc_en_i),
-      .stash_en_i       (stash_en_i),
-      .gated_ways_i     (gated_ways_i),
-      .drain_ways_i     (drain_ways_i),
-      .part_mask_i      (part_mask_i),
-      .part_slack_i     (part_slack_i),
-      .bankq_free_i     (bankq_free_i),
-      .bank_drain_free_i(bank_drain_free_i),
-      .snp_q_free_i     (snp_q_free_i),
-      .mem_rd_free_i    (mem_rd_free_i),
-      .wbb_free_i       (wbb_free_i),
-      .bi_free_i        (bi_free_i),
-      .bi_free_idx_i    (bi_free_idx_i),
-      .quota_delta_i    (quota_delta_q),
-      .effect_o         (p4_effect)
-  );
-
-  // The occupancy delta that the pass entering P5 makes in the partition of
-  // the pass entering P4 is registered here, so the P4 quota test starts at
-  // a flop. The delta is zero for a pass that does not complete.
-  always_comb begin
-    quota_delta_d.inc = p4_effect.held.occ_inc &&
-                        (p4_effect.held.occ_inc_part == p3_ctx_q.part);
-    for (int unsigned w = 0; w < WAYS; w++) begin
-      quota_delta_d.dec[w] = p4_effect.held.occ_dec[w] &&
-                             (p4_effect.held.occ_dec_part[w] == p3_ctx_q.part);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) quota_delta_q <= '0;
-    else quota_delta_q <= quota_delta_d;
-  end
-
-  // ===========================================================================
-  // Pipeline flops
-  // ===========================================================================
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p2_valid_q <= 1'b0;
-      p3_valid_q <= 1'b0;
-      p4_valid_q <= 1'b0;
-      p5_valid_q <= 1'b0;
-    end else begin
-      p2_valid_q <= pick_i.valid;
-      p3_valid_q <= p2_valid_q;
-      p4_valid_q <= p3_valid_q;
-      p5_valid_q <= p4_valid_q;
-    end
-  end
-
-  // Stage clock gates. A stage's payload flops load only when the stage
-  // before it holds a pass, and every reader qualifies them with the valid.
+  // A stage's payload flops load only when the stage before it holds a pass,
+  // and every reader qualifies them with the valid.
   localparam int unsigned GatedStages = 4;
 
   logic [GatedStages-1:0] stage_load;
   logic [GatedStages-1:0] stage_clk;
 
-  assign stage_load = {p4_valid_q, p3_valid_q, p2_valid_q, pick_i.valid};
+  assign stage_load = {p4_valid, p3_valid, p2_valid, pick_i.valid};
 
   for (genvar stage = 0; stage < GatedStages; stage++) begin : g_stage_gate
     blr_clock_gate u_clock_gate (
@@ -306,109 +139,51 @@ module blr_tag_pipe
     );
   end
 
-  always_ff @(posedge stage_clk[0]) begin
-    p2_q <= p1;
-  end
-
-  always_ff @(posedge stage_clk[1]) begin
-    p3_q     <= p2_q;
-    p3_ctx_q <= p2_ctx;
-  end
-
-  always_ff @(posedge stage_clk[2]) begin
-    p4_q        <= p3_q;
-    p4_ctx_q    <= p3_ctx;
-    p4_lookup_q <= p3_result;
-  end
-
-  always_ff @(posedge stage_clk[3]) begin
-    p5_q        <= p4_q;
-    p5_effect_q <= p4_effect;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) p5_flags_q <= '0;
-    else p5_flags_q <= p4_valid_q ? (p4_effect & EffectFlags) : '0;
-  end
-
   // ===========================================================================
-  // P6: hold of the completed pass for the pass three cycles behind
+  // P1 and P2: array ports
   // ===========================================================================
-  // The hold loads only when the pass in P2 is on the set of the completed
-  // pass in P5, and it keeps whether that pass's line was removed instead of
-  // the removed tags. The match flop has a reset and qualifies every use.
-  logic hold_match_d, hold_clk;
+  logic     [BANKS-1:0] tag_req, tag_we, sf_req, sf_we;
+  row_t     [BANKS-1:0] tag_addr, sf_addr;
+  tag_row_t             tag_wdata;
+  sf_row_t              sf_wdata;
 
-  assign hold_match_d = p2_valid_q && out.complete && (p5_q.set == p2_q.set);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) hold_match_q <= 1'b0;
-    else hold_match_q <= hold_match_d;
-  end
-
-  blr_clock_gate u_hold_gate (
-      .clk_i    (clk_i),
-      .enable_i (hold_match_d),
-      .test_en_i(1'b0),
-      .clk_o    (hold_clk)
+  blr_tag_pipe_array u_array (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .p2_clk_i         (stage_clk[0]),
+      .pick_i           (pick_i),
+      .pick_payload_i   (pick_payload_i),
+      .bw_set_o         (bw_set_o),
+      .bw_mask_i        (bw_mask_i),
+      .mem_match_valid_o(mem_match_valid_o),
+      .mem_match_addr_o (mem_match_addr_o),
+      .mem_match_i      (mem_match_i),
+      .stash_part_i     (stash_part_i),
+      .p2_valid_o       (p2_valid),
+      .p2_pass_o        (p2_pass),
+      .p2_ctx_o         (p2_ctx),
+      .write_set_i      (p5_pass.set),
+      .write_tag_i      (out.tag_we),
+      .write_tag_row_i  (out.tag_row),
+      .write_sf_i       (out.sf_we),
+      .write_sf_row_i   (out.sf_row),
+      .tag_req_o        (tag_req),
+      .tag_we_o         (tag_we),
+      .tag_addr_o       (tag_addr),
+      .tag_wdata_o      (tag_wdata),
+      .sf_req_o         (sf_req),
+      .sf_we_o          (sf_we),
+      .sf_addr_o        (sf_addr),
+      .sf_wdata_o       (sf_wdata)
   );
 
-  always_ff @(posedge hold_clk) begin
-    hold_q <= forward_of(out, p2_q.kind, p2_q.addr);
-  end
-
-  // The pick skips the bank that the pass now in P4 writes next cycle.
-  logic [BANKS-1:0] block_bank_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      block_bank_q <= '0;
-    end else begin
-      block_bank_q <= (p3_valid_q && !p3_q.kill) ? BANKS'(1) << bank_of(p3_q.set) : '0;
-    end
-  end
-
-  assign block_bank_o = block_bank_q;
-
-  // ===========================================================================
-  // P5: row encode and arrays
-  // ===========================================================================
-  tag_row_t tag_wdata;
-  sf_row_t  sf_wdata;
-  bank_t    p5_bank;
-  row_t     p5_row;
-  logic tag_write, sf_write;
-
-  assign p5_bank   = bank_of(p5_q.set);
-  assign p5_row    = row_of(p5_q.set);
-  assign tag_write = out.tag_we;
-  assign sf_write  = out.sf_we;
-
-  for (genvar w = 0; w < WAYS; w++) begin : g_encode
-    blr_tag_ecc_enc u_tag_enc (
-        .entry_i   (out.tag_row[w]),
-        .codeword_o(tag_wdata[w*TAG_CW+:TAG_CW])
-    );
-
-    blr_sf_ecc_enc u_sf_enc (
-        .entry_i   (out.sf_row[w]),
-        .codeword_o(sf_wdata[w*SF_CW+:SF_CW])
-    );
-  end
-
-  // A bank takes the P5 write or the P1 read. The pick never reads the bank
-  // written in P5 because it skipped block_bank one cycle earlier.
-  logic [BANKS-1:0] tag_req, tag_we, sf_req, sf_we;
-  row_t [BANKS-1:0] tag_addr, sf_addr;
+  // The arrays stay at this level so that their instance paths do not change
+  // with the stage split.
+  tag_row_t [BANKS-1:0] tag_rdata;
+  sf_row_t  [BANKS-1:0] sf_rdata;
+  logic [BANKS-1:0] tag_rvalid, sf_rvalid;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    assign tag_we[b]   = tag_write && (p5_bank == bank_t'(b));
-    assign sf_we[b]    = sf_write && (p5_bank == bank_t'(b));
-    assign tag_req[b]  = tag_we[b] || (pick_i.valid && (pick_bank == bank_t'(b)));
-    assign sf_req[b]   = sf_we[b] || (pick_i.valid && (pick_bank == bank_t'(b)));
-    assign tag_addr[b] = tag_we[b] ? p5_row : row_of(pick_set);
-    assign sf_addr[b]  = sf_we[b] ? p5_row : row_of(pick_set);
-
     blr_ram_sp #(
         .DEPTH(ROWS),
         .WIDTH(TAG_ROW_W)
@@ -443,68 +218,116 @@ module blr_tag_pipe
   end
 
   // ===========================================================================
-  // P5 outputs
+  // P3: forwards and lookup
   // ===========================================================================
-  // The memory port may give a lane the existing entry of its line instead
-  // of the proposed one, so every WBB index leaving P5 is the given entry.
-  logic [WBB_W-1:0] line_entry, bi_entry;
+  blr_tag_pipe_lookup_stage u_lookup_stage (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .p3_clk_i    (stage_clk[1]),
+      .p4_clk_i    (stage_clk[2]),
+      .p2_valid_i  (p2_valid),
+      .p2_pass_i   (p2_pass),
+      .p2_ctx_i    (p2_ctx),
+      .tag_rdata_i (tag_rdata),
+      .sf_rdata_i  (sf_rdata),
+      .effect_i    (out),
+      .p5_set_i    (p5_pass.set),
+      .hold_match_i(hold_match),
+      .hold_i      (hold),
+      .p3_valid_o  (p3_valid),
+      .p3_pass_o   (p3_pass),
+      .p3_ctx_o    (p3_ctx),
+      .p4_lookup_o (p4_lookup),
+      .fwd_near_o  (fwd_near),
+      .fwd_tag_o   (fwd_tag),
+      .fwd_sf_o    (fwd_sf)
+  );
 
-  assign line_entry = wbb_rsv_idx_i[WBB_LANE_LINE];
-  assign bi_entry   = wbb_rsv_idx_i[WBB_LANE_BI];
+  // ===========================================================================
+  // P4: decision
+  // ===========================================================================
+  blr_tag_pipe_decide_stage u_decide_stage (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .p4_clk_i         (stage_clk[2]),
+      .p5_clk_i         (stage_clk[3]),
+      .p3_valid_i       (p3_valid),
+      .p3_pass_i        (p3_pass),
+      .p3_ctx_i         (p3_ctx),
+      .p4_lookup_i      (p4_lookup),
+      .part_lookup_o    (part_lookup_o),
+      .part_mask_i      (part_mask_i),
+      .part_slack_i     (part_slack_i),
+      .alloc_en_i       (alloc_en_i),
+      .stash_en_i       (stash_en_i),
+      .gated_ways_i     (gated_ways_i),
+      .drain_ways_i     (drain_ways_i),
+      .bankq_free_i     (bankq_free_i),
+      .bank_drain_free_i(bank_drain_free_i),
+      .snp_q_free_i     (snp_q_free_i),
+      .mem_rd_free_i    (mem_rd_free_i),
+      .wbb_free_i       (wbb_free_i),
+      .bi_free_i        (bi_free_i),
+      .bi_free_idx_i    (bi_free_idx_i),
+      .p4_valid_o       (p4_valid),
+      .p4_pass_o        (p4_pass),
+      .quota_delta_o    (quota_delta),
+      .p5_effect_o      (p5_effect),
+      .p5_flags_o       (p5_flags)
+  );
 
-  always_comb begin
-    pass_result_o         = out.result;
-    pass_result_o.valid   = p5_valid_q;
-    pass_result_o.wbb_idx = out.result.wr_wbb ? line_entry : '0;
-
-    // A request pass queues one read at most, so lane 1 stays idle.
-    bank_cmd_valid_o      = '0;
-    bank_cmd_valid_o[0]   = out.bank_valid;
-    bank_cmd_bank_o       = out.bank;
-    bank_cmd_o            = '0;
-    bank_cmd_o[0]         = out.bank_cmd;
-    bank_cmd_o[0].wbb_idx = (out.bank_cmd.op == BANK_READ_WBB) ? line_entry : '0;
-
-    // Drain reads, each into the entry that the memory port gives its line
-    bank_drain_o.ways     = out.drain.ways;
-    bank_drain_o.idx      = wbb_drain_idx_i;
-    for (int unsigned w = 0; w < WAYS; w++) begin
-      wbb_drain_o[w].valid     = out.drain.ways[w];
-      wbb_drain_o[w].reuse     = 1'b0;
-      wbb_drain_o[w].from_bank = 1'b1;
-      wbb_drain_o[w].idx       = out.drain.idx[w];
-      wbb_drain_o[w].addr      = addr_of(out.drain_tag[w], p5_q.set);
-      wbb_drain_o[w].part      = out.held.occ_dec_part[w];
-    end
-
-    snp_req_o           = out.snp;
-    mem_rd_o            = out.mem_rd;
-    wbb_rsv_o           = out.wbb_rsv;
-    scrub_line_o        = out.scrub;
-
-    bi_create_o         = out.bi;
-    bi_create_o.wbb_idx = out.wbb_rsv[WBB_LANE_BI].valid ? bi_entry : '0;
-
-    occ_inc_valid_o     = out.held.occ_inc;
-    occ_inc_part_o      = out.held.occ_inc_part;
-    occ_dec_ways_o      = out.held.occ_dec;
-    occ_dec_part_o      = out.held.occ_dec_part;
-    bw_rd_valid_o       = out.bw_rd;
-    bw_rd_part_o        = out.bw_rd_part;
-    bw_wr_valid_o       = out.bw_wr;
-    bw_wr_part_o        = out.bw_wr_part;
-
-    evt_rd_hit_o        = out.rd_hit;
-    evt_rd_miss_o       = out.rd_miss;
-    evt_wr_hit_o        = out.wr_hit;
-    evt_wr_miss_o       = out.wr_miss;
-    evt_evict_o         = out.evict;
-    evt_bi_o            = out.bi.valid;
-    evt_replay_o        = p5_valid_q && out.result.replay;
-
-    tag_err_o           = out.tag_report;
-    sf_err_o            = out.sf_report;
-  end
+  // ===========================================================================
+  // P5 and P6: result, hold and outputs
+  // ===========================================================================
+  blr_tag_pipe_result u_result (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .p5_clk_i        (stage_clk[3]),
+      .p2_valid_i      (p2_valid),
+      .p2_pass_i       (p2_pass),
+      .p3_valid_i      (p3_valid),
+      .p3_pass_i       (p3_pass),
+      .p4_valid_i      (p4_valid),
+      .p4_pass_i       (p4_pass),
+      .p5_effect_i     (p5_effect),
+      .p5_flags_i      (p5_flags),
+      .p5_valid_o      (p5_valid),
+      .p5_pass_o       (p5_pass),
+      .effect_o        (out),
+      .hold_match_o    (hold_match),
+      .hold_o          (hold),
+      .block_bank_o    (block_bank_o),
+      .pass_result_o   (pass_result_o),
+      .bank_cmd_valid_o(bank_cmd_valid_o),
+      .bank_cmd_bank_o (bank_cmd_bank_o),
+      .bank_cmd_o      (bank_cmd_o),
+      .bank_drain_o    (bank_drain_o),
+      .snp_req_o       (snp_req_o),
+      .mem_rd_o        (mem_rd_o),
+      .wbb_rsv_o       (wbb_rsv_o),
+      .wbb_rsv_idx_i   (wbb_rsv_idx_i),
+      .wbb_drain_o     (wbb_drain_o),
+      .wbb_drain_idx_i (wbb_drain_idx_i),
+      .bi_create_o     (bi_create_o),
+      .scrub_line_o    (scrub_line_o),
+      .occ_inc_valid_o (occ_inc_valid_o),
+      .occ_inc_part_o  (occ_inc_part_o),
+      .occ_dec_ways_o  (occ_dec_ways_o),
+      .occ_dec_part_o  (occ_dec_part_o),
+      .bw_rd_valid_o   (bw_rd_valid_o),
+      .bw_rd_part_o    (bw_rd_part_o),
+      .bw_wr_valid_o   (bw_wr_valid_o),
+      .bw_wr_part_o    (bw_wr_part_o),
+      .evt_rd_hit_o    (evt_rd_hit_o),
+      .evt_rd_miss_o   (evt_rd_miss_o),
+      .evt_wr_hit_o    (evt_wr_hit_o),
+      .evt_wr_miss_o   (evt_wr_miss_o),
+      .evt_evict_o     (evt_evict_o),
+      .evt_bi_o        (evt_bi_o),
+      .evt_replay_o    (evt_replay_o),
+      .tag_err_o       (tag_err_o),
+      .sf_err_o        (sf_err_o)
+  );
 
   // ===========================================================================
   // Assertions
@@ -517,42 +340,24 @@ module blr_tag_pipe
   set_t [3:0] live_set;
 
   assign live = {
-    p5_valid_q && !p5_q.kill,
-    p4_valid_q && !p4_q.kill,
-    p3_valid_q && !p3_q.kill,
-    p2_valid_q && !p2_q.kill
+    p5_valid && !p5_pass.kill,
+    p4_valid && !p4_pass.kill,
+    p3_valid && !p3_pass.kill,
+    p2_valid && !p2_pass.kill
   };
-  assign live_set = {p5_q.set, p4_q.set, p3_q.set, p2_q.set};
+  assign live_set = {p5_pass.set, p4_pass.set, p3_pass.set, p2_pass.set};
 
   for (genvar i = 0; i < 3; i++) begin : g_set_check
     `BLR_ASSERT(a_adjacent_sets_differ,
                 !(live[i] && live[i+1] && (live_set[i] == live_set[i+1])))
   end
 
-  // The pass in P3 has at most one source to forward from.
-  `BLR_ASSERT(a_one_forward_source, !(fwd_near && fwd_far))
-
-  `BLR_COVER(c_same_set_kill, pick_i.valid && same_set)
-  `BLR_COVER(c_forward_near, fwd_near && !p3_q.kill)
-  `BLR_COVER(c_forward_far, fwd_far && !p3_q.kill)
-  `BLR_COVER(c_forward_tag_row, fwd_any && fwd.tag_we && !p3_q.kill)
-  `BLR_COVER(c_forward_sf_row, fwd_any && fwd.sf_we && !p3_q.kill)
-  `BLR_COVER(c_forward_busy_way, fwd_any && (fwd.rsv != '0) && !p3_q.kill)
-  `BLR_COVER(c_forward_removed_near, fwd_near && fwd.removed && !p3_q.kill)
-  `BLR_COVER(c_forward_removed_far, fwd_far && fwd.removed && !p3_q.kill)
-  `BLR_COVER(c_block_bank, block_bank_q != '0)
-
   // Array port use
-  `BLR_ASSERT(a_no_bank_clash, !(tag_write && pick_i.valid && (pick_bank == p5_bank)))
-  `BLR_ASSERT(a_one_tag_write, $onehot0(tag_we))
-  `BLR_ASSERT(a_one_sf_write, $onehot0(sf_we))
   for (genvar w = 0; w < WAYS; w++) begin : g_gated_check
-    `BLR_ASSERT(a_gated_way_empty, !(tag_write && gated_ways_i[w] && out.tag_row[w].valid))
-    `BLR_ASSERT(a_gated_way_read_empty,
-                !(p4_valid_q && !p4_lookup_q.fatal && gated_ways_i[w] && p4_lookup_q.tag[w].valid))
+    `BLR_ASSERT(a_gated_way_empty, !(out.tag_we && gated_ways_i[w] && out.tag_row[w].valid))
   end
-  `BLR_ASSERT(a_row_arrives, !p3_valid_q || tag_rvalid[bank_of(p3_q.set)])
-  `BLR_ASSERT(a_sf_row_arrives, !p3_valid_q || sf_rvalid[bank_of(p3_q.set)])
+  `BLR_ASSERT(a_row_arrives, !p3_valid || tag_rvalid[bank_of(p3_pass.set)])
+  `BLR_ASSERT(a_sf_row_arrives, !p3_valid || sf_rvalid[bank_of(p3_pass.set)])
 
 `ifndef BLR_NO_SVA
   // Resources taken in P5 were offered to the pass in P4
@@ -578,8 +383,8 @@ module blr_tag_pipe
 
   assign wbb_fresh[WBB_LANE_LINE] = wbb_rsv_o[WBB_LANE_LINE].valid && !wbb_rsv_o[WBB_LANE_LINE].reuse;
   assign wbb_fresh[WBB_LANE_BI] = wbb_rsv_o[WBB_LANE_BI].valid && !wbb_rsv_o[WBB_LANE_BI].reuse;
-  assign replay_out = p5_valid_q && out.result.replay;
-  assign side_effect = tag_write || sf_write || (bank_cmd_valid_o != '0) || snp_req_o.valid ||
+  assign replay_out = p5_valid && out.result.replay;
+  assign side_effect = out.tag_we || out.sf_we || (bank_cmd_valid_o != '0) || snp_req_o.valid ||
       mem_rd_o.valid || wbb_rsv_o[0].valid || wbb_rsv_o[1].valid || bi_create_o.valid ||
       occ_inc_valid_o || (occ_dec_ways_o != '0) || (bank_drain_o.ways != '0);
 
@@ -651,27 +456,26 @@ module blr_tag_pipe
   `BLR_ASSERT(a_result_per_pick, !result_checked || (pass_result_o.valid == pick_valid_q[3]))
   `BLR_ASSERT(a_result_id,
               !result_checked || !pass_result_o.valid || (pass_result_o.id == pick_id_q[3]))
-  `BLR_ASSERT(a_pick_skips_block, !pick_i.valid || !block_bank_prev_q[pick_bank])
+  `BLR_ASSERT(a_pick_skips_block, !pick_i.valid || !block_bank_prev_q[bank_of(bw_set_o)])
 
   // A stage that holds a pass had its clock on when the pass entered it
-  `BLR_ASSERT(a_stage_clock_p2, !p2_valid_q || $past(stage_load[0]))
-  `BLR_ASSERT(a_stage_clock_p3, !p3_valid_q || $past(stage_load[1]))
-  `BLR_ASSERT(a_stage_clock_p4, !p4_valid_q || $past(stage_load[2]))
-  `BLR_ASSERT(a_stage_clock_p5, !p5_valid_q || $past(stage_load[3]))
-  `BLR_ASSERT(a_complete_flag, out.complete == (p5_valid_q && !out.result.replay))
+  `BLR_ASSERT(a_stage_clock_p2, !p2_valid || $past(stage_load[0]))
+  `BLR_ASSERT(a_stage_clock_p3, !p3_valid || $past(stage_load[1]))
+  `BLR_ASSERT(a_stage_clock_p4, !p4_valid || $past(stage_load[2]))
+  `BLR_ASSERT(a_stage_clock_p5, !p5_valid || $past(stage_load[3]))
 
   // The registered quota delta is the P5 pass's delta in the P4 pass's partition
   quota_delta_t quota_delta_check;
 
   always_comb begin
-    quota_delta_check.inc = out.held.occ_inc && (out.held.occ_inc_part == p4_ctx_q.part);
+    quota_delta_check.inc = out.held.occ_inc && (out.held.occ_inc_part == part_lookup_o);
     for (int unsigned w = 0; w < WAYS; w++) begin
       quota_delta_check.dec[w] = out.held.occ_dec[w] &&
-                                 (out.held.occ_dec_part[w] == p4_ctx_q.part);
+                                 (out.held.occ_dec_part[w] == part_lookup_o);
     end
   end
 
-  `BLR_ASSERT(a_quota_delta, !p4_valid_q || (quota_delta_q == quota_delta_check))
+  `BLR_ASSERT(a_quota_delta, !p4_valid || (quota_delta == quota_delta_check))
 
   // Row stamps. Every completed pass that writes an array stamps the set
   // with its pick number. A pass takes the stamp of the row it reads in P1,
@@ -697,29 +501,29 @@ module blr_tag_pipe
       end
     end else begin
       if (pick_i.valid) pick_number_q <= pick_number_q + 1;
-      if (out.tag_we) tag_stamp_q[p5_q.set] <= p5_number_q;
-      if (out.sf_we) sf_stamp_q[p5_q.set] <= p5_number_q;
+      if (out.tag_we) tag_stamp_q[p5_pass.set] <= p5_number_q;
+      if (out.sf_we) sf_stamp_q[p5_pass.set] <= p5_number_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     p2_number_q    <= pick_number_q;
-    p2_tag_stamp_q <= tag_stamp_q[pick_set];
-    p2_sf_stamp_q  <= sf_stamp_q[pick_set];
+    p2_tag_stamp_q <= tag_stamp_q[bw_set_o];
+    p2_sf_stamp_q  <= sf_stamp_q[bw_set_o];
     p3_number_q    <= p2_number_q;
     p3_tag_stamp_q <= p2_tag_stamp_q;
     p3_sf_stamp_q  <= p2_sf_stamp_q;
     p4_number_q    <= p3_number_q;
-    p4_tag_stamp_q <= (fwd_any && fwd.tag_we) ? fwd_number : p3_tag_stamp_q;
-    p4_sf_stamp_q  <= (fwd_any && fwd.sf_we) ? fwd_number : p3_sf_stamp_q;
+    p4_tag_stamp_q <= fwd_tag ? fwd_number : p3_tag_stamp_q;
+    p4_sf_stamp_q  <= fwd_sf ? fwd_number : p3_sf_stamp_q;
     p5_number_q    <= p4_number_q;
     hold_number_q  <= p5_number_q;
   end
 
   `BLR_ASSERT(a_tag_row_newest,
-              !(p4_valid_q && !p4_q.kill) || (p4_tag_stamp_q == tag_stamp_q[p4_q.set]))
+              !(p4_valid && !p4_pass.kill) || (p4_tag_stamp_q == tag_stamp_q[p4_pass.set]))
   `BLR_ASSERT(a_sf_row_newest,
-              !(p4_valid_q && !p4_q.kill) || (p4_sf_stamp_q == sf_stamp_q[p4_q.set]))
+              !(p4_valid && !p4_pass.kill) || (p4_sf_stamp_q == sf_stamp_q[p4_pass.set]))
 `endif
 
   `BLR_ASSERT_KNOWN(a_pick_known, pick_i.valid)
