@@ -142,10 +142,10 @@ module blr_tag_pipe
   // ===========================================================================
   // P1 and P2: array ports
   // ===========================================================================
-  logic     [BANKS-1:0] tag_req, tag_we, sf_req, sf_we;
-  row_t     [BANKS-1:0] tag_addr, sf_addr;
-  tag_row_t             tag_wdata;
-  sf_row_t              sf_wdata;
+  logic [BANKS-1:0] tag_req, tag_we, sf_req, sf_we;
+  row_t [BANKS-1:0] tag_addr, sf_addr;
+  tag_row_t tag_wdata;
+  sf_row_t  sf_wdata;
 
   blr_tag_pipe_array u_array (
       .clk_i            (clk_i),
@@ -348,8 +348,7 @@ module blr_tag_pipe
   assign live_set = {p5_pass.set, p4_pass.set, p3_pass.set, p2_pass.set};
 
   for (genvar i = 0; i < 3; i++) begin : g_set_check
-    `BLR_ASSERT(a_adjacent_sets_differ,
-                !(live[i] && live[i+1] && (live_set[i] == live_set[i+1])))
+    `BLR_ASSERT(a_adjacent_sets_differ, !(live[i] && live[i+1] && (live_set[i] == live_set[i+1])))
   end
 
   // Array port use
@@ -470,8 +469,7 @@ module blr_tag_pipe
   always_comb begin
     quota_delta_check.inc = out.held.occ_inc && (out.held.occ_inc_part == part_lookup_o);
     for (int unsigned w = 0; w < WAYS; w++) begin
-      quota_delta_check.dec[w] = out.held.occ_dec[w] &&
-                                 (out.held.occ_dec_part[w] == part_lookup_o);
+      quota_delta_check.dec[w] = out.held.occ_dec[w] && (out.held.occ_dec_part[w] == part_lookup_o);
     end
   end
 

@@ -60,18 +60,18 @@ module blr_tag_pipe_array
   // ===========================================================================
   // P1: array read and same-set check
   // ===========================================================================
-  set_t pick_set;
+  set_t  pick_set;
   bank_t pick_bank;
-  logic same_set;
+  logic  same_set;
   pass_t p1;
 
-  assign pick_set = set_of(pick_i.addr);
+  assign pick_set  = set_of(pick_i.addr);
   assign pick_bank = bank_of(pick_set);
 
   // A pass one cycle behind a live pass on its set is killed. It travels on
   // and returns a replay result. Passes further behind take the rows of the
   // pass ahead in P3.
-  assign same_set = p2_valid_q && !p2_q.kill && (p2_q.set == pick_set);
+  assign same_set  = p2_valid_q && !p2_q.kill && (p2_q.set == pick_set);
 
   always_comb begin
     p1.kill   = same_set;

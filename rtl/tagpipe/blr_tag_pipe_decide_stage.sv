@@ -106,8 +106,7 @@ module blr_tag_pipe_decide_stage
   // the pass entering P4 is registered here, so the P4 quota test starts at
   // a flop. The delta is zero for a pass that does not complete.
   always_comb begin
-    quota_delta_d.inc = p4_effect.held.occ_inc &&
-                        (p4_effect.held.occ_inc_part == p3_ctx_i.part);
+    quota_delta_d.inc = p4_effect.held.occ_inc && (p4_effect.held.occ_inc_part == p3_ctx_i.part);
     for (int unsigned w = 0; w < WAYS; w++) begin
       quota_delta_d.dec[w] = p4_effect.held.occ_dec[w] &&
                              (p4_effect.held.occ_dec_part[w] == p3_ctx_i.part);

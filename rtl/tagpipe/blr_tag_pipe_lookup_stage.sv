@@ -81,9 +81,9 @@ module blr_tag_pipe_lookup_stage
   assign fwd_near_data = forward_of(effect_i, p3_q.kind, p3_q.addr);
   assign fwd           = fwd_near ? fwd_near_data : hold_i;
 
-  assign fwd_near_o = fwd_near;
-  assign fwd_tag_o  = fwd_any && fwd.tag_we;
-  assign fwd_sf_o   = fwd_any && fwd.sf_we;
+  assign fwd_near_o    = fwd_near;
+  assign fwd_tag_o     = fwd_any && fwd.tag_we;
+  assign fwd_sf_o      = fwd_any && fwd.sf_we;
 
   // ===========================================================================
   // P3: ECC, compare and SF slot
