@@ -531,11 +531,11 @@ The layout and gate-level work that is missing or incomplete is listed below.
        snoop engine and the units above 40,000 cells are not laid out.
      - Not run. The forms and their commands are given in the README,
        section Physical design.
-   * - The tag pipeline has no layout form.
-     - Its own logic outside the two stage modules is 52,893 cells, so it must
-       first be split into stage modules that hold their own registers
-       (Bolster-LLC Synthesis and Timing, section 7). The split is not
-       started.
+   * - The tag pipeline's lookup stage exceeds 40,000 cells.
+     - 46,913 cells in ``make pnr-synth PNR_TOP=blr_tag_pipe_lookup_stage``,
+       so the form with the stages as blocks is not yet under the limit. The
+       further cut is described in Bolster-LLC Synthesis and Timing,
+       section 7, and has not been made.
    * - A unit with hard blocks (``PNR_BLOCKS``) has not been laid out.
      - The floorplans of the data array and the memory port ran only on
        block abstracts made from the blocks' floorplans, which have no pins

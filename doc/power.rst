@@ -425,7 +425,7 @@ assertions listed below, in every simulation with assertions on.
      - ``a_gated_way_empty`` (row written in P5), ``a_gated_way_read_empty``
        (row read for the pass in P4, unless the row has an uncorrectable
        error)
-     - ``blr_tag_pipe``
+     - ``blr_tag_pipe`` (P5 row), ``blr_tag_pipe_decide_stage`` (P4 row)
    * - A gated way sees no enable
      - ``pass_cmd_not_gated``, ``write_cmd_not_gated``
      - ``blr_slice``

@@ -158,9 +158,9 @@ bound the slice's figure from above only.
      - Inside a data bank, from the access stage's write flag to the write
        enables of the way-group macros
    * - ``blr_tag_pipe``
-     - 108,804, 12,954, 56
-     - +373 ps
-     - ``wbb_free_i`` to ``p5_flags_q``
+     - 111,080, 13,115, 56
+     - +338 ps
+     - ``wbb_free_i`` to the P5 flags of ``blr_tag_pipe_decide_stage``
    * - ``blr_dbuf``
      - 26,518, 3,771, 38
      - +426 ps
@@ -200,7 +200,7 @@ section 2.2). The P5 flags leave reset flops of their own, so ``p5_valid_q``
 gates only payload that no resource offer depends on. The worst paths in P4
 start at ``wbb_free_i`` and run through the drain pass's prefix count of free
 WBB entries (about 850 ps of XNOR stages) into the effect, and ``p4_q`` reaches
-``p5_effect_q`` with +566 ps.
+``p5_effect_q`` with +496 ps.
 
 The data buffer takes the DAT-in writes into a two-slot registered stage
 (``blr_dbuf``), so the RAM write and read enables and the ready returned to
@@ -557,9 +557,11 @@ release's RTL. None of these forms has been laid out.
      - Bank 22,937, 4,536, 12. Own logic 17,157, 1,779, 0
      - Default depths, ``PNR_UTIL=80``
    * - Tag pipeline
-     - None yet, see below
-     -
-     -
+     - The four stage modules as blocks, and the pipeline's own logic
+       around them, see below
+     - Array 5,252, 66, 0. Lookup 46,913, 1,874, 0. Decision 25,521,
+       2,930, 0. Result 7,829, 1,642, 0. Own logic 22,958, 7,112, 32
+     - Default sizes
 
 The registers' port bits come mostly from the 32 partitions (masks, quotas,
 occupancies and two bandwidth counters each, 3,648 of the 4,565 bits). With
@@ -596,42 +598,53 @@ flow's ``generate_abstract`` made from the bank's floorplan
 array's netlist, block placement and power grid, but not timing or pin
 access, because that abstract has no pins placed.
 
-The tag pipeline has no form. It has no size parameter, and its own logic
-outside the lookup and decision stages is 52,893 cells with 13,639 flops in
-the hierarchical run, so laying the two stages out as blocks would leave the
-unit's layout over 40,000 cells. The stage modules must first hold their own
-registers. The split that is planned is listed below. It keeps the ports of
-``blr_tag_pipe``, its testbench and its tests, and each file stays under 600
-lines of logic. It has not been started, because it moves every stage
-register of a 729-line module and must then pass the 36 ``tagpipe`` unit
-tests.
+The tag pipeline has no size parameter, so it is laid out with its four
+stage modules as blocks. The pipeline's own layout holds the stage clock
+gates, the tag and SF RAM wrappers of the four banks and the connections.
+Each stage module holds its own stage registers (Bolster-LLC Tag Pipeline and
+Partitions, section 1.2). The counts of ``make pnr-synth`` at 256 sets for
+each module on its own are listed below, with the pins that size its die.
 
-.. list-table:: Planned split of the tag pipeline
+.. list-table:: Tag pipeline modules at 256 sets
    :header-rows: 1
-   :widths: 30 70
+   :widths: 30 22 12 36
 
    * - Module
-     - Contents
-   * - Array stage
-     - The tag and SF RAM wrappers of the four banks, the bank port choice
-       between the P1 read and the P5 write, the P5 row encoders, and the
-       P2 registers
-   * - Lookup stage
-     - The P3 registers, the forward from the pass in P5 and from the hold,
-       the existing lookup, and the P4 lookup register (1,757 bits)
-   * - Decision stage
-     - The P4 registers, the existing decision, the quota delta and the P5
-       effect register (2,853 bits)
-   * - Result stage
-     - The P5 registers and flags, the P6 hold (1,571 bits) with its clock
-       gate, the bank block and the P5 outputs
-   * - ``blr_tag_pipe``
-     - The stage clock gates and the connections, with the assertions that
-       span stages
+     - Cells, flops, macros
+     - Pins
+     - Command
+   * - Array stage (``blr_tag_pipe_array``)
+     - 5,252, 66, 0
+     - 3,709
+     - ``make pnr-synth PNR_TOP=blr_tag_pipe_array``
+   * - Lookup stage (``blr_tag_pipe_lookup_stage``)
+     - 46,913, 1,874, 0
+     - 13,563
+     - ``make pnr-synth PNR_TOP=blr_tag_pipe_lookup_stage``
+   * - Decision stage (``blr_tag_pipe_decide_stage``)
+     - 25,521, 2,930, 0
+     - 7,782
+     - ``make pnr-synth PNR_TOP=blr_tag_pipe_decide_stage``
+   * - Result stage (``blr_tag_pipe_result``)
+     - 7,829, 1,642, 0
+     - 12,120
+     - ``make pnr-synth PNR_TOP=blr_tag_pipe_result``
+   * - Own logic of ``blr_tag_pipe``
+     - 22,958, 7,112, 32
+     - 2,014
+     - ``make pnr-synth PNR_TOP=blr_tag_pipe PNR_BLOCKS="blr_tag_pipe_array
+       blr_tag_pipe_lookup_stage blr_tag_pipe_decide_stage
+       blr_tag_pipe_result"``
 
-With these modules the unit can be laid out either as stage layouts that
-together hold every cell, or as one layout with the stages as blocks. The
-cell count of each stage is not known until the split is synthesized.
+The lookup stage exceeds 40,000 cells, so this form does not yet meet the
+limit. In ``make synth SYNTH_TOP=blr_tag_pipe`` at 2,048 sets, the lookup
+(``blr_tag_pipe_lookup``, with the 32 SECDED decoders of the bank row, the
+compare and the SF slot) holds 18,426 of the stage's 37,264 cells. Part of
+it, such as the decoders, must move to the array stage, and that cut has not
+been made. The lookup and result stages have over 12,000 pins
+each, because the P5 effect and the forwarded rows cross both boundaries and
+the rows of all four banks enter the lookup stage, so their dies are sized
+for the pins (4.4 % and 1.1 % utilization).
 
 8 Gate-level simulation
 =======================

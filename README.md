@@ -328,7 +328,11 @@ buffers, so the count after layout is higher (the partition unit went from
 | Memory port block | WBB (`blr_mem_wbb`) | 23,413 | 1,157 | 9 | Same |
 | Data array (`blr_data_array`) | Whole, default depths, 80 % utilization, with the bank placed four times as a block | 17,157 and 4 blocks | 1,779 | 0 | `make pnr PNR_TOP=blr_data_array PNR_BLOCKS=blr_data_bank PNR_UTIL=80` |
 | Data array block | Bank (`blr_data_bank`) | 22,937 | 4,536 | 12 | Same |
-| Tag pipeline (`blr_tag_pipe`) | No form yet | | | | |
+| Tag pipeline (`blr_tag_pipe`) | Whole, default sizes, with the four stage modules as blocks | 22,958 and 4 blocks | 7,112 | 32 | `make pnr PNR_TOP=blr_tag_pipe PNR_BLOCKS="blr_tag_pipe_array blr_tag_pipe_lookup_stage blr_tag_pipe_decide_stage blr_tag_pipe_result"` |
+| Tag pipeline block | Array stage (`blr_tag_pipe_array`) | 5,252 | 66 | 0 | Same |
+| Tag pipeline block | Lookup stage (`blr_tag_pipe_lookup_stage`), over 40,000 cells | 46,913 | 1,874 | 0 | Same |
+| Tag pipeline block | Decision stage (`blr_tag_pipe_decide_stage`) | 25,521 | 2,930 | 0 | Same |
+| Tag pipeline block | Result stage (`blr_tag_pipe_result`) | 7,829 | 1,642 | 0 | Same |
 
 Each of these forms holds every cell of its unit, registers included. The
 notes below give the reason for each.
@@ -356,8 +360,9 @@ notes below give the reason for each.
   count in the array's utilization, so the array is sized at 80 %, which
   leaves channels of about 25 µm between the banks (die 693 µm a side, 979 µm
   at 40 %).
-- The tag pipeline has no size parameter, and its own logic outside the two
-  stage modules is 52,893 cells (13,639 flops) in the hierarchical run, so
-  those stage modules as blocks would leave the unit's layout over 40,000
-  cells. It must first be split into stage modules that hold their own
-  registers (Bolster-LLC Synthesis and Timing, section 7).
+- The tag pipeline has no size parameter, so its four stage modules, each
+  holding its own stage registers, are laid out as blocks, and the
+  pipeline's layout holds the stage clock gates, the RAM wrappers and the
+  connections. The lookup stage is still over 40,000 cells, so this form
+  needs one more cut before it is laid out (Bolster-LLC Synthesis and
+  Timing, section 7).
