@@ -674,8 +674,9 @@ findings and the cases found sound are listed below.
      - Low
      - The timing text names the three-input XOR, and the unit runs are
        repeated.
-     - ``make synth SYNTH_TOP=blr_tag_pipe`` and ``make synth
-       SYNTH_TOP=blr_tracker_table``, not run.
+     - ``make synth SYNTH_TOP=blr_tag_pipe`` run with the three-input XOR
+       (Bolster-LLC Synthesis and Timing, section 4). ``make synth
+       SYNTH_TOP=blr_tracker_table`` not run.
    * - SX-9
      - The claim that plain-bit hashes reach every set from four lines per set
        and slice is false for hash bits above la[3:0].
