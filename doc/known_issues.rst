@@ -282,13 +282,6 @@ are listed below.
        fault in which a StashWrite leaves its line's chain is killed in both
        tests by the scoreboard, the home model and the grant checks
        (``dv/planted/run.sh``).
-   * - ``dir_dr17`` checks memory for the newest write-back about as soon as
-       the slice can have written it.
-     - The test reads memory once the mesh, the clusters and the memory have
-       been idle for 20 cycles, and does not watch the slice. On seed 1 the
-       slice sends the last write-back's AW in the 20th cycle after its
-       CBWriteData leaves the mesh, so one more cycle of DAT-in latency would
-       fail the check although the write lands.
    * - ``dir_retry_wait_writeback_snoop`` accepts either outcome of its
        WriteBack.
      - It reaches the case in which the WriteBack is retried by its own wait,

@@ -313,9 +313,10 @@ Test                     Drives                                       Checks
                          evicted from the LLC.
 ``dir_dr16``             ReadShared of a dirty line behind eleven     Read data (DR-16).
                          reads to its bank.
-``dir_dr17``             Three write-backs of one line while its      Read data and memory (DR-17).
-                         data is in the WBB, then a read with the B
-                         response held.
+``dir_dr17``             Three write-backs of one line while its      Read data and memory (DR-17), read
+                         data is in the WBB, then a read with the B   after the slice accepts RETENTION,
+                         response held.                               which needs no WBB line or AXI
+                                                                      transfer pending, and returns to ON.
 ``dir_wbb_full``         Allocation off, writes held. Write-backs     One of the twelve still waits 300 cycles
                          fill the AW queue, Y's entry and the other   later, the read of Y ends within 3,000
                          entries, eight more wait. Reads of the last  cycles (DR-17).

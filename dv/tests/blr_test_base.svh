@@ -67,6 +67,33 @@ class blr_test;
     join_none
   endtask
 
+  // The agents going quiet does not show that the slice has written its WBB
+  // lines to memory, and no port tells when it has. RETENTION is accepted only
+  // by an idle slice, which holds no WBB line and no AXI transfer, so it is
+  // asked for until accepted and the slice is then taken back to where it was.
+  task wait_slice_done(int unsigned s, string what, int unsigned limit = 20000);
+    longint      t0;
+    bit          ok = 0;
+    int unsigned denied = 0;
+    pwr_state_e  from = env.pmu[s].state;
+    env.wait_quiet();
+    t0 = tb_cycle;
+    while (!ok && tb_cycle - t0 < limit) begin
+      env.pmu[s].request(PWR_RETENTION, ok);
+      if (!ok) begin
+        denied++;
+        env.cycles(16);
+      end
+    end
+    check(ok, $sformatf("%s: slice %0d was not idle within %0d cycles", what, s, limit));
+    if (!ok) return;
+    $display("NOTE [%0d] %s: slice %0d accepted RETENTION %0d cycles after the agents went quiet, %0d denials",
+             tb_cycle, what, s, tb_cycle - t0, denied);
+    env.pmu[s].request(from, ok);
+    check(ok, $sformatf("%s: slice %0d refused to leave RETENTION for %s", what, s, from.name()));
+    check(!env.mem[s].busy(), $sformatf("%s: slice %0d was idle with a memory transfer outstanding", what, s));
+  endtask
+
   task wait_line(int unsigned c, line_addr_t la, int unsigned limit = 50000);
     longint t0 = tb_cycle;
     while (env.cl[c].by_line.exists(la)) begin

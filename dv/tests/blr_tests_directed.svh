@@ -759,7 +759,7 @@ class blr_test_dr17 extends blr_test;
       wait_line(c, x);
     end
     cfg.ready_pm = 800;
-    env.wait_quiet();
+    wait_slice_done(3, "after the write-backs held in the WBB");
     check(env.mem[3].peek(x) === env.sb.get(x).data, "memory does not hold the newest write-back");
 
     // Data left the WBB, B held: the next read waits for the response
@@ -773,7 +773,7 @@ class blr_test_dr17 extends blr_test;
     env.mem[3].hold_writes = 0;
     wait_line(4, x);
     env.cl[4].evict_line(x);
-    env.wait_quiet();
+    wait_slice_done(3, "after the write-back behind a held B");
     check(env.mem[3].peek(x) === env.sb.get(x).data, "memory does not hold the newest write-back");
     env.apb[3].write(12'h004, 32'h3);
     load(5, x);
