@@ -522,69 +522,78 @@ Test                                    Drives                                  
 
 The error, register and reset tests are listed below.
 
-==============================  =================================  =============================================
-Test                            Drives                             Checks
-==============================  =================================  =============================================
-``dir_errors``                  Bad opcode and a ReadShared from   ``ERR_BAD_REQ``, poison forwarded and logged
-                                the I/O node, poisoned WriteData,  (``ERR_POISON_IN``), the BRESP error logged
-                                a BRESP error on a write-back.     with its address after its B response,
-                                                                   ``irq_o`` (DR-8).
-``dir_apb``                     Every register of every slice,     Reset values, unmapped words zero with
-                                every word of slice 0's 4 KiB.     PSLVERR, read-only registers unchanged by
-                                                                   writes, read-write ones take three patterns
-                                                                   with unlisted bits zero and reject partial
-                                                                   strobes, no access logs an error. W1C of
-                                                                   ``ERR_STATUS`` and ``IRQ_STATUS`` with a
-                                                                   logged error, ``irq_o``, ``EVT_CTRL.clear``.
-``dir_pmu``                     A request for the current state,   Denials, ``STATUS.power_state``,
-                                RETENTION and OFF with a live      ``IRQ_STATUS[4]``.
-                                transaction, RETENTION and back
-                                when idle.
-``dir_reset``                   Domain reset in traffic, an APB    Outputs, AXI handshakes and ``irq_o`` low in
-                                read of slice 0 and ``STATUS``     reset, the read within one wait state, no
-                                polls of slices 1 to 3 from the    credit before a read of ``init_done`` clear,
-                                next cycle, requests queued in     AXI idle until the first credit, queued
-                                the sweep.                         requests sent at it (DR-5, SR-4).
-``dir_bad_flits``               Into slice 0's stop: CompAck for   Each logged alone in log 2 with its type,
-                                home IDs 120 and idle 10, SnpResp  count 1, zero address and location,
-                                for 125 and for 40 with no snoop,  ``IRQ_STATUS[2]``, ``EVT_CNT[8]``. Every
-                                RSP opcode 2, WriteData for 100    credit back, the snooped read ends with both
-                                and idle 20, SnpRespData for 117,  in S, no later log.
-                                DAT opcode 3, a SnpResp from
-                                cluster 2 for a snoop of cluster
-                                1.
-``dir_bad_snp_dat``             A SnpRespData for home ID 50 with  ``ERR_BAD_DAT``, with the checks of
-                                no snoop.                          ``dir_bad_flits``.
-``dir_two_bad_snp``             SnpResps for home IDs 40 and 41    Both RSP lanes reporting in one cycle per
-                                with no snoop, from clusters 2     pair and triple, the data port and a lane
-                                and 3 for a snoop of cluster 0, a  when they meet, every answer counted in log 2
-                                SnpResp and a SnpRespData up to    and ``EVT_CNT[8]``. The overflow bit is not
-                                12 cycles apart, then all three.   compared.
-``dir_stray_snp_data_live``     A SnpRespData for the home ID of   Each credit back, each logged alone as
-                                a held read miss, then for a read  ``ERR_BAD_DAT`` and counted, each reader gets
-                                whose SnpShared is held in the     the golden line.
-                                mesh.
-``dir_stray_snp_data_realloc``  45 rounds of a read held at its    As ``dir_stray_snp_data_live``, one read
-                                CompAck, a second 0, 2 or 4        takes the retired home ID, and the WriteBack
-                                cycles later, a stray SnpRespData  takes it.
-                                for the first home ID 4 cycles
-                                before to 10 after the CompAck.
-                                Then a stray held until a
-                                WriteBack takes its home ID.
-``dir_axi_bad_id``              A read held 3,000 cycles and one   Each group logs ``ERR_AXI_BAD_ID`` with its
-                                R beat on each other ID, then B    count, no address and the overflow bit,
-                                held and one B beat on each other  counted in ``EVT_CNT[8]``, held and later
-                                ID.                                transfers complete with the right data.
-``dir_axi_bad_id_idle``         As ``dir_axi_bad_id`` with         As ``dir_axi_bad_id``.
-                                nothing outstanding, one beat
-                                alone, then one per ID.
-``dir_err_count_saturate``      66,535 CompAcks for home ID 127    The count reads 1,000 after 1,000 flits,
-                                on both lanes between two clears   65,535 at the end and 3 after the clear,
-                                of log 2, then three more.         ``EVT_CNT[8]`` counts every flit.
-``dir_snp_queue_full``          Cluster 1 holds 32 lines of slice  Exactly 8 SNP flits, ``EVT_CNT[2]`` agrees,
-                                0 in M, SNP credits stop, cluster  24 reads still wait 400 cycles later, then
-                                0 reads all 32.                    every read ends with both in S.
-==============================  =================================  =============================================
+====================================  =================================  =============================================
+Test                                  Drives                             Checks
+====================================  =================================  =============================================
+``dir_errors``                        Bad opcode and a ReadShared from   ``ERR_BAD_REQ``, poison forwarded and logged
+                                      the I/O node, poisoned WriteData,  (``ERR_POISON_IN``), the BRESP error logged
+                                      a BRESP error on a write-back.     with its address after its B response,
+                                                                         ``irq_o`` (DR-8).
+``dir_apb``                           Every register of every slice,     Reset values, unmapped words zero with
+                                      every word of slice 0's 4 KiB.     PSLVERR, read-only registers unchanged by
+                                                                         writes, read-write ones take three patterns
+                                                                         with unlisted bits zero and reject partial
+                                                                         strobes, no access logs an error. W1C of
+                                                                         ``ERR_STATUS`` and ``IRQ_STATUS`` with a
+                                                                         logged error, ``irq_o``, ``EVT_CTRL.clear``.
+``dir_pmu``                           A request for the current state,   Denials, ``STATUS.power_state``,
+                                      RETENTION and OFF with a live      ``IRQ_STATUS[4]``.
+                                      transaction, RETENTION and back
+                                      when idle.
+``dir_reset``                         Domain reset in traffic, an APB    Outputs, AXI handshakes and ``irq_o`` low in
+                                      read of slice 0 and ``STATUS``     reset, the read within one wait state, no
+                                      polls of slices 1 to 3 from the    credit before a read of ``init_done`` clear,
+                                      next cycle, requests queued in     AXI idle until the first credit, queued
+                                      the sweep.                         requests sent at it (DR-5, SR-4).
+``dir_bad_flits``                     Into slice 0's stop: CompAck for   Each logged alone in log 2 with its type,
+                                      home IDs 120 and idle 10, SnpResp  count 1, zero address and location,
+                                      for 125 and for 40 with no snoop,  ``IRQ_STATUS[2]``, ``EVT_CNT[8]``. Every
+                                      RSP opcode 2, WriteData for 100    credit back, the snooped read ends with both
+                                      and idle 20, SnpRespData for 117,  in S, no later log.
+                                      DAT opcode 3, a SnpResp from
+                                      cluster 2 for a snoop of cluster
+                                      1.
+``dir_bad_snp_dat``                   A SnpRespData for home ID 50 with  ``ERR_BAD_DAT``, with the checks of
+                                      no snoop.                          ``dir_bad_flits``.
+``dir_two_bad_snp``                   SnpResps for home IDs 40 and 41    Both RSP lanes reporting in one cycle per
+                                      with no snoop, from clusters 2     pair and triple, the data port and a lane
+                                      and 3 for a snoop of cluster 0, a  when they meet, every answer counted in log 2
+                                      SnpResp and a SnpRespData up to    and ``EVT_CNT[8]``. The overflow bit is not
+                                      12 cycles apart, then all three.   compared.
+``dir_stray_snp_data_live``           A SnpRespData for the home ID of   Each credit back, each logged alone as
+                                      a held read miss, then for a read  ``ERR_BAD_DAT`` and counted, each reader gets
+                                      whose SnpShared is held in the     the golden line.
+                                      mesh.
+``dir_stray_snp_data_realloc``        45 rounds of a read held at its    As ``dir_stray_snp_data_live``, one read
+                                      CompAck, a second 0, 2 or 4        takes the retired home ID, and the WriteBack
+                                      cycles later, a stray SnpRespData  takes it.
+                                      for the first home ID 4 cycles
+                                      before to 10 after the CompAck.
+                                      Then a stray held until a
+                                      WriteBack takes its home ID.
+``dir_stray_snp_data_after_cancel``   A stray SnpRespData dropped at     The reader gets the snooped line with both
+                                      the DAT-in head, in the cycle      in S, the stray is logged once as
+                                      before a cluster's SnpRespData     ``ERR_BAD_DAT`` with its home ID and
+                                      for a held SnpShared. The stray    counted, every DAT credit back. The
+                                      is from that cluster for another   cancel logs nothing, and its WriteBack
+                                      home ID, then from cluster 0 for   completes.
+                                      the snoop's home ID. Last, that
+                                      cluster's cancelled CBWriteData
+                                      in the stray's place (SD-8).
+``dir_axi_bad_id``                    A read held 3,000 cycles and one   Each group logs ``ERR_AXI_BAD_ID`` with its
+                                      R beat on each other ID, then B    count, no address and the overflow bit,
+                                      held and one B beat on each other  counted in ``EVT_CNT[8]``, held and later
+                                      ID.                                transfers complete with the right data.
+``dir_axi_bad_id_idle``               As ``dir_axi_bad_id`` with         As ``dir_axi_bad_id``.
+                                      nothing outstanding, one beat
+                                      alone, then one per ID.
+``dir_err_count_saturate``            66,535 CompAcks for home ID 127    The count reads 1,000 after 1,000 flits,
+                                      on both lanes between two clears   65,535 at the end and 3 after the clear,
+                                      of log 2, then three more.         ``EVT_CNT[8]`` counts every flit.
+``dir_snp_queue_full``                Cluster 1 holds 32 lines of slice  Exactly 8 SNP flits, ``EVT_CNT[2]`` agrees,
+                                      0 in M, SNP credits stop, cluster  24 reads still wait 400 cycles later, then
+                                      0 reads all 32.                    every read ends with both in S.
+====================================  =================================  =============================================
 
 The random tests draw loads, stores, writes and stashes over 96 hot lines and
 one overfull set with small caches (section 4). The

@@ -22,6 +22,7 @@ package blr_test_pkg;
   `include "blr_tests_cover.svh"
   `include "blr_tests_cover_points.svh"
   `include "blr_tests_stray.svh"
+  `include "blr_tests_stray_review.svh"
   `include "blr_tests_admission.svh"
   `include "blr_tests_retry_review.svh"
   `include "blr_tests_lanes.svh"
@@ -165,6 +166,7 @@ package blr_test_pkg;
       "two_bad_snp":     begin blr_test_two_bad_snp        t = new(); return t; end
       "stray_snp_data_live":    begin blr_test_stray_snp_data_live    t = new(); return t; end
       "stray_snp_data_realloc": begin blr_test_stray_snp_data_realloc t = new(); return t; end
+      "stray_snp_data_after_cancel": begin blr_test_stray_snp_data_after_cancel t = new(); return t; end
       "axi_bad_id":      begin blr_test_axi_bad_id         t = new(); return t; end
       "axi_bad_id_idle": begin blr_test_axi_bad_id_idle    t = new(); return t; end
       "err_count_saturate": begin blr_test_err_count_saturate t = new(); return t; end

@@ -1,0 +1,154 @@
+// =============================================================================
+// blr_tests_stray_review.svh : stray snoop data next to answers that count
+// =============================================================================
+
+// =============================================================================
+// Stray SnpRespData dropped just ahead of a genuine one
+// =============================================================================
+// A read of cluster 11 snoops cluster 10, which holds the line in M. The snoop
+// is held in the mesh and slice 0's DAT-in port is held shut. A stray
+// SnpRespData is queued first, the snoop is let through, and cluster 10's
+// answer is queued behind the stray, so the two reach the slice in back-to-back
+// cycles. The stray either comes from cluster 10 for a home ID that did not
+// snoop it, or from cluster 0 for the read's own home ID. A last round puts a
+// cancelled CBWriteData of cluster 10 in the stray's place.
+class blr_test_stray_snp_data_after_cancel extends blr_test_stray;
+
+  typedef enum int unsigned {
+    OTHER_HOME_ID,
+    OTHER_CLUSTER
+  } stray_kind_e;
+
+  int unsigned rounds;
+
+  task round(stray_kind_e kind);
+    line_addr_t        z = line_of(0, 500 + rounds);
+    logic [LINE_W-1:0] stray = rand_line();
+    int                home_id;
+    int unsigned       stray_id;
+    int unsigned       stray_cluster;
+    longint            t0;
+    string             what = $sformatf("stray (%s) ahead of snoop data", kind.name());
+    rounds++;
+
+    store(10, z);
+    env.wait_quiet();
+    env.mesh.hold_snp_to[env.cl[10].node_id] = 1'b1;
+    load(11, z, 0);
+    find_snoop(10, z, home_id);
+    if (home_id < 0) begin
+      env.mesh.hold_snp_to[env.cl[10].node_id] = 1'b0;
+      return;
+    end
+
+    // Stray first, then the genuine answer behind it
+    env.mesh.hold_dati[0] = 1'b1;
+    if (kind == OTHER_HOME_ID) begin
+      stray_cluster = 10;
+      stray_id      = (home_id + 1) % TRACKERS;
+    end else begin
+      stray_cluster = 0;
+      stray_id      = home_id;
+    end
+    send_snp_data(0, stray_cluster, stray_id, stray);
+    env.mesh.hold_snp_to[env.cl[10].node_id] = 1'b0;
+    t0 = tb_cycle;
+    while (env.mesh.dati_q[0].size() < 2 && tb_cycle - t0 < 2000) env.cycles(1);
+    check(env.mesh.dati_q[0].size() == 2,
+          $sformatf("%s: %0d DAT flits queued, expected the stray and the answer", what,
+                    env.mesh.dati_q[0].size()));
+    check(env.mesh.dati_q[0][env.mesh.dati_q[0].size() - 1].f.opcode == DATI_SNP_RESP_DATA &&
+          env.mesh.dati_q[0][env.mesh.dati_q[0].size() - 1].f.txn_id == HOME_ID_W'(home_id),
+          $sformatf("%s: cluster 10 did not answer home ID %0d with SnpRespData", what, home_id));
+    env.mesh.hold_dati[0] = 1'b0;
+
+    // The answer counts, the stray is logged once
+    wait_line(11, z);
+    check(env.cl[11].last_dbid[z] == HOME_ID_W'(home_id),
+          $sformatf("%s: the read completed with home ID %0d, the snoop carried %0d", what,
+                    env.cl[11].last_dbid[z], home_id));
+    expect_golden(11, z, stray, what);
+    expect_state(10, z, ST_S, what);
+    expect_state(11, z, ST_S, what);
+    wait_dat_credit(what);
+    env.wait_quiet();
+    env.cycles(16);
+    env.apb[0].expect_read(ErrStatus, {16'd1, 8'(stray_id), 4'(ERR_BAD_DAT), 4'b0001}, 32'hFFFF_FFF3);
+    expect_one(ERR_BAD_DAT, what);
+  endtask
+
+  // Cluster 10's WriteBack of A gives its data to a held snoop, and its
+  // cancelled CBWriteData is then queued ahead of its SnpRespData for B
+  task cancel_round();
+    line_addr_t        a = line_of(0, 520);
+    line_addr_t        b = line_of(0, 521);
+    logic [LINE_W-1:0] none = '0;
+    int                home_a;
+    int                home_b;
+    longint            t0;
+    string             what = "cancelled CBWriteData ahead of snoop data";
+
+    store(10, a);
+    store(10, b);
+    env.wait_quiet();
+    env.cl[10].hold_cb_data = 1'b1;
+    env.mesh.hold_snp_to[env.cl[10].node_id] = 1'b1;
+    load(11, a, 0);
+    find_snoop(10, a, home_a);
+    env.cl[10].evict_line(a);
+    env.cycles(8 * cfg.lat + 40);
+    env.mesh.hold_snp_to[env.cl[10].node_id] = 1'b0;
+    wait_line(11, a);
+    t0 = tb_cycle;
+    while (env.cl[10].held_cb.size() == 0 && tb_cycle - t0 < 2000) env.cycles(1);
+    check(env.cl[10].held_cb.size() == 1 && env.cl[10].held_cb[0].cancel,
+          $sformatf("%s: cluster 10 holds %0d CBWriteData, expected one cancelled", what,
+                    env.cl[10].held_cb.size()));
+
+    // Cancel first, then the answer for B behind it
+    env.mesh.hold_dati[0] = 1'b1;
+    env.cl[10].release_cb_data();
+    env.mesh.hold_snp_to[env.cl[10].node_id] = 1'b1;
+    load(12, b, 0);
+    find_snoop(10, b, home_b);
+    env.mesh.hold_snp_to[env.cl[10].node_id] = 1'b0;
+    t0 = tb_cycle;
+    while (env.mesh.dati_q[0].size() < 2 && tb_cycle - t0 < 2000) env.cycles(1);
+    check(env.mesh.dati_q[0].size() == 2 && env.mesh.dati_q[0][0].f.cancel &&
+          env.mesh.dati_q[0][1].f.opcode == DATI_SNP_RESP_DATA &&
+          env.mesh.dati_q[0][1].f.txn_id == HOME_ID_W'(home_b),
+          $sformatf("%s: %0d DAT flits queued, expected the cancel and the answer for home ID %0d", what,
+                    env.mesh.dati_q[0].size(), home_b));
+    env.mesh.hold_dati[0] = 1'b0;
+
+    // Both complete and nothing is logged
+    wait_line(12, b);
+    wait_line(10, a);
+    expect_golden(11, a, none, what);
+    expect_golden(12, b, none, what);
+    expect_state(10, b, ST_S, what);
+    expect_state(12, b, ST_S, what);
+    wait_dat_credit(what);
+    env.wait_quiet();
+    env.cycles(16);
+    env.apb[0].expect_read(ErrStatus, 32'h0, 32'h1);
+    expect_error_events(what);
+  endtask
+
+  virtual task body();
+    start();
+    traffic_after(20);
+    env.wait_quiet();
+    clear_log();
+    mark_error_events();
+    exact_mesh();
+
+    round(OTHER_HOME_ID);
+    round(OTHER_CLUSTER);
+    cancel_round();
+
+    restore_mesh();
+    traffic_clean("after the strays");
+    env.final_check();
+  endtask
+endclass
