@@ -580,6 +580,10 @@ Test                                  Drives                             Checks
                                       the snoop's home ID. Last, that
                                       cluster's cancelled CBWriteData
                                       in the stray's place (SD-8).
+``dir_stray_snp_data_burst``          Three rounds of eight stray        Log 2 counts 8 with the overflow bit and the
+                                      SnpRespData back to back, then     first stray's home ID, ``EVT_CNT[8]`` rises
+                                      an I/O WriteUnique's WriteData     by 8, 9 DAT credit pulses, the write
+                                      behind them (SD-10).               completes and reads back golden.
 ``dir_axi_bad_id``                    A read held 3,000 cycles and one   Each group logs ``ERR_AXI_BAD_ID`` with its
                                       R beat on each other ID, then B    count, no address and the overflow bit,
                                       held and one B beat on each other  counted in ``EVT_CNT[8]``, held and later

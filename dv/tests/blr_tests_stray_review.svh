@@ -152,3 +152,89 @@ class blr_test_stray_snp_data_after_cancel extends blr_test_stray;
     env.final_check();
   endtask
 endclass
+
+// =============================================================================
+// Eight stray SnpRespData flits back to back, then expected WriteData
+// =============================================================================
+// Slice 0's DAT-in port is held shut while eight strays are queued and an I/O
+// WriteUnique of a line that no cluster holds gets its DBIDResp. The strays
+// take every DAT credit, so the WriteData goes in on the first credit that a
+// dropped stray returns. Half the strays carry home IDs of trackers and half
+// home IDs above the BI range.
+class blr_test_stray_snp_data_burst extends blr_test_stray;
+
+  localparam int unsigned Strays = DAT_IN_SLOTS;
+
+  int unsigned rounds;
+
+  task round();
+    line_addr_t        w = line_of(0, 600 + rounds);
+    logic [LINE_W-1:0] stray;
+    int unsigned       first_id;
+    int unsigned       returned = 0;
+    longint            t0;
+    string             what = $sformatf("round %0d of %0d strays ahead of WriteData", rounds, Strays);
+    rounds++;
+
+    env.mesh.hold_dati[0] = 1'b1;
+    for (int i = 0; i < Strays; i++) begin
+      int unsigned id = (i % 2 == 0) ? urand(0, TRACKERS - 1) : urand(HOME_IDS, 127);
+      if (i == 0) first_id = id;
+      stray = rand_line();
+      send_snp_data(0, i % 4, id, stray);
+    end
+    void'(env.io.write(w, '1, -1));
+    t0 = tb_cycle;
+    while (env.mesh.dati_q[0].size() < Strays + 1 && tb_cycle - t0 < 2000) env.cycles(1);
+    check(env.mesh.dati_q[0].size() == Strays + 1 &&
+          env.mesh.dati_q[0][Strays].f.opcode == DATI_WRITE_DATA,
+          $sformatf("%s: %0d DAT flits queued, no WriteData behind the strays", what,
+                    env.mesh.dati_q[0].size()));
+
+    // One credit back per stray and one for the WriteData
+    env.mesh.hold_dati[0] = 1'b0;
+    t0 = tb_cycle;
+    while (env.io.busy_line.exists(w) && tb_cycle - t0 < 5000) begin
+      env.cycles(1);
+      if (env.vif[0].dati_crd === 1'b1) returned++;
+    end
+    check(!env.io.busy_line.exists(w), $sformatf("%s: the WriteUnique did not complete", what));
+    t0 = tb_cycle;
+    while (env.mesh.crd_dati[0] != DAT_IN_SLOTS && tb_cycle - t0 < 500) begin
+      env.cycles(1);
+      if (env.vif[0].dati_crd === 1'b1) returned++;
+    end
+    check(returned == Strays + 1,
+          $sformatf("%s: %0d DAT credits returned for %0d flits", what, returned, Strays + 1));
+    wait_dat_credit(what);
+
+    // Count, overflow and the first stray's home ID
+    env.wait_quiet();
+    env.cycles(16);
+    env.apb[0].expect_read(ErrStatus, {16'(Strays), 8'(first_id), 4'(ERR_BAD_DAT), 4'b0011},
+                           32'hFFFF_FFF3);
+    expect_log(ERR_BAD_DAT, Strays, 1'b1, what);
+    expect_error_events(what);
+    clear_log();
+    mark_error_events();
+
+    // The written line reads back from a cluster
+    load(rounds % CLUSTERS, w);
+    expect_golden(rounds % CLUSTERS, w, stray, what);
+  endtask
+
+  virtual task body();
+    start();
+    traffic_after(20);
+    env.wait_quiet();
+    clear_log();
+    mark_error_events();
+    exact_mesh();
+
+    for (int i = 0; i < 3; i++) round();
+
+    restore_mesh();
+    traffic_clean("after the strays");
+    env.final_check();
+  endtask
+endclass
