@@ -327,6 +327,12 @@ are listed below.
        the DAT-in stage across the retirement and reuse of its home ID.
      - ``dir_stray_snp_data_realloc`` sweeps the send time over 45 rounds, 30
        of which reuse the home ID.
+   * - ``dir_stray_snp_resp_same_cycle`` accepts either answer as the one
+       dropped and sends the golden line in its SnpRespData.
+     - The specification places no order between the RSP and DAT channels, so
+       either error type is correct. The test cannot show the loss of dirty
+       data when the dropped answer holds the only copy, which needs a cluster
+       that breaks requester rule 4 of the specification.
    * - The stash decline check compares no data in the random tests.
      - Random traffic requests every line again after its StashWrite, so no
        record qualifies.

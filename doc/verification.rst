@@ -584,6 +584,11 @@ Test                                  Drives                             Checks
                                       SnpRespData back to back, then     first stray's home ID, ``EVT_CNT[8]`` rises
                                       an I/O WriteUnique's WriteData     by 8, 9 DAT credit pulses, the write
                                       behind them (SD-10).               completes and reads back golden.
+``dir_stray_snp_resp_same_cycle``     Four rounds of a SnpResp and a     The store completes once with the golden
+                                      SnpRespData with the golden line   line, one error in log 2 for that home ID,
+                                      from one snooped cluster for one   ``ERR_BAD_RSP`` or ``ERR_BAD_DAT`` as the
+                                      home ID, on the ports in one       specification orders no channels, counted
+                                      cycle (SD-2).                      once, every credit back.
 ``dir_axi_bad_id``                    A read held 3,000 cycles and one   Each group logs ``ERR_AXI_BAD_ID`` with its
                                       R beat on each other ID, then B    count, no address and the overflow bit,
                                       held and one B beat on each other  counted in ``EVT_CNT[8]``, held and later

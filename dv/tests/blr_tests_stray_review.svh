@@ -238,3 +238,118 @@ class blr_test_stray_snp_data_burst extends blr_test_stray;
     env.final_check();
   endtask
 endclass
+
+// =============================================================================
+// SnpResp and SnpRespData from one cluster for one snoop in one cycle
+// =============================================================================
+// Cluster 10 holds a clean line and a store of cluster 11 snoops it. Its
+// SnpResp is matched in the same cycle by a SnpRespData from cluster 10 for
+// the same home ID, carrying the line's golden data, so either answer leaves
+// the line correct. The specification places no order between the RSP and DAT
+// channels, so whichever answer the slice takes first is counted and the
+// other is dropped and logged as ERR_BAD_RSP or ERR_BAD_DAT.
+class blr_test_stray_snp_resp_same_cycle extends blr_test_stray;
+
+  int unsigned rounds;
+  int unsigned data_dropped;
+  int unsigned resp_dropped;
+
+  task round();
+    line_addr_t        z = line_of(0, 700 + rounds);
+    logic [NODE_W-1:0] n10 = NODE_W'(env.cl[10].node_id);
+    dati_flit_t        f;
+    int                home_id;
+    longint            due;
+    longint            t0;
+    bit                found = 0;
+    bit                together = 0;
+    logic [31:0]       status;
+    string             what = $sformatf("round %0d, SnpResp and SnpRespData together", rounds);
+    rounds++;
+
+    load(10, z);
+    env.wait_quiet();
+    env.mesh.hold_snp_to[env.cl[10].node_id] = 1'b1;
+    store(11, z, 0);
+    find_snoop(10, z, home_id);
+    env.mesh.hold_snp_to[env.cl[10].node_id] = 1'b0;
+    if (home_id < 0) return;
+
+    // The SnpRespData goes out in the cycle of cluster 10's SnpResp
+    t0 = tb_cycle;
+    while (!found && tb_cycle - t0 < 2000) begin
+      foreach (env.mesh.rspi_q[0][i])
+        if (env.mesh.rspi_q[0][i].f.src_id == n10 && env.mesh.rspi_q[0][i].f.txn_id == HOME_ID_W'(home_id)) begin
+          found = 1;
+          due   = env.mesh.rspi_q[0][i].due;
+        end
+      if (!found) env.cycles(1);
+    end
+    check(found, $sformatf("%s: no SnpResp of cluster 10 for home ID %0d", what, home_id));
+    if (!found) return;
+    f.opcode = DATI_SNP_RESP_DATA;
+    f.src_id = n10;
+    f.txn_id = HOME_ID_W'(home_id);
+    f.resp   = ST_I;
+    f.cancel = 1'b0;
+    f.be     = '1;
+    f.poison = '0;
+    f.data   = env.sb.get(z).data;
+    check(env.mesh.dati_q[0].size() == 0, $sformatf("%s: DAT flits already queued", what));
+    env.mesh.dati_q[0].push_back('{due, f});
+    injected++;
+
+    // Both must be on the ports in one cycle
+    t0 = tb_cycle;
+    while (!together && tb_cycle - t0 < 200 && (env.mesh.dati_q[0].size() || env.vif[0].dati_valid === 1'b1)) begin
+      env.cycles(1);
+      if (env.vif[0].dati_valid === 1'b1 && env.vif[0].dati_flit.txn_id == HOME_ID_W'(home_id))
+        for (int l = 0; l < RSP_IN_LANES; l++)
+          if (env.vif[0].rspi_valid[l] === 1'b1 && env.vif[0].rspi_flit[l].src_id == n10 &&
+              env.vif[0].rspi_flit[l].txn_id == HOME_ID_W'(home_id))
+            together = 1;
+    end
+    check(together, $sformatf("%s: the SnpResp and the SnpRespData reached the slice in different cycles", what));
+
+    // One answer counted: the store completes once with the golden line
+    wait_line(11, z);
+    check(env.cl[11].last_dbid[z] == HOME_ID_W'(home_id),
+          $sformatf("%s: the store completed with home ID %0d, the snoop carried %0d", what,
+                    env.cl[11].last_dbid[z], home_id));
+    expect_state(10, z, ST_I, what);
+    check(env.cl[11].state_of(z) == ST_M, $sformatf("%s: cluster 11 holds the line in %s", what,
+                                                    env.cl[11].state_of(z).name()));
+    expect_credits_back(what);
+
+    // The other answer logged once with the home ID
+    env.cycles(16);
+    env.apb[0].read(ErrStatus, status);
+    check(status[0] && !status[1] && status[31:16] == 16'd1 && status[15:8] == 8'(home_id),
+          $sformatf("%s: log 2 reads %08h, expected one error for home ID %0d", what, status, home_id));
+    if (status[7:4] == 4'(ERR_BAD_DAT)) data_dropped++;
+    else if (status[7:4] == 4'(ERR_BAD_RSP)) resp_dropped++;
+    else tb_error($sformatf("%s: log 2 holds type %0d, expected ERR_BAD_RSP or ERR_BAD_DAT", what, status[7:4]));
+    expect_one(err_type_e'(status[7:4]), what);
+
+    // The line reads back golden from another cluster
+    load(12, z);
+    expect_golden(12, z, '0, what);
+  endtask
+
+  virtual task body();
+    start();
+    traffic_after(20);
+    env.wait_quiet();
+    clear_log();
+    mark_error_events();
+    exact_mesh();
+
+    for (int i = 0; i < 4; i++) round();
+    $display("NOTE [%0d] %0d rounds dropped the SnpRespData, %0d the SnpResp", tb_cycle, data_dropped,
+             resp_dropped);
+
+    restore_mesh();
+    traffic_clean("after the answer pairs");
+    env.final_check();
+  endtask
+endclass
