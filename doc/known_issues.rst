@@ -329,10 +329,10 @@ are listed below.
        of which reuse the home ID.
    * - ``dir_stray_snp_resp_same_cycle`` accepts either answer as the one
        dropped and sends the golden line in its SnpRespData.
-     - The specification places no order between the RSP and DAT channels, so
-       either error type is correct. The test cannot show the loss of dirty
-       data when the dropped answer holds the only copy, which needs a cluster
-       that breaks requester rule 4 of the specification.
+     - Bolster-LLC Slice Interface Specification, section 3, places no order
+       between the RSP and DAT channels, so either error type is correct. The
+       test cannot show the loss of dirty data when the dropped answer holds
+       the only copy, which needs a cluster that breaks rule 4 of section 6.
    * - The stash decline check compares no data in the random tests.
      - Random traffic requests every line again after its StashWrite, so no
        record qualifies.
