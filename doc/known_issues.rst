@@ -282,13 +282,6 @@ are listed below.
        fault in which a StashWrite leaves its line's chain is killed in both
        tests by the scoreboard, the home model and the grant checks
        (``dv/planted/run.sh``).
-   * - ``dir_dr17`` checks memory for the newest write-back about as soon as
-       the slice can have written it.
-     - The test reads memory once the mesh, the clusters and the memory have
-       been idle for 20 cycles, and does not watch the slice. On seed 1 the
-       slice sends the last write-back's AW in the 20th cycle after its
-       CBWriteData leaves the mesh, so one more cycle of DAT-in latency would
-       fail the check although the write lands.
    * - ``dir_retry_wait_writeback_snoop`` accepts either outcome of its
        WriteBack.
      - It reaches the case in which the WriteBack is retried by its own wait,
@@ -334,6 +327,12 @@ are listed below.
        the DAT-in stage across the retirement and reuse of its home ID.
      - ``dir_stray_snp_data_realloc`` sweeps the send time over 45 rounds, 30
        of which reuse the home ID.
+   * - ``dir_stray_snp_resp_same_cycle`` accepts either answer as the one
+       dropped and sends the golden line in its SnpRespData.
+     - Bolster-LLC Slice Interface Specification, section 3, places no order
+       between the RSP and DAT channels, so either error type is correct. The
+       test cannot show the loss of dirty data when the dropped answer holds
+       the only copy, which needs a cluster that breaks rule 4 of section 6.
    * - The stash decline check compares no data in the random tests.
      - Random traffic requests every line again after its StashWrite, so no
        record qualifies.
