@@ -80,6 +80,11 @@ The weaknesses of the RTL and of the specification are listed below.
        entry, the ingress can still grant the freed tracker.
      - The BI wait is registered (Bolster-LLC Design Review, BO-5), so the
        pass waits for the next freed tracker.
+   * - A stray SnpRespData that arrives after its cluster's snoop starts and
+       before the snoop flit is sent is taken as that cluster's answer.
+     - The pending bit is set when the snoop starts, for the RSP lanes too
+       (Bolster-LLC Design Review, SD-6). Only a requester that breaks the
+       protocol reaches it.
    * - Stray WriteData or CBWriteData is written into the data buffer before
        the tracker table drops it with ``ERR_BAD_DAT``.
      - The ingress checks only that the home ID is below ``TRACKERS``, so the
