@@ -2,7 +2,7 @@
 # =============================================================================
 # gate.sh : gate-level runs of the synthesized 256-set slice
 # =============================================================================
-# usage: gate.sh [TEST]   (default smoke)
+# usage: gate.sh [TEST]   (a four-slice row of dv/tests.txt or its +test name, default smoke)
 set -u -o pipefail
 test=${1:-smoke}
 cd "$(dirname "$0")/../.." || exit 1
@@ -11,19 +11,49 @@ out=build/gate
 mkdir -p "$out"
 export TMPDIR=/tmp
 netlist=build/synth/blr_slice_256/results/asap7/blr_slice_256/base/1_2_yosys.v
-cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 
-for tool in iverilog vvp verilator python3; do
+for tool in iverilog vvp verilator yosys python3 make /usr/bin/time; do
   command -v "$tool" >/dev/null || { echo "FAIL gate: missing tool $tool"; exit 1; }
 done
-if [ -z "${FLOW_HOME:-}" ] || [ ! -d "$cells" ]; then
-  echo "FAIL gate: no ASAP7 cell models in the flow"
+if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
+  echo "FAIL gate: FLOW_HOME does not point at the OpenROAD flow"
   exit 1
 fi
-for file in dv/tb/blr_tb_top.sv dv/top.f rtl/top/blr_slice.sv dv/unit/common/tb_macro_models.sv \
-    "$cells/empty.v"; do
+for file in dv/tb/blr_tb_top.sv dv/top.f dv/tests.txt rtl/top/blr_slice.sv \
+    dv/unit/common/tb_macro_models.sv syn/gate/cells.tcl syn/gate/icg_cells.v syn/gate/netlist.py; do
   [ -s "$file" ] || { echo "FAIL gate: missing $file"; exit 1; }
 done
+
+# Wall time and peak memory of one step, from /usr/bin/time -v
+usage() {
+  local wall peak
+  wall=$(sed -n 's/^\s*Elapsed (wall clock) time (h:mm:ss or m:ss): //p' "$2")
+  peak=$(sed -n 's/^\s*Maximum resident set size (kbytes): //p' "$2")
+  if [ -z "$wall" ] || [ -z "$peak" ]; then
+    echo "gate: $1 wall time and peak memory not recorded"
+    return
+  fi
+  echo "gate: $1 wall $wall, peak $(( peak / 1024 )) MiB"
+}
+
+# ============================================================================
+# Test row
+# ============================================================================
+# The test is looked up by row name, then by its +test name, among the
+# four-slice rows, and runs with the row's seed and plusargs.
+row=$(awk -v name="$test" '
+  $2 == "top256" && $1 == name { print; found = 1; exit }
+  $2 == "top256" && !first { for (i = 6; i <= NF; i++) if ($i == "+test=" name) { first = $0 } }
+  END { if (!found && first) print first }
+' dv/tests.txt)
+if [ -z "$row" ]; then
+  echo "FAIL gate: no four-slice row for $test in dv/tests.txt"
+  exit 1
+fi
+read -r row_name _ _ _ seed plusargs <<<"$row"
+case $seed in
+  '' | *[!0-9]*) echo "FAIL gate: no seed in the row of $row_name"; exit 1 ;;
+esac
 
 # ============================================================================
 # Netlist
@@ -37,8 +67,38 @@ if [ ! -s "$netlist" ]; then
   echo "FAIL gate: no 256-set netlist"
   exit 1
 fi
-python3 syn/gate/netlist.py "$netlist" "$out/blr_slice_gl.v" "$out/tb_gate_reset.v" || exit 1
-models=$(ls "$cells"/*RVT*.v "$cells"/empty.v) || { echo "FAIL gate: no RVT cell models"; exit 1; }
+
+# ============================================================================
+# Cell models
+# ============================================================================
+# The flow's own Liberty list of the slow corner holds the RVT standard cells
+# and the RAM macros. Yosys flattens the netlist onto the cells' Liberty
+# functions, so both simulators read one module of plain gates and flops.
+libs=$(make -C "$FLOW_HOME" --no-print-directory \
+  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$root/build/synth/blr_slice_256" \
+  SYN_TOP=blr_slice SYN_NAME=blr_slice_256 SYN_SETS=256 SYN_ROOT="$root" SYN_FILES= \
+  print-LIB_FILES 2>/dev/null | sed -n 's/^LIB_FILES: //p')
+if [ -z "$libs" ]; then
+  echo "FAIL gate: no Liberty files from the flow"
+  exit 1
+fi
+for lib in $libs; do
+  [ -s "$lib" ] || { echo "FAIL gate: missing Liberty file $lib"; exit 1; }
+done
+
+echo "gate: netlist flattened onto the Liberty cell functions (Yosys)"
+rm -f "$out/blr_slice_flat.v"
+if ! GATE_NETLIST="$netlist" GATE_LIBS="$libs" GATE_ICG=syn/gate/icg_cells.v \
+     GATE_FLAT="$out/blr_slice_flat.v" \
+     /usr/bin/time -v -o "$out/flat.time" \
+     yosys -q -l "$out/flat.log" -c syn/gate/cells.tcl >/dev/null 2>&1 ||
+   [ ! -s "$out/blr_slice_flat.v" ]; then
+  grep -E "ERROR|error" "$out/flat.log" | head -20
+  echo "FAIL gate: cell models"
+  exit 1
+fi
+usage "flat model" "$out/flat.time"
+python3 syn/gate/netlist.py "$out/blr_slice_flat.v" "$out/blr_slice_gl.v" "$out/tb_gate_reset.v" || exit 1
 status=0
 
 # ============================================================================
@@ -46,7 +106,7 @@ status=0
 # ============================================================================
 echo "gate: Icarus reset check of the netlist"
 if iverilog -g2012 -o "$out/reset.vvp" -s tb_gate_reset \
-     "$out/tb_gate_reset.v" "$out/blr_slice_gl.v" $models dv/unit/common/tb_macro_models.sv \
+     "$out/tb_gate_reset.v" "$out/blr_slice_gl.v" dv/unit/common/tb_macro_models.sv \
      >"$out/reset_build.log" 2>&1 &&
    timeout "${GATE_TIMEOUT:-3600}" vvp -n "$out/reset.vvp" >"$out/reset.log" 2>&1 &&
    grep -q "TEST PASSED" "$out/reset.log"; then
@@ -91,25 +151,34 @@ SV
   echo "$out/blr_slice_select.sv"
   echo "$out/blr_slice_gl.v"
   echo "dv/unit/common/tb_macro_models.sv"
-  for m in $models; do echo "$m"; done
 } >"$out/gate.f"
 if ! grep -qx "$out/blr_tb_top.sv" "$out/gate.f" || ! grep -q "^module blr_slice_select" "$out/blr_slice_select.sv"; then
   echo "FAIL gate: testbench or slice selector not derived"
   exit 1
 fi
 
-echo "gate: four-slice $test with slice 0 as the netlist (Verilator)"
-if VFLAGS="-Wno-UNOPTFLAT -Wno-MULTIDRIVEN ${VFLAGS:-}" bash dv/scripts/build_sim.sh gate "$out/gate.f" blr_tb_top; then
-  log=$out/$test.log
-  if timeout "${GATE_TIMEOUT:-3600}" build/sim/gate/Vblr_tb_top +verilator+rand+reset+2 \
-       +verilator+seed+1 +seed=1 +test="$test" >"$log" 2>&1 && grep -q "TEST PASSED" "$log"; then
-    echo "PASS gate $test"
+# Coverage of a netlist is not read by anything, so the model is built plain.
+echo "gate: four-slice $row_name (seed $seed) with slice 0 as the netlist (Verilator)"
+if SIM_COVERAGE=0 VFLAGS="-Wno-UNOPTFLAT -Wno-MULTIDRIVEN ${VFLAGS:-}" \
+     /usr/bin/time -v -o "$out/build.time" \
+     bash dv/scripts/build_sim.sh gate "$out/gate.f" blr_tb_top; then
+  usage "four-slice build" "$out/build.time"
+  log=$out/$row_name.log
+  # shellcheck disable=SC2086
+  if /usr/bin/time -v -o "$out/$row_name.time" \
+       timeout "${GATE_TIMEOUT:-3600}" build/sim/gate/Vblr_tb_top +verilator+rand+reset+2 \
+       +verilator+seed+"$seed" +seed="$seed" $plusargs >"$log" 2>&1 &&
+     grep -q "TEST PASSED" "$log"; then
+    usage "$row_name run" "$out/$row_name.time"
+    echo "PASS gate $row_name"
   else
     tail -n 20 "$log"
-    echo "FAIL gate $test"
+    usage "$row_name run" "$out/$row_name.time"
+    echo "FAIL gate $row_name"
     status=1
   fi
 else
+  usage "four-slice build" "$out/build.time"
   echo "FAIL gate: four-slice build"
   status=1
 fi

@@ -4,12 +4,12 @@
 # =============================================================================
 """usage: netlist.py NETLIST OUT_NETLIST OUT_TB
 
-Prefixes every module defined in the synthesized netlist with gl_, so that
-the netlist compiles beside the RTL, and writes the Icarus reset testbench
-for its top level gl_blr_slice. The testbench drives every input to zero
-(pmu_state_i zero is PWR_ON), pulses the asynchronous reset, and fails when a
-control output is X or Z in any cycle from the reset pulse until 400 cycles
-after its release."""
+Prefixes every module defined in the flat gate-level model of the netlist
+with gl_, so that it compiles beside the RTL, and writes the Icarus reset
+testbench for its top level gl_blr_slice. The testbench drives every input to
+zero (pmu_state_i zero is PWR_ON), pulses the asynchronous reset, and fails
+when a control output is X or Z in any cycle from the reset pulse until 400
+cycles after its release."""
 
 import re
 import sys
