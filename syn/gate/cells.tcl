@@ -46,9 +46,13 @@ read_verilog $::env(GATE_ICG)
 # Flat model
 # ============================================================================
 # hierarchy -check stops on a cell that no Liberty function or model defines.
+# Every module of the netlist carries keep_hierarchy from the hierarchical
+# synthesis, which is removed so that the slice becomes one module.
 hierarchy -check -top blr_slice
 yosys proc
+setattr -mod -unset keep_hierarchy
 flatten -noscopeinfo
+hierarchy -top blr_slice
 opt_clean -purge
 
 # Only Yosys gates and the macros may be left.

@@ -86,9 +86,20 @@ for lib in $libs; do
   [ -s "$lib" ] || { echo "FAIL gate: missing Liberty file $lib"; exit 1; }
 done
 
-echo "gate: netlist flattened onto the Liberty cell functions (Yosys)"
-rm -f "$out/blr_slice_flat.v"
-if ! GATE_NETLIST="$netlist" GATE_LIBS="$libs" GATE_ICG=syn/gate/icg_cells.v \
+# GATE_REUSE=1 keeps the flat model and the Verilator model of the last run
+# when both are newer than the netlist and the scripts that made them.
+reuse=0
+if [ "${GATE_REUSE:-0}" = 1 ] && [ -s "$out/blr_slice_flat.v" ] &&
+   [ -z "$(find "$netlist" syn/gate/cells.tcl syn/gate/icg_cells.v -newer "$out/blr_slice_flat.v")" ]; then
+  reuse=1
+fi
+if [ $reuse = 1 ]; then
+  echo "gate: reusing the flat model of the last run"
+else
+  echo "gate: netlist flattened onto the Liberty cell functions (Yosys)"
+  rm -f "$out/blr_slice_flat.v"
+fi
+if [ $reuse = 0 ] && ! GATE_NETLIST="$netlist" GATE_LIBS="$libs" GATE_ICG=syn/gate/icg_cells.v \
      GATE_FLAT="$out/blr_slice_flat.v" \
      /usr/bin/time -v -o "$out/flat.time" \
      yosys -q -l "$out/flat.log" -c syn/gate/cells.tcl >/dev/null 2>&1 ||
@@ -97,26 +108,26 @@ if ! GATE_NETLIST="$netlist" GATE_LIBS="$libs" GATE_ICG=syn/gate/icg_cells.v \
   echo "FAIL gate: cell models"
   exit 1
 fi
-usage "flat model" "$out/flat.time"
+[ $reuse = 1 ] || usage "flat model" "$out/flat.time"
 python3 syn/gate/netlist.py "$out/blr_slice_flat.v" "$out/blr_slice_gl.v" "$out/tb_gate_reset.v" || exit 1
 status=0
 
 # ============================================================================
 # Reset from X in Icarus
 # ============================================================================
-echo "gate: Icarus reset check of the netlist"
-if iverilog -g2012 -o "$out/reset.vvp" -s tb_gate_reset \
-     "$out/tb_gate_reset.v" "$out/blr_slice_gl.v" dv/unit/common/tb_macro_models.sv \
-     >"$out/reset_build.log" 2>&1 &&
-   timeout "${GATE_TIMEOUT:-3600}" vvp -n "$out/reset.vvp" >"$out/reset.log" 2>&1 &&
-   grep -q "TEST PASSED" "$out/reset.log"; then
-  grep "^checked" "$out/reset.log"
-  echo "PASS gate reset"
-else
-  tail -n 20 "$out/reset_build.log" "$out/reset.log" 2>/dev/null
-  echo "FAIL gate reset"
-  status=1
-fi
+# The check is started beside the Verilator build and reported at the end.
+reset_check() {
+  if /usr/bin/time -v -o "$out/reset.time" \
+       iverilog -g2012 -o "$out/reset.vvp" -s tb_gate_reset \
+       "$out/tb_gate_reset.v" "$out/blr_slice_gl.v" dv/unit/common/tb_macro_models.sv \
+       >"$out/reset_build.log" 2>&1 &&
+     /usr/bin/time -v -o "$out/reset_run.time" \
+       timeout "${GATE_TIMEOUT:-3600}" vvp -n "$out/reset.vvp" >"$out/reset.log" 2>&1 &&
+     grep -q "TEST PASSED" "$out/reset.log"; then
+    return 0
+  fi
+  return 1
+}
 
 # ============================================================================
 # Four-slice test with slice 0 as the netlist
@@ -157,12 +168,25 @@ if ! grep -qx "$out/blr_tb_top.sv" "$out/gate.f" || ! grep -q "^module blr_slice
   exit 1
 fi
 
+echo "gate: Icarus reset check of the netlist"
+rm -f "$out/reset.vvp" "$out/reset.log" "$out/reset.time" "$out/reset_run.time"
+reset_check &
+reset_pid=$!
+
 # Coverage of a netlist is not read by anything, so the model is built plain.
 echo "gate: four-slice $row_name (seed $seed) with slice 0 as the netlist (Verilator)"
-if SIM_COVERAGE=0 VFLAGS="-Wno-UNOPTFLAT -Wno-MULTIDRIVEN ${VFLAGS:-}" \
+built=0
+if [ $reuse = 1 ] && [ -f build/sim/gate/built ] && [ -x build/sim/gate/Vblr_tb_top ] &&
+   [ -z "$(find "$out/blr_slice_flat.v" -newer build/sim/gate/built)" ]; then
+  echo "gate: reusing the four-slice model of the last run"
+  built=1
+elif SIM_COVERAGE=0 VFLAGS="-Wno-UNOPTFLAT -Wno-MULTIDRIVEN ${VFLAGS:-}" \
      /usr/bin/time -v -o "$out/build.time" \
      bash dv/scripts/build_sim.sh gate "$out/gate.f" blr_tb_top; then
   usage "four-slice build" "$out/build.time"
+  built=1
+fi
+if [ $built = 1 ]; then
   log=$out/$row_name.log
   # shellcheck disable=SC2086
   if /usr/bin/time -v -o "$out/$row_name.time" \
@@ -180,6 +204,17 @@ if SIM_COVERAGE=0 VFLAGS="-Wno-UNOPTFLAT -Wno-MULTIDRIVEN ${VFLAGS:-}" \
 else
   usage "four-slice build" "$out/build.time"
   echo "FAIL gate: four-slice build"
+  status=1
+fi
+
+if wait $reset_pid; then
+  grep "^checked" "$out/reset.log"
+  usage "reset build" "$out/reset.time"
+  usage "reset run" "$out/reset_run.time"
+  echo "PASS gate reset"
+else
+  tail -n 20 "$out/reset_build.log" "$out/reset.log" 2>/dev/null
+  echo "FAIL gate reset"
   status=1
 fi
 exit $status
