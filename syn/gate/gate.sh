@@ -11,16 +11,18 @@ out=build/gate
 mkdir -p "$out"
 export TMPDIR=/tmp
 netlist=build/synth/blr_slice_256/results/asap7/blr_slice_256/base/1_2_yosys.v
+cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 
 for tool in iverilog vvp verilator yosys python3 make /usr/bin/time; do
   command -v "$tool" >/dev/null || { echo "FAIL gate: missing tool $tool"; exit 1; }
 done
-if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
-  echo "FAIL gate: FLOW_HOME does not point at the OpenROAD flow"
+if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ] || [ ! -d "$cells" ]; then
+  echo "FAIL gate: FLOW_HOME does not point at the OpenROAD flow and its ASAP7 cell models"
   exit 1
 fi
 for file in dv/tb/blr_tb_top.sv dv/top.f dv/tests.txt rtl/top/blr_slice.sv \
-    dv/unit/common/tb_macro_models.sv syn/gate/cells.tcl syn/gate/icg_cells.v syn/gate/netlist.py; do
+    dv/unit/common/tb_macro_models.sv syn/gate/cells.tcl syn/gate/icg_cells.v syn/gate/netlist.py \
+    "$cells/empty.v"; do
   [ -s "$file" ] || { echo "FAIL gate: missing $file"; exit 1; }
 done
 
@@ -73,7 +75,7 @@ fi
 # ============================================================================
 # The flow's own Liberty list of the slow corner holds the RVT standard cells
 # and the RAM macros. Yosys flattens the netlist onto the cells' Liberty
-# functions, so both simulators read one module of plain gates and flops.
+# functions, so Verilator reads one module of plain gates and flops.
 libs=$(make -C "$FLOW_HOME" --no-print-directory \
   DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$root/build/synth/blr_slice_256" \
   SYN_TOP=blr_slice SYN_NAME=blr_slice_256 SYN_SETS=256 SYN_ROOT="$root" SYN_FILES= \
@@ -86,8 +88,8 @@ for lib in $libs; do
   [ -s "$lib" ] || { echo "FAIL gate: missing Liberty file $lib"; exit 1; }
 done
 
-# GATE_REUSE=1 keeps the flat model and the Verilator model of the last run
-# when both are newer than the netlist and the scripts that made them.
+# GATE_REUSE=1 keeps the flat model, the Icarus model and the Verilator model
+# of the last run when they are newer than the netlist and the scripts.
 reuse=0
 if [ "${GATE_REUSE:-0}" = 1 ] && [ -s "$out/blr_slice_flat.v" ] &&
    [ -z "$(find "$netlist" syn/gate/cells.tcl syn/gate/icg_cells.v -newer "$out/blr_slice_flat.v")" ]; then
@@ -97,31 +99,51 @@ if [ $reuse = 1 ]; then
   echo "gate: reusing the flat model of the last run"
 else
   echo "gate: netlist flattened onto the Liberty cell functions (Yosys)"
-  rm -f "$out/blr_slice_flat.v"
+  rm -f "$out/blr_slice_flat.new.v"
 fi
 if [ $reuse = 0 ] && ! GATE_NETLIST="$netlist" GATE_LIBS="$libs" GATE_ICG=syn/gate/icg_cells.v \
-     GATE_FLAT="$out/blr_slice_flat.v" \
+     GATE_FLAT="$out/blr_slice_flat.new.v" \
      /usr/bin/time -v -o "$out/flat.time" \
      yosys -q -l "$out/flat.log" -c syn/gate/cells.tcl >/dev/null 2>&1 ||
-   [ ! -s "$out/blr_slice_flat.v" ]; then
+   [ ! -s "$out/blr_slice_flat.new.v" ]; then
   grep -E "ERROR|error" "$out/flat.log" | head -20
   echo "FAIL gate: cell models"
   exit 1
 fi
+# An unchanged flat model keeps its date, so that GATE_REUSE=1 can keep the
+# Verilator model built from it.
+if [ $reuse = 0 ]; then
+  if cmp -s "$out/blr_slice_flat.new.v" "$out/blr_slice_flat.v"; then
+    rm -f "$out/blr_slice_flat.new.v"
+  else
+    mv "$out/blr_slice_flat.new.v" "$out/blr_slice_flat.v"
+  fi
+  mv "$out/blr_slice_flat.new.v.stat" "$out/blr_slice_flat.v.stat"
+fi
 [ $reuse = 1 ] || usage "flat model" "$out/flat.time"
 python3 syn/gate/netlist.py "$out/blr_slice_flat.v" "$out/blr_slice_gl.v" "$out/tb_gate_reset.v" || exit 1
+python3 syn/gate/netlist.py "$netlist" "$out/blr_slice_gl_hier.v" /dev/null || exit 1
+models=$(ls "$cells"/*RVT*.v "$cells"/empty.v) || { echo "FAIL gate: no RVT cell models"; exit 1; }
 status=0
 
 # ============================================================================
 # Reset from X in Icarus
 # ============================================================================
-# The check is started beside the Verilator build and reported at the end.
+# Icarus reads the netlist with its hierarchy and the PDK's cell models, whose
+# flops are UDPs. Its compiler did not get through the Liberty models: on the
+# flat model it was stopped after 30 minutes in signal look-ups that search the
+# whole module, and on the netlist with the Liberty cells as modules after 11
+# minutes in removing events from the clock nets. The check is started beside
+# the Verilator build and reported at the end.
 reset_check() {
-  if /usr/bin/time -v -o "$out/reset.time" \
+  if [ "$1" = 0 ] && ! /usr/bin/time -v -o "$out/reset.time" \
        iverilog -g2012 -o "$out/reset.vvp" -s tb_gate_reset \
-       "$out/tb_gate_reset.v" "$out/blr_slice_gl.v" dv/unit/common/tb_macro_models.sv \
-       >"$out/reset_build.log" 2>&1 &&
-     /usr/bin/time -v -o "$out/reset_run.time" \
+       "$out/tb_gate_reset.v" "$out/blr_slice_gl_hier.v" $models \
+       dv/unit/common/tb_macro_models.sv \
+       >"$out/reset_build.log" 2>&1; then
+    return 1
+  fi
+  if /usr/bin/time -v -o "$out/reset_run.time" \
        timeout "${GATE_TIMEOUT:-3600}" vvp -n "$out/reset.vvp" >"$out/reset.log" 2>&1 &&
      grep -q "TEST PASSED" "$out/reset.log"; then
     return 0
@@ -169,14 +191,22 @@ if ! grep -qx "$out/blr_tb_top.sv" "$out/gate.f" || ! grep -q "^module blr_slice
 fi
 
 echo "gate: Icarus reset check of the netlist"
-rm -f "$out/reset.vvp" "$out/reset.log" "$out/reset.time" "$out/reset_run.time"
-reset_check &
+reset_reuse=0
+if [ "${GATE_REUSE:-0}" = 1 ] && [ -s "$out/reset.vvp" ] && [ "$out/reset.vvp" -nt "$netlist" ] &&
+   [ "$out/reset.vvp" -nt syn/gate/gate.sh ]; then
+  echo "gate: reusing the Icarus model of the last run"
+  reset_reuse=1
+else
+  rm -f "$out/reset.vvp" "$out/reset.time"
+fi
+rm -f "$out/reset.log" "$out/reset_run.time"
+reset_check $reset_reuse &
 reset_pid=$!
 
 # Coverage of a netlist is not read by anything, so the model is built plain.
 echo "gate: four-slice $row_name (seed $seed) with slice 0 as the netlist (Verilator)"
 built=0
-if [ $reuse = 1 ] && [ -f build/sim/gate/built ] && [ -x build/sim/gate/Vblr_tb_top ] &&
+if [ "${GATE_REUSE:-0}" = 1 ] && [ -f build/sim/gate/built ] && [ -x build/sim/gate/Vblr_tb_top ] &&
    [ -z "$(find "$out/blr_slice_flat.v" -newer build/sim/gate/built)" ]; then
   echo "gate: reusing the four-slice model of the last run"
   built=1
@@ -209,7 +239,7 @@ fi
 
 if wait $reset_pid; then
   grep "^checked" "$out/reset.log"
-  usage "reset build" "$out/reset.time"
+  [ $reset_reuse = 1 ] || usage "reset build" "$out/reset.time"
   usage "reset run" "$out/reset_run.time"
   echo "PASS gate reset"
 else
