@@ -100,19 +100,19 @@ if [ $reuse = 1 ]; then
 else
   echo "gate: netlist flattened onto the Liberty cell functions (Yosys)"
   rm -f "$out/blr_slice_flat.new.v"
-fi
-if [ $reuse = 0 ] && ! GATE_NETLIST="$netlist" GATE_LIBS="$libs" GATE_ICG=syn/gate/icg_cells.v \
-     GATE_FLAT="$out/blr_slice_flat.new.v" \
-     /usr/bin/time -v -o "$out/flat.time" \
-     yosys -q -l "$out/flat.log" -c syn/gate/cells.tcl >/dev/null 2>&1 ||
-   [ ! -s "$out/blr_slice_flat.new.v" ]; then
-  grep -E "ERROR|error" "$out/flat.log" | head -20
-  echo "FAIL gate: cell models"
-  exit 1
-fi
-# An unchanged flat model keeps its date, so that GATE_REUSE=1 can keep the
-# Verilator model built from it.
-if [ $reuse = 0 ]; then
+  if ! GATE_NETLIST="$netlist" GATE_LIBS="$libs" GATE_ICG=syn/gate/icg_cells.v \
+       GATE_FLAT="$out/blr_slice_flat.new.v" \
+       /usr/bin/time -v -o "$out/flat.time" \
+       yosys -q -l "$out/flat.log" -c syn/gate/cells.tcl >/dev/null 2>&1 ||
+     [ ! -s "$out/blr_slice_flat.new.v" ]; then
+    grep -E "ERROR|error" "$out/flat.log" | head -20
+    echo "FAIL gate: cell models"
+    exit 1
+  fi
+  usage "flat model" "$out/flat.time"
+
+  # An unchanged flat model keeps its date, so that GATE_REUSE=1 can keep the
+  # Verilator model built from it.
   if cmp -s "$out/blr_slice_flat.new.v" "$out/blr_slice_flat.v"; then
     rm -f "$out/blr_slice_flat.new.v"
   else
@@ -120,7 +120,6 @@ if [ $reuse = 0 ]; then
   fi
   mv "$out/blr_slice_flat.new.v.stat" "$out/blr_slice_flat.v.stat"
 fi
-[ $reuse = 1 ] || usage "flat model" "$out/flat.time"
 python3 syn/gate/netlist.py "$out/blr_slice_flat.v" "$out/blr_slice_gl.v" "$out/tb_gate_reset.v" || exit 1
 python3 syn/gate/netlist.py "$netlist" "$out/blr_slice_gl_hier.v" /dev/null || exit 1
 models=$(ls "$cells"/*RVT*.v "$cells"/empty.v) || { echo "FAIL gate: no RVT cell models"; exit 1; }
