@@ -220,6 +220,12 @@ listed below.
        resend's send until 12 cycles after its allocation.
      - The ingress asserts on a resend without a grant. Whether that
        assertion fires was not checked.
+   * - When a slice's RAMs are not found for the backdoor, the partition
+       check of the random tests still walks that slice's copied rows.
+     - The rows were never read, so each valid-looking one is reported as a
+       line in a partition no request named (768 errors for the netlist
+       slice in ``top_smoke`` under ``make gate``), after the error that
+       the RAMs were not found.
    * - The deadlock of AR-5 (a resend without a grant at the priority head
        while 92 credits are held) is allowed by the specification and not
        tested.
@@ -474,12 +480,22 @@ The layout and gate-level work that is missing or incomplete is listed below.
        with ``PNR_DEFINES``), because its 512-bit data paths and WBB lanes do
        not shrink with the slot counts. The memory-port unit test fails at 8,
        8 and 4 on its own assumption of a free WBB entry.
-   * - The four-slice test with slice 0 as the netlist has not run (``make
-       gate``).
-     - Its Verilator build was still verilating after 80 minutes, at 6.8 GB.
-   * - The Icarus reset check of ``make gate`` has not run on the current RTL.
-     - It passed on the 256-set netlist before the per-lane REQ credits, with
-       all 16 control outputs known in each of 408 cycles.
+   * - ``top_smoke`` fails with slice 0 as the netlist (``make gate``, seed
+       1).
+     - Its end-of-test quota, stash and partition checks read the tag, SF
+       and data RAMs of every slice through a backdoor bound into the RTL RAM
+       wrapper, which the netlist does not have, so they cannot run for slice
+       0 and fail. No error was reported before them, with 1,505 reads
+       checked and no lost memory write.
+   * - A random test on the netlist does not repeat the RTL run of the same
+       seed.
+     - ``top_smoke`` at seed 1 chose slice 0 for its storm with the netlist
+       and slice 2 in RTL, so the RTL run is no reference for the traffic of
+       the gate run.
+   * - Icarus does not read the flat Liberty model of the netlist.
+     - Its compiler was stopped after 30 minutes on the flat model and after
+       11 minutes on the netlist with the Liberty cells as modules, so the
+       reset check uses the PDK's cell models and Verilator the Liberty ones.
 
 7 CI
 ====

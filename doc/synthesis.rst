@@ -554,16 +554,37 @@ one cannot be laid out.
 
 ``make gate`` runs the synthesized 256-set slice, taken from
 ``build/synth/blr_slice_256`` or synthesized there first. It is not part of
-CI. ``syn/gate/netlist.py`` prefixes every module of the netlist with
-``gl_``, so that it compiles beside the RTL, and writes the reset testbench.
-The RAM macros are simulated by the behavioural models of
-``dv/unit/common/tb_macro_models.sv``, which follow the liberty pin timing and
-scramble the read data in every cycle without a read. The standard cells are
-the ASAP7 RVT models of the flow's ``verilog/stdcell`` folder and its
-``empty.v`` in both simulators. Verilator 5.052 reads their UDP tables and
-the delayed nets of their timing checks. Icarus prints a "sorry" line for
-each ``ifnone`` with an edge-sensitive path in the sequential models and
-goes on, which is expected.
+CI. Two models of the netlist are built from it in ``build/gate`` on every
+run, and neither is committed.
+
+For Verilator, Yosys flattens the netlist into one module of Yosys gates and
+flops (``syn/gate/cells.tcl``). Each standard cell is replaced by its Liberty
+function, read with ``read_liberty`` from the RVT files of the slow corner in
+the flow's own library list, so the cell models and the timing of the netlist
+come from the same files. The integrated clock gate is described in Liberty by
+a statetable, which Yosys does not read, so it is modelled in
+``syn/gate/icg_cells.v`` from that table. A cell that neither a Liberty
+function nor this model defines stops the script. Every net of the netlist
+keeps its name, and the pin wires of the cells are removed. A complex cell
+becomes several Yosys gates, so the flat model has more elements than the
+netlist has cells (table below).
+
+For Icarus, the netlist keeps its hierarchy and its cells are the ASAP7 RVT
+models of the flow's ``verilog/stdcell`` folder and its ``empty.v``. Icarus
+prints a "sorry" line for each ``ifnone`` with an edge-sensitive path in the
+sequential models and goes on, which is expected. Its compiler does not get
+through the Liberty models at this size: it was stopped after 30 minutes on
+the flat model and after 11 minutes on the netlist with the Liberty cells as
+modules.
+
+In both models the RAM macros are simulated by the behavioural models of
+``dv/unit/common/tb_macro_models.sv``, which follow the Liberty pin timing
+and scramble the read data in every cycle without a read. No cell model
+carries a delay, so the runs check function and reset, not timing.
+``syn/gate/netlist.py`` prefixes the netlist's modules with ``gl_``, so that
+they compile beside the RTL, and writes the reset testbench.
+``GATE_REUSE=1`` keeps the flat model, the Icarus model and the Verilator
+model of the last run when they are newer than the netlist and the scripts.
 
 The two runs are listed below. Each passes only when it prints ``TEST
 PASSED``.
@@ -581,21 +602,65 @@ PASSED``.
        400 cycles after its release, each control output must be 0 or 1:
        the REQ, RSP-in and DAT-in credits, the SNP, RSP and DAT-out valids,
        the AXI AW, W and AR valids and B and R readies, ``apb_pready_o``,
-       ``irq_o`` and the three PMU outputs.
+       ``irq_o`` and the three PMU outputs. The check runs beside the
+       Verilator build.
    * - Four-slice test
-     - The four-slice testbench runs one test (``GATE_TEST``, default
-       ``smoke``) in Verilator with slice 0 replaced by the netlist and
-       slices 1 to 3 in RTL. The testbench and a slice selector are derived
-       at build time from ``dv/tb/blr_tb_top.sv`` and the slice's port list.
-       The slice-internal probes are bound to the RTL slices only.
+     - The four-slice testbench runs one test in Verilator with slice 0
+       replaced by the flat model and slices 1 to 3 in RTL. ``GATE_TEST``
+       names a four-slice row of ``dv/tests.txt`` by its name or by its
+       ``+test`` value (default ``smoke``, which is ``top_smoke``), and the
+       row's seed and plusargs are used. The testbench and a slice selector
+       are derived at build time from ``dv/tb/blr_tb_top.sv`` and the
+       slice's port list. The slice-internal probes and the RAM backdoor are
+       bound to the RTL slices only. The model is built without coverage in
+       ``build/sim/gate``.
 
-The reset check passes on the 256-set netlist of the RTL before the per-lane
-REQ credits, with all 16 control outputs known in each of 408 cycles (``make
-gate``), and has not run on the current RTL. Without the reset pulse the same
-testbench on the power controller's netlist fails with 5,305 unknown values,
-which shows that the check can fail. The four-slice test with the netlist has
-not run, because its Verilator build was still verilating after 80 minutes at
-6.8 GB. The 256-set synthesis that feeds both runs (``make synth
-SYNTH_SETS=256``) spends hours in ABC on the tracker table's hazard chains
-(``blr_tracker_chain``), so ``make gate`` should be started with three hours
-or more to spare, or on a netlist that is already there.
+The reset check and the four-slice tests below ran with ``make gate`` on the
+current RTL (``BUILD_JOBS=3``), each at the seed of its row. The times and
+peak memory are those that ``make gate`` prints for each step. The netlist
+(``make synth SYNTH_SETS=256``) has 637,379 cells, 81,499 flops, 12 clock
+gates and 141 macros, and meets 2,604 ps with +194 ps worst slack at the slow
+corner before placement. Its synthesis took 51 minutes at 2.0 GiB.
+
+.. list-table:: Gate-level results
+   :header-rows: 1
+   :widths: 30 40 15 15
+
+   * - Step
+     - Result
+     - Wall time
+     - Peak memory
+   * - Flat model (Yosys)
+     - 1,549,399 gates and flops, 141 macros
+     - 6 min 21 s
+     - 12.9 GiB
+   * - Four-slice build (Verilator)
+     - Built, 726 s of it verilating, with the C++ compiler cache warm
+     - 12 min 18 s
+     - 10.5 GiB
+   * - Reset check build (Icarus)
+     - Built
+     - 1 min 17 s
+     - 6.9 GiB
+   * - Reset from X (Icarus)
+     - Pass, 16 control outputs known in each of 408 cycles
+     - 3 min 25 s
+     - 2.4 GiB
+   * - ``top_smoke``
+     - Fail in the end-of-test RAM checks (Bolster-LLC Known Issues,
+       section 6)
+     - 52 s
+     - 88 MiB
+   * - ``dir_read_shared``
+     - Pass
+     - 12 s
+     - 86 MiB
+   * - ``dir_write_back``
+     - Pass
+     - 7 s
+     - 86 MiB
+
+Without the reset pulse, a copy of the reset testbench on the same netlist
+fails with 6,120 unknown values, which shows that the check can fail. With a
+cold compiler cache the four-slice build took 25 minutes at the same peak
+memory, 733 s verilating and 779 s compiling.

@@ -80,7 +80,7 @@ make lint elab test coverage formal mutants
 | `make synth` | ASAP7 synthesis of the slice through the OpenROAD flow's synthesis step, cells per unit and OpenSTA setup timing at 384 MHz at the slow corner (outside CI); `SYNTH_TOP` selects one unit |
 | `make pnr` | ASAP7 layout of one unit at 256 sets through the whole OpenROAD flow, timed at the slow and fast corners, with one result row from `syn/pnr_report.py` (outside CI); `PNR_TOP` selects the unit |
 | `make pnr-synth` | The layout's own flat synthesis of one unit alone, with its cell, flop and macro count (outside CI); takes the same variables as `make pnr` |
-| `make gate` | The synthesized 256-set slice from X in Icarus with a check of every control output after reset, and one four-slice test with slice 0 as the netlist in Verilator (outside CI); `GATE_TEST` selects the test |
+| `make gate` | The synthesized 256-set slice from X in Icarus with the PDK's cell models and a check of every control output after reset, and one four-slice test in Verilator with slice 0 as the netlist flattened onto its cells' Liberty functions (outside CI); `GATE_TEST` names the test's row in `dv/tests.txt`, and `GATE_REUSE=1` keeps the models of the last run |
 
 Tools: Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang`, SymbiYosys for the mutant
 equivalence proofs and `make formal`, rumur (installed by `make model` from Debian's packages), and
@@ -197,7 +197,7 @@ row says otherwise. Unless the row names an earlier RTL, the figure is from
 | Same drain in the 256-set form, 2,048 lines within 6,000 cycles | 4,552 cycles, 48 writes in flight, hit ratio 0.520 | met | `make test` (`pwr_drain`) |
 | 384 MHz (2,604 ps) at the slow corner, full size, before placement | +184 ps worst slack, on the RTL before this release's tracker and register changes (section Synthesis) | met | `make synth` |
 | 384 MHz after routing, both corners, every unit at 256 sets | 5 units met; the others missing or missed (section Physical design) | missed | `make pnr` |
-| Netlist slice in one four-slice test, and every control output known after reset from X | not run on this release | not measured | `make gate` |
+| Netlist slice in one four-slice test, and every control output known after reset from X | every control output known in 408 cycles; `dir_read_shared` and `dir_write_back` pass, `top_smoke` fails in its end-of-test RAM backdoor checks, which cannot reach the netlist slice | missed | `make gate` |
 | Lint and elaboration at 2,048 and 256 sets | clean | met | `make lint`, `make elab` |
 | Unit and four-slice tests, directed and random, with the scoreboard, home model, quota and stash scoreboards | 213 pass; `dir_stray_snp_data_live` and `dir_stray_snp_data_realloc` fail as listed | met | `make test` |
 | RTL coverage, at least 90 % of lines and of branches, every test-plan cover point | 99.7 % of lines, 99.5 % of branches, every test-plan cover point and all 135 RTL cover properties | met | `make coverage` |
