@@ -862,3 +862,93 @@ test``.
      - While the wait is high in this cycle and the next, the overflow offer
        needs one tracker beyond the held ones.
      - ``dir_retry_wait_trk_wait`` (freed tracker goes to the pass) passes.
+
+9 Stray snoop data review
+=========================
+
+Before it was merged, the written change that drops a SnpRespData at the DAT-in
+skid head when its cluster is not pending for its home ID (Bolster-LLC Ingress,
+Egress and Registers, section 2.2) was reviewed from the requirements, the
+specification and the changed documents only. The cases found sound are listed
+below.
+
+* Two or three clusters answering one home ID in the same cycle (SD-4).
+* A SnpRespData answering a SnpStash, dropped as ``ERR_BAD_DAT`` (SD-5).
+* A flit offered while the data buffer is not ready (at most two cycles), which
+  keeps its cluster pending, so the home ID cannot retire meanwhile (SD-7).
+* Reset with a flit at the head (SD-9).
+* ``ERR_STATUS`` and ``EVT_CNT[8]`` for a drop (SD-12).
+* The data answer counted at the handshake before the line is written, because
+  every flow reads the line after ``snp_done`` and that read waits for the
+  write (SD-14).
+
+The findings are listed below.
+
+.. list-table:: Stray snoop data review findings
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - SD-1
+     - A stray at a stalled head could wait for the data buffer while its
+       home ID is reused and its cluster snooped again.
+     - Medium
+     - A drop leaves the head in its first cycle there, without the data
+       buffer's ready. The text says so.
+     - ``dir_stray_snp_data_realloc`` passes (``make test``).
+   * - SD-2
+     - A SnpRespData and a SnpResp of one cluster for one home ID in one
+       cycle.
+     - Low
+     - The answer that reaches the snoop engine first is counted (the SnpResp
+       in every round run) and the other is logged. The specification orders
+       no two channels, so the test accepts either error.
+     - ``dir_stray_snp_resp_same_cycle`` passes on seeds 1 to 3 (``make test``).
+   * - SD-3
+     - The same pair in adjacent cycles.
+     - None
+     - The first answer counts and the other is logged, as section 11 of the
+       specification gives for any unexpected answer.
+     - Not tested.
+   * - SD-6
+     - A stray checked after its cluster's snoop starts and before the snoop
+       flit is sent is taken as the answer.
+     - Low
+     - The pending bit is set when the snoop starts, for the RSP lanes too.
+       Only a requester that breaks the protocol reaches it. Listed in
+       Bolster-LLC Known Issues.
+     - Not tested.
+   * - SD-8
+     - After a cancel or a drop at the head, the next SnpRespData must take
+       the replacing lookup, though no data buffer handshake occurred.
+     - High
+     - The lookup answer is chosen by the head leaving (a write taken, a
+       cancel or a drop). The text said the data buffer's ready chose it.
+     - ``dir_stray_snp_data_after_cancel`` passes on seeds 1 to 3 (``make test``).
+   * - SD-10
+     - A DAT-in queue full of strays must return one credit per cycle.
+     - Medium
+     - Drops do not wait for the data buffer (SD-1).
+     - ``dir_stray_snp_data_burst`` passes on seeds 1 to 3 (``make test``).
+   * - SD-11
+     - Poison on a dropped flit.
+     - Low
+     - Only ``ERR_BAD_DAT`` is reported. The text says so.
+     - Not tested.
+   * - SD-13
+     - The lookup of the replacing flit runs from the RAM output through the
+       node map and the pending lookup into a flop, across two units.
+     - Medium
+     - Timed in the slice's synthesis.
+     - ``make synth`` RESULT_SYNTH
+   * - SD-15
+     - ``dir_dr17`` compares memory 20 idle cycles after the mesh, not after
+       the slice's last write.
+     - Medium
+     - The test now waits until the slice accepts RETENTION and every AXI
+       write has its B response.
+     - ``dir_dr17`` passes on seeds 1 to 3 (``make test``).

@@ -195,7 +195,7 @@ row says otherwise. Unless the row names an earlier RTL, the figure is from
 | Same drain in the 256-set form, 2,048 lines within 6,000 cycles | 4,552 cycles, 48 writes in flight, hit ratio 0.520 | met | `make test` (`pwr_drain`) |
 | 384 MHz (2,604 ps) at the slow corner, full size, before placement | +184 ps worst slack, on the RTL before the last tracker and register changes (section Synthesis) | met | `make synth` |
 | 384 MHz after routing, both corners, every unit at 256 sets | 5 units met; the others missing or missed (section Physical design) | missed | `make pnr` |
-| Netlist slice in one four-slice test, and every control output known after reset from X | every control output known in 408 cycles; `dir_read_shared` and `dir_write_back` pass, `top_smoke` fails in its end-of-test RAM backdoor checks, which cannot reach the netlist slice | missed | `make gate` |
+| Netlist slice in one four-slice test, and every control output known after reset from X | every control output known in 408 cycles; `dir_read_shared` and `dir_write_back` pass, `top_smoke` fails in its end-of-test RAM backdoor checks, which cannot reach the netlist slice; on the 256-set netlist of the RTL before the SnpRespData check and the tag pipeline split | met on an earlier RTL | `make gate` (`GATE_TEST=dir_read_shared`, `dir_write_back`, `smoke`) |
 | Lint and elaboration at 2,048 and 256 sets | clean | met | `make lint`, `make elab` |
 | Unit and four-slice tests, directed and random, with the scoreboard, home model, quota and stash scoreboards | 213 pass and `dir_stray_snp_data_live` and `dir_stray_snp_data_realloc` fail, on the RTL before the SnpRespData check | met | `make test` |
 | RTL coverage, at least 90 % of lines and of branches, every test-plan cover point | 99.7 % of lines, 99.5 % of branches, every test-plan cover point and all 135 RTL cover properties, on the RTL before the SnpRespData check | met | `make coverage` |
