@@ -944,7 +944,8 @@ The findings are listed below.
        node map and the pending lookup into a flop, across two units.
      - Medium
      - Timed in the slice's synthesis.
-     - ``make synth`` RESULT_SYNTH
+     - ``make synth`` meets 2,604 ps, with the path outside the worst
+       path families (slice worst slack +120 ps).
    * - SD-15
      - ``dir_dr17`` compares memory 20 idle cycles after the mesh, not after
        the slice's last write.

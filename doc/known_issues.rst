@@ -25,15 +25,12 @@ the current RTL, are listed below.
    * - Target
      - Figure or reason
    * - Tracker table over 40,000 cells.
-     - 140,687 cells, of which the hazard CAM and chains 57,016 (``make
+     - 139,509 cells, of which the hazard CAM and chains 55,636 (``make
        synth``). Storage is not the cause (Bolster-LLC Synthesis and Timing,
        section 5).
-   * - 384 MHz not timed on the current RTL of the whole slice, nor after
-       placement.
-     - ``make synth`` at 2,048 sets gave +184 ps worst slack on the RTL before
-       the last tracker changes, and the tracker table alone +420 ps before
-       its last BI-wait change (``make synth SYNTH_TOP=blr_tracker_table``).
-       After routing only five small units are timed (section 6).
+   * - 384 MHz not timed after placement for most units.
+     - Only five small units are timed after routing (section 6). Before
+       placement the slice meets it with +120 ps (``make synth``).
    * - Full-size drain not measured on the current RTL, and its hit ratio
        has little margin.
      - ``make drain-full`` gave 36,272 cycles, 48 writes in flight and hits at

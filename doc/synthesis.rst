@@ -127,12 +127,10 @@ rerun alone.
 =========
 
 The slice at full size (``make synth``, 2,048 sets, slow corner, before
-placement) meets 2,604 ps with +184 ps worst slack and no failing endpoint,
-with 660,308 cells, on the RTL before this release's tracker and register
-changes. The worst family is the tracker table's free count into
-itself, followed by the tag pipeline's P5 flags into themselves (+252 ps). The
-cells of each unit, and the run of the changed tracker table alone, are given
-in the README. The unit runs below (``make synth SYNTH_TOP=<unit>``,
+placement) meets 2,604 ps with +120 ps worst slack and no failing endpoint,
+with 669,353 cells. The worst family is the tracker table's free count into
+itself, followed by the tag pipeline's P5 flags into themselves (+217 ps). The
+cells of each unit are given in the README. The unit runs below (``make synth SYNTH_TOP=<unit>``,
 2,048 sets) time each unit against the SDC's input delay of a fifth of the
 cycle (521 ps), which stands in for the paths through the other units. They
 do not see the wires and buffers between units, which layout adds, so they

@@ -193,7 +193,7 @@ row says otherwise. Unless the row names an earlier RTL, the figure is from
 | Data-bank clock enables off at 20 % load, at least 70 % of cycles | 0.813 or more per bank | met | `make test` (`pwr_bank_idle`) |
 | Drain of 8 fully dirty ways, 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | 36,272 cycles, 48 writes, hit ratio 0.516, on an earlier RTL | met | `make drain-full` |
 | Same drain in the 256-set form, 2,048 lines within 6,000 cycles | 4,552 cycles, 48 writes in flight, hit ratio 0.520 | met | `make test` (`pwr_drain`) |
-| 384 MHz (2,604 ps) at the slow corner, full size, before placement | +184 ps worst slack, on the RTL before the last tracker and register changes (section Synthesis) | met | `make synth` |
+| 384 MHz (2,604 ps) at the slow corner, full size, before placement | +120 ps worst slack (section Synthesis) | met | `make synth` |
 | 384 MHz after routing, both corners, every unit at 256 sets | 5 units met; the others missing or missed (section Physical design) | missed | `make pnr` |
 | Netlist slice in one four-slice test, and every control output known after reset from X | every control output known in 408 cycles; `dir_read_shared` and `dir_write_back` pass, `top_smoke` fails in its end-of-test RAM backdoor checks, which cannot reach the netlist slice; on the 256-set netlist of the RTL before the SnpRespData check and the tag pipeline split | met on an earlier RTL | `make gate` (`GATE_TEST=dir_read_shared`, `dir_write_back`, `smoke`) |
 | Lint and elaboration at 2,048 and 256 sets | clean | met | `make lint`, `make elab` |
@@ -202,7 +202,7 @@ row says otherwise. Unless the row names an earlier RTL, the figure is from
 | Unit proofs (FIFO, link and Retry credits, Retry grant bound, hazard chains, one WBB entry per line) | 10 proofs pass | met | `make formal` |
 | 30 or more mutant rows, each killed, proved equivalent or waived (at most two) | 40 rows: 31 killed, M01, M13, M16 and M24 proved equivalent, M04 and M27 waived, M05, M23 and M39 gone (their lines changed since the draw) | met | `make mutants` |
 | Protocol and pipeline Murphi models | pass, and the 14 old variants fail on their own property | met | `make model` |
-| Tracker table under 40,000 cells (Bolster-LLC Slice Microarchitecture, section 6) | 140,687 cells | missed | `make synth` |
+| Tracker table under 40,000 cells (Bolster-LLC Slice Microarchitecture, section 6) | 139,509 cells | missed | `make synth` |
 | CI within 120 minutes on 2 cores | 3,379 s (56 minutes) with two cores, on a tree before the last tracker and test changes | met | `taskset -c 0,1 bash .ci/run` |
 
 Bolster-LLC Known Issues lists every failing test, open target, missing feature
@@ -211,56 +211,47 @@ and known weakness.
 ## Synthesis
 
 The table below gives the cells of each unit in the hierarchical synthesis of the
-2,048-set slice by `make synth` (ASAP7, slow corner), on the RTL before the
-last changes to the tracker table's BI offer and the register syndrome. A run
-takes about 69 minutes on the 8-core machine. The
-units that synthesis did not keep as modules (egress, snoop issue, power
-controller, maintenance engine and the unit top levels) are counted in the
-slice's own logic.
+2,048-set slice by `make synth` (ASAP7, slow corner) on the current RTL. A run
+takes about 52 minutes on the 8-core machine. The units that synthesis did not
+keep as modules (egress, snoop issue, power controller, maintenance engine and
+the unit top levels) are counted in the slice's own logic.
 
 | Unit | Cells | Flops | Macros |
 | --- | ---: | ---: | ---: |
-| Tracker table | 140,687 | 13,669 | 4 |
-| Memory port (read 52,171, WBB 43,493, write 32,435) | 128,099 | 13,506 | 9 |
-| Data array | 115,963 | 20,115 | 240 |
-| Tag pipeline | 109,752 | 12,954 | 56 |
-| Ingress | 41,489 | 7,274 | 10 |
-| Partition unit | 33,001 | 2,828 | 0 |
-| Snoop engine (collection) | 31,948 | 2,557 | 0 |
-| Data buffer | 26,589 | 3,771 | 38 |
-| Registers | 21,702 | 2,103 | 0 |
-| Maintenance engine | 3,242 | 673 | 0 |
+| Tracker table | 139,509 | 13,765 | 4 |
+| Memory port (read 52,259, WBB 43,467, write 32,434) | 128,160 | 13,506 | 9 |
+| Data array | 115,343 | 20,115 | 240 |
+| Tag pipeline (lookup stage 37,447, decision stage 24,546, result stage 7,765, array stage 5,013) | 111,489 | 13,115 | 56 |
+| Ingress | 42,461 | 7,258 | 10 |
+| Snoop engine (collection) | 39,291 | 2,542 | 0 |
+| Partition unit | 33,505 | 2,828 | 0 |
+| Data buffer | 27,049 | 3,771 | 38 |
+| Registers | 21,554 | 2,103 | 0 |
+| Maintenance engine | 3,152 | 673 | 0 |
 | FIFO of a flattened unit | 2,831 | 548 | 0 |
-| Flattened into the slice | 5,005 | 1,032 | 0 |
-| Slice | 660,308 | 81,030 | 357 |
+| Flattened into the slice | 5,009 | 1,032 | 0 |
+| Slice | 669,353 | 81,256 | 357 |
 
 The tracker table's sub-modules in the same run are listed below. The 96 tracker
 entries and the ID decoders were flattened into the table's own logic.
 
 | Tracker sub-module | Cells | Flops | Macros |
 | --- | ---: | ---: | ---: |
-| Hazard CAM and chains (`blr_tracker_chain`) | 57,016 | 5,935 | 0 |
-| Pick (`blr_tracker_pick`) | 14,394 | 299 | 1 |
-| Responses and snoop requests (`blr_tracker_resp`) | 12,127 | 981 | 3 |
-| Data writes and WBB commands (`blr_tracker_write`) | 10,126 | 436 | 0 |
-| Busy-way CAM (`blr_tracker_busy_way`) | 5,233 | 16 | 0 |
-| BI table (`blr_tracker_bi_table`) | 4,725 | 856 | 0 |
-| Allocation (`blr_tracker_alloc`) | 3,244 | 109 | 0 |
-| Entries, decoders and status (own logic) | 33,822 | 5,037 | 0 |
+| Hazard CAM and chains (`blr_tracker_chain`) | 55,636 | 5,935 | 0 |
+| Pick (`blr_tracker_pick`) | 14,560 | 299 | 1 |
+| Responses and snoop requests (`blr_tracker_resp`) | 12,217 | 981 | 3 |
+| Data writes and WBB commands (`blr_tracker_write`) | 10,241 | 436 | 0 |
+| Busy-way CAM (`blr_tracker_busy_way`) | 5,128 | 16 | 0 |
+| BI table (`blr_tracker_bi_table`) | 4,721 | 856 | 0 |
+| Allocation (`blr_tracker_alloc`) | 2,653 | 109 | 0 |
+| Entries, decoders and status (own logic) | 34,353 | 5,133 | 0 |
 
-No endpoint fails. The worst slack is +184 ps, from the tracker table's free
+No endpoint fails. The worst slack is +120 ps, from the tracker table's free
 count into itself, followed by the tag pipeline's P5 flags into themselves
-(+252 ps). The first path family that crosses a unit boundary has +381 ps, the
-tracker table's free count into the ingress's granted credits. Before placement
-the nets that cross a kept module boundary are not buffered and wires have no
-delay.
-
-The figures of the tracker table synthesized alone at 2,048 sets are given
-below.
-
-| Unit | RTL | Cells | Worst slack | Worst path family | Target |
-| --- | --- | ---: | ---: | --- | --- |
-| Tracker table | with the steady BI offer, before the BI wait held to the waiting pass's result | 139,050 | +420 ps | bank block input into the pick | `make synth SYNTH_TOP=blr_tracker_table` |
+(+217 ps). The first path family that crosses a unit boundary has +448 ps, the
+tracker table's free count into the ingress's owed-credit class. Before
+placement the nets that cross a kept module boundary are not buffered and wires
+have no delay.
 
 ## Physical design
 
