@@ -585,13 +585,11 @@ The shortfalls of CI and of its scripts are listed below.
    * - Shortfall
      - Reason
    * - CI within half an hour is missed on two cores.
-     - A cold ``.ci/run`` takes 3,379 s (4,546 s of CPU) on two cores
-       (``taskset -c 0,1``), within the 120-minute limit, and 1,163 s on
-       eight (README, section CI).
-   * - The two-core CI time is from a tree before the last tracker and test
-       changes, whose test stage shows a failed build.
-     - A command outside the run ended the four-slice build script while its
-       compile finished, and every test then passed or was listed.
+     - A cold ``.ci/run`` takes 3,277 s (6,475 s of CPU) on two cores
+       (``taskset -c 0,1``), within the 120-minute limit (README, section CI).
+   * - The eight-core CI time is from an earlier tree.
+     - 1,163 s was measured before the SnpRespData check, the tag pipeline
+       split and five four-slice tests, and was not measured again.
    * - A fault that shows only at 2,048 sets is found before a release, not on
        each commit.
      - CI builds only the 256-set model. The full-size tests run in ``make

@@ -145,20 +145,20 @@ the seed and arguments of their list line.
 The wall and CPU time of each stage of a cold `.ci/run` (empty compiler cache,
 clean clone, `HOME` empty) are listed below, once on two cores (`taskset -c 0,1
 bash .ci/run`, with the other jobs of the machine kept off those cores) and once
-on all eight cores (`bash .ci/run`, on the current RTL, with the machine
-otherwise idle). The two-core figures are from a tree before the last tracker
-and test changes, whose test stage shows a failed build (Bolster-LLC Known
-Issues, section 7).
+on all eight cores (`bash .ci/run`, with the machine otherwise idle). The
+two-core figures are from the current RTL and tests. The eight-core figures
+are from an earlier tree with five fewer four-slice tests, before the
+SnpRespData check and the tag pipeline split.
 
 | Stage | 2 cores, wall | 2 cores, CPU | 8 cores, wall | 8 cores, CPU |
 | --- | ---: | ---: | ---: | ---: |
-| `make lint` | 32 s | 60 s | 29 s | 57 s |
-| `make elab` | 29 s | 58 s | 24 s | 58 s |
-| `make test` | 2,416 s | 2,682 s | 599 s | 4,357 s |
-| `make coverage` | 8 s | 7 s | 9 s | 9 s |
-| `make formal` | 128 s | 253 s | 72 s | 250 s |
-| `make mutants` | 766 s | 1,486 s | 430 s | 1,647 s |
-| Whole run | 3,379 s (56 minutes) | 4,546 s | 1,163 s (19 minutes) | 6,378 s |
+| `make lint` | 24 s | 46 s | 29 s | 57 s |
+| `make elab` | 24 s | 47 s | 24 s | 58 s |
+| `make test` | 2,257 s | 4,483 s | 599 s | 4,357 s |
+| `make coverage` | 13 s | 14 s | 9 s | 9 s |
+| `make formal` | 187 s | 368 s | 72 s | 250 s |
+| `make mutants` | 772 s | 1,517 s | 430 s | 1,647 s |
+| Whole run | 3,277 s (55 minutes) | 6,475 s | 1,163 s (19 minutes) | 6,378 s |
 
 ## Layout
 
@@ -188,22 +188,22 @@ row says otherwise. Unless the row names an earlier RTL, the figure is from
 | Random read hits per cycle per slice, every line resident, at least 0.85 | 1.000 per slice, 0.996 to 1.000 with the second hash | met | `make test` (`top_hit_rate`, `top_hit_rate_hash1`) |
 | Streaming read misses, 100-cycle memory, at least 0.5 lines per cycle per slice | 0.549 to 0.550, and 0.549 to 0.550 with 24 mesh-stop slots | met | `make test` (`top_miss_rate`, `top_miss_rate_slots24`) |
 | Same two with a clean Evict for every eviction (figures only) | hits 0.459 to 0.505, misses 0.543 to 0.552 | | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
-| A read hit enables exactly one data macro, a miss none before its fill | 1 and 0 | met | `make test` (`dir_energy`, 256 sets), `make test-full` (2,048 sets, no result on the current RTL) |
+| A read hit enables exactly one data macro, a miss none before its fill | 1 and 0 | met | `make test` (`dir_energy`, 256 sets), `make test-full` (2,048 sets) |
 | With 8 ways gated, the gated ways see zero enables | 0 | met | `make test` (`pwr_gated`) |
-| Data-bank clock enables off at 20 % load, at least 70 % of cycles | 0.813 or more per bank | met | `make test` (`pwr_bank_idle`) |
-| Drain of 8 fully dirty ways, 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | 36,272 cycles, 48 writes, hit ratio 0.516, on an earlier RTL | met | `make drain-full` |
+| Data-bank clock enables off at 20 % load, at least 70 % of cycles | 0.817 or more per bank | met | `make test` (`pwr_bank_idle`) |
+| Drain of 8 fully dirty ways, 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | 36,213 cycles, 48 writes, hit ratio 0.514 | met | `make drain-full` |
 | Same drain in the 256-set form, 2,048 lines within 6,000 cycles | 4,552 cycles, 48 writes in flight, hit ratio 0.520 | met | `make test` (`pwr_drain`) |
 | 384 MHz (2,604 ps) at the slow corner, full size, before placement | +120 ps worst slack (section Synthesis) | met | `make synth` |
 | 384 MHz after routing, both corners, every unit at 256 sets | 5 units met; the others missing or missed (section Physical design) | missed | `make pnr` |
 | Netlist slice in one four-slice test, and every control output known after reset from X | every control output known in 408 cycles; `dir_read_shared` and `dir_write_back` pass, `top_smoke` fails in its end-of-test RAM backdoor checks, which cannot reach the netlist slice; on the 256-set netlist of the RTL before the SnpRespData check and the tag pipeline split | met on an earlier RTL | `make gate` (`GATE_TEST=dir_read_shared`, `dir_write_back`, `smoke`) |
 | Lint and elaboration at 2,048 and 256 sets | clean | met | `make lint`, `make elab` |
-| Unit and four-slice tests, directed and random, with the scoreboard, home model, quota and stash scoreboards | 213 pass and `dir_stray_snp_data_live` and `dir_stray_snp_data_realloc` fail, on the RTL before the SnpRespData check | met | `make test` |
-| RTL coverage, at least 90 % of lines and of branches, every test-plan cover point | 99.7 % of lines, 99.5 % of branches, every test-plan cover point and all 135 RTL cover properties, on the RTL before the SnpRespData check | met | `make coverage` |
+| Unit and four-slice tests, directed and random, with the scoreboard, home model, quota and stash scoreboards | all 218 pass, and the 23 full-size tests pass at 2,048 sets | met | `make test`, `make test-full` |
+| RTL coverage, at least 90 % of lines and of branches, every test-plan cover point | 99.7 % of lines, 99.4 % of branches, every test-plan cover point and all 137 RTL cover properties | met | `make coverage` |
 | Unit proofs (FIFO, link and Retry credits, Retry grant bound, hazard chains, one WBB entry per line) | 10 proofs pass | met | `make formal` |
 | 30 or more mutant rows, each killed, proved equivalent or waived (at most two) | 40 rows: 31 killed, M01, M13, M16 and M24 proved equivalent, M04 and M27 waived, M05, M23 and M39 gone (their lines changed since the draw) | met | `make mutants` |
 | Protocol and pipeline Murphi models | pass, and the 14 old variants fail on their own property | met | `make model` |
 | Tracker table under 40,000 cells (Bolster-LLC Slice Microarchitecture, section 6) | 139,509 cells | missed | `make synth` |
-| CI within 120 minutes on 2 cores | 3,379 s (56 minutes) with two cores, on a tree before the last tracker and test changes | met | `taskset -c 0,1 bash .ci/run` |
+| CI within 120 minutes on 2 cores | 3,277 s (55 minutes) on two cores, 1,163 s (19 minutes) on eight cores on an earlier tree (section CI) | met | `taskset -c 0,1 bash .ci/run`, `bash .ci/run` |
 
 Bolster-LLC Known Issues lists every failing test, open target, missing feature
 and known weakness.
