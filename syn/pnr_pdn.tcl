@@ -1,5 +1,5 @@
 # =============================================================================
-# pnr_pdn.tcl : power grid of a unit with hard blocks
+# pnr_pdn.tcl : power grid of a laid-out unit
 # =============================================================================
 
 # A block brings its own grid up to M6, where its power pins are, and its
@@ -26,16 +26,27 @@ add_pdn_connect -grid {top} -layers {M2 M5}
 add_pdn_connect -grid {top} -layers {M5 M6}
 add_pdn_connect -grid {top} -layers {M6 M7}
 
-# Blocks
+# Blocks and RAM macros
 set pnr_pdn_blocks {}
+set pnr_pdn_rams {}
 foreach inst [[ord::get_db_block] getInsts] {
-  set master [[$inst getMaster] getName]
-  if { [lsearch -exact $::env(PNR_HARD_BLOCKS) $master] >= 0 } {
-    dict set pnr_pdn_blocks $master 1
+  set master [$inst getMaster]
+  if { [lsearch -exact $::env(PNR_HARD_BLOCKS) [$master getName]] >= 0 } {
+    dict set pnr_pdn_blocks [$master getName] 1
+  } elseif { [$master isBlock] } {
+    dict set pnr_pdn_rams [$master getName] 1
   }
 }
 if { [dict size $pnr_pdn_blocks] > 0 } {
   define_pdn_grid -name {blocks} -voltage_domains {CORE} -macro \
     -cells [dict keys $pnr_pdn_blocks] -halo {2.0 2.0 2.0 2.0}
   add_pdn_connect -grid {blocks} -layers {M6 M7}
+}
+
+# A RAM macro has its power pins on M4 and blocks M1 to M4, so the M5 stripes
+# that run over it connect to its pins
+if { [dict size $pnr_pdn_rams] > 0 } {
+  define_pdn_grid -name {rams} -voltage_domains {CORE} -macro \
+    -cells [dict keys $pnr_pdn_rams] -halo {2.0 2.0 2.0 2.0}
+  add_pdn_connect -grid {rams} -layers {M4 M5}
 }
