@@ -268,6 +268,9 @@ hold slack are zero or better at both corners.
 | Maintenance engine (`blr_maint`) | 2,652 | 354 | 47 % | 1,171 / 0 | 10 / 0 | 1,392 / 0 | 22 / 0 | 0 | 0 | pass |
 | Snoop issue queues (`blr_snoop_issue`) | 4,299 | 620 | 43 % | 1,339 / 0 | 14 / 0 | 1,496 / 0 | 39 / 0 | 0 | 0 | pass |
 | Partition unit (`blr_partition`) | 38,184 | 4,371 | 45 % | 571 / 0 | 72 / 0 | 1,192 / 0 | 47 / 0 | 0 | 0 | pass |
+| Registers (`blr_regs`), 4 partitions | 12,219 | 1,482 | 45 % | 1,057 / 0 | 68 / 0 | 1,492 / 0 | 30 / 0 | 0 | 0 | pass |
+| Tracker table (`blr_tracker_table`), 20 trackers, 4 BI entries | 34,877 | 5,619 | 42 % | 584 / 0 | 66 / 0 | 1,137 / 0 | 2 / 0 | 0 | 0 | pass |
+| Snoop engine (`blr_snoop_engine`), 30 % cap | 46,054 | 5,469 | 32 % | 105 / 0 | 70 / 0 | 858 / 0 | 31 / 0 | 0 | 0 | pass |
 
 The partition unit was laid out on the last release and the other rows on
 earlier ones. The data buffer has had three layouts. The first, on an earlier
