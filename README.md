@@ -194,7 +194,7 @@ row says otherwise. Unless the row names an earlier RTL, the figure is from
 | Drain of 8 fully dirty ways, 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | 36,213 cycles, 48 writes, hit ratio 0.514 | met | `make drain-full` |
 | Same drain in the 256-set form, 2,048 lines within 6,000 cycles | 4,552 cycles, 48 writes in flight, hit ratio 0.520 | met | `make test` (`pwr_drain`) |
 | 384 MHz (2,604 ps) at the slow corner, full size, before placement | +120 ps worst slack (section Synthesis) | met | `make synth` |
-| 384 MHz after routing, both corners, every unit at 256 sets | 5 units met; the others missing or missed (section Physical design) | missed | `make pnr` |
+| 384 MHz after routing, both corners, every unit at 256 sets | 8 units met, the registers and the tracker table at reduced sizes; the others missing or missed (section Physical design) | missed | `make pnr` |
 | Netlist slice in one four-slice test, and every control output known after reset from X | every control output known in 408 cycles; `dir_read_shared` and `dir_write_back` pass, `top_smoke` fails in its end-of-test RAM backdoor checks, which cannot reach the netlist slice; on the 256-set netlist of the RTL before the SnpRespData check and the tag pipeline split | met on an earlier RTL | `make gate` (`GATE_TEST=dir_read_shared`, `dir_write_back`, `smoke`) |
 | Lint and elaboration at 2,048 and 256 sets | clean | met | `make lint`, `make elab` |
 | Unit and four-slice tests, directed and random, with the scoreboard, home model, quota and stash scoreboards | all 218 pass, and the 23 full-size tests pass at 2,048 sets | met | `make test`, `make test-full` |
@@ -270,10 +270,10 @@ hold slack are zero or better at both corners.
 | Partition unit (`blr_partition`) | 38,184 | 4,371 | 45 % | 571 / 0 | 72 / 0 | 1,192 / 0 | 47 / 0 | 0 | 0 | pass |
 | Registers (`blr_regs`), 4 partitions | 12,219 | 1,482 | 45 % | 1,057 / 0 | 68 / 0 | 1,492 / 0 | 30 / 0 | 0 | 0 | pass |
 | Tracker table (`blr_tracker_table`), 20 trackers, 4 BI entries | 34,877 | 5,619 | 42 % | 584 / 0 | 66 / 0 | 1,137 / 0 | 2 / 0 | 0 | 0 | pass |
-| Snoop engine (`blr_snoop_engine`), 30 % cap | 46,054 | 5,469 | 32 % | 105 / 0 | 70 / 0 | 858 / 0 | 31 / 0 | 0 | 0 | pass |
+| Snoop engine (`blr_snoop_engine`), 30 % utilization | 46,054 | 5,469 | 32 % | 105 / 0 | 70 / 0 | 858 / 0 | 31 / 0 | 0 | 0 | pass |
 
-The partition unit was laid out on the last release and the other rows on
-earlier ones. The data buffer has had three layouts. The first, on an earlier
+The registers, tracker table and snoop engine were laid out on the current
+RTL, the partition unit on the last release and the other rows on earlier ones. The data buffer has had three layouts. The first, on an earlier
 RTL, stopped in clock-tree synthesis when hold repair reached the flow's buffer
 limit, because the unit constraints let an input change 130 ps after the clock
 edge while the unit's own clock tree delays the capturing edge by more. The
@@ -286,9 +286,13 @@ minutes. `syn/pnr_grt.tcl` now gives the legalizer of that step a reach of
 100 µm (Bolster-LLC Synthesis and Timing, section 7). The fourth layout passed
 that step with it and was killed by the machine's out-of-memory handler at
 12.9 GB in detailed routing, with 2,646 violations at half of the first pass.
-The snoop engine's layout was killed the same way at 12.3 GB. The registers missed after two attempts, first on pin placement and then
-on the router's memory (Bolster-LLC Synthesis and Timing, section 7). The
-other units have not been laid out. About 30,000 cells route in an hour on
+The snoop engine's layout at 40 % was killed the same way at 12.3 GB, and
+at 30 % it passes with a router peak of 17.3 GiB on six threads. The
+registers missed twice with 32 partitions, first on pin placement and then
+on the router's memory (Bolster-LLC Synthesis and Timing, section 7), and
+pass with 4. The tracker table's first layout stopped at the final report
+because its RAM macros were not on the power grid, which `syn/pnr_pdn.tcl`
+now connects, and its second passes. The other units have not been laid out. About 30,000 cells route in an hour on
 the shared build machine, so each of the larger units takes hours.
 
 A unit over 40,000 cells at 256 sets is laid out at reduced values of its
@@ -305,7 +309,8 @@ The form chosen for each unit that is left is given in the table below, in
 the order in which the layouts should be run, smallest and most likely to
 pass first. The counts are those of `make pnr-synth` with the variables of
 the command, which runs the layout's own flat synthesis step alone, on this
-release's RTL. None of these forms has been laid out yet. Layout adds
+release's RTL. Of these forms, the registers, tracker table and snoop engine
+have been laid out (table above). Layout adds
 buffers, so the count after layout is higher (the partition unit went from
 32,185 cells to 38,184).
 
