@@ -60,29 +60,30 @@ The settings that differ from the flow's defaults are listed below.
 ``syn/constraint.sdc`` serves synthesis and layout alike. It defines one
 clock of 2,604 ps (384 MHz) on ``clk_i`` and gives every other port,
 ``rst_ni`` included, a late and an early external delay. Every port of a unit
-faces a registered neighbour on the same clock, whose flops sit behind a clock
-tree with an insertion delay of 300 ps, an estimate below the unit trees seen
-after clock-tree synthesis. The neighbour therefore launches its inputs and
-captures its outputs 300 ps after the ideal edge, and that delay is added to
-both input delays and subtracted from both output delays. The SDC has no
-timing exception.
+faces a registered neighbour on the same clock tree, and the slice balances
+that tree, so the neighbour's flops see each edge when the unit's own flops
+do. All four port delays are therefore given relative to the clock pin of one
+register of the unit (the first by name, ``-reference_pin``). Before
+clock-tree synthesis that pin has no latency, and after it the pin's insertion
+delay shifts the neighbour's launch and capture edges alike, on inputs and on
+outputs. The SDC has no timing exception.
 
-.. list-table:: Port delays
+.. list-table:: Port delays after the reference pin's clock edge
    :header-rows: 1
    :widths: 25 15 15 45
 
    * - Ports
      - Maximum
      - Minimum
-     - Basis beyond the neighbour's 300 ps
+     - Basis
    * - Inputs
-     - 821 ps
-     - 430 ps
+     - 521 ps
+     - 130 ps
      - A fifth of the cycle late. Early, the neighbour's clock-to-output at
-       the fast corner (130 ps)
+       the fast corner
    * - Outputs
-     - 221 ps
-     - -352 ps
+     - 521 ps
+     - -52 ps
      - A fifth of the cycle late, and 52 ps of hold at the neighbour
 
 ``syn/sta.tcl`` times the synthesized netlist with the slow-corner libraries
@@ -134,7 +135,7 @@ with 669,353 cells. The worst family is the tracker table's free count into
 itself, followed by the tag pipeline's P5 flags into themselves (+217 ps). The
 cells of each unit are given in the README. The unit runs below (``make synth
 SYNTH_TOP=<unit>``, 2,048 sets) time each unit against the SDC's input delay
-(821 ps), which stands in for the paths through the other units. They do not
+(521 ps), which stands in for the paths through the other units. They do not
 see the wires and buffers between units, which layout adds, so they
 bound the slice's figure from above only.
 
@@ -217,7 +218,7 @@ Bolster-LLC Memory Port and Maintenance Engine, section 1.1). The only other
 terms are the AXI response valids, which reach the slice with the SDC's input
 delay. In the tag pipeline netlist (``make synth SYNTH_TOP=blr_tag_pipe``),
 every bit of ``snp_req_o``, ``mem_rd_o``, ``wbb_rsv_o`` and ``wbb_drain_o``
-reaches its port by 501 ps, within the 821 ps that the SDC assumes at the
+reaches its port by 501 ps, within the 521 ps that the SDC assumes at the
 snoop engine's and the memory port's inputs. The data array's
 ``wbb_fill_valid_o`` reaches its port by 110 ps in the wrapper run. The snoop
 engine's enable therefore keeps at least its 1,753 ps on those paths in the
