@@ -553,9 +553,9 @@ Microarchitecture, section 5, rule 10). Each source is handled as follows.
 A read returns byte ``b`` from the write region when mask bit ``b`` is set and
 from the fill region otherwise, so write bytes win over snoop data, and snoop
 data wins over array and memory data. A partial write therefore merges the
-fill under the inverse byte enables. A granule is returned poisoned when a
-region that supplies any of its bytes has it poisoned. A region is read only
-when the line takes bytes from it.
+fill under the inverse byte enables. Poison follows the rule of Bolster-LLC
+Slice Interface Specification, section 5.5, with the two regions as the
+sources. A region is read only when the line takes bytes from it.
 
 ``clear_i`` resets the byte mask and the snoop flag of its line. A clear and a
 write to one line in the same cycle act in that order. A line takes at most one

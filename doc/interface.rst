@@ -457,6 +457,20 @@ Enumeration            Name                    Value  Meaning
                        ``PWR_WAYS_REDUCED``    1      Ways reduced
                        ``PWR_RETENTION``       2      Retention
                        ``PWR_OFF``             3      Off
+``err_type_e``         ``ERR_NONE``            0      No error
+                       ``ERR_TAG_CE``          1      Tag single-bit error
+                       ``ERR_TAG_UE``          2      Tag double-bit error
+                       ``ERR_SF_CE``           3      SF single-bit error
+                       ``ERR_SF_UE``           4      SF double-bit error
+                       ``ERR_DATA_CE``         5      Data single-bit error
+                       ``ERR_DATA_UE``         6      Data double-bit error
+                       ``ERR_AXI_RRESP``       7      AXI read error
+                       ``ERR_AXI_BRESP``       8      AXI write error
+                       ``ERR_AXI_BAD_ID``      9      Stray AXI R or B
+                       ``ERR_BAD_REQ``         10     Bad REQ in flit
+                       ``ERR_BAD_RSP``         11     Bad RSP in flit
+                       ``ERR_BAD_DAT``         12     Bad DAT in flit
+                       ``ERR_POISON_IN``       13     Poison received
 =====================  ======================  =====  =============================
 
 5 Transactions
@@ -635,8 +649,9 @@ the set. When the set is full, an SF victim is chosen and a BI is created for it
 
 The line's data is assembled by priority, whatever the arrival order: bytes of
 WriteData first, then dirty snoop data, then LLC or memory data, each filling
-only bytes that no higher source has written. The effect on the LLC is given
-below.
+only bytes that no higher source has written. A granule is poisoned when a
+source that supplies any of its bytes has it poisoned. The effect on the LLC is
+given below.
 
 .. list-table:: LLC effect per request
    :header-rows: 1
@@ -649,9 +664,9 @@ below.
        memory, or from the WBB when a WBB entry holds it, and allocated in a
        victim way when a candidate way exists (section 5.9). When another
        holder had the unique bit and is snooped, the hit or allocated way is
-       marked dirty in the same pass because the snoop may return dirty data.
-       With no way, a WBB entry is reserved for that data and released if none
-       comes back.
+       marked dirty in the same pass because the snoop may return dirty data,
+       and it stays dirty when the holder answers without data. With no way,
+       a WBB entry is reserved for that data and released if none comes back.
    * - WriteBack with data
      - Hit: the way is written and marked dirty. Miss: allocated dirty, or sent
        to memory through the WBB when no candidate way exists.
@@ -1096,12 +1111,13 @@ saturating.
      - [1]
      - RO
      - 0
-     - ``overflow``. An error of this class arrived while ``valid`` was set.
+     - ``overflow``. An error of this class arrived while ``valid`` was set,
+       or in the same cycle as the error that set it.
    * -
      - [7:4]
      - RO
      - 0
-     - ``type``. ``err_type_e`` of the first error.
+     - ``type``. ``err_type_e`` of the first error (section 4.7).
    * -
      - [15:8]
      - RO
@@ -1210,7 +1226,8 @@ n    Event                Counted when
 8    Errors               An error of any class is logged
 9    Requests accepted    A request takes a tracker
 10   Write hits           A WriteBack (with data), WriteUnique or StashWrite pass
-                          hits the LLC
+                          hits the LLC. The second pass of a declined StashWrite
+                          is not counted, here or as event 11.
 11   Write misses         Such a pass misses the LLC
 12   Stash pulls          A SnpStash is answered with a pull
 13   Stash declines       A SnpStash is answered with a decline
@@ -1255,14 +1272,17 @@ three steps after the walk over the sets has ended:
 A WBB entry is freed only after its data has been handed to a write tracker,
 and a BI's data has its entry from the pass that created the BI, so no line of
 the operation escapes the three records. Transactions that start later are not
-waited for, so requests that continue during the operation cannot delay its
-end beyond the life of the BIs, WBB entries and writes recorded. Operations 1
+waited for, so requests that continue after the walk cannot delay its end
+beyond the life of the BIs, WBB entries and writes recorded. Operations 1
 to 3 end when every selected line has been invalidated, and their write-backs
 may still be in flight.
 
 A line whose way is reserved by a live transaction is handled after that
 transaction retires. Requests continue during an operation, and lines that they
-allocate meanwhile in an affected set may or may not be cleaned.
+allocate meanwhile in an affected set may or may not be cleaned. A set is
+visited again until none of its selected lines is left, so an operation lasts
+as long as requests keep a selected line of a set reserved or keep allocating
+selected lines in it.
 
 A ``MAINT_CMD`` write made in RETENTION or OFF, or while the slice is entering
 either state, is held with ``MAINT_CMD.busy`` and ``STATUS.maint_busy`` reading
@@ -1452,13 +1472,17 @@ Every error is logged in the log of its class (section 8.3) and counted by
        response that its home ID does not expect
      - ``ERR_BAD_RSP``
      - 2
-     - Dropped. The credit is returned.
-   * - SnpResp with ``pull`` set that does not answer a SnpStash, or that
-       comes from a node other than the stash target
+     - Dropped. The credit is returned. A CompAck is matched by its home ID
+       alone, whatever its source.
+   * - SnpResp with ``pull`` set that does not answer a SnpStash
      - ``ERR_BAD_RSP``
      - 2
      - Logged and counted as a SnpResp with ``pull`` clear, so the snoop
        completes.
+   * - SnpResp with ``pull`` set from a node other than the stash target
+     - ``ERR_BAD_RSP``
+     - 2
+     - Dropped. The SnpStash completes with the target's own answer.
    * - DAT in flit with an unknown opcode, a home ID that is not live, or data
        that its home ID does not expect
      - ``ERR_BAD_DAT``

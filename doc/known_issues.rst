@@ -119,9 +119,6 @@ The weaknesses of the RTL and of the specification are listed below.
        its partition's ``PART_OCC``.
      - The way is taken as invalid and its PartID cannot be trusted. The
        error is logged as fatal.
-   * - The specification does not say whether two errors of one class in one
-       cycle set ``ERR_STATUS.overflow``.
-     - The RTL sets it, and ``dir_two_bad_snp`` does not compare it.
    * - The specification and Bolster-LLC Tag Pipeline and Partitions disagree
        on the address logged for tag and SF errors.
      - Found in the set index review (Bolster-LLC Design Review, SX-5). For a
@@ -199,6 +196,10 @@ are listed below.
    * - Poison is checked as possible, not as required.
      - A line that lost its poison is caught only where a directed test
        checks it.
+   * - No test compares ``ERR_STATUS.overflow`` after two errors of one class
+       in one cycle.
+     - ``dir_two_bad_snp`` makes the case but leaves the bit out of its
+       comparison.
    * - The scoreboard places every cluster store ahead of every pending
        write of the line.
      - A write pass that leaves a holder in E or M lets it store after the
