@@ -7,19 +7,47 @@
 import argparse
 import csv
 import pathlib
+import re
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 SOURCE = "rtl/regs/blr_regs.csv"
+PACKAGE = "rtl/pkg/blr_pkg.sv"
 HEADER = "sw/include/blr_regs.h"
 ACCESS = {"RO", "RW", "W1C", "WO"}
+MAP_COLUMNS = ("register", "offset", "count", "stride", "access", "field",
+               "msb", "lsb", "reset", "description")
+CODE_COLUMNS = ("register", "field", "enum", "name", "value", "description")
 
 
-def read_map(path):
-    lines = [line for line in path.read_text().splitlines()
-             if line.strip() and not line.startswith("#")]
+def read_tables(path):
+    # Tables are separated by blank lines, each headed by its column names
+    tables = {}
+    current = None
+    for line in path.read_text().splitlines() + [""]:
+        if line.startswith("#"):
+            continue
+        if not line.strip():
+            current = None
+            continue
+        if current is None:
+            columns = tuple(next(csv.reader([line])))
+            if columns not in (MAP_COLUMNS, CODE_COLUMNS) or columns in tables:
+                sys.exit(f"{SOURCE}: unexpected table header {line}")
+            current = tables.setdefault(columns, [])
+            continue
+        row = next(csv.reader([line]))
+        if len(row) != len(columns):
+            sys.exit(f"{SOURCE}: {len(row)} cells in {line}")
+        current.append(dict(zip(columns, row)))
+    if MAP_COLUMNS not in tables:
+        sys.exit(f"{SOURCE}: no register map")
+    return tables[MAP_COLUMNS], tables.get(CODE_COLUMNS, [])
+
+
+def read_map(rows):
     registers = {}
-    for row in csv.DictReader(lines):
+    for row in rows:
         name = row["register"]
         if row["access"] not in ACCESS:
             sys.exit(f"{SOURCE}: {name}.{row['field']}: bad access {row['access']}")
@@ -35,9 +63,9 @@ def read_map(path):
         if reg["offset"] != int(row["offset"], 0):
             sys.exit(f"{SOURCE}: {name}: offsets differ between rows")
         bits = ((1 << (msb - lsb + 1)) - 1) << lsb
-        if any(bits & used for _, _, _, _, used in reg["fields"]):
+        if any(bits & field[4] for field in reg["fields"]):
             sys.exit(f"{SOURCE}: {name}.{row['field']}: fields overlap")
-        reg["fields"].append((row["field"], row["reset"], lsb, row["access"], bits))
+        reg["fields"].append((row["field"], row["reset"], lsb, row["access"], bits, []))
     owner = {}
     for name, reg in registers.items():
         for index in range(reg["count"]):
@@ -46,6 +74,49 @@ def read_map(path):
                 sys.exit(f"{SOURCE}: {name} at 0x{address:03X} is unaligned or taken")
             owner[address] = name
     return registers
+
+
+def read_enum(path, name):
+    text = re.sub(r"//[^\n]*", "", path.read_text())
+    pattern = r"typedef\s+enum\s+logic\s*\[(\d+):0\]\s*\{([^}]*)\}\s*" + name + r"\s*;"
+    found = re.findall(pattern, text)
+    if len(found) != 1:
+        sys.exit(f"{PACKAGE}: no single enum {name}")
+    msb, body = found[0]
+    members = {}
+    for item in body.split(","):
+        match = re.fullmatch(r"\s*(\w+)\s*=\s*\d+'d(\d+)\s*", item)
+        if not match:
+            sys.exit(f"{PACKAGE}: {name}: cannot read member {item.strip()}")
+        members[match.group(1)] = int(match.group(2))
+    return int(msb) + 1, members
+
+
+def add_codes(registers, rows):
+    # Every code of a field must be exactly the RTL enum that it names
+    fields = {}
+    for row in rows:
+        where = f"{SOURCE}: {row['register']}.{row['field']}"
+        reg = registers.get(row["register"])
+        field = next((f for f in reg["fields"] if f[0] == row["field"]), None) if reg else None
+        if field is None:
+            sys.exit(f"{where}: no such field")
+        value = int(row["value"], 0)
+        if value < 0 or (value << field[2]) & ~field[4]:
+            sys.exit(f"{where}: {row['name']} does not fit the field")
+        if any(code[0] == row["name"] or code[1] == value for code in field[5]):
+            sys.exit(f"{where}: {row['name']} repeats a name or value")
+        field[5].append((row["name"], value))
+        fields.setdefault((row["register"], row["field"], row["enum"]), field)
+    if len({key[:2] for key in fields}) != len(fields):
+        sys.exit(f"{SOURCE}: a field names two enums")
+    for (register, name, enum), field in fields.items():
+        where = f"{SOURCE}: {register}.{name}"
+        width, members = read_enum(ROOT / PACKAGE, enum)
+        if field[4] >> field[2] != (1 << width) - 1:
+            sys.exit(f"{where}: field width differs from {enum}")
+        if dict(field[5]) != members:
+            sys.exit(f"{where}: codes differ from {enum} in {PACKAGE}")
 
 
 def render(registers):
@@ -61,14 +132,19 @@ def render(registers):
             out.append(f"#define {prefix}_COUNT {reg['count']}u")
         else:
             out.append(f"#define {prefix}_OFFSET 0x{reg['offset']:03X}u")
-        for field, reset, lsb, _, mask in reg["fields"]:
+        for field, reset, lsb, _, mask, codes in reg["fields"]:
             out.append(f"#define {prefix}_{field}_SHIFT {lsb}u")
             out.append(f"#define {prefix}_{field}_MASK 0x{mask:08X}u")
             # A reset of INDEX is the array index (node map)
             if reset != "INDEX":
                 out.append(f"#define {prefix}_{field}_RESET 0x{int(reset, 0):X}u")
+            for code, value in codes:
+                out.append(f"#define BLR_{code} {value}u")
         out.append("")
     out.append("#endif")
+    macros = [line.split()[1].split("(")[0] for line in out if line.startswith("#define")]
+    if len(set(macros)) != len(macros):
+        sys.exit(f"{SOURCE}: two fields or codes give one macro name")
     return "\n".join(out) + "\n"
 
 
@@ -77,13 +153,16 @@ def main():
     parser.add_argument("--check", action="store_true",
                         help="fail if the committed header differs")
     args = parser.parse_args()
-    text = render(read_map(ROOT / SOURCE))
+    map_rows, code_rows = read_tables(ROOT / SOURCE)
+    registers = read_map(map_rows)
+    add_codes(registers, code_rows)
+    text = render(registers)
     header = ROOT / HEADER
     if args.check:
         if not header.exists() or header.read_text() != text:
             print(f"FAIL {HEADER} is not what {SOURCE} generates")
             return 1
-        print(f"PASS {HEADER} matches {SOURCE}")
+        print(f"PASS {HEADER} matches {SOURCE}, whose codes match {PACKAGE}")
         return 0
     header.write_text(text)
     return 0
