@@ -196,10 +196,6 @@ are listed below.
    * - Poison is checked as possible, not as required.
      - A line that lost its poison is caught only where a directed test
        checks it.
-   * - No test compares ``ERR_STATUS.overflow`` after two errors of one class
-       in one cycle.
-     - ``dir_two_bad_snp`` makes the case but leaves the bit out of its
-       comparison.
    * - The scoreboard places every cluster store ahead of every pending
        write of the line.
      - A write pass that leaves a holder in E or M lets it store after the

@@ -236,8 +236,8 @@ class blr_test_two_bad_snp extends blr_test_err_log;
   localparam logic [SNP_ERR_PORTS-1:0] LanePorts = '1 >> 1;
 
   // Log 2 after n answers dropped together. When the answers differ in
-  // type, either may be logged as the first error. The specification does
-  // not say whether errors of one cycle set overflow, so it is not compared.
+  // type, either may be logged as the first error. A second error sets
+  // overflow, also in the cycle of the first.
   task expect_together(int unsigned n, bit rsp_only, string what);
     logic [31:0] d;
     err_type_e   t;
@@ -247,6 +247,7 @@ class blr_test_two_bad_snp extends blr_test_err_log;
     t = err_type_e'(d[7:4]);
     check(d[0] === 1'b1, $sformatf("%s: log 2 not valid (%08h)", what, d));
     check(d[3:2] === 2'b00, $sformatf("%s: reserved bits of the log set (%08h)", what, d));
+    check(d[1] === (n > 1), $sformatf("%s: log 2 overflow %0b after %0d errors", what, d[1], n));
     check(d[31:16] === 16'(n), $sformatf("%s: log 2 counts %0d, expected %0d", what, d[31:16], n));
     check(t == ERR_BAD_RSP || (!rsp_only && t == ERR_BAD_DAT),
           $sformatf("%s: log 2 holds %s", what, t.name()));
