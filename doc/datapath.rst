@@ -182,6 +182,16 @@ The ports of ``blr_snoop_engine`` are listed below. The parameter
      - out
      - 1
      - Pulse per SNP flit sent (event counter 2).
+   * - ``evt_stash_pull_o``
+     - out
+     - ``EVT_INC_W``
+     - Number of SnpResp answers with ``pull`` set that the RSP lanes
+       delivered for a SnpStash and that were accepted in the previous cycle
+       (event counter 12).
+   * - ``evt_stash_decline_o``
+     - out
+     - ``EVT_INC_W``
+     - The same for answers with ``pull`` clear (event counter 13).
    * - ``busy_o``
      - out
      - 1
@@ -201,8 +211,8 @@ A SnpResp that is not expected is dropped and reported as ``ERR_BAD_RSP``, the
 type that section 11 of the Slice Interface Specification gives for an RSP
 flit whose home ID is not live or does not expect it. A SnpResp with ``pull``
 set for a request that is not a SnpStash is counted as an answer and also
-reported as ``ERR_BAD_RSP``. Two answers of one cluster for one ID in the same
-cycle count once. The lower RSP lane wins between the lanes, and an offered
+reported as ``ERR_BAD_RSP``. Neither of these is a stash event. Two answers of
+one cluster for one ID in the same cycle count once. The lower RSP lane wins between the lanes, and an offered
 SnpRespData wins over both, so that its data, which is already on its way
 into the data buffer, is never left uncounted.
 
@@ -241,10 +251,10 @@ The fields of the report are used as follows.
 2.4 Clock gate
 --------------
 
-Every flop of the engine runs on its own clock gate (``blr_clock_gate``)
-behind the core clock. ``busy_o`` enables it and is high in any cycle in which
-one of the conditions below holds, so that no flop that is read can change
-while the gate is off.
+Every flop of the engine except the gate's warm-up counter runs on its own
+clock gate (``blr_clock_gate``) behind the core clock. ``busy_o`` enables it
+and is high in any cycle in which one of the conditions below holds, so that no
+flop that is read can change while the gate is off.
 
 .. list-table:: Snoop engine clock enable
    :header-rows: 1
@@ -260,8 +270,9 @@ while the gate is off.
        unsent completion, or a registered answer
    * - Outputs
      - ``snp_valid_o``, ``free_snp_q_o``, ``snp_done_o.valid``, the valid
-       of any ``err_o`` report or ``evt_snp_sent_o``, each of which must fall
-       at the next edge
+       of any ``err_o`` report, ``evt_snp_sent_o``, or a nonzero
+       ``evt_stash_pull_o`` or ``evt_stash_decline_o``, each of which must
+       fall at the next edge
    * - Reset
      - Reset and the two cycles after it
 
@@ -272,8 +283,13 @@ flop changes until its answer arrives.
 Every input term of the enable leaves a flop in the unit that drives it: the P5
 flags of the tag pipeline, the tracker table's snoop FIFO, the SnpResp registers
 of the ingress, and the ingress DAT head register, whose offer is an AND of its
-flops with the ingress run flag. No assertion checks the enable against the
-unit's flops.
+flops with the ingress run flag.
+
+The register block counts the event outputs on the ungated clock, so an event
+held by a stopped gate would be counted again in every cycle. Two assertions
+check the stash events: a nonzero count holds ``busy_o`` high, and it is seen
+only two cycles after a SnpResp arrived. No assertion checks the other terms of
+the enable against the unit's flops.
 
 3 Data array
 ============

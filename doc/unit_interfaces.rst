@@ -192,6 +192,10 @@ to a cluster that the BI must then invalidate.
    * - ``snp_done``
      - ``snp_done_t`` pulse
      - Every target answered; dirty data (if any) is in the data buffer.
+   * - ``evt_stash_pull``, ``evt_stash_decline`` (to the registers)
+     - ``EVT_INC_W`` each
+     - Counts of event counters 12 and 13 (Bolster-LLC Snoop Engine, Data Array and
+       Data Buffer, section 2.2).
 
 6 Data array, data buffer and memory port
 =========================================

@@ -29,12 +29,19 @@ module blr_snoop_collect
     // Results
     output snp_done_t                                      snp_done_o,
     output err_report_t [SNP_ERR_PORTS-1:0]                err_o,
+    output logic        [    EVT_INC_W-1:0]                evt_stash_pull_o,
+    output logic        [    EVT_INC_W-1:0]                evt_stash_decline_o,
     // A response is registered or a snoop is outstanding
     output logic                                           held_o
 );
 
   localparam int unsigned Ports = SNP_ERR_PORTS;
   localparam int unsigned DataPort = RSP_IN_LANES;
+  localparam int unsigned CountW = $clog2(RSP_IN_LANES + 1);
+
+  if (CountW > EVT_INC_W) begin : g_bad_count
+    $error("blr_snoop_collect: EVT_INC_W cannot count every RSP lane");
+  end
 
   typedef logic [HOME_ID_W-1:0] home_id_t;
 
@@ -295,6 +302,43 @@ module blr_snoop_collect
   end
 
   assign err_o = err_q;
+
+  // ===========================================================================
+  // Stash events
+  // ===========================================================================
+  // A SnpStash is answered only by an accepted SnpResp from its target. A
+  // dropped answer and a pull to any other snoop are not stash events.
+  logic [CountW-1:0] stash_pull_d;
+  logic [CountW-1:0] stash_decline_d;
+  logic [CountW-1:0] stash_pull_q;
+  logic [CountW-1:0] stash_decline_q;
+
+  always_comb begin
+    stash_pull_d    = '0;
+    stash_decline_d = '0;
+    for (int unsigned port = 0; port < RSP_IN_LANES; port++) begin
+      if (accept[port] && stash_q[answer[port].id]) begin
+        if (answer[port].pull) begin
+          stash_pull_d = stash_pull_d + CountW'(1);
+        end else begin
+          stash_decline_d = stash_decline_d + CountW'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stash_pull_q    <= '0;
+      stash_decline_q <= '0;
+    end else begin
+      stash_pull_q    <= stash_pull_d;
+      stash_decline_q <= stash_decline_d;
+    end
+  end
+
+  assign evt_stash_pull_o    = EVT_INC_W'(stash_pull_q);
+  assign evt_stash_decline_o = EVT_INC_W'(stash_decline_q);
 
   // ===========================================================================
   // Held state

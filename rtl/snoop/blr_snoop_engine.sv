@@ -36,6 +36,8 @@ module blr_snoop_engine
     // Errors and events
     output err_report_t [SNP_ERR_PORTS-1:0]                err_o,
     output logic                                           evt_snp_sent_o,
+    output logic        [    EVT_INC_W-1:0]                evt_stash_pull_o,
+    output logic        [    EVT_INC_W-1:0]                evt_stash_decline_o,
     // Clock gate enable
     output logic                                           busy_o
 );
@@ -64,7 +66,7 @@ module blr_snoop_engine
   assign request_in = snp_req_i.valid || trk_snp_valid_i;
   assign response_in = snp_rsp_i[0].valid || snp_rsp_i[1].valid || snp_dat_i.valid;
   assign output_held = snp_valid_o || free_snp_q_o || snp_done_o.valid || err_valid ||
-                       evt_snp_sent_o;
+                       evt_snp_sent_o || (evt_stash_pull_o != '0) || (evt_stash_decline_o != '0);
 
   assign busy_o = request_in || response_in || issue_held || collect_held || output_held;
 
@@ -123,6 +125,8 @@ module blr_snoop_engine
       .dat_expected_o     (dat_expected_o),
       .snp_done_o         (snp_done_o),
       .err_o              (err_o),
+      .evt_stash_pull_o   (evt_stash_pull_o),
+      .evt_stash_decline_o(evt_stash_decline_o),
       .held_o             (collect_held)
   );
 
@@ -150,6 +154,13 @@ module blr_snoop_engine
   `BLR_ASSERT(DoneKnown, !$isunknown(snp_done_o.valid))
   `BLR_ASSERT(FlitFromThisNode, snp_valid_o |-> snp_flit_o.src_id == node_id_i)
   `BLR_COVER(GateOff, !busy_o)
+
+  // A stash event must keep the gate on until it has cleared. It follows its
+  // SnpResp by two cycles, so one seen later was held by a stopped gate and
+  // would be counted again.
+  `BLR_ASSERT(StashEventOpensGate, (evt_stash_pull_o != '0 || evt_stash_decline_o != '0) |-> busy_o)
+  `BLR_ASSERT(StashEventFollowsAnswer, (evt_stash_pull_o != '0 || evt_stash_decline_o != '0) |->
+              $past(snp_rsp_i[0].valid || snp_rsp_i[1].valid, 2))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

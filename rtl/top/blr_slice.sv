@@ -359,6 +359,8 @@ module blr_slice
   logic                                       evt_pcrd_grant;
   logic                                       evt_req_accept;
   logic                                       evt_snp_sent;
+  logic      [    EVT_INC_W-1:0]              evt_stash_pull;
+  logic      [    EVT_INC_W-1:0]              evt_stash_decline;
   logic                                       ingress_busy;
   logic                                       egress_busy;
 
@@ -783,6 +785,8 @@ module blr_slice
       .snp_done_o         (snp_done),
       .err_o              (err_report[ErrSnoop+:SNP_ERR_PORTS]),
       .evt_snp_sent_o     (evt_snp_sent),
+      .evt_stash_pull_o   (evt_stash_pull),
+      .evt_stash_decline_o(evt_stash_decline),
       .busy_o             (snoop_busy)
   );
 
@@ -992,6 +996,8 @@ module blr_slice
     evt_inc[EVT_REQ_ACCEPT]    = EVT_INC_W'(evt_req_accept);
     evt_inc[EVT_WRITE_HIT]     = EVT_INC_W'(evt_wr_hit);
     evt_inc[EVT_WRITE_MISS]    = EVT_INC_W'(evt_wr_miss);
+    evt_inc[EVT_STASH_PULL]    = evt_stash_pull;
+    evt_inc[EVT_STASH_DECLINE] = evt_stash_decline;
     evt_inc[EVT_PCRD_GRANT]    = EVT_INC_W'(evt_pcrd_grant);
     evt_inc[EVT_REPLAY]        = EVT_INC_W'(evt_replay);
   end
