@@ -1024,7 +1024,8 @@ module blr_slice
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  `BLR_ASSERT(egress_read_aligned, $past(egr_rd_valid && egr_rd_ready, 2) == egr_rd_data_valid)
+  `BLR_ASSERT(egress_read_aligned, $past(egr_rd_valid && egr_rd_ready, 2) == egr_rd_data_valid,
+              clk_i, rst_n)
   `BLR_ASSERT(core_clock_off_idle, !core_clk_en |->
               tracker_idle && mem_idle && bank_clk_en == '0 && !pick.valid, clk_i, rst_n)
   `BLR_ASSERT(core_clock_off_link_stopped, !core_clk_en |-> !link_run && !alloc_valid, clk_i, rst_n)
