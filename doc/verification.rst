@@ -121,6 +121,12 @@ Protocol-error log     ``ERR_STATUS[2]`` of every slice reads clear at the end, 
 Port assertions        ``blr_slice_if``: AXI valid held with a stable payload until ready, constant
                        fields, APB at most one wait state, PMU answers exclusive and held while the
                        request is high, outbound ``src_id`` equal to the strap.
+Stash events           ``EVT_CNT[12]`` and ``EVT_CNT[13]`` of each slice equal the pulls and declines
+                       of SnpStash seen at its RSP-in ports since reset, read once the agents are
+                       quiet. It runs in ``dir_evt_stash`` and in a random test given
+                       ``+stash_events=1``. The random tests of ``dv/tests.txt`` run without it,
+                       because both counters stay at zero on the current RTL, which
+                       ``dir_evt_stash`` reports.
 =====================  =============================================================================
 
 2.1 Grant and snoop model
@@ -501,6 +507,11 @@ Test                                    Drives                                  
                                         read of another line with TxnID         data, the target no SnpShared.
                                         equal to the StashWrite's home ID,
                                         four rounds.
+``dir_evt_stash``                       A full StashWrite of a line no cluster  Each slice's ``EVT_CNT[12]`` and
+                                        holds, pulled by cluster 3, another     ``EVT_CNT[13]`` rise by the pulls
+                                        declined by cluster 6 (its set full),   and declines at its RSP-in ports,
+                                        then random traffic with more           and at the end equal all of them
+                                        StashWrites.                            since reset.
 ``dir_part_mask_shrink``                A mask loses way 0 while its fill to    The fill lands in way 0 and hits
                                         way 0 waits, then more misses and an    with its PartID, the next miss
                                         empty mask.                             takes way 1, an empty mask

@@ -19,6 +19,12 @@ class blr_env;
   bit                  in_reset;
   longint              reset_count;
 
+  // SnpStash answers seen at each slice's RSP-in ports since the last reset
+  logic [NODE_W-1:0]   stash_open[int unsigned];
+  longint              stash_sent[4];
+  longint              stash_pulls[4];
+  longint              stash_declines[4];
+
   function new(blr_tb_cfg cfg, virtual blr_slice_if vif[4]);
     this.cfg = cfg;
     this.vif = vif;
@@ -71,6 +77,7 @@ class blr_env;
       mesh.sample();
       for (int s = 0; s < cfg.slices; s++) sb.home.observe(s, vif[s]);
       for (int s = 0; s < cfg.slices; s++) rule1.observe(s, vif[s]);
+      for (int s = 0; s < cfg.slices; s++) note_stash_answers(s, vif[s]);
       for (int s = 0; s < cfg.slices; s++) mem[s].sample();
       if (!in_reset) begin
         for (int c = 0; c < CLUSTERS; c++) cl[c].step();
@@ -120,6 +127,12 @@ class blr_env;
     for (int c = 0; c < CLUSTERS; c++) cl[c].reset();
     io.reset();
     rule1.reset();
+    stash_open.delete();
+    for (int s = 0; s < 4; s++) begin
+      stash_sent[s]     = 0;
+      stash_pulls[s]    = 0;
+      stash_declines[s] = 0;
+    end
     sb.clear_pending();
     foreach (sb.gold[la]) begin
       int unsigned s = cfg.slice_of(la);
@@ -168,6 +181,44 @@ class blr_env;
                mesh.crd_req[s][1], mesh.crd_rspi[s][0], mesh.crd_rspi[s][1],
                mesh.crd_dati[s], mem[s].rd_pend.size(), mem[s].wr_pend.size());
   endfunction
+
+  // ===========================================================================
+  // SnpStash answers at the ports
+  // ===========================================================================
+  // A SnpStash is open from its SNP flit until its target's SnpResp for the
+  // same home ID crosses an RSP-in lane, which is a pull or a decline
+  function void note_stash_answers(int unsigned s, virtual blr_slice_if v);
+    if (v.rst_ni !== 1'b1) return;
+    if (v.snp_valid === 1'b1 && v.snp_flit.opcode == SNP_STASH) begin
+      stash_open[s * 128 + int'(v.snp_flit.txn_id)] = v.snp_flit.tgt_id;
+      stash_sent[s]++;
+    end
+    for (int l = 0; l < RSP_IN_LANES; l++) begin
+      rspi_flit_t  f = v.rspi_flit[l];
+      int unsigned k = s * 128 + int'(f.txn_id);
+      if (v.rspi_valid[l] !== 1'b1 || f.opcode != RSPI_SNP_RESP) continue;
+      if (!stash_open.exists(k) || stash_open[k] != f.src_id) continue;
+      stash_open.delete(k);
+      if (f.pull) stash_pulls[s]++;
+      else stash_declines[s]++;
+    end
+  endfunction
+
+  // EVT_CNT[12] and EVT_CNT[13] of every slice against the answers seen since
+  // the last reset. The counters are read once the agents are quiet.
+  task check_stash_events(string when);
+    for (int s = 0; s < cfg.slices; s++) begin
+      logic [31:0] pulls;
+      logic [31:0] declines;
+      apb[s].read(12'h430, pulls);
+      apb[s].read(12'h434, declines);
+      $display("stash events %s: slice %0d EVT_CNT[12] %0d, pulls %0d, EVT_CNT[13] %0d, declines %0d",
+               when, s, pulls, stash_pulls[s], declines, stash_declines[s]);
+      if (pulls != 32'(stash_pulls[s]) || declines != 32'(stash_declines[s]))
+        tb_error($sformatf("stash events %s: slice %0d EVT_CNT[12] %0d and EVT_CNT[13] %0d, its RSP-in ports saw %0d pulls and %0d declines",
+                           when, s, pulls, declines, stash_pulls[s], stash_declines[s]));
+    end
+  endtask
 
   // ===========================================================================
   // Waits

@@ -27,6 +27,7 @@ package blr_test_pkg;
   `include "blr_tests_retry_review.svh"
   `include "blr_tests_lanes.svh"
   `include "blr_tests_scrub_rows.svh"
+  `include "blr_tests_events_reset.svh"
 
   // ===========================================================================
   // Test selection by name
@@ -174,6 +175,7 @@ package blr_test_pkg;
       "err_count_saturate": begin blr_test_err_count_saturate t = new(); return t; end
       "snp_queue_full":  begin blr_test_snp_queue_full     t = new(); return t; end
       "scrub_offer":     begin blr_test_scrub_offer        t = new(); return t; end
+      "evt_stash":       begin blr_test_evt_stash          t = new(); return t; end
       default:          return null;
     endcase
   endfunction

@@ -12,6 +12,7 @@ class blr_test_random extends blr_test;
   blr_quota_sb qsb;
   blr_stash_sb ssb;
   longint      resets_at_start;
+  bit          stash_events;
 
   virtual function void configure(blr_tb_cfg cfg);
     cfg.c_sets    = 4;
@@ -24,6 +25,7 @@ class blr_test_random extends blr_test;
     cfg.rerr_pm   = 20;
     cfg.berr_pm   = 3;
     void'($value$plusargs("storm_rd_lat=%d", storm_rd_lat));
+    void'($value$plusargs("stash_events=%d", stash_events));
   endfunction
 
   // ===========================================================================
@@ -178,6 +180,7 @@ class blr_test_random extends blr_test;
     end
     env.final_check();
     partition_checks("at the end");
+    if (stash_events) env.check_stash_events("at the end");
     env.check_counts();
   endtask
 
