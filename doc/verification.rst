@@ -37,7 +37,9 @@ Cluster agents (``blr_cluster``, 16)     Node IDs 0 to 15, each a set-associativ
                                          a cluster's CBWriteData to keep a WriteBack's tracker busy.
 I/O agent (``blr_io_agent``)             Node ID 40. Full and partial WriteUnique and StashWrite, to
                                          clusters or node 41 (not a cluster), one outstanding write
-                                         per line in the random tests.
+                                         per line in the random tests. A test can add further I/O
+                                         nodes (``add_io``), which are stepped, reset and waited for
+                                         like the first.
 Memory (``blr_axi_mem``, one per slice)  Programmable latency with jitter, random ready
                                          backpressure, out-of-order R and B, RRESP and BRESP errors,
                                          RUSER poison per granule. A write with a BRESP error is not
@@ -556,6 +558,11 @@ Test                                  Drives                             Checks
                                       polls of slices 1 to 3 from the    credit before a read of ``init_done`` clear,
                                       next cycle, requests queued in     AXI idle until the first credit, queued
                                       the sweep.                         requests sent at it (DR-5, SR-4).
+``dir_reset_one_edge``                Six clusters and I/O nodes 40 and  At each reset the checks of ``dir_reset``,
+                                      42 in random traffic, four domain  with APB reads of every slice in the first
+                                      resets with ``rst_ni`` low across  cycle after reset. The scoreboard, the home
+                                      exactly one rising edge.           model and the end check of section 2 on the
+                                                                         resumed traffic.
 ``dir_bad_flits``                     Into slice 0's stop: CompAck for   Each logged alone in log 2 with its type,
                                       home IDs 120 and idle 10, SnpResp  count 1, zero address and location,
                                       for 125 and for 40 with no snoop,  ``IRQ_STATUS[2]``, ``EVT_CNT[8]``. Every

@@ -10,6 +10,7 @@ class blr_env;
   blr_scoreboard       sb;
   blr_cluster          cl[CLUSTERS];
   blr_io_agent         io;
+  blr_io_agent         io_extra[$];
   blr_axi_mem          mem[4];
   blr_apb_agent        apb[4];
   blr_pmu_agent        pmu[4];
@@ -51,6 +52,15 @@ class blr_env;
     mesh.nodes[cfg.io_node] = io;
   endfunction
 
+  // A further I/O node, stepped, reset and waited for like the first
+  function blr_io_agent add_io(int unsigned node);
+    blr_io_agent a = new(cfg, mesh, sb, node);
+    a.name = $sformatf("io agent %0d", node);
+    mesh.nodes[node] = a;
+    io_extra.push_back(a);
+    return a;
+  endfunction
+
   // ===========================================================================
   // Cycle loop
   // ===========================================================================
@@ -82,6 +92,7 @@ class blr_env;
       if (!in_reset) begin
         for (int c = 0; c < CLUSTERS; c++) cl[c].step();
         io.step();
+        foreach (io_extra[i]) io_extra[i].step();
       end
       watchdog();
     end
@@ -126,6 +137,7 @@ class blr_env;
     for (int s = 0; s < 4; s++) mem[s].reset();
     for (int c = 0; c < CLUSTERS; c++) cl[c].reset();
     io.reset();
+    foreach (io_extra[i]) io_extra[i].reset();
     rule1.reset();
     stash_open.delete();
     for (int s = 0; s < 4; s++) begin
@@ -148,6 +160,7 @@ class blr_env;
 
   function bit busy();
     if (mesh.busy() || io.outstanding()) return 1;
+    foreach (io_extra[i]) if (io_extra[i].outstanding()) return 1;
     for (int c = 0; c < CLUSTERS; c++) if (cl[c].outstanding() || cl[c].held_cb.size()) return 1;
     for (int s = 0; s < cfg.slices; s++) if (mem[s].busy()) return 1;
     return 0;
@@ -175,6 +188,11 @@ class blr_env;
     foreach (io.by_txn[t])
       $display("  io txn %0d %s 0x%011h slice %0d since %0d dbid %0b", t, io.by_txn[t].op.name(),
                io.by_txn[t].la, io.by_txn[t].slice, io.by_txn[t].t_issue, io.by_txn[t].got_dbid);
+    foreach (io_extra[i])
+      foreach (io_extra[i].by_txn[t])
+        $display("  %s txn %0d %s 0x%011h slice %0d since %0d dbid %0b", io_extra[i].name, t,
+                 io_extra[i].by_txn[t].op.name(), io_extra[i].by_txn[t].la, io_extra[i].by_txn[t].slice,
+                 io_extra[i].by_txn[t].t_issue, io_extra[i].by_txn[t].got_dbid);
     for (int s = 0; s < cfg.slices; s++)
       $display("  slice %0d: req queues %0d/%0d credits req %0d/%0d rsp %0d/%0d dat %0d, memory reads %0d writes %0d",
                s, mesh.req_q[s][0].size(), mesh.req_q[s][1].size(), mesh.crd_req[s][0],
@@ -257,6 +275,7 @@ class blr_env;
   task stop_traffic();
     for (int c = 0; c < CLUSTERS; c++) cl[c].mode = blr_cluster::MODE_IDLE;
     io.active = 0;
+    foreach (io_extra[i]) io_extra[i].active = 0;
     wait_quiet();
   endtask
 
@@ -341,6 +360,7 @@ class blr_env;
     longint done = 0;
     longint retries = 0;
     longint grants = 0;
+    longint writes = io.writes_done;
     for (int c = 0; c < CLUSTERS; c++) begin
       done    += cl[c].completed;
       retries += cl[c].retry_acks;
@@ -362,8 +382,13 @@ class blr_env;
     counts["domain_reset"] = reset_count;
     foreach (counts[k]) $display("COVER %-20s %0d", k, counts[k]);
     rule1.report();
+    foreach (io_extra[i]) begin
+      writes  += io_extra[i].writes_done;
+      retries += io_extra[i].retry_acks;
+      grants  += io_extra[i].pcrd_grants;
+    end
     $display("cycles %0d, cluster requests %0d, io writes %0d, RetryAck %0d, PCrdGrant %0d, resets %0d",
-             tb_cycle, done, io.writes_done, retries + io.retry_acks, grants + io.pcrd_grants, reset_count);
+             tb_cycle, done, writes, retries + io.retry_acks, grants + io.pcrd_grants, reset_count);
   endfunction
 
 endclass

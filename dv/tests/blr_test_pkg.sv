@@ -176,6 +176,7 @@ package blr_test_pkg;
       "snp_queue_full":  begin blr_test_snp_queue_full     t = new(); return t; end
       "scrub_offer":     begin blr_test_scrub_offer        t = new(); return t; end
       "evt_stash":       begin blr_test_evt_stash          t = new(); return t; end
+      "reset_one_edge":  begin blr_test_reset_one_edge     t = new(); return t; end
       default:          return null;
     endcase
   endfunction

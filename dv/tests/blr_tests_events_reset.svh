@@ -106,3 +106,140 @@ class blr_test_evt_stash extends blr_test_random;
              env.stash_declines[0], env.stash_declines[1], env.stash_declines[2], env.stash_declines[3]);
   endtask
 endclass
+
+// =============================================================================
+// Reset held low across exactly one rising edge, in mid-traffic
+// =============================================================================
+// Six clusters and two I/O nodes send random traffic. Four times, at a
+// different point each time, rst_ni falls 2 units after an edge and rises 2
+// units after the next, so exactly one rising edge sees it low. The mesh
+// stops, memories and agents are reset with the slices. An APB read of every
+// slice has its setup phase in the first cycle after reset, the port checks
+// of the domain reset test apply, and the traffic then resumes under the
+// scoreboard and the home model.
+class blr_test_reset_one_edge extends blr_test_reset;
+
+  int unsigned active[6] = '{0, 3, 5, 8, 10, 14};
+  blr_io_agent io2;
+  longint      low_edges;
+  bit          count_edges;
+
+  virtual function void configure(blr_tb_cfg cfg);
+    super.configure(cfg);
+    cfg.ops = 2000;
+  endfunction
+
+  function longint writes_done();
+    return env.io.writes_done + io2.writes_done;
+  endfunction
+
+  function longint ops_done();
+    longint n = writes_done();
+    foreach (active[i]) n += env.cl[active[i]].completed;
+    return n;
+  endfunction
+
+  task run_ops(longint ops);
+    longint target = ops_done() + ops;
+    longint t0 = tb_cycle;
+    foreach (active[i]) env.cl[active[i]].mode = blr_cluster::MODE_RANDOM;
+    env.io.active = 1;
+    io2.active    = 1;
+    while (ops_done() < target) begin
+      env.cycles(10);
+      if (tb_cycle - t0 > 200000) begin
+        tb_error($sformatf("%0d of %0d operations done in 200000 cycles", ops_done() - target + ops, ops));
+        return;
+      end
+    end
+  endtask
+
+  // Rising edges that see rst_ni low. The driver changes rst_ni 2 units after
+  // an edge, so the value at the edge is that of the cycle before.
+  task edge_monitor();
+    forever begin
+      @(posedge env.vif[0].clk_i);
+      if (count_edges && env.vif[0].rst_ni === 1'b0) low_edges++;
+    end
+  endtask
+
+  task one_edge_reset(int unsigned r);
+    string what = $sformatf("one-edge reset %0d", r);
+    longint resets0 = env.reset_count;
+
+    // The port monitor takes its first sample in the next cycle, before the
+    // pulse, which lasts one cycle
+    watch_ports = 1;
+    fork
+      port_monitor();
+    join_none
+    env.cycles(1);
+    low_edges   = 0;
+    count_edges = 1;
+    env.reset_hold = 1;
+    while (env.vif[0].rst_ni !== 1'b0) @(posedge env.vif[0].clk_i);
+    while (env.vif[0].rst_ni !== 1'b1) @(posedge env.vif[0].clk_i);
+    $display("NOTE [%0d] %s: rst_ni back high, %0d clusters and I/O nodes reset", tb_cycle, what,
+             CLUSTERS + 2);
+
+    // This edge is the first after rst_ni rose, so each transfer below has its
+    // setup phase in the first cycle after reset
+    fork
+      env.apb[0].expect_read(12'h000, 32'h424C_5201);
+      env.apb[1].expect_read(12'h008, 32'h0, 32'h0000_000C);
+      env.apb[2].expect_read(12'h000, 32'h424C_5201);
+      env.apb[3].expect_read(12'h008, 32'h0, 32'h0000_000C);
+    join
+    count_edges = 0;
+    check(low_edges == 1, $sformatf("%s: %0d rising edges saw rst_ni low, expected one", what, low_edges));
+    check(env.reset_count == resets0 + 1, $sformatf("%s: the domain was reset %0d times", what,
+                                                    env.reset_count - resets0));
+
+    fork
+      poll_init(0);
+      poll_init(1);
+      poll_init(2);
+      poll_init(3);
+    join
+    env.wait_ready();
+    env.cycles(40);
+    watch_ports = 0;
+    for (int s = 0; s < 4; s++) begin
+      check(first_credit[s] >= 0, $sformatf("%s: slice %0d returned no credit", what, s));
+      if (last_not_done[s] >= 0)
+        check(first_credit[s] >= last_not_done[s] + 2,
+              $sformatf("%s: slice %0d returned a credit in cycle %0d, STATUS.init_done still clear in the read started in cycle %0d",
+                        what, s, first_credit[s], last_not_done[s]));
+      $display("%s: slice %0d first credit in cycle %0d, first request in cycle %0d", what, s,
+               first_credit[s], first_req[s]);
+    end
+    env.cycles(2);
+  endtask
+
+  virtual task body();
+    line_addr_t even[$];
+    line_addr_t odd[$];
+    start();
+    make_pool();
+
+    // Two I/O nodes on disjoint halves of the pool, so that each keeps its
+    // one write per line
+    io2 = env.add_io(cfg.io_node + 2);
+    foreach (hot[i]) if (i % 2) odd.push_back(hot[i]); else even.push_back(hot[i]);
+    env.io.pool = even;
+    io2.pool    = odd;
+    fork
+      edge_monitor();
+    join_none
+
+    for (int r = 0; r < 4; r++) begin
+      run_ops(urand(150, 450));
+      env.cycles(urand(0, 60));
+      one_edge_reset(r);
+    end
+    run_ops(cfg.ops / 4);
+    env.final_check();
+    $display("one-edge resets %0d, cluster and I/O operations %0d, I/O writes %0d", env.reset_count - 1,
+             ops_done(), writes_done());
+  endtask
+endclass
