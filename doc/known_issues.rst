@@ -9,8 +9,31 @@ Bolster-LLC Known Issues
 1 Failing tests
 ===============
 
-Every test in ``dv/tests.txt`` runs in ``make test``, and
-``dv/known_failures.txt`` names none of them, so any failure fails the suite.
+Every test in ``dv/tests.txt`` runs in ``make test``. The tests below fail on
+the current RTL and are named in ``dv/known_failures.txt``, so they do not fail
+the suite. Any other failure does.
+
+.. list-table:: Failing tests
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Reason
+   * - ``dir_stray_write_data_live``
+     - A stray WriteData or CBWriteData for the home ID of a read that waits
+       for its snoop answer is logged as ``ERR_BAD_DAT`` with its home ID, but
+       the read's CompData carries the stray bytes. All three rounds fail.
+   * - ``dir_stray_write_data_realloc``
+     - A stray let in after a read miss has taken its home ID reaches the
+       read's CompData in both read rounds. In the first WriteUnique round the
+       genuine WriteData behind the stray stops the simulation on the data
+       buffer's assertion ``OneWriteFlitPerLine``, so the last two rounds do
+       not run.
+   * - ``dir_stray_write_data_burst``
+     - The WriteUnique's WriteData one cycle behind the stray for its home ID
+       stops the simulation on the data buffer's assertion
+       ``OneWriteFlitPerLine`` in the first round, before the reads are
+       checked.
 
 2 Targets not met or not measured
 =================================
@@ -85,8 +108,8 @@ The weaknesses of the RTL and of the specification are listed below.
    * - Stray WriteData or CBWriteData is written into the data buffer before
        the tracker table drops it with ``ERR_BAD_DAT``.
      - The ingress checks only that the home ID is below ``TRACKERS``, so the
-       data can corrupt a later transaction on that home ID. Found by
-       reading the RTL, not by a test.
+       data can corrupt a live or later transaction on that home ID. The
+       tests ``dir_stray_write_data_*`` show it at the ports (section 1).
    * - A scrub repair leaves one tracker for a PCrdGrant in every cycle, also
        when no credit is owed.
      - The tracker table does not see the owed credits.
@@ -332,6 +355,23 @@ are listed below.
        the DAT-in stage across the retirement and reuse of its home ID.
      - ``dir_stray_snp_data_realloc`` sweeps the send time over 45 rounds, 30
        of which reuse the home ID.
+   * - ``dir_stray_write_data_realloc`` holds its stray in the mesh, not in
+       the DAT-in stage, while the home ID is retired and taken again.
+     - A flit that reaches the port is taken by the slice, and no port shows
+       how long it stays in the DAT-in stage.
+   * - ``dir_stray_write_data_burst`` accepts the data of either flit of the
+       pair as the WriteUnique's data, and only counts one of them as logged.
+     - Bolster-LLC Slice Interface Specification, sections 3 and 11, does not
+       say whether the source of a WriteData is compared with the requester
+       of its home ID, and it orders no flits of different sources. Which
+       flit of the pair is dropped is therefore open.
+   * - The stray helper ``wait_dat_credit`` returns at once when it is called
+       while the stray still waits in the mesh.
+     - The mesh spends the credit only when it drives the flit.
+       ``dir_stray_snp_data_live`` calls it right after sending, so its check
+       that the read is still outstanding when the stray is taken runs before
+       the stray reaches the slice. The stray write tests wait for the mesh
+       queue to empty first.
    * - ``dir_stray_snp_resp_same_cycle`` accepts either answer as the one
        dropped and sends the golden line in its SnpRespData.
      - Bolster-LLC Slice Interface Specification, section 3, places no order

@@ -607,6 +607,28 @@ Test                                  Drives                             Checks
                                       from one snooped cluster for one   ``ERR_BAD_RSP`` or ``ERR_BAD_DAT`` as the
                                       home ID, on the ports in one       specification orders no channels, counted
                                       cycle (SD-2).                      once, every credit back.
+``dir_stray_write_data_live``         Three rounds of a stray WriteData  The stray logged once as ``ERR_BAD_DAT`` with
+                                      (every or half of the byte         its home ID and counted, the reader gets the
+                                      enables) or CBWriteData from the   golden line, both copies in S and golden, the
+                                      I/O node for the home ID of a      DAT credit back.
+                                      read whose SnpShared is held 200
+                                      cycles, sent 5 cycles after the
+                                      snoop, memory reads at 300
+                                      cycles.
+``dir_stray_write_data_realloc``      A stray held in the mesh while     The new transaction has the stray's home ID,
+                                      its home ID retires and is taken   the read and the written line read back
+                                      by a read miss held at the memory  golden, the stray logged once with its home
+                                      (WriteData, CBWriteData) or by an  ID, every credit back.
+                                      I/O WriteUnique, partial or full,
+                                      whose DBIDResp waits for an RSP
+                                      credit.
+``dir_stray_write_data_burst``        Two rounds of four strays for      Readers and holders golden in S, the pair in
+                                      reads with held snoops, queued     consecutive cycles, the written line holds
+                                      with a SnpRespData, and a stray    the data of either flit of the pair, log 2
+                                      WriteData from cluster 9 directly  counts 5 with the overflow bit and the first
+                                      ahead of an I/O WriteUnique's      stray's home ID, every credit back.
+                                      WriteData for the same home ID,
+                                      seven flits back to back.
 ``dir_axi_bad_id``                    A read held 3,000 cycles and one   Each group logs ``ERR_AXI_BAD_ID`` with its
                                       R beat on each other ID, then B    count, no address and the overflow bit,
                                       held and one B beat on each other  counted in ``EVT_CNT[8]``, held and later
