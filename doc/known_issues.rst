@@ -34,6 +34,17 @@ the suite. Any other failure does.
        stops the simulation on the data buffer's assertion
        ``OneWriteFlitPerLine`` in the first round, before the reads are
        checked.
+   * - ``dir_stray_write_early``
+     - In the first round, a stray WriteData that reaches the slice before
+       its home ID's DBIDResp and the write's own WriteData both reach the
+       data buffer.
+   * - ``dir_stray_write_opcode``
+     - A cancelled CBWriteData one cycle ahead of a WriteUnique's WriteData,
+       both for its home ID, is not dropped, and the data buffer receives two
+       writes for the line.
+   * - ``dir_stray_write_duplicate``
+     - A second WriteData for one home ID, directly behind the first, reaches
+       the data buffer as a second write.
 
 2 Targets not met or not measured
 =================================

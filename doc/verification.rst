@@ -629,6 +629,28 @@ Test                                  Drives                             Checks
                                       ahead of an I/O WriteUnique's      stray's home ID, every credit back.
                                       WriteData for the same home ID,
                                       seven flits back to back.
+``dir_stray_write_early``             21 rounds: seven I/O WriteData     One ERR_BAD_DAT with the stray's home ID per
+                                      fill slice 0's DAT queue, a        round, log 1 empty, the write's Comp without
+                                      poisoned stray WriteData from      error, cluster 2 reads the golden line
+                                      cluster 1 for the lowest free      without poison, every DAT credit back.
+                                      tracker follows, and a             At least one round has its DBIDResp within
+                                      WriteUnique 0 to 20 cycles later   three cycles of the stray's slot read.
+                                      takes that tracker (WD-1).
+``dir_stray_write_opcode``            A cancelled CBWriteData from       Per round one ERR_BAD_DAT with that home ID,
+                                      cluster 3 one cycle ahead of a     both writes complete, the line reads back
+                                      WriteUnique's WriteData, then a    golden.
+                                      partial WriteData from cluster 6
+                                      one cycle ahead of a WriteBack's
+                                      CBWriteData, each for the write's
+                                      home ID (WD-3).
+``dir_stray_write_duplicate``         A WriteUnique's WriteData and a    Per gap one ERR_BAD_DAT with the home ID, the
+                                      copy with other data for the same  line reads back the first flit's data.
+                                      home ID, 0 to 3 idle cycles apart
+                                      (WD-4).
+``dir_stray_write_retention``         A stray WriteData, then a stray    ``pmu_active_o`` rises, one DAT credit pulse,
+                                      SnpRespData, for home ID 3 sent    one ERR_BAD_DAT for home ID 3, then a
+                                      to slice 0 in RETENTION, 40        WriteUnique that takes tracker 3 reads back
+                                      cycles, then the wake (WD-5).      its own data.
 ``dir_axi_bad_id``                    A read held 3,000 cycles and one   Each group logs ``ERR_AXI_BAD_ID`` with its
                                       R beat on each other ID, then B    count, no address and the overflow bit,
                                       held and one B beat on each other  counted in ``EVT_CNT[8]``, held and later

@@ -24,6 +24,7 @@ package blr_test_pkg;
   `include "blr_tests_stray.svh"
   `include "blr_tests_stray_review.svh"
   `include "blr_tests_stray_write.svh"
+  `include "blr_tests_stray_write_review.svh"
   `include "blr_tests_admission.svh"
   `include "blr_tests_retry_review.svh"
   `include "blr_tests_lanes.svh"
@@ -174,6 +175,10 @@ package blr_test_pkg;
       "stray_write_data_live":    begin blr_test_stray_write_data_live    t = new(); return t; end
       "stray_write_data_realloc": begin blr_test_stray_write_data_realloc t = new(); return t; end
       "stray_write_data_burst":   begin blr_test_stray_write_data_burst   t = new(); return t; end
+      "stray_write_early":     begin blr_test_stray_write_early     t = new(); return t; end
+      "stray_write_opcode":    begin blr_test_stray_write_opcode    t = new(); return t; end
+      "stray_write_duplicate": begin blr_test_stray_write_duplicate t = new(); return t; end
+      "stray_write_retention": begin blr_test_stray_write_retention t = new(); return t; end
       "axi_bad_id":      begin blr_test_axi_bad_id         t = new(); return t; end
       "axi_bad_id_idle": begin blr_test_axi_bad_id_idle    t = new(); return t; end
       "err_count_saturate": begin blr_test_err_count_saturate t = new(); return t; end

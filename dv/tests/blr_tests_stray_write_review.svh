@@ -1,0 +1,439 @@
+// =============================================================================
+// blr_tests_stray_write_review.svh : unexpected WriteData and CBWriteData
+// =============================================================================
+
+// =============================================================================
+// Stray write data helpers
+// =============================================================================
+virtual class blr_test_stray_write extends blr_test_stray;
+
+  localparam logic [11:0] ErrStatusFatal = 12'h310;
+
+  // Port events of one round
+  bit                watching;
+  int unsigned       watch_gen;
+  line_addr_t        watch_line;
+  logic [LINE_W-1:0] watch_data;
+  int                watch_txn;
+  int unsigned       crd_target;
+  int unsigned       crd_pulses;
+  longint            stray_at;
+  longint            stray_crd_at;
+  longint            req_at;
+  longint            dbid_at;
+  int                dbid_seen;
+  longint            home_flits[$];
+  int                home_id_watched;
+
+  function void send_dat_flit(int unsigned s, dati_op_e op, int unsigned src, int unsigned home_id,
+                              logic [LINE_BYTES-1:0] be, logic [GRANULES-1:0] poison,
+                              logic [LINE_W-1:0] data, bit cancel = 1'b0);
+    dati_flit_t f;
+    f.opcode = op;
+    f.src_id = NODE_W'(src);
+    f.txn_id = HOME_ID_W'(home_id);
+    f.resp   = ST_I;
+    f.cancel = cancel;
+    f.be     = be;
+    f.poison = poison;
+    f.data   = data;
+    env.mesh.send_dati(s, f);
+    injected++;
+  endfunction
+
+  // Flits of slice 0's DAT port, the request and DBIDResp of one line, and
+  // the DAT credit pulses, each with its cycle
+  task automatic watch_start(line_addr_t la, logic [LINE_W-1:0] stray, int unsigned crd_index,
+                             int home_id = -1);
+    int unsigned gen = ++watch_gen;
+    watch_line      = la;
+    watch_data      = stray;
+    watch_txn       = -1;
+    crd_target      = crd_index;
+    crd_pulses      = 0;
+    stray_at        = -1;
+    stray_crd_at    = -1;
+    req_at          = -1;
+    dbid_at         = -1;
+    dbid_seen       = -1;
+    home_id_watched = home_id;
+    home_flits.delete();
+    watching        = 1;
+    fork
+      while (watching && gen == watch_gen) begin
+        env.cycles(1);
+        if (env.vif[0].dati_valid === 1'b1) begin
+          if (stray_at < 0 && env.vif[0].dati_flit.data === watch_data) stray_at = tb_cycle;
+          if (home_id_watched >= 0 && env.vif[0].dati_flit.txn_id == HOME_ID_W'(home_id_watched))
+            home_flits.push_back(tb_cycle);
+        end
+        if (env.vif[0].req_valid === 1'b1 && env.vif[0].req_flit.addr == watch_line &&
+            env.vif[0].req_flit.opcode == REQ_WRITE_UNIQUE && req_at < 0)
+          req_at = tb_cycle;
+        if (env.vif[0].rsp_valid === 1'b1 && env.vif[0].rsp_flit.opcode == RSP_DBID &&
+            env.vif[0].rsp_flit.tgt_id == NODE_W'(cfg.io_node) && watch_txn >= 0 &&
+            env.vif[0].rsp_flit.txn_id == TXN_W'(watch_txn) && dbid_at < 0) begin
+          dbid_at   = tb_cycle;
+          dbid_seen = int'(env.vif[0].rsp_flit.dbid);
+        end
+        if (env.vif[0].dati_crd === 1'b1) begin
+          crd_pulses++;
+          if (crd_pulses == crd_target) stray_crd_at = tb_cycle;
+        end
+      end
+    join_none
+  endtask
+
+  function int io_txn_of(line_addr_t la);
+    foreach (env.io.by_txn[t]) if (env.io.by_txn[t].la == la) return int'(t);
+    return -1;
+  endfunction
+
+  // I/O write whose DBIDResp is observed at the port
+  function void io_write_watched(line_addr_t la);
+    void'(env.io.write(la, '1, -1));
+    watch_txn = io_txn_of(la);
+  endfunction
+
+  task wait_dat_queued(int unsigned n, string what, int unsigned limit = 3000);
+    longint t0 = tb_cycle;
+    while (env.mesh.dati_q[0].size() < n && tb_cycle - t0 < limit) env.cycles(1);
+    check(env.mesh.dati_q[0].size() == n,
+          $sformatf("%s: %0d DAT flits queued at the mesh, expected %0d", what, env.mesh.dati_q[0].size(), n));
+  endtask
+
+  task clear_logs();
+    env.apb[0].write(ErrStatusFatal, 32'h1);
+    env.apb[0].write(IrqStatus, 32'h6);
+    clear_log();
+    mark_error_events();
+  endtask
+
+  // One ERR_BAD_DAT for home_id in log 2, nothing in log 1, one error counted
+  task expect_bad_dat(int unsigned home_id, string what);
+    logic [31:0] status;
+    env.wait_quiet();
+    env.cycles(16);
+    env.apb[0].read(ErrStatus, status);
+    check(status[0] && status[7:4] == 4'(ERR_BAD_DAT) && status[15:8] == 8'(home_id) && status[31:16] == 16'd1,
+          $sformatf("%s: log 2 reads %08h (type %0d, home ID %0d, count %0d), expected one ERR_BAD_DAT for home ID %0d",
+                    what, status, status[7:4], status[15:8], status[31:16], home_id));
+    env.apb[0].read(ErrStatusFatal, status);
+    check(!status[0], $sformatf("%s: log 1 reads %08h (type %0d), expected empty", what, status, status[7:4]));
+    expect_error_events(what);
+    clear_logs();
+  endtask
+
+  task begin_test(longint limit);
+    cycle_limit(limit);
+    start();
+    traffic_after(20);
+    env.wait_quiet();
+    clear_logs();
+    exact_mesh();
+  endtask
+
+  task end_test(string what);
+    restore_mesh();
+    traffic_clean(what);
+    env.final_check();
+  endtask
+
+endclass
+
+// =============================================================================
+// Stray WriteData in the DAT queue before its home ID expects data
+// =============================================================================
+// Seven I/O WriteUniques get their DBIDResp while slice 0's DAT port is held,
+// so their WriteData fills the queue. Behind them cluster 1 queues a poisoned
+// WriteData for the lowest free tracker k. d cycles after the port opens, a
+// WriteUnique of L takes k, and cluster 2 then reads L. A round counts as in
+// the window when the request crossed the port after the stray and its
+// DBIDResp left no more than three cycles after the stray's slot was read, so
+// that the grant came before the stray reached the head.
+class blr_test_stray_write_early extends blr_test_stray_write;
+
+  localparam int unsigned Fillers = DAT_IN_SLOTS - 1;
+  localparam int unsigned MaxDelay = 20;
+
+  int unsigned rounds;
+  int unsigned in_window;
+  int unsigned took_k;
+
+  task round(int unsigned d);
+    line_addr_t        l = line_of(0, 800 + rounds);
+    logic [LINE_W-1:0] stray = rand_line();
+    bit                used[int];
+    int                k = 0;
+    string             what = $sformatf("stray WriteData %0d cycles ahead of the WriteUnique", d);
+    rounds++;
+
+    // Filler WriteData and the stray behind it
+    env.mesh.hold_dati[0] = 1'b1;
+    for (int i = 0; i < Fillers; i++) void'(env.io.write(line_of(0, 900 + Fillers * rounds + i), '1, -1));
+    wait_dat_queued(Fillers, what);
+    foreach (env.mesh.dati_q[0][i]) used[int'(env.mesh.dati_q[0][i].f.txn_id)] = 1'b1;
+    while (used.exists(k)) k++;
+    send_dat_flit(0, DATI_WRITE_DATA, env.cl[1].node_id, k, '1, 8'h01, stray);
+
+    // Port open, then the WriteUnique d cycles later
+    watch_start(l, stray, Fillers + 1);
+    env.mesh.hold_dati[0] = 1'b0;
+    env.cycles(d);
+    io_write_watched(l);
+    io_wait(l);
+    env.wait_quiet();
+    watching = 0;
+
+    check(stray_at >= 0, $sformatf("%s: the stray never crossed the DAT port", what));
+    check(dbid_at >= 0, $sformatf("%s: no DBIDResp for the WriteUnique seen", what));
+    if (dbid_seen == k) took_k++;
+    if (dbid_seen == k && req_at > stray_at && stray_crd_at >= 0 && dbid_at <= stray_crd_at + 3) in_window++;
+    $display("NOTE [%0d] %s: home ID %0d, stray in at %0d, slot read at %0d, request in at %0d, DBIDResp dbid %0d at %0d",
+             tb_cycle, what, k, stray_at, stray_crd_at, req_at, dbid_seen, dbid_at);
+
+    load(2, l);
+    expect_golden(2, l, stray, what);
+    expect_bad_dat(k, what);
+    expect_credits_back(what);
+  endtask
+
+  virtual task body();
+    begin_test(2000000);
+    for (int d = 0; d <= MaxDelay; d++) round(d);
+    $display("NOTE [%0d] %0d of %0d WriteUniques took the stray's home ID, %0d in the window", tb_cycle, took_k,
+             rounds, in_window);
+    check(took_k > 0, "no WriteUnique took the stray's home ID");
+    check(in_window > 0, "no round placed the DBIDResp grant between the stray's arrival and its head");
+    end_test("after the early strays");
+  endtask
+endclass
+
+// =============================================================================
+// Write data of the other kind ahead of the genuine flit
+// =============================================================================
+// A cancelled CBWriteData from cluster 3 reaches slice 0 in the cycle before
+// an I/O WriteUnique's WriteData, both for its home ID. Then a partial
+// WriteData from cluster 6 reaches the slice in the cycle before cluster 5's
+// CBWriteData, both for its WriteBack's home ID.
+class blr_test_stray_write_opcode extends blr_test_stray_write;
+
+  task cancel_round();
+    line_addr_t        l = line_of(0, 1000);
+    logic [LINE_W-1:0] none = '0;
+    dati_flit_t        f;
+    int unsigned       k;
+    string             what = "cancelled CBWriteData ahead of WriteData";
+
+    env.mesh.hold_dati[0] = 1'b1;
+    void'(env.io.write(l, '1, -1));
+    wait_dat_queued(1, what);
+    if (env.mesh.dati_q[0].size() != 1) begin
+      env.mesh.hold_dati[0] = 1'b0;
+      return;
+    end
+    k = int'(env.mesh.dati_q[0][0].f.txn_id);
+    f.opcode = DATI_CB_WRITE_DATA;
+    f.src_id = NODE_W'(env.cl[3].node_id);
+    f.txn_id = HOME_ID_W'(k);
+    f.resp   = ST_I;
+    f.cancel = 1'b1;
+    f.be     = '1;
+    f.poison = '0;
+    f.data   = '0;
+    env.mesh.dati_q[0].push_front('{env.mesh.dati_q[0][0].due, f});
+    injected++;
+    watch_start(l, none, 0, k);
+    env.mesh.hold_dati[0] = 1'b0;
+
+    io_wait(l);
+    env.wait_quiet();
+    watching = 0;
+    check(home_flits.size() == 2 && home_flits[1] == home_flits[0] + 1,
+          $sformatf("%s: %0d flits for home ID %0d crossed the port, expected two back to back", what,
+                    home_flits.size(), k));
+    load(4, l);
+    expect_golden(4, l, none, what);
+    expect_bad_dat(k, what);
+    expect_credits_back(what);
+  endtask
+
+  task partial_round();
+    line_addr_t        w = line_of(0, 1010);
+    logic [LINE_W-1:0] stray = rand_line();
+    int unsigned       k;
+    longint            t0;
+    string             what = "partial WriteData ahead of CBWriteData";
+
+    store(5, w);
+    env.wait_quiet();
+    env.cl[5].hold_cb_data = 1'b1;
+    env.cl[5].evict_line(w);
+    t0 = tb_cycle;
+    while (env.cl[5].held_cb.size() == 0 && tb_cycle - t0 < 2000) env.cycles(1);
+    check(env.cl[5].held_cb.size() == 1 && !env.cl[5].held_cb[0].cancel,
+          $sformatf("%s: cluster 5 holds %0d CBWriteData, expected one with data", what, env.cl[5].held_cb.size()));
+    if (env.cl[5].held_cb.size() != 1) begin
+      env.cl[5].release_cb_data();
+      return;
+    end
+    k = int'(env.cl[5].held_cb[0].txn_id);
+
+    env.mesh.hold_dati[0] = 1'b1;
+    send_dat_flit(0, DATI_WRITE_DATA, env.cl[6].node_id, k, env.io.rand_be(), '0, stray);
+    env.cl[5].release_cb_data();
+    wait_dat_queued(2, what);
+    watch_start(w, stray, 0, k);
+    env.mesh.hold_dati[0] = 1'b0;
+
+    env.wait_quiet();
+    watching = 0;
+    check(home_flits.size() == 2 && home_flits[1] == home_flits[0] + 1,
+          $sformatf("%s: %0d flits for home ID %0d crossed the port, expected two back to back", what,
+                    home_flits.size(), k));
+    load(7, w);
+    expect_golden(7, w, stray, what);
+    expect_bad_dat(k, what);
+    expect_credits_back(what);
+  endtask
+
+  virtual task body();
+    begin_test(1000000);
+    cancel_round();
+    partial_round();
+    end_test("after the opcode strays");
+  endtask
+endclass
+
+// =============================================================================
+// A second WriteData for one home ID behind the genuine one
+// =============================================================================
+// An I/O WriteUnique's WriteData P1 and a copy with other data P2 and the same
+// home ID reach slice 0 with 0 to 3 idle cycles between them.
+class blr_test_stray_write_duplicate extends blr_test_stray_write;
+
+  localparam int unsigned MaxGap = 3;
+
+  task round(int unsigned gap);
+    line_addr_t        l = line_of(0, 1100 + gap);
+    logic [LINE_W-1:0] stray = rand_line();
+    dati_flit_t        f;
+    longint            first;
+    int unsigned       k;
+    string             what = $sformatf("second WriteData %0d idle cycles behind the first", gap);
+
+    env.mesh.hold_dati[0] = 1'b1;
+    void'(env.io.write(l, '1, -1));
+    wait_dat_queued(1, what);
+    if (env.mesh.dati_q[0].size() != 1) begin
+      env.mesh.hold_dati[0] = 1'b0;
+      return;
+    end
+    f = env.mesh.dati_q[0][0].f;
+    k = int'(f.txn_id);
+    f.data = stray;
+    first = tb_cycle + 4;
+    env.mesh.dati_q[0][0].due = first;
+    env.mesh.dati_q[0].push_back('{first + 1 + gap, f});
+    injected++;
+    watch_start(l, stray, 0, k);
+    env.mesh.hold_dati[0] = 1'b0;
+
+    io_wait(l);
+    env.wait_quiet();
+    watching = 0;
+    check(home_flits.size() == 2 && home_flits[1] == home_flits[0] + 1 + gap,
+          $sformatf("%s: %0d flits for home ID %0d crossed the port%s", what, home_flits.size(), k,
+                    home_flits.size() == 2 ? $sformatf(", %0d cycles apart", home_flits[1] - home_flits[0]) : ""));
+    load(8, l);
+    expect_golden(8, l, stray, what);
+    expect_bad_dat(k, what);
+    expect_credits_back(what);
+  endtask
+
+  virtual task body();
+    begin_test(1000000);
+    for (int gap = 0; gap <= MaxGap; gap++) round(gap);
+    end_test("after the duplicates");
+  endtask
+endclass
+
+// =============================================================================
+// Stray DAT flits that arrive while slice 0 is in RETENTION
+// =============================================================================
+// Section 10 queues a flit that arrives in RETENTION and raises pmu_active_o,
+// so the strays are sent after the accept. A WriteData and then a SnpRespData
+// for home ID 3 wait there until the wake. Cluster 9 then holds three reads at
+// their CompAck so that an I/O WriteUnique takes tracker 3.
+class blr_test_stray_write_retention extends blr_test_stray_write;
+
+  localparam int unsigned HomeId = 3;
+
+  int unsigned rounds;
+
+  task round(dati_op_e op);
+    line_addr_t        l = line_of(0, 1200 + 4 * rounds);
+    logic [LINE_W-1:0] stray = rand_line();
+    bit                ok;
+    longint            t0;
+    string             what = $sformatf("stray %s in RETENTION", op.name());
+    rounds++;
+
+    // The slice accepts RETENTION once its write-backs have reached memory
+    env.wait_quiet();
+    t0 = tb_cycle;
+    ok = 0;
+    while (!ok && tb_cycle - t0 < 20000) begin
+      env.pmu[0].request(PWR_RETENTION, ok);
+      if (!ok) env.cycles(16);
+    end
+    check(ok, $sformatf("%s: RETENTION denied for 20000 cycles on a quiet slice", what));
+    if (!ok) return;
+
+    watch_start(l, stray, 1);
+    send_dat_flit(0, op, env.cl[0].node_id, HomeId, '1, '0, stray);
+    t0 = tb_cycle;
+    while (env.vif[0].pmu_active !== 1'b1 && tb_cycle - t0 < 200) env.cycles(1);
+    check(env.vif[0].pmu_active === 1'b1, $sformatf("%s: pmu_active_o stayed low", what));
+    check(stray_at >= 0, $sformatf("%s: the stray did not cross the DAT port", what));
+    env.cycles(40);
+    env.pmu[0].wake(ok);
+    check(ok, $sformatf("%s: the wake was denied", what));
+
+    wait_dat_credit(what);
+    env.wait_quiet();
+    env.cycles(16);
+    watching = 0;
+    check(crd_pulses == 1, $sformatf("%s: %0d DAT credit pulses for one flit", what, crd_pulses));
+    expect_bad_dat(HomeId, what);
+
+    // A WriteUnique on the stray's home ID
+    env.cl[9].hold_ack = 1'b1;
+    for (int i = 0; i < int'(HomeId); i++) begin
+      load(9, line_of(0, 1201 + 4 * (rounds - 1) + i));
+      check(env.cl[9].last_dbid[line_of(0, 1201 + 4 * (rounds - 1) + i)] == HOME_ID_W'(i),
+            $sformatf("%s: held read %0d took home ID %0d", what, i,
+                      env.cl[9].last_dbid[line_of(0, 1201 + 4 * (rounds - 1) + i)]));
+    end
+    watch_start(l, stray, 0);
+    io_write_watched(l);
+    io_wait(l);
+    watching = 0;
+    check(dbid_seen == int'(HomeId),
+          $sformatf("%s: the later WriteUnique took home ID %0d, not %0d", what, dbid_seen, HomeId));
+    env.cl[9].release_acks();
+    env.wait_quiet();
+    load(10, l);
+    expect_golden(10, l, stray, what);
+    expect_credits_back(what);
+    env.apb[0].expect_read(ErrStatus, 32'h0, 32'h1);
+    expect_error_events(what);
+  endtask
+
+  virtual task body();
+    begin_test(1000000);
+    round(DATI_WRITE_DATA);
+    round(DATI_SNP_RESP_DATA);
+    end_test("after the strays in RETENTION");
+  endtask
+endclass
