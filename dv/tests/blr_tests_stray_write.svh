@@ -11,20 +11,27 @@ virtual class blr_test_stray_write extends blr_test_stray;
   int unsigned rounds_failed;
   string       round_name;
 
-  // WriteData or CBWriteData from node src, which has no request for the home ID
-  function void send_write_data(dati_op_e op, int unsigned src, int unsigned home_id,
-                                logic [LINE_BYTES-1:0] be, logic [LINE_W-1:0] data);
+  function void send_dat_flit(int unsigned s, dati_op_e op, int unsigned src, int unsigned home_id,
+                              logic [LINE_BYTES-1:0] be, logic [GRANULES-1:0] poison,
+                              logic [LINE_W-1:0] data, bit cancel = 1'b0);
     dati_flit_t f;
     f.opcode = op;
     f.src_id = NODE_W'(src);
     f.txn_id = HOME_ID_W'(home_id);
     f.resp   = ST_I;
-    f.cancel = 1'b0;
-    f.be     = (op == DATI_WRITE_DATA) ? be : '1;
-    f.poison = '0;
+    f.cancel = cancel;
+    f.be     = be;
+    f.poison = poison;
     f.data   = data;
-    env.mesh.send_dati(0, f);
+    env.mesh.send_dati(s, f);
     injected++;
+  endfunction
+
+  // WriteData or CBWriteData to slice 0 from node src, which has no request
+  // for the home ID
+  function void send_write_data(dati_op_e op, int unsigned src, int unsigned home_id,
+                                logic [LINE_BYTES-1:0] be, logic [LINE_W-1:0] data);
+    send_dat_flit(0, op, src, home_id, (op == DATI_WRITE_DATA) ? be : '1, '0, data);
   endfunction
 
   // A line value that differs from the golden one in every granule

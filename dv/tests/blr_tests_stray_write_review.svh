@@ -3,9 +3,9 @@
 // =============================================================================
 
 // =============================================================================
-// Stray write data helpers
+// Review case helpers
 // =============================================================================
-virtual class blr_test_stray_write extends blr_test_stray;
+virtual class blr_test_stray_write_review extends blr_test_stray_write;
 
   localparam logic [11:0] ErrStatusFatal = 12'h310;
 
@@ -24,22 +24,6 @@ virtual class blr_test_stray_write extends blr_test_stray;
   int                dbid_seen;
   longint            home_flits[$];
   int                home_id_watched;
-
-  function void send_dat_flit(int unsigned s, dati_op_e op, int unsigned src, int unsigned home_id,
-                              logic [LINE_BYTES-1:0] be, logic [GRANULES-1:0] poison,
-                              logic [LINE_W-1:0] data, bit cancel = 1'b0);
-    dati_flit_t f;
-    f.opcode = op;
-    f.src_id = NODE_W'(src);
-    f.txn_id = HOME_ID_W'(home_id);
-    f.resp   = ST_I;
-    f.cancel = cancel;
-    f.be     = be;
-    f.poison = poison;
-    f.data   = data;
-    env.mesh.send_dati(s, f);
-    injected++;
-  endfunction
 
   // Flits of slice 0's DAT port, the request and DBIDResp of one line, and
   // the DAT credit pulses, each with its cycle
@@ -83,11 +67,6 @@ virtual class blr_test_stray_write extends blr_test_stray;
       end
     join_none
   endtask
-
-  function int io_txn_of(line_addr_t la);
-    foreach (env.io.by_txn[t]) if (env.io.by_txn[t].la == la) return int'(t);
-    return -1;
-  endfunction
 
   // I/O write whose DBIDResp is observed at the port
   function void io_write_watched(line_addr_t la);
@@ -151,7 +130,7 @@ endclass
 // the window when the request crossed the port after the stray and its
 // DBIDResp left no more than three cycles after the stray's slot was read, so
 // that the grant came before the stray reached the head.
-class blr_test_stray_write_early extends blr_test_stray_write;
+class blr_test_stray_write_early extends blr_test_stray_write_review;
 
   localparam int unsigned Fillers = DAT_IN_SLOTS - 1;
   localparam int unsigned MaxDelay = 20;
@@ -216,7 +195,7 @@ endclass
 // an I/O WriteUnique's WriteData, both for its home ID. Then a partial
 // WriteData from cluster 6 reaches the slice in the cycle before cluster 5's
 // CBWriteData, both for its WriteBack's home ID.
-class blr_test_stray_write_opcode extends blr_test_stray_write;
+class blr_test_stray_write_opcode extends blr_test_stray_write_review;
 
   task cancel_round();
     line_addr_t        l = line_of(0, 1000);
@@ -310,7 +289,7 @@ endclass
 // =============================================================================
 // An I/O WriteUnique's WriteData P1 and a copy with other data P2 and the same
 // home ID reach slice 0 with 0 to 3 idle cycles between them.
-class blr_test_stray_write_duplicate extends blr_test_stray_write;
+class blr_test_stray_write_duplicate extends blr_test_stray_write_review;
 
   localparam int unsigned MaxGap = 3;
 
@@ -365,7 +344,7 @@ endclass
 // so the strays are sent after the accept. A WriteData and then a SnpRespData
 // for home ID 3 wait there until the wake. Cluster 9 then holds three reads at
 // their CompAck so that an I/O WriteUnique takes tracker 3.
-class blr_test_stray_write_retention extends blr_test_stray_write;
+class blr_test_stray_write_retention extends blr_test_stray_write_review;
 
   localparam int unsigned HomeId = 3;
 
