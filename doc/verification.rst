@@ -125,10 +125,8 @@ Port assertions        ``blr_slice_if``: AXI valid held with a stable payload un
                        request is high, outbound ``src_id`` equal to the strap.
 Stash events           ``EVT_CNT[12]`` and ``EVT_CNT[13]`` of each slice equal the pulls and declines
                        of SnpStash seen at its RSP-in ports since reset, read once the agents are
-                       quiet. It runs in ``dir_evt_stash`` and in a random test given
-                       ``+stash_events=1``. The random tests of ``dv/tests.txt`` run without it,
-                       because both counters stay at zero on the current RTL, which
-                       ``dir_evt_stash`` reports.
+                       quiet. It runs in ``dir_evt_stash`` and at the end of every random
+                       test, unless ``+stash_events=0`` is given.
 =====================  =============================================================================
 
 2.1 Grant and snoop model

@@ -12,7 +12,7 @@ class blr_test_random extends blr_test;
   blr_quota_sb qsb;
   blr_stash_sb ssb;
   longint      resets_at_start;
-  bit          stash_events;
+  bit          stash_events = 1'b1;
 
   virtual function void configure(blr_tb_cfg cfg);
     cfg.c_sets    = 4;
