@@ -101,7 +101,8 @@ The ingress (``blr_ingress``) has the following ports.
    * - ``wr_data_valid_o``, ``wr_data_id_o``, ``wr_data_cancel_o``
      - out
      - 1, ``HOME_ID_W``, 1
-     - WriteData or CBWriteData taken, pulse to the tracker table
+     - WriteData or CBWriteData taken, pulse to the tracker table one cycle
+       after the take
    * - ``snp_dat_o``, ``snp_dat_taken_o``
      - out
      - ``snp_rsp_t``, 1
@@ -111,7 +112,18 @@ The ingress (``blr_ingress``) has the following ports.
      - out, out, in
      - ``[2] HOME_ID_W``, ``[2] CLUSTER_W``, 2
      - Two lookups of the snoop engine's pending bit, for the DAT head if it
-       stays (0) and for the flit that replaces it (1)
+       stays (0) and for the flit that replaces it (1). The home IDs also
+       serve the tracker table's lookups
+   * - ``wr_check_cb_o``, ``wr_check_epoch_o``, ``wr_expected_i``
+     - out, out, in
+     - 2 each
+     - Two lookups of the tracker table for the same two flits: the flit is
+       CBWriteData, its arrival epoch, and whether the home ID expects it
+   * - ``dat_arrive_id_o``, ``wr_epoch_i``
+     - out, in
+     - ``HOME_ID_W``, 1
+     - Home ID of the flit on ``dati_flit_i``, and the registered epoch of that
+       tracker, stored with the flit
    * - ``err_o``
      - out
      - ``err_report_t [ING_ERR_PORTS]``
@@ -185,9 +197,24 @@ every cycle, including a home ID that is freed and allocated again while the fli
 waits. The answer is chosen by whether the head leaves in this cycle (its write taken,
 a cancel or a drop), so the data buffer's ready enters only that choice and does not
 reach the lookup of the 112 pending vectors. A SnpRespData whose bit is clear is
-dropped at the head in its first cycle there, without waiting for the data buffer, and
-a SnpStash never sets the bit, because its target answers with SnpResp only. A dropped
-flit's poison is not reported.
+dropped at the head in the first cycle in which it may leave, without waiting for the
+data buffer, and a SnpStash never sets the bit, because its target answers with
+SnpResp only. A dropped flit's poison is not reported.
+
+WriteData and CBWriteData are checked at the head in the same way. For each of the
+two flits the tracker table answers whether the home ID expects write data of the
+flit's kind after the current edge, with the epoch that the flit carries (Bolster-LLC
+Tracker Table, section 8). As a flit arrives on ``dati_flit_i``, the registered epoch
+of its home ID is stored beside its RAM slot and travels with the flit. A flit queued
+before the DBIDResp or CompDBIDResp of its home ID left the slice therefore never
+counts as that write's data, also when the home ID was freed and allocated again while
+it waited, because the DAT queue keeps its order and the data sent in answer to a
+later response arrives behind the flit. The tracker table sees a take only one cycle later, through
+``wr_data_valid_o``, so the ingress clears the answer for a flit that replaces a taken
+head (written, or passed on as a cancel) with the same home ID. A WriteData or
+CBWriteData whose bit is clear, and a WriteData with ``cancel`` set, is dropped at the
+head in the first cycle in which it may leave. It writes nothing and sends no
+``wr_data_valid_o`` pulse.
 
 2.3 Classification
 ------------------
@@ -303,7 +330,9 @@ pulse is registered and appears one cycle after the flit leaves its queue.
      - home ID below ``HOME_IDS`` and source a mapped cluster
      - ``snp_rsp_o`` pulse with the source cluster, resp and pull
    * - WriteData, CBWriteData
-     - home ID below ``TRACKERS``
+     - home ID below ``TRACKERS`` that expects data of that opcode and whose
+       DBIDResp or CompDBIDResp left before the flit arrived (section 2.2), and
+       ``cancel`` clear on WriteData
      - data buffer write, then ``wr_data_valid_o``; when cancelled, no write and
        ``wr_data_cancel_o`` set
    * - SnpRespData

@@ -132,7 +132,8 @@ are listed in the following table.
    * - ``data_arrival_i``
      - in
      - ``data_arrival_t``
-     - WriteData or CBWriteData written to the data buffer, with the cancel flag
+     - WriteData or CBWriteData taken by the ingress (written to the data buffer,
+       or a cancel), with the cancel flag. Only for a home ID that expected it
    * - ``snp_done_i``
      - in
      - ``snp_done_t``
@@ -153,6 +154,21 @@ are listed in the following table.
      - in
      - ``id_pulse_t``
      - The WBB copied the line of a home ID
+   * - ``dat_check_id_i[1:0]``, ``wr_check_cb_i[1:0]``, ``wr_check_epoch_i[1:0]``
+     - in
+     - ``HOME_ID_W``, 1, 1
+     - Two write-data lookups of the ingress: home ID, flit is CBWriteData, and
+       the epoch stored with the flit
+   * - ``wr_expected_o[1:0]``
+     - out
+     - 1
+     - Combinational answer of each lookup in the same cycle, for the state after
+       the current edge (section 8)
+   * - ``dat_arrive_id_i``, ``wr_epoch_o``
+     - in, out
+     - ``HOME_ID_W``, 1
+     - Home ID of an arriving DAT flit, and the registered epoch of that tracker
+       in the same cycle
    * - ``free_snp_q_i``, ``free_mem_rd_i``, ``free_wbb_i``
      - in
      - 1 each
@@ -195,11 +211,11 @@ are listed in the following table.
      - ``HOME_IDS``
      - Home IDs that hold a BI, the 16 BI entries above the trackers that are
        lent as overflow BIs. A bit falls in the cycle after the BI retires
-   * - ``err_report_o[2:0]``
+   * - ``err_report_o[1:0]``
      - out
      - ``err_report_t``
-     - Registered. Lanes 0 and 1 report ``ERR_BAD_RSP`` for CompAck lanes 0 and 1,
-       lane 2 reports ``ERR_BAD_DAT``. The home ID is in ``syndrome``
+     - Registered. Lanes 0 and 1 report ``ERR_BAD_RSP`` for CompAck lanes 0 and 1.
+       The home ID is in ``syndrome``
 
 3 Tracker States
 ================
@@ -472,11 +488,24 @@ arbiters. The timing of this path has not been measured by ``make synth``.
 8 Errors
 ========
 
-A CompAck for a home ID that is not waiting for one, a second CompAck for one ID in the
-same cycle, and data for a home ID that is not waiting for data are dropped and
-reported on ``err_report_o``. No tracker state changes. Snoop, read, write and WBB
-completions come from units inside the slice, so an unexpected one is caught by an
-assertion instead.
+A CompAck for a home ID that is not waiting for one and a second CompAck for one ID in
+the same cycle are dropped and reported on ``err_report_o``. No tracker state changes.
+Snoop, read, write and WBB completions come from units inside the slice, so an
+unexpected one is caught by an assertion instead.
+
+Write data is checked by the ingress before the data buffer is written, on the
+lookups of ``wr_expected_o`` (Bolster-LLC Ingress, Egress and Registers, section
+2.2). The table registers every DBIDResp and CompDBIDResp that the egress takes,
+and its tracker learns of it in the next cycle, in which the flit leaves the slice.
+From then on the tracker expects write data until the data pulse on
+``data_arrival_i``. A WriteBack expects CBWriteData, and a WriteUnique or StashWrite
+expects WriteData. Each departure also flips the tracker's epoch bit, which is kept
+across reuse. An answer is set when the home ID is below ``TRACKERS``, expects data
+of the asked kind after the current edge, and has the asked epoch after that edge,
+counting a departure and a data pulse that the tracker sees in the current cycle.
+Neither the scheduler's grant nor the data buffer's ready enters the lookup. A data
+pulse for a home ID that does not expect it, or a cancel for a home ID that is not a
+WriteBack, fires an assertion.
 
 9 Verification
 ==============
@@ -490,7 +519,15 @@ response, snoop request, data-array write and WBB command (due, once, correct fi
 every retirement (head, all waits met), the busy-way mask, the data-buffer clears and
 the error reports. A scrub repair must be allocated only while ``free_cnt - held_cnt``
 is above zero and ``trk_wait_o`` is low, never in the same cycle as an ingress request,
-and must send no response, CompData or snoop request. A cycle watchdog stops a test
+and must send no response, CompData or snoop request. In every cycle the testbench
+asks the write-data lookups for the home ID of that cycle's data pulse or of a write
+whose data is due, and for a home ID that expects no data or any ID, in a fifth of
+the lookups with the wrong kind or epoch. An answer must be set for a write whose
+DBIDResp or CompDBIDResp left the table in an earlier cycle and whose data has not
+been driven, when kind and epoch are right, and clear for any other lookup. The
+arrival lookup must give the epoch counted from the DBIDResp and CompDBIDResp flits
+seen. The answers in the cycle of a departure, and the arrival epoch in the two
+cycles after it, are not compared. A cycle watchdog stops a test
 that makes no progress.
 
 The testbench's ingress admits the head of its queue in the cycle of the offer, on the
@@ -528,7 +565,7 @@ takes in that cycle. The tests are listed in the following table.
      - 64 lines, full arrival rate, long latencies, many BIs, Retry and PCrdGrant, and
        scrub repairs held back by owed credits
    * - ``tracker_errors``
-     - Random traffic with unexpected CompAck and data
+     - Random traffic with unexpected CompAck
    * - ``tracker_reset``
      - Reset in mid-traffic and an access in the first cycle after it
    * - ``tracker_repair``

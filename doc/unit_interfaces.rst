@@ -81,7 +81,9 @@ Inbound responses are routed by the ingress:
      - snoop engine (pulse, one per lane)
      - home ID, source cluster, resp, pull
    * - WriteData, CBWriteData
-     - data buffer write (valid/ready), then tracker table pulse when written
+     - data buffer write (valid/ready), then tracker table pulse when written,
+       only while the tracker table's lookup says that the home ID expects
+       that flit
      - home ID, byte enables, poison, cancel
    * - SnpRespData
      - data buffer write (valid/ready), offered to the snoop engine with the

@@ -58,6 +58,11 @@ module blr_ingress
     output logic     [          1:0][HOME_ID_W-1:0] dat_check_id_o,
     output logic     [          1:0][CLUSTER_W-1:0] dat_check_cluster_o,
     input  logic     [          1:0]                dat_expected_i,
+    output logic     [          1:0]                wr_check_cb_o,
+    output logic     [          1:0]                wr_check_epoch_o,
+    input  logic     [          1:0]                wr_expected_i,
+    output logic     [HOME_ID_W-1:0]                dat_arrive_id_o,
+    input  logic                                    wr_epoch_i,
 
     // Errors, events and idle
     output err_report_t [ING_ERR_PORTS-1:0] err_o,
@@ -156,6 +161,11 @@ module blr_ingress
       .dat_check_id_o     (dat_check_id_o),
       .dat_check_cluster_o(dat_check_cluster_o),
       .dat_expected_i     (dat_expected_i),
+      .wr_check_cb_o      (wr_check_cb_o),
+      .wr_check_epoch_o   (wr_check_epoch_o),
+      .wr_expected_i      (wr_expected_i),
+      .dat_arrive_id_o    (dat_arrive_id_o),
+      .wr_epoch_i         (wr_epoch_i),
       .err_o              (err_o[ERR_DAT]),
       .busy_o             (dat_busy)
   );

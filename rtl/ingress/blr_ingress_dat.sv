@@ -30,11 +30,18 @@ module blr_ingress_dat
     output snp_rsp_t                 snp_dat_o,
     output logic                     snp_dat_taken_o,
 
-    // Snoop engine lookup: entry 0 for the head if it stays, entry 1 for the
-    // flit that replaces it
+    // Snoop engine and tracker table lookups: entry 0 for the head if it
+    // stays, entry 1 for the flit that replaces it
     output logic [1:0][HOME_ID_W-1:0] dat_check_id_o,
     output logic [1:0][CLUSTER_W-1:0] dat_check_cluster_o,
     input  logic [1:0]                dat_expected_i,
+    output logic [1:0]                wr_check_cb_o,
+    output logic [1:0]                wr_check_epoch_o,
+    input  logic [1:0]                wr_expected_i,
+
+    // Tracker table epoch of the arriving flit's home ID
+    output logic [HOME_ID_W-1:0] dat_arrive_id_o,
+    input  logic                 wr_epoch_i,
 
     output err_report_t err_o,
     output logic        busy_o
@@ -70,6 +77,7 @@ module blr_ingress_dat
     logic                 to_tracker;
     logic                 to_snoop;
     logic [CLUSTER_W-1:0] src_cluster;
+    logic                 epoch;
     dati_flit_t           flit;
   } skid_entry_t;
 
@@ -85,6 +93,9 @@ module blr_ingress_dat
   logic                             read;
   logic                             ram_valid;
   dati_flit_t                       ram_flit;
+  logic        [  DAT_IN_SLOTS-1:0] slot_epoch_q;
+  logic                             read_epoch_q;
+  logic                             ram_epoch_q;
 
   logic        [  SKID_COUNT_W-1:0] reserved_q;
   logic                             behind_ready;
@@ -100,15 +111,19 @@ module blr_ingress_dat
   // The source and cancel bits were used by the route before the skid buffer
   skid_entry_t                      head_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                             expected_q;
+  logic                             snp_expected_q;
+  logic                             wr_expected_q;
   skid_entry_t                      next_head;
   logic                             head_free;
   logic                             head_load;
   logic                             head_leave;
+  logic                             head_taken;
+  logic                             same_id_behind;
   action_e                          head_action;
 
   logic                             src_is_cluster;
   logic        [     CLUSTER_W-1:0] src_cluster;
+  logic                             write_op;
   logic                             to_tracker;
   logic                             to_snoop;
   action_e                          action;
@@ -174,6 +189,18 @@ module blr_ingress_dat
       .pgate_i (1'b0)
   );
 
+  // Epoch of each slot's home ID as the flit arrived. It is read in step
+  // with the RAM's two-cycle read, so ram_epoch_q is valid with ram_valid.
+  assign dat_arrive_id_o = dati_flit_i.txn_id;
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      slot_epoch_q[write_slot_q] <= wr_epoch_i;
+    end
+    read_epoch_q <= slot_epoch_q[read_slot_q];
+    ram_epoch_q  <= read_epoch_q;
+  end
+
   // ===========================================================================
   // Routing
   // ===========================================================================
@@ -186,9 +213,11 @@ module blr_ingress_dat
       .cluster_o   (src_cluster)
   );
 
-  // Write data goes to a tracker; snoop data may go to a BI entry as well
-  assign to_tracker = ram_flit.opcode inside {DATI_WRITE_DATA, DATI_CB_WRITE_DATA} &&
-      ram_flit.txn_id < HOME_ID_W'(TRACKERS);
+  // Write data goes to a tracker, and snoop data may go to a BI entry as
+  // well. Only CBWriteData may carry a cancel.
+  assign write_op = ram_flit.opcode == DATI_CB_WRITE_DATA ||
+      (ram_flit.opcode == DATI_WRITE_DATA && !ram_flit.cancel);
+  assign to_tracker = write_op && ram_flit.txn_id < HOME_ID_W'(TRACKERS);
   assign to_snoop = ram_flit.opcode == DATI_SNP_RESP_DATA && src_is_cluster &&
       ram_flit.txn_id < HOME_ID_W'(HOME_IDS);
 
@@ -207,6 +236,7 @@ module blr_ingress_dat
           to_tracker: to_tracker,
           to_snoop: to_snoop,
           src_cluster: src_cluster,
+          epoch: ram_epoch_q,
           flit: ram_flit
       };
 
@@ -241,11 +271,14 @@ module blr_ingress_dat
   // and read only while the head is valid.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_valid_q <= 1'b0;
-      expected_q   <= 1'b0;
+      head_valid_q   <= 1'b0;
+      snp_expected_q <= 1'b0;
+      wr_expected_q  <= 1'b0;
     end else begin
-      head_valid_q <= head_load || (head_valid_q && !head_leave);
-      expected_q   <= head_load ? dat_expected_i[CHECK_LOAD] : dat_expected_i[CHECK_KEEP];
+      head_valid_q   <= head_load || (head_valid_q && !head_leave);
+      snp_expected_q <= head_load ? dat_expected_i[CHECK_LOAD] : dat_expected_i[CHECK_KEEP];
+      wr_expected_q  <= head_load ? wr_expected_i[CHECK_LOAD] && !same_id_behind :
+          wr_expected_i[CHECK_KEEP];
     end
   end
 
@@ -256,18 +289,34 @@ module blr_ingress_dat
   end
 
   // ===========================================================================
-  // SnpRespData check
+  // SnpRespData, WriteData and CBWriteData check
   // ===========================================================================
-  // The snoop engine answers both lookups for the pending state after this
-  // edge, so expected_q holds for the head in every cycle, including a home ID
-  // that is freed and allocated again while the flit waits. The select comes
-  // last, so the ready of the data buffer does not reach the pending lookup.
+  // The snoop engine and the tracker table answer both lookups for the state
+  // after this edge, so the registered bits hold for the head in every cycle,
+  // including a home ID that is freed and allocated again while the flit
+  // waits. The select comes last, so the ready of the data buffer does not
+  // reach either lookup.
   assign dat_check_id_o[CHECK_KEEP] = head_q.flit.txn_id;
   assign dat_check_cluster_o[CHECK_KEEP] = head_q.src_cluster;
+  assign wr_check_cb_o[CHECK_KEEP] = head_q.flit.opcode == DATI_CB_WRITE_DATA;
+  assign wr_check_epoch_o[CHECK_KEEP] = head_q.epoch;
   assign dat_check_id_o[CHECK_LOAD] = next_head.flit.txn_id;
   assign dat_check_cluster_o[CHECK_LOAD] = next_head.src_cluster;
+  assign wr_check_cb_o[CHECK_LOAD] = next_head.flit.opcode == DATI_CB_WRITE_DATA;
+  assign wr_check_epoch_o[CHECK_LOAD] = next_head.epoch;
 
-  assign head_action = (head_q.to_snoop && !expected_q) ? ACT_DROP : head_q.action;
+  // The tracker table sees a take one cycle later, through the data pulse, so
+  // the flit right behind a taken head with the same home ID is cleared here.
+  assign head_taken = head_leave && head_q.to_tracker && head_action != ACT_DROP;
+  assign same_id_behind = head_taken && next_head.flit.txn_id == head_q.flit.txn_id;
+
+  always_comb begin
+    head_action = head_q.action;
+    if ((head_q.to_snoop && !snp_expected_q) || (head_q.to_tracker && !wr_expected_q)) begin
+      head_action = ACT_DROP;
+    end
+  end
+
   assign head_leave = head_valid_q && run_i && (head_action != ACT_WRITE || dbuf_wr_ready_i);
 
   // ===========================================================================
@@ -306,7 +355,7 @@ module blr_ingress_dat
       wr_data_cancel_q <= 1'b0;
       err_q            <= '0;
     end else begin
-      wr_data_valid_q <= head_leave && head_q.to_tracker;
+      wr_data_valid_q <= head_taken;
       wr_data_id_q <= head_q.flit.txn_id;
       wr_data_cancel_q <= head_action == ACT_CANCEL;
       err_q <= '0;
@@ -341,13 +390,18 @@ module blr_ingress_dat
   `BLR_ASSERT(HeadFirst_A, behind_valid |-> head_valid_q)
   `BLR_ASSERT(WriteHeld_A, dbuf_wr_valid_o && !dbuf_wr_ready_i |=> dbuf_wr_valid_o)
   `BLR_ASSERT(WriteStable_A, dbuf_wr_valid_o && !dbuf_wr_ready_i |=> $stable(dbuf_wr_o))
-  `BLR_ASSERT(OneOutcome_A, $onehot0({head_leave && head_q.to_tracker, snp_dat_taken_o,
+  `BLR_ASSERT(OneOutcome_A, $onehot0({head_taken, snp_dat_taken_o,
                                       head_leave && head_action == ACT_DROP}))
+  `BLR_ASSERT(WriteOnlyExpected_A,
+              dbuf_wr_valid_o |-> (head_q.to_tracker ? wr_expected_q : snp_expected_q))
+  `BLR_ASSERT(DropWritesNothing_A,
+              head_valid_q && head_action == ACT_DROP |-> !dbuf_wr_valid_o ##1 !wr_data_valid_o)
   `BLR_ASSERT_KNOWN(WriteReadyKnown_A, dbuf_wr_ready_i)
   `BLR_COVER(SkidFull_C, head_valid_q && behind_count == BEHIND_COUNT_W'(BEHIND_DEPTH))
   `BLR_COVER(WriteStalled_C, dbuf_wr_valid_o && !dbuf_wr_ready_i)
   `BLR_COVER(SnoopOfferStalled_C, snp_dat_o.valid && !snp_dat_taken_o)
-  `BLR_COVER(StraySnoopDropped_C, head_leave && head_q.to_snoop && !expected_q)
+  `BLR_COVER(StraySnoopDropped_C, head_leave && head_q.to_snoop && !snp_expected_q)
+  `BLR_COVER(StrayWriteDropped_C, head_leave && head_q.to_tracker && !wr_expected_q)
   `BLR_COVER(HeadFromRam_C, head_load && !behind_valid)
   /* verilator lint_on SYNCASYNCNET */
 

@@ -733,7 +733,7 @@ package blr_pkg;
   // Tracker table
   // ===========================================================================
   localparam int unsigned TRK_CNT_W     = 7;
-  localparam int unsigned TRK_ERR_PORTS = RSP_IN_LANES + 1;
+  localparam int unsigned TRK_ERR_PORTS = RSP_IN_LANES;
 
   // WriteData or CBWriteData written to the data buffer
   typedef struct packed {

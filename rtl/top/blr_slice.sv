@@ -216,6 +216,11 @@ module blr_slice
   logic      [              1:0][HOME_ID_W-1:0] dat_check_id;
   logic      [              1:0][CLUSTER_W-1:0] dat_check_cluster;
   logic      [              1:0]              dat_expected;
+  logic      [              1:0]              wr_check_cb;
+  logic      [              1:0]              wr_check_epoch;
+  logic      [              1:0]              wr_expected;
+  logic      [    HOME_ID_W-1:0]              dat_arrive_id;
+  logic                                       wr_epoch;
   logic                                       dat_wr_valid;
   dbuf_wr_t                                   dat_wr;
   logic                                       dat_wr_ready;
@@ -574,6 +579,11 @@ module blr_slice
       .dat_check_id_o     (dat_check_id),
       .dat_check_cluster_o(dat_check_cluster),
       .dat_expected_i     (dat_expected),
+      .wr_check_cb_o      (wr_check_cb),
+      .wr_check_epoch_o   (wr_check_epoch),
+      .wr_expected_i      (wr_expected),
+      .dat_arrive_id_o    (dat_arrive_id),
+      .wr_epoch_i         (wr_epoch),
       .err_o              (err_report[ErrIngress+:ING_ERR_PORTS]),
       .evt_retry_o        (evt_retry),
       .evt_pcrd_grant_o   (evt_pcrd_grant),
@@ -622,6 +632,12 @@ module blr_slice
       .wr_done_i         (wr_done_bank),
       .mem_rd_done_i     (mem_rd_done),
       .wbb_done_i        (wbb_done_q),
+      .dat_check_id_i    (dat_check_id),
+      .wr_check_cb_i     (wr_check_cb),
+      .wr_check_epoch_i  (wr_check_epoch),
+      .wr_expected_o     (wr_expected),
+      .dat_arrive_id_i   (dat_arrive_id),
+      .wr_epoch_o        (wr_epoch),
       .free_snp_q_i      (free_snp_q),
       .free_mem_rd_i     (|mem_rd_free),
       .free_wbb_i        (|wbb_free),

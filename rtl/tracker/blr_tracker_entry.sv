@@ -41,6 +41,7 @@ module blr_tracker_entry
     input logic snp_grant_i,
     input logic wr_grant_i,
     input logic wbb_grant_i,
+    input logic dbid_out_i,
 
     // Status
     output logic    free_o,
@@ -53,6 +54,9 @@ module blr_tracker_entry
     output logic    wait_bi_o,
     output logic    expect_ack_o,
     output logic    expect_data_o,
+    output logic    expect_data_next_o,
+    output logic    epoch_o,
+    output logic    epoch_next_o,
     output logic    cancel_o,
 
     // Requests
@@ -103,6 +107,7 @@ module blr_tracker_entry
   logic is_bi_d, is_bi_q;
   logic second_d, second_q;
   logic dbid_sent_d, dbid_sent_q;
+  logic dbid_out_d, dbid_out_q;
   logic data_in_d, data_in_q;
   logic cancel_d, cancel_q;
   res_e sleep_res_d, sleep_res_q;
@@ -125,6 +130,9 @@ module blr_tracker_entry
   logic wr_req_d, wr_req_q;
   logic wr_wait_d, wr_wait_q;
   logic ack_wait_d, ack_wait_q;
+  // Flips with every DBIDResp or CompDBIDResp that leaves and is kept across
+  // reuse, so the ingress can tell data that was queued before it left
+  logic epoch_q;
 
   logic has_data;
   logic is_fix;
@@ -135,7 +143,7 @@ module blr_tracker_entry
   assign has_data     = op_has_data(op_q);
   assign is_fix       = op_q == REQ_SCRUB_FIX;
   assign respond_data = op_is_read(op_q) && !comp_only_q;
-  assign expect_data  = (state_q == TRK_PRE) && has_data && !second_q && dbid_sent_q && !data_in_q;
+  assign expect_data  = (state_q == TRK_PRE) && has_data && !second_q && dbid_out_q && !data_in_q;
 
   // Completions clear the registered wait flags. None can come in the cycle
   // of the pass result that sets them, which is asserted below.
@@ -147,6 +155,7 @@ module blr_tracker_entry
     is_bi_d     = is_bi_q;
     second_d    = second_q;
     dbid_sent_d = dbid_sent_q;
+    dbid_out_d  = dbid_out_q || dbid_out_i;
     data_in_d   = data_in_q;
     cancel_d    = cancel_q;
     sleep_res_d = sleep_res_q;
@@ -202,6 +211,7 @@ module blr_tracker_entry
           is_bi_d     = lend;
           second_d    = 1'b0;
           dbid_sent_d = 1'b0;
+          dbid_out_d  = 1'b0;
           data_in_d   = 1'b0;
           cancel_d    = 1'b0;
           need_snp_d  = lend && (bi_create_i.presence != '0);
@@ -357,6 +367,7 @@ module blr_tracker_entry
       is_bi_q     <= 1'b0;
       second_q    <= 1'b0;
       dbid_sent_q <= 1'b0;
+      dbid_out_q  <= 1'b0;
       data_in_q   <= 1'b0;
       cancel_q    <= 1'b0;
       sleep_res_q <= RES_NONE;
@@ -383,6 +394,7 @@ module blr_tracker_entry
       is_bi_q     <= is_bi_d;
       second_q    <= second_d;
       dbid_sent_q <= dbid_sent_d;
+      dbid_out_q  <= dbid_out_d;
       data_in_q   <= data_in_d;
       cancel_q    <= cancel_d;
       sleep_res_q <= sleep_res_d;
@@ -406,6 +418,14 @@ module blr_tracker_entry
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= 1'b0;
+    end else begin
+      epoch_q <= epoch_q ^ dbid_out_i;
+    end
+  end
+
   // ===========================================================================
   // Outputs
   // ===========================================================================
@@ -421,6 +441,13 @@ module blr_tracker_entry
   assign expect_ack_o = ack_wait_q;
   assign expect_data_o = expect_data;
   assign cancel_o = cancel_q;
+
+  // Write-data bit and epoch after this edge. The bit is written for a short
+  // path: a tracker waiting for its data cannot be picked, so only the data
+  // pulse clears it.
+  assign expect_data_next_o = dbid_out_i || (expect_data && !data_hit);
+  assign epoch_o            = epoch_q;
+  assign epoch_next_o       = epoch_q ^ dbid_out_i;
 
   // WriteBack gets CompDBIDResp only as the active transaction of its line.
   always_comb begin
@@ -479,6 +506,9 @@ module blr_tracker_entry
               is_fix && !is_bi_q |-> !rsp_req_o && !dat_req_o && !snp_req_o && !ack_wait_q)
   `BLR_ASSERT(FixResultLocal, result_hit && !pass_i.replay && is_fix && !is_bi_q |-> fix_result_ok)
   `BLR_ASSERT(FixWritesOwnWay, wr_req_q && is_fix && !is_bi_q |-> wr_kind_q == WR_LLC && way_rsv_q)
+  `BLR_ASSERT(ExpectDataNext, expect_data == $past(expect_data_next_o))
+  `BLR_ASSERT(DbidOutOnceAfterGrant, dbid_out_i |-> state_q == TRK_PRE && has_data && !second_q &&
+                                     dbid_sent_q && !dbid_out_q && !data_in_q)
   `BLR_ASSERT_KNOWN(StateKnown, state_q)
   /* verilator lint_on SYNCASYNCNET */
 

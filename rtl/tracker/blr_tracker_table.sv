@@ -57,6 +57,14 @@ module blr_tracker_table
     input mem_rd_done_t                     mem_rd_done_i,
     input id_pulse_t                        wbb_done_i,
 
+    // Write-data lookups of the ingress
+    input  logic [          1:0][HOME_ID_W-1:0] dat_check_id_i,
+    input  logic [          1:0]                wr_check_cb_i,
+    input  logic [          1:0]                wr_check_epoch_i,
+    output logic [          1:0]                wr_expected_o,
+    input  logic [HOME_ID_W-1:0]                dat_arrive_id_i,
+    output logic                                wr_epoch_o,
+
     // Resource free pulses
     input logic free_snp_q_i,
     input logic free_mem_rd_i,
@@ -106,6 +114,11 @@ module blr_tracker_table
   logic        [   TRACKERS-1:0]               trk_wait_bi;
   logic        [   TRACKERS-1:0]               trk_expect_ack;
   logic        [   TRACKERS-1:0]               trk_expect_data;
+  logic        [   TRACKERS-1:0]               trk_expect_next;
+  logic        [   TRACKERS-1:0]               trk_epoch;
+  logic        [   TRACKERS-1:0]               trk_epoch_next;
+  logic        [   TRACKERS-1:0]               trk_back;
+  logic        [   TRACKERS-1:0]               dbid_out;
   logic        [   TRACKERS-1:0]               trk_cancel;
   logic        [   TRACKERS-1:0]               trk_rsp_req;
   rsp_op_e     [   TRACKERS-1:0]               trk_rsp_op;
@@ -390,50 +403,54 @@ module blr_tracker_table
     assign hit.wbb_done = wbb_hit[k];
 
     blr_tracker_entry u_entry (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .take_i       (take[k]),
-        .join_i       (join_valid && (join_id == TRK_W'(k))),
-        .join_op_i    (join_req.flit.opcode),
-        .lend_i       (create_hit[k]),
-        .bi_create_i  (bi_create_i),
-        .active_i     (node_active[k]),
-        .retire_i     (node_retire[k]),
-        .hit_i        (hit),
-        .info_i       (info),
-        .pass_i       (pass_result_i),
-        .wake_i       (wake),
-        .pick_i       (pick_grant[k]),
-        .rsp_grant_i  (rsp_grant[k]),
-        .dat_grant_i  (dat_grant[k]),
-        .snp_grant_i  (snp_grant[k]),
-        .wr_grant_i   (wr_grant[k]),
-        .wbb_grant_i  (wbb_grant[k]),
-        .free_o       (trk_free[k]),
-        .ready_o      (trk_ready[k]),
-        .evict_class_o(trk_evict[k]),
-        .second_o     (trk_second[k]),
-        .op_o         (trk_op[k]),
-        .passed_o     (node_passed[k]),
-        .done_o       (node_done[k]),
-        .wait_bi_o    (trk_wait_bi[k]),
-        .expect_ack_o (trk_expect_ack[k]),
-        .expect_data_o(trk_expect_data[k]),
-        .cancel_o     (trk_cancel[k]),
-        .rsp_req_o    (trk_rsp_req[k]),
-        .rsp_op_o     (trk_rsp_op[k]),
-        .dat_req_o    (trk_dat_req[k]),
-        .dat_stash_o  (trk_dat_stash[k]),
-        .dat_grant_o  (trk_dat_state[k]),
-        .dat_err_o    (trk_dat_err[k]),
-        .snp_req_o    (node_snp_req[k]),
-        .snp_bi_o     (trk_lent[k]),
-        .wr_req_o     (node_wr_req[k]),
-        .wbb_req_o    (node_wbb_req[k]),
-        .wbb_release_o(node_wbb_release[k]),
-        .way_rsv_o    (node_way_rsv[k]),
-        .way_o        (node_way[k]),
-        .wbb_idx_o    (node_wbb_idx[k])
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .take_i            (take[k]),
+        .join_i            (join_valid && (join_id == TRK_W'(k))),
+        .join_op_i         (join_req.flit.opcode),
+        .lend_i            (create_hit[k]),
+        .bi_create_i       (bi_create_i),
+        .active_i          (node_active[k]),
+        .retire_i          (node_retire[k]),
+        .hit_i             (hit),
+        .info_i            (info),
+        .pass_i            (pass_result_i),
+        .wake_i            (wake),
+        .pick_i            (pick_grant[k]),
+        .rsp_grant_i       (rsp_grant[k]),
+        .dat_grant_i       (dat_grant[k]),
+        .snp_grant_i       (snp_grant[k]),
+        .wr_grant_i        (wr_grant[k]),
+        .wbb_grant_i       (wbb_grant[k]),
+        .dbid_out_i        (dbid_out[k]),
+        .free_o            (trk_free[k]),
+        .ready_o           (trk_ready[k]),
+        .evict_class_o     (trk_evict[k]),
+        .second_o          (trk_second[k]),
+        .op_o              (trk_op[k]),
+        .passed_o          (node_passed[k]),
+        .done_o            (node_done[k]),
+        .wait_bi_o         (trk_wait_bi[k]),
+        .expect_ack_o      (trk_expect_ack[k]),
+        .expect_data_o     (trk_expect_data[k]),
+        .expect_data_next_o(trk_expect_next[k]),
+        .epoch_o           (trk_epoch[k]),
+        .epoch_next_o      (trk_epoch_next[k]),
+        .cancel_o          (trk_cancel[k]),
+        .rsp_req_o         (trk_rsp_req[k]),
+        .rsp_op_o          (trk_rsp_op[k]),
+        .dat_req_o         (trk_dat_req[k]),
+        .dat_stash_o       (trk_dat_stash[k]),
+        .dat_grant_o       (trk_dat_state[k]),
+        .dat_err_o         (trk_dat_err[k]),
+        .snp_req_o         (node_snp_req[k]),
+        .snp_bi_o          (trk_lent[k]),
+        .wr_req_o          (node_wr_req[k]),
+        .wbb_req_o         (node_wbb_req[k]),
+        .wbb_release_o     (node_wbb_release[k]),
+        .way_rsv_o         (node_way_rsv[k]),
+        .way_o             (node_way[k]),
+        .wbb_idx_o         (node_wbb_idx[k])
     );
   end
 
@@ -574,6 +591,58 @@ module blr_tracker_table
   );
 
   // ===========================================================================
+  // Write-data lookups
+  // ===========================================================================
+  // A DBIDResp or CompDBIDResp leaves in the cycle after the egress takes it,
+  // and its tracker learns of it in that cycle.
+  logic                 dbid_out_q;
+  logic [HOME_ID_W-1:0] dbid_out_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dbid_out_q    <= 1'b0;
+      dbid_out_id_q <= '0;
+    end else begin
+      dbid_out_q    <= rsp_valid_o && rsp_ready_i &&
+          (rsp_flit_o.opcode inside {RSP_DBID, RSP_COMP_DBID});
+      dbid_out_id_q <= rsp_flit_o.dbid;
+    end
+  end
+
+  blr_tracker_id_decode #(
+      .N(TRACKERS)
+  ) u_dbid_out_decode (
+      .valid_i (dbid_out_q),
+      .id_i    (dbid_out_id_q),
+      .onehot_o(dbid_out)
+  );
+
+  // Each answer says whether the home ID expects the asked flit after this
+  // edge: data is due, CBWriteData for a WriteBack and WriteData otherwise,
+  // and no DBIDResp or CompDBIDResp has left since the flit arrived. The
+  // ingress learns the epoch of a flit as it arrives, from the registered
+  // epoch, so a flit that arrives in the cycle of a departure counts as older.
+  logic [1:0]            check_in_range;
+  logic [1:0][TRK_W-1:0] check_index;
+
+  for (genvar k = 0; k < TRACKERS; k++) begin : g_back
+    assign trk_back[k] = trk_op[k] == REQ_WRITE_BACK;
+  end
+
+  always_comb begin
+    for (int unsigned check = 0; check < 2; check++) begin
+      check_in_range[check] = dat_check_id_i[check] < HOME_ID_W'(TRACKERS);
+      check_index[check]    = dat_check_id_i[check][TRK_W-1:0];
+      wr_expected_o[check]  = check_in_range[check] && trk_expect_next[check_index[check]] &&
+          (trk_epoch_next[check_index[check]] == wr_check_epoch_i[check]) &&
+          (trk_back[check_index[check]] == wr_check_cb_i[check]);
+    end
+  end
+
+  assign wr_epoch_o = (dat_arrive_id_i < HOME_ID_W'(TRACKERS)) &&
+      trk_epoch[dat_arrive_id_i[TRK_W-1:0]];
+
+  // ===========================================================================
   // Unexpected responses
   // ===========================================================================
   // The home ID goes in the syndrome field. The line address is not looked
@@ -581,7 +650,6 @@ module blr_tracker_table
   err_report_t [TRK_ERR_PORTS-1:0] err_d;
   err_report_t [TRK_ERR_PORTS-1:0] err_q;
   logic        [ RSP_IN_LANES-1:0] ack_bad;
-  logic                            data_bad;
 
   function automatic logic id_flag(input logic [TRACKERS-1:0] flags,
                                    input logic [HOME_ID_W-1:0] id);
@@ -597,7 +665,6 @@ module blr_tracker_table
         end
       end
     end
-    data_bad = data_arrival_i.valid && !id_flag(trk_expect_data, data_arrival_i.id);
 
     err_d = '0;
     for (int lane = 0; lane < RSP_IN_LANES; lane++) begin
@@ -605,9 +672,6 @@ module blr_tracker_table
       err_d[lane].etype    = ERR_BAD_RSP;
       err_d[lane].syndrome = 8'(comp_ack_i[lane].id);
     end
-    err_d[RSP_IN_LANES].valid    = data_bad;
-    err_d[RSP_IN_LANES].etype    = ERR_BAD_DAT;
-    err_d[RSP_IN_LANES].syndrome = 8'(data_arrival_i.id);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -696,6 +760,10 @@ module blr_tracker_table
               free_cnt_o >= held_cnt_i + TRK_CNT_W'(bi_create_i.valid &&
                                                     bi_create_i.id < HOME_ID_W'(TRACKERS)))
   `BLR_ASSERT(RetireOnlyDone, (node_retire & ~node_done) == '0)
+  // The ingress drops write data that its lookups did not expect
+  `BLR_ASSERT(DataExpected, data_arrival_i.valid |-> id_flag(trk_expect_data, data_arrival_i.id))
+  `BLR_ASSERT(CancelOnlyWriteBack,
+              data_arrival_i.valid && data_arrival_i.cancel |-> id_flag(trk_back, data_arrival_i.id))
   `BLR_ASSERT_KNOWN(PickKnown, pick_o.valid)
   `BLR_ASSERT_KNOWN(RspValidKnown, rsp_valid_o)
   `BLR_ASSERT_KNOWN(DatValidKnown, dat_valid_o)
@@ -703,6 +771,17 @@ module blr_tracker_table
   `BLR_ASSERT_KNOWN(WbbValidKnown, wbb_cmd_valid_o)
   `BLR_ASSERT_KNOWN(WrValidKnown, wr_cmd_valid_o)
   /* verilator lint_on SYNCASYNCNET */
+
+  // Each lookup of the previous edge matches the table
+  for (genvar check = 0; check < 2; check++) begin : g_lookup_check
+    /* verilator lint_off SYNCASYNCNET */
+    `BLR_ASSERT(LookupMatchesTable,
+                $past(wr_expected_o[check]) == ($past(check_in_range[check]) &&
+                id_flag(trk_expect_data, $past(dat_check_id_i[check])) &&
+                id_flag(trk_epoch, $past(dat_check_id_i[check])) == $past(wr_check_epoch_i[check]) &&
+                id_flag(trk_back, $past(dat_check_id_i[check])) == $past(wr_check_cb_i[check])))
+    /* verilator lint_on SYNCASYNCNET */
+  end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_wr_assert
     /* verilator lint_off SYNCASYNCNET */

@@ -52,6 +52,12 @@ module tracker_tb;
       .free_snp_q_i      (vif.free_snp_q),
       .free_mem_rd_i     (vif.free_mem_rd),
       .free_wbb_i        (vif.free_wbb),
+      .dat_check_id_i    (vif.dat_check_id),
+      .wr_check_cb_i     (vif.wr_check_cb),
+      .wr_check_epoch_i  (vif.wr_check_epoch),
+      .wr_expected_o     (vif.wr_expected),
+      .dat_arrive_id_i   (vif.dat_arrive_id),
+      .wr_epoch_o        (vif.wr_epoch),
       .rsp_valid_o       (vif.rsp_valid),
       .rsp_flit_o        (vif.rsp_flit),
       .rsp_ready_i       (vif.rsp_ready),
@@ -110,6 +116,10 @@ module tracker_tb;
     vif.free_snp_q   = 1'b0;
     vif.free_mem_rd  = 1'b0;
     vif.free_wbb     = 1'b0;
+    vif.dat_check_id   = '0;
+    vif.wr_check_cb    = '0;
+    vif.wr_check_epoch = '0;
+    vif.dat_arrive_id  = '0;
     vif.rsp_ready    = 1'b0;
     vif.dat_ready    = 1'b0;
     vif.wr_ready     = '0;
@@ -1096,6 +1106,7 @@ module tracker_tb;
     configure();
     vif.node_id = NODE_W'(50);
     env = new(vif, cfg);
+    env.check_seed = int'(seed);
     env.build_pool();
     // A falling edge on the reset, so the asynchronous reset takes effect
     // before the first clock edge
@@ -1173,7 +1184,9 @@ module tracker_tb;
       end
       "tracker_errors": begin
         expect_cover("err_rsp");
-        expect_cover("err_dat");
+        expect_cover("lookup_set");
+        expect_cover("lookup_fall");
+        expect_cover("lookup_wrong");
       end
       "tracker_reset": expect_cover("reset_in_traffic");
       "tracker_random", "tracker_random_wide": begin

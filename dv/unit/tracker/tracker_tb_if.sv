@@ -52,6 +52,14 @@ interface tracker_tb_if
   logic                               free_mem_rd;
   logic                               free_wbb;
 
+  // Ingress lookups of the write-data bit
+  logic           [              1:0][HOME_ID_W-1:0] dat_check_id;
+  logic           [              1:0]                wr_check_cb;
+  logic           [              1:0]                wr_check_epoch;
+  logic           [              1:0]                wr_expected;
+  logic           [    HOME_ID_W-1:0]                dat_arrive_id;
+  logic                                              wr_epoch;
+
   // Outputs with back-pressure
   logic                               rsp_valid;
   rsp_flit_t                          rsp_flit;

@@ -263,6 +263,17 @@ package tracker_tb_pkg;
     bit                               err_expect     [TRK_ERR_PORTS];
     int                               err_id         [TRK_ERR_PORTS];
 
+    // Write-data lookups: asked home ID, kind and epoch, the data pulse
+    // driven, and the epoch of each tracker counted from the DBIDResp and
+    // CompDBIDResp flits seen
+    int                               check_id       [            2];
+    bit                               check_cb       [            2];
+    bit                               check_epoch    [            2];
+    int                               check_data_id;
+    int                               arrive_id;
+    int                               check_seed     = 1;
+    bit                               epoch_seen     [     TRACKERS];
+
     // BI offer model
     longint unsigned                  offer_check_from;
     int                               offer_prev;
@@ -351,6 +362,10 @@ package tracker_tb_pkg;
       maint_on   = 0;
       for (int l = 0; l < 2; l++) clear_expect[l] = 0;
       for (int l = 0; l < TRK_ERR_PORTS; l++) err_expect[l] = 0;
+      for (int c = 0; c < 2; c++) check_id[c] = TRACKERS;
+      check_data_id = -1;
+      arrive_id     = TRACKERS;
+      for (int k = 0; k < TRACKERS; k++) epoch_seen[k] = 0;
       last_progress    = cycle;
       offer_check_from = cycle + 2;
       offer_prev       = -1;
@@ -588,7 +603,6 @@ package tracker_tb_pkg;
     function void drive();
       tb_pulse p;
       bit      lane_used [RSP_IN_LANES];
-      bit      data_used;
 
       applied.delete();
 
@@ -697,7 +711,7 @@ package tracker_tb_pkg;
       end
 
       // WriteData and CBWriteData
-      data_used = 0;
+      check_data_id = -1;
       p = pop_due(data_q);
       if (p != null) begin
         data_arrival_t arrival;
@@ -705,16 +719,17 @@ package tracker_tb_pkg;
         arrival.id       = HOME_ID_W'(p.id);
         arrival.cancel   = p.a;
         vif.data_arrival = arrival;
-        data_used        = 1;
+        check_data_id    = p.id;
         applied.push_back(p);
       end else begin
         vif.data_arrival = '0;
       end
+      drive_checks();
 
       // Unexpected responses
       for (int l = 0; l < TRK_ERR_PORTS; l++) err_expect[l] = 0;
       if (cfg.err_pct != 0 && chance(cfg.err_pct)) begin
-        inject_error(lane_used, data_used);
+        inject_error(lane_used);
       end
 
       // Free pulses
@@ -746,29 +761,124 @@ package tracker_tb_pkg;
       return 127;
     endfunction
 
-    function void inject_error(bit lane_used[RSP_IN_LANES], bit data_used);
-      if (chance(50)) begin
-        for (int lane = 0; lane < RSP_IN_LANES; lane++) begin
-          if (!lane_used[lane]) begin
-            id_pulse_t ack;
-            ack.valid          = 1'b1;
-            ack.id             = HOME_ID_W'(quiet_id(0));
-            vif.comp_ack[lane] = ack;
-            err_expect[lane]   = 1;
-            err_id[lane]       = ack.id;
-            hit("err_rsp");
-            return;
+    // Unexpected write data never reaches the table, because the ingress
+    // drops it on the lookups below, so only CompAck is injected.
+    function void inject_error(bit lane_used[RSP_IN_LANES]);
+      for (int lane = 0; lane < RSP_IN_LANES; lane++) begin
+        if (!lane_used[lane]) begin
+          id_pulse_t ack;
+          ack.valid          = 1'b1;
+          ack.id             = HOME_ID_W'(quiet_id(0));
+          vif.comp_ack[lane] = ack;
+          err_expect[lane]   = 1;
+          err_id[lane]       = ack.id;
+          hit("err_rsp");
+          return;
+        end
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Write-data lookups
+    // -------------------------------------------------------------------------
+    // The lookups draw from a seed of their own, so that the stimulus of every
+    // test is the one it had before they were added.
+    function int unsigned check_rand(int unsigned range);
+      return $unsigned($random(check_seed)) % range;
+    endfunction
+
+    // Lookup 0 asks for the home ID of this cycle's data pulse or of a write
+    // whose data is due, and lookup 1 for a home ID that expects no data or
+    // for any ID up to 127. A fifth of the tracker lookups carry the wrong
+    // kind or epoch.
+    function void drive_checks();
+      if (check_data_id >= 0 && check_rand(2) == 0) begin
+        check_id[0] = check_data_id;
+      end else if (data_q.size() != 0) begin
+        check_id[0] = data_q[check_rand(data_q.size())].id;
+      end else begin
+        check_id[0] = check_rand(128);
+      end
+      check_id[1] = check_rand(128);
+      if (check_rand(2) == 0) begin
+        for (int attempt = 0; attempt < 8; attempt++) begin
+          tb_item it;
+          if (!by_id.exists(check_id[1])) break;
+          it = by_id[check_id[1]];
+          if (it.is_bi || !op_writes(it.op) || it.data_in) break;
+          check_id[1] = check_rand(128);
+        end
+      end
+      for (int c = 0; c < 2; c++) begin
+        check_cb[c]    = check_rand(2);
+        check_epoch[c] = check_rand(2);
+        if (check_id[c] < TRACKERS) begin
+          check_epoch[c] = epoch_seen[check_id[c]];
+          if (by_id.exists(check_id[c])) check_cb[c] = by_id[check_id[c]].op == REQ_WRITE_BACK;
+          if (check_rand(5) == 0) begin
+            if (check_rand(2) == 0) check_cb[c] = !check_cb[c];
+            else check_epoch[c] = !check_epoch[c];
           end
         end
-      end else if (!data_used) begin
-        data_arrival_t arrival;
-        arrival.valid            = 1'b1;
-        arrival.id               = HOME_ID_W'(quiet_id(1));
-        arrival.cancel           = 1'b0;
-        vif.data_arrival         = arrival;
-        err_expect[RSP_IN_LANES] = 1;
-        err_id[RSP_IN_LANES]     = arrival.id;
-        hit("err_dat");
+        vif.dat_check_id[c]   = HOME_ID_W'(check_id[c]);
+        vif.wr_check_cb[c]    = check_cb[c];
+        vif.wr_check_epoch[c] = check_epoch[c];
+      end
+      arrive_id         = (check_rand(2) == 0) ? check_id[0] : check_rand(128);
+      vif.dat_arrive_id = HOME_ID_W'(arrive_id);
+    endfunction
+
+    // The answer is the bit after this edge. It must be set for a write whose
+    // DBIDResp or CompDBIDResp left in an earlier cycle and whose data has
+    // not been driven, when the kind and epoch are right, and clear for every
+    // other lookup. The table learns of a response one cycle after it left,
+    // so a write whose response left in this cycle may answer either way.
+    function void check_lookups();
+      for (int c = 0; c < 2; c++) begin
+        tb_item it;
+        int     want;
+        want = 0;
+        if (check_id[c] < TRACKERS && by_id.exists(check_id[c])) begin
+          it = by_id[check_id[c]];
+          if (!it.is_bi && op_writes(it.op) && !it.data_in && it.dbid_cnt != 0) begin
+            want = (cycle > it.dbid_at) ? 1 : -1;
+          end
+          // A response seen in this cycle flips the epoch after it was driven
+          if (want == 1 && (check_cb[c] != (it.op == REQ_WRITE_BACK) ||
+                            check_epoch[c] != epoch_seen[check_id[c]])) begin
+            want = 0;
+            hit("lookup_wrong");
+          end
+        end
+        if (want >= 0 && vif.wr_expected[c] !== 1'(want)) begin
+          fail($sformatf("write-data lookup %0d for ID %0d answered %b, model %0d", c,
+                         check_id[c], vif.wr_expected[c], want));
+        end
+        if (want == 1) hit("lookup_set");
+        if (want == 0) hit("lookup_clear");
+        if (check_id[c] == check_data_id) hit("lookup_fall");
+      end
+
+      // The arrival lookup gives the registered epoch, which flips two cycles
+      // after the response is seen to leave
+      begin
+        bit known;
+        bit want_epoch;
+        known      = 1;
+        want_epoch = 0;
+        if (arrive_id < TRACKERS) begin
+          want_epoch = epoch_seen[arrive_id];
+          if (by_id.exists(arrive_id)) begin
+            tb_item it;
+            it = by_id[arrive_id];
+            known = it.dbid_cnt == 0 || cycle > it.dbid_at + 1;
+          end
+        end
+        if (known && vif.wr_epoch !== want_epoch) begin
+          fail($sformatf("epoch lookup for ID %0d answered %b, model %b", arrive_id, vif.wr_epoch,
+                         want_epoch));
+        end
+        if (known && want_epoch) hit("epoch_set");
       end
     endfunction
 
@@ -808,6 +918,7 @@ package tracker_tb_pkg;
       observe_outputs();
       observe_retire();
       apply_pulses();
+      check_lookups();
       decide_p4();
       plan_ingress();
       plan_repair();
@@ -825,11 +936,9 @@ package tracker_tb_pkg;
     function void check_errors(bit expect_err[TRK_ERR_PORTS], int expect_id[TRK_ERR_PORTS]);
       for (int l = 0; l < TRK_ERR_PORTS; l++) begin
         err_report_t rep;
-        err_type_e   etype;
-        rep   = vif.err_report[l];
-        etype = (l < RSP_IN_LANES) ? ERR_BAD_RSP : ERR_BAD_DAT;
+        rep = vif.err_report[l];
         if (expect_err[l]) begin
-          if (!rep.valid || rep.etype != etype || rep.syndrome != 8'(expect_id[l])) begin
+          if (!rep.valid || rep.etype != ERR_BAD_RSP || rep.syndrome != 8'(expect_id[l])) begin
             fail($sformatf("error port %0d: missing report for ID %0d", l, expect_id[l]));
           end
         end else if (rep.valid) begin
@@ -1332,6 +1441,8 @@ package tracker_tb_pkg;
           if (!(it.op inside {REQ_WRITE_UNIQUE, REQ_STASH_WRITE})) fail("DBIDResp for a non-write");
           if (it.dbid_cnt != 0) fail($sformatf("second DBIDResp for ID %0d", it.id));
           it.dbid_cnt++;
+          it.dbid_at = cycle;
+          epoch_seen[it.id] = !epoch_seen[it.id];
           schedule_data(it);
         end
         RSP_COMP_DBID: begin
@@ -1340,6 +1451,7 @@ package tracker_tb_pkg;
           if (!only_bis_ahead(it)) fail($sformatf("CompDBIDResp for chained WriteBack %0d", it.id));
           it.dbid_cnt++;
           it.dbid_at = cycle;
+          epoch_seen[it.id] = !epoch_seen[it.id];
           schedule_data(it);
         end
         RSP_COMP: begin
