@@ -116,11 +116,14 @@ The weaknesses of the RTL and of the specification are listed below.
      - The pending bit is set when the snoop starts, for the RSP lanes too
        (Bolster-LLC Design Review, SD-6). Only a requester that breaks the
        protocol reaches it.
-   * - Stray WriteData or CBWriteData is written into the data buffer before
-       the tracker table drops it with ``ERR_BAD_DAT``.
-     - The ingress checks only that the home ID is below ``TRACKERS``, so the
-       data can corrupt a live or later transaction on that home ID. The
-       tests ``dir_stray_write_data_*`` show it at the ports (section 1).
+   * - A stray WriteData or CBWriteData that arrives after the DBIDResp or
+       CompDBIDResp of its home ID has left, ahead of the requester's data, is
+       taken as that write's data.
+     - Write data is matched by its home ID and opcode alone (Bolster-LLC
+       Slice Interface Specification, section 11), so the requester's own
+       flit is then dropped with ``ERR_BAD_DAT``, and a stray cancel loses a
+       WriteBack's dirty line. Only a node that breaks the protocol reaches
+       it. Found by reasoning, not by a test.
    * - A scrub repair leaves one tracker for a PCrdGrant in every cycle, also
        when no credit is owed.
      - The tracker table does not see the owed credits.
