@@ -1487,7 +1487,12 @@ Every error is logged in the log of its class (section 8.3) and counted by
        that its home ID does not expect
      - ``ERR_BAD_DAT``
      - 2
-     - Dropped. The credit is returned.
+     - Dropped. The credit is returned. A WriteUnique or StashWrite expects one
+       WriteData, and a WriteBack one CBWriteData, from the cycle after its
+       DBIDResp or CompDBIDResp leaves the slice. A flit that arrived before
+       that, a second flit, the other opcode and a WriteData with ``cancel``
+       set are not expected. Write data is matched by its home ID and opcode
+       alone, whatever its source.
    * - APB access to an unmapped address, write to a read-only register, or
        write with partial strobes
      - None
