@@ -627,12 +627,13 @@ Test                                  Drives                             Checks
                                       ahead of an I/O WriteUnique's      stray's home ID, every credit back.
                                       WriteData for the same home ID,
                                       seven flits back to back.
-``dir_stray_write_early``             21 rounds: seven I/O WriteData     One ERR_BAD_DAT with the stray's home ID per
+``dir_stray_write_early``             26 rounds: seven I/O WriteData     One ERR_BAD_DAT with the stray's home ID per
                                       fill slice 0's DAT queue, a        round, log 1 empty, the write's Comp without
                                       poisoned stray WriteData from      error, cluster 2 reads the golden line
                                       cluster 1 for the lowest free      without poison, every DAT credit back.
-                                      tracker follows, and a             At least one round has its DBIDResp within
-                                      WriteUnique 0 to 20 cycles later   three cycles of the stray's slot read.
+                                      tracker follows, and a             At least one round has its DBIDResp after
+                                      WriteUnique from 5 cycles before   the stray's arrival and within three cycles
+                                      to 20 cycles after the port opens  of the stray's slot read.
                                       takes that tracker (WD-1).
 ``dir_stray_write_opcode``            A cancelled CBWriteData from       Per round one ERR_BAD_DAT with that home ID,
                                       cluster 3 one cycle ahead of a     both writes complete, the line reads back

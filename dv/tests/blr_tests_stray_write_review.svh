@@ -125,21 +125,24 @@ endclass
 // =============================================================================
 // Seven I/O WriteUniques get their DBIDResp while slice 0's DAT port is held,
 // so their WriteData fills the queue. Behind them cluster 1 queues a poisoned
-// WriteData for the lowest free tracker k. d cycles after the port opens, a
-// WriteUnique of L takes k, and cluster 2 then reads L. A round counts as in
-// the window when the request crossed the port after the stray and its
-// DBIDResp left no more than three cycles after the stray's slot was read, so
-// that the grant came before the stray reached the head.
+// WriteData for the lowest free tracker k. From 5 cycles before to 20 cycles
+// after the port opens, a WriteUnique of L takes k, and cluster 2 then reads
+// L. A round counts as in the window when the DBIDResp left after the stray
+// crossed the port and no more than three cycles after the stray's slot was
+// read, so that it left before the stray reached the head. A DBIDResp that
+// leaves before the stray arrives makes the stray that write's data, as the
+// specification matches write data by home ID alone, so no round may do that.
 class blr_test_stray_write_early extends blr_test_stray_write_review;
 
   localparam int unsigned Fillers = DAT_IN_SLOTS - 1;
-  localparam int unsigned MaxDelay = 20;
+  localparam int MinDelay = -5;
+  localparam int MaxDelay = 20;
 
   int unsigned rounds;
   int unsigned in_window;
   int unsigned took_k;
 
-  task round(int unsigned d);
+  task round(int d);
     line_addr_t        l = line_of(0, 800 + rounds);
     logic [LINE_W-1:0] stray = rand_line();
     bit                used[int];
@@ -155,19 +158,28 @@ class blr_test_stray_write_early extends blr_test_stray_write_review;
     while (used.exists(k)) k++;
     send_dat_flit(0, DATI_WRITE_DATA, env.cl[1].node_id, k, '1, 8'h01, stray);
 
-    // Port open, then the WriteUnique d cycles later
+    // The WriteUnique d cycles after the port opens, or -d cycles before
     watch_start(l, stray, Fillers + 1);
-    env.mesh.hold_dati[0] = 1'b0;
-    env.cycles(d);
-    io_write_watched(l);
+    if (d < 0) begin
+      io_write_watched(l);
+      env.cycles(-d);
+      env.mesh.hold_dati[0] = 1'b0;
+    end else begin
+      env.mesh.hold_dati[0] = 1'b0;
+      env.cycles(d);
+      io_write_watched(l);
+    end
     io_wait(l);
     env.wait_quiet();
     watching = 0;
 
     check(stray_at >= 0, $sformatf("%s: the stray never crossed the DAT port", what));
     check(dbid_at >= 0, $sformatf("%s: no DBIDResp for the WriteUnique seen", what));
+    check(dbid_seen != k || dbid_at > stray_at,
+          $sformatf("%s: the DBIDResp for home ID %0d left at %0d, before the stray arrived at %0d", what, k,
+                    dbid_at, stray_at));
     if (dbid_seen == k) took_k++;
-    if (dbid_seen == k && req_at > stray_at && stray_crd_at >= 0 && dbid_at <= stray_crd_at + 3) in_window++;
+    if (dbid_seen == k && dbid_at > stray_at && stray_crd_at >= 0 && dbid_at <= stray_crd_at + 3) in_window++;
     $display("NOTE [%0d] %s: home ID %0d, stray in at %0d, slot read at %0d, request in at %0d, DBIDResp dbid %0d at %0d",
              tb_cycle, what, k, stray_at, stray_crd_at, req_at, dbid_seen, dbid_at);
 
@@ -179,11 +191,11 @@ class blr_test_stray_write_early extends blr_test_stray_write_review;
 
   virtual task body();
     begin_test(2000000);
-    for (int d = 0; d <= MaxDelay; d++) round(d);
+    for (int d = MinDelay; d <= MaxDelay; d++) round(d);
     $display("NOTE [%0d] %0d of %0d WriteUniques took the stray's home ID, %0d in the window", tb_cycle, took_k,
              rounds, in_window);
     check(took_k > 0, "no WriteUnique took the stray's home ID");
-    check(in_window > 0, "no round placed the DBIDResp grant between the stray's arrival and its head");
+    check(in_window > 0, "no round placed the DBIDResp between the stray's arrival and its head");
     end_test("after the early strays");
   endtask
 endclass
