@@ -9,42 +9,8 @@ Bolster-LLC Known Issues
 1 Failing tests
 ===============
 
-Every test in ``dv/tests.txt`` runs in ``make test``. The tests below fail on
-the current RTL and are named in ``dv/known_failures.txt``, so they do not fail
-the suite. Any other failure does.
-
-.. list-table:: Failing tests
-   :header-rows: 1
-   :widths: 34 66
-
-   * - Test
-     - Reason
-   * - ``dir_stray_write_data_live``
-     - A stray WriteData or CBWriteData for the home ID of a read that waits
-       for its snoop answer is logged as ``ERR_BAD_DAT`` with its home ID, but
-       the read's CompData carries the stray bytes. All three rounds fail.
-   * - ``dir_stray_write_data_realloc``
-     - A stray let in after a read miss has taken its home ID reaches the
-       read's CompData in both read rounds. In the first WriteUnique round the
-       genuine WriteData behind the stray stops the simulation on the data
-       buffer's assertion ``OneWriteFlitPerLine``, so the last two rounds do
-       not run.
-   * - ``dir_stray_write_data_burst``
-     - The WriteUnique's WriteData one cycle behind the stray for its home ID
-       stops the simulation on the data buffer's assertion
-       ``OneWriteFlitPerLine`` in the first round, before the reads are
-       checked.
-   * - ``dir_stray_write_early``
-     - In the first round, a stray WriteData that reaches the slice before
-       its home ID's DBIDResp and the write's own WriteData both reach the
-       data buffer.
-   * - ``dir_stray_write_opcode``
-     - A cancelled CBWriteData one cycle ahead of a WriteUnique's WriteData,
-       both for its home ID, is not dropped, and the data buffer receives two
-       writes for the line.
-   * - ``dir_stray_write_duplicate``
-     - A second WriteData for one home ID, directly behind the first, reaches
-       the data buffer as a second write.
+Every test in ``dv/tests.txt`` runs in ``make test``, and
+``dv/known_failures.txt`` names none of them, so any failure fails the suite.
 
 2 Targets not met or not measured
 =================================
