@@ -953,3 +953,79 @@ The findings are listed below.
      - The test now waits until the slice accepts RETENTION and every AXI
        write has its B response.
      - ``dir_dr17`` passes on seeds 1 to 3 (``make test``).
+
+10 Stray write data review
+==========================
+
+Before its RTL was written, the change that checks WriteData and CBWriteData
+against the tracker table at the DAT-in skid head, in the form of the
+SnpRespData check (Bolster-LLC Ingress, Egress and Registers, section 2.2),
+was reviewed from the requirements, the specification and the written change
+only. The cases found sound are listed below.
+
+* A stray for a read waiting for its snoop answer, or for a free home ID,
+  that reaches the head before any reuse.
+* A flit at the head in the cycle its tracker frees or sends its DBIDResp.
+* A stray dropped directly ahead of the genuine flit for its home ID.
+* A genuine cancelled CBWriteData, and a WriteBack behind a BI placed ahead
+  of it.
+* A full DAT queue while the data buffer is not ready, because a drop does
+  not wait for the ready.
+* Reset in mid-traffic, home IDs at or above ``TRACKERS``, and the head shared
+  with the SnpRespData check.
+
+The findings are listed below.
+
+.. list-table:: Stray write data review findings
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - WD-1
+     - A stray queued while its home ID is free, or a read that then
+       retires, reaches the head after the home ID's new WriteUnique has
+       sent DBIDResp. It is written as that write's data, and the genuine
+       WriteData is dropped.
+     - High
+     - Each tracker keeps an epoch bit that flips when its DBIDResp or
+       CompDBIDResp leaves the slice. A flit stores the epoch of its home ID
+       on arrival, and a head whose stored epoch differs is dropped. The DAT
+       queue keeps its order, so a home ID cannot pass two departures while
+       a flit queued before the first waits.
+     - ``dir_stray_write_early`` and ``dir_stray_write_data_realloc`` pass
+       (``make test``).
+   * - WD-2
+     - A stray from another node that arrives after the DBIDResp has left,
+       ahead of the requester's data, is taken as that write's data.
+     - Medium
+     - None. Write data is matched by its home ID and opcode alone, as the
+       specification now states in section 11, and the case is listed in
+       Bolster-LLC Known Issues. Only a node that breaks the protocol
+       reaches it.
+     - Not tested.
+   * - WD-3
+     - A cancelled CBWriteData for a WriteUnique, or a partial WriteData for
+       a WriteBack, is taken as the write's data.
+     - Medium
+     - The lookup gives the opcode that the tracker expects, a head with the
+       other opcode is dropped, and only CBWriteData may carry ``cancel``.
+     - ``dir_stray_write_opcode`` passes (``make test``).
+   * - WD-4
+     - A second WriteData for one home ID directly behind the first is
+       written over it, because the tracker table learns of the take a cycle
+       later.
+     - Medium
+     - The ingress clears the answer for a flit with the home ID of the head
+       taken in the same cycle.
+     - ``dir_stray_write_duplicate`` passes (``make test``).
+   * - WD-5
+     - A stray that reaches the head in RETENTION, where it cannot leave in
+       its first cycle there.
+     - Medium
+     - None needed. A head whose bit is clear is dropped in every cycle in
+       which it may leave, for SnpRespData too.
+     - ``dir_stray_write_retention`` passes (``make test``).
