@@ -43,10 +43,10 @@ What is built and connected at the top level (`rtl/top/blr_slice.sv`):
 
 | Unit | Built |
 | --- | --- |
-| Ingress | Credited REQ (a new-request lane of 16 slots and a lane of 8 slots for eviction requests and resends, each with its own credit return), RSP (two lanes) and DAT queues; classification; Retry after each head's own bounded wait, owed credits, PCrdGrant and held trackers; error completion |
+| Ingress | Credited REQ (a new-request lane of 16 slots and a lane of 8 slots for eviction requests and resends, each with its own credit return), RSP (two lanes) and DAT queues; classification; Retry after each head's own bounded wait, owed credits, PCrdGrant and held trackers; error completion; DAT-in write and snoop data checked against the tracker table and the snoop engine before the data buffer is written |
 | Tracker table | 96 trackers for all seven request types and the scrub repair, 16-entry BI table, hazard CAM with same-line chains, busy-way CAM, pick arbiter that skips the set picked the cycle before, payload RAM, a steady BI offer with overflow trackers that never take a tracker held for a resend |
 | Tag pipeline | P0 to P5 over four banks of tag and snoop-filter macros, SECDED, partition-aware SRRIP, SF victim and BI creation, reservation and replay, rows and reserved ways forwarded to a pass two or three cycles behind on the same set, stage clock gates |
-| Snoop engine | One SNP flit per target cluster, response collection per home ID, clock gate |
+| Snoop engine | One SNP flit per target cluster, response collection per home ID, stash pull and decline events, clock gate |
 | Data array | Four banks of way-group macros, in-order queues, SECDED (72,64) with poison, light sleep, bank clock gates |
 | Data buffer | One line per home ID, filled by source priority |
 | Memory port | AXI4 manager, 64 read and 48 write slots, 16-entry WBB with one entry per line, clock gate |
