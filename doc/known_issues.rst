@@ -549,6 +549,10 @@ The layout and gate-level work that is missing or incomplete is listed below.
        so the form with the stages as blocks is not yet under the limit. The
        further cut is described in Bolster-LLC Synthesis and Timing,
        section 7, and has not been made.
+   * - The snoop engine's layout form exceeds 40,000 cells.
+     - Its count in ``make pnr-synth PNR_TOP=blr_snoop_engine PNR_UTIL=30``
+       on the current RTL is given in the README, section Physical design.
+       No smaller form has been chosen.
    * - A unit with hard blocks (``PNR_BLOCKS``) has not been laid out.
      - The floorplans of the data array and the memory port ran only on
        block abstracts made from the blocks' floorplans, which have no pins

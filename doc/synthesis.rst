@@ -514,54 +514,44 @@ The ingress and the units above 40,000 cells (tracker table, data array,
 memory port and tag pipeline) are not laid out, and the registers, the data
 buffer and the snoop engine get new forms. The forms are listed below in the
 order in which they should be laid out, smallest and most likely to pass
-first. The counts come from ``make pnr-synth`` with the values shown, on this
-release's RTL. None of these forms has been laid out.
+first. Their cells, flops and macros after ``make pnr-synth`` on the current
+RTL are given in the README, section Physical design. None of these forms has
+been laid out.
 
 .. list-table:: Layout forms at 256 sets, not laid out
    :header-rows: 1
-   :widths: 18 38 22 22
+   :widths: 18 50 32
 
    * - Unit
      - Form
-     - Cells, flops, macros
      - Values
    * - Registers
      - Whole, 1,373 port bits
-     - 10,214, 1,170, 0
      - ``BLR_PARTS=4``
    * - Data buffer
      - Whole
-     - 26,817, 3,771, 38
      - ``PNR_UTIL=30``
    * - Tracker table
      - Whole
-     - 33,051, 3,968, 4
      - ``BLR_TRACKERS=20``, ``BLR_BI_ENTRIES=4``
    * - Ingress
      - Whole
-     - 34,423, 6,072, 10
      - ``BLR_NODE_W=5``
    * - Snoop engine
      - Whole
-     - 35,066, 3,331, 0
      - ``PNR_UTIL=30``
    * - Memory port
      - ``blr_mem_rd``, ``blr_mem_wr`` and ``blr_mem_wbb`` as blocks, and
        the port's own logic around them
-     - Read side 21,906, 3,947, 0. Write side 16,677, 2,871, 0. WBB
-       23,413, 1,157, 9. Own logic 38, 9, 0
      - ``BLR_AXI_RD_TRK=16``, ``BLR_AXI_WR_TRK=12``,
        ``BLR_WBB_ENTRIES=8``
    * - Data array
      - ``blr_data_bank`` as a block placed four times, and the array's own
        logic beside the banks
-     - Bank 22,937, 4,536, 12. Own logic 17,157, 1,779, 0
      - Default depths, ``PNR_UTIL=80``
    * - Tag pipeline
      - The four stage modules as blocks, and the pipeline's own logic
        around them, see below
-     - Array 5,252, 66, 0. Lookup 46,913, 1,874, 0. Decision 25,521,
-       2,930, 0. Result 7,829, 1,642, 0. Own logic 22,958, 7,112, 32
      - Default sizes
 
 The registers' port bits come mostly from the 32 partitions (masks, quotas,
@@ -569,13 +559,13 @@ occupancies and two bandwidth counters each, 3,648 of the 4,565 bits). With
 4 partitions the die is sized for 40 % utilization instead of 14.9 %. The
 data buffer and the snoop engine stopped in detailed routing with thousands
 of violations, which is congestion, so they are laid out at 30 %. The
-ingress has 43,399 cells at its default sizes after flat synthesis, so it is
-laid out with 32 requester nodes.
+ingress exceeds 40,000 cells at its default sizes after flat synthesis
+(README, section Physical design), so it is laid out with 32 requester nodes.
 
 The memory port has no whole form under 40,000 cells. At 8 read slots, 8
-write slots and 4 WBB entries it still has 56,235 cells, because its 512-bit
-data paths and the WBB's reservation and drain lanes do not shrink with the
-slot counts, and the read side has 3,947 flops at 16 slots. Its three
+write slots and 4 WBB entries it is still over the limit (README, section
+Physical design), because its 512-bit data paths and the WBB's reservation
+and drain lanes do not shrink with the slot counts. Its three
 sub-modules are therefore laid out as blocks, each well under 40,000 cells,
 and the port's layout holds the clock gate and the busy terms around them.
 At these values the memory port's unit test passes with both of its seeds
@@ -603,39 +593,27 @@ The tag pipeline has no size parameter, so it is laid out with its four
 stage modules as blocks. The pipeline's own layout holds the stage clock
 gates, the tag and SF RAM wrappers of the four banks and the connections.
 Each stage module holds its own stage registers (Bolster-LLC Tag Pipeline and
-Partitions, section 1.2). The counts of ``make pnr-synth`` at 256 sets for
-each module on its own are listed below, with the pins that size its die.
+Partitions, section 1.2). The table below gives the port bits that size each
+module's die, as printed by ``make pnr-synth`` with the tag pipeline's
+command on the current RTL. The cells, flops and macros of that run are given
+in the README, section Physical design.
 
-.. list-table:: Tag pipeline modules at 256 sets
+.. list-table:: Tag pipeline module pins at 256 sets
    :header-rows: 1
-   :widths: 30 22 12 36
+   :widths: 60 40
 
    * - Module
-     - Cells, flops, macros
      - Pins
-     - Command
    * - Array stage (``blr_tag_pipe_array``)
-     - 5,252, 66, 0
      - 3,709
-     - ``make pnr-synth PNR_TOP=blr_tag_pipe_array``
    * - Lookup stage (``blr_tag_pipe_lookup_stage``)
-     - 46,913, 1,874, 0
      - 13,563
-     - ``make pnr-synth PNR_TOP=blr_tag_pipe_lookup_stage``
    * - Decision stage (``blr_tag_pipe_decide_stage``)
-     - 25,521, 2,930, 0
      - 7,782
-     - ``make pnr-synth PNR_TOP=blr_tag_pipe_decide_stage``
    * - Result stage (``blr_tag_pipe_result``)
-     - 7,829, 1,642, 0
      - 12,120
-     - ``make pnr-synth PNR_TOP=blr_tag_pipe_result``
    * - Own logic of ``blr_tag_pipe``
-     - 22,958, 7,112, 32
      - 2,014
-     - ``make pnr-synth PNR_TOP=blr_tag_pipe PNR_BLOCKS="blr_tag_pipe_array
-       blr_tag_pipe_lookup_stage blr_tag_pipe_decide_stage
-       blr_tag_pipe_result"``
 
 The lookup stage exceeds 40,000 cells, so this form does not yet meet the
 limit. In ``make synth SYNTH_TOP=blr_tag_pipe`` at 2,048 sets, the lookup

@@ -318,9 +318,9 @@ buffers, so the count after layout is higher (the partition unit went from
 | --- | --- | ---: | ---: | ---: | --- |
 | Registers (`blr_regs`) | Whole, 4 partitions (1,373 port bits) | 10,214 | 1,170 | 0 | `make pnr PNR_TOP=blr_regs PNR_DEFINES="BLR_PARTS=4"` |
 | Data buffer (`blr_dbuf`) | Whole, default sizes, 30 % utilization | 26,817 | 3,771 | 38 | `make pnr PNR_TOP=blr_dbuf PNR_UTIL=30` |
-| Tracker table (`blr_tracker_table`) | Whole, 20 trackers, 4 BI entries | 33,051 | 3,968 | 4 | `make pnr PNR_TOP=blr_tracker_table PNR_DEFINES="BLR_TRACKERS=20 BLR_BI_ENTRIES=4"` |
-| Ingress (`blr_ingress`) | Whole, 32 requester nodes | 34,423 | 6,072 | 10 | `make pnr PNR_TOP=blr_ingress PNR_DEFINES="BLR_NODE_W=5"` |
-| Snoop engine (`blr_snoop_engine`) | Whole, default sizes, 30 % utilization | 35,066 | 3,331 | 0 | `make pnr PNR_TOP=blr_snoop_engine PNR_UTIL=30` |
+| Tracker table (`blr_tracker_table`) | Whole, 20 trackers, 4 BI entries | 32,889 | 4,006 | 4 | `make pnr PNR_TOP=blr_tracker_table PNR_DEFINES="BLR_TRACKERS=20 BLR_BI_ENTRIES=4"` |
+| Ingress (`blr_ingress`) | Whole, 32 requester nodes | 34,013 | 6,085 | 10 | `make pnr PNR_TOP=blr_ingress PNR_DEFINES="BLR_NODE_W=5"` |
+| Snoop engine (`blr_snoop_engine`) | Whole, default sizes, 30 % utilization, over 40,000 cells | 43,594 | 3,320 | 0 | `make pnr PNR_TOP=blr_snoop_engine PNR_UTIL=30` |
 | Memory port (`blr_mem_port`) | Whole, 16 read slots, 12 write slots, 8 WBB entries, with three blocks | 38 and 3 blocks | 9 | 0 | `make pnr PNR_TOP=blr_mem_port PNR_DEFINES="BLR_AXI_RD_TRK=16 BLR_AXI_WR_TRK=12 BLR_WBB_ENTRIES=8" PNR_BLOCKS="blr_mem_rd blr_mem_wr blr_mem_wbb"` |
 | Memory port block | Read side (`blr_mem_rd`) | 21,906 | 3,947 | 0 | Same |
 | Memory port block | Write side (`blr_mem_wr`) | 16,677 | 2,871 | 0 | Same |
@@ -342,16 +342,20 @@ notes below give the reason for each.
   utilization.
 - The data buffer and the snoop engine were killed in detailed routing with
   thousands of violations (section above), which is congestion, so they are
-  laid out at 30 % instead of 40 %.
+  laid out at 30 % instead of 40 %. The snoop engine's form is over 40,000
+  cells on the current RTL, and no smaller form has been chosen (Bolster-LLC
+  Known Issues).
 - The tracker table at 20 trackers and 4 BI entries keeps every structure of
   the full table (entries, hazard chains, BI table, busy-way CAM, pick and
   payload RAMs). At these sizes `tracker_smoke` and `tracker_random` pass
   and `tracker_chain` fails on its wait bound (Bolster-LLC Known Issues).
-- The ingress has 43,399 cells at its default sizes, so it is laid out with
-  32 requester nodes instead of 64 (a define that the Retry proofs also use).
+- The ingress has 43,371 cells at its default sizes (`make pnr-synth
+  PNR_TOP=blr_ingress`), so it is laid out with 32 requester nodes instead of
+  64 (a define that the Retry proofs also use).
 - The memory port has no whole form under 40,000 cells, because its 512-bit
   data paths and WBB lanes do not shrink with the slot counts (56,235 cells
-  at 8, 8 and 4). Its three sub-modules are laid out as blocks, and the
+  at 8, 8 and 4 in `make pnr-synth PNR_TOP=blr_mem_port
+  PNR_DEFINES="BLR_AXI_RD_TRK=8 BLR_AXI_WR_TRK=8 BLR_WBB_ENTRIES=4"`). Its three sub-modules are laid out as blocks, and the
   port's own logic (clock gate and busy terms) in the port's layout around
   them. At these sizes the memory port's unit test passes with both seeds.
 - The data array's bank is laid out once and placed four times beside the
