@@ -25,12 +25,12 @@ the current RTL, are listed below.
    * - Target
      - Figure or reason
    * - Tracker table over 40,000 cells.
-     - 139,509 cells, of which the hazard CAM and chains 55,636 (``make
+     - 138,656 cells, of which the hazard CAM and chains 53,870 (``make
        synth``). Storage is not the cause (Bolster-LLC Synthesis and Timing,
        section 5).
    * - 384 MHz not timed after placement for most units.
      - Only five small units are timed after routing (section 6). Before
-       placement the slice meets it with +120 ps (``make synth``).
+       placement the slice meets it with +131 ps (``make synth``).
    * - Full-size drain not measured on the current RTL, and its hit ratio
        has little margin.
      - ``make drain-full`` gave 36,272 cycles, 48 writes in flight and hits at

@@ -130,14 +130,16 @@ rerun alone.
 =========
 
 The slice at full size (``make synth``, 2,048 sets, slow corner, before
-placement) meets 2,604 ps with +120 ps worst slack and no failing endpoint,
-with 669,353 cells. The worst family is the tracker table's free count into
-itself, followed by the tag pipeline's P5 flags into themselves (+217 ps). The
-cells of each unit are given in the README. The unit runs below (``make synth
-SYNTH_TOP=<unit>``, 2,048 sets) time each unit against the SDC's input delay
-(521 ps), which stands in for the paths through the other units. They do not
-see the wires and buffers between units, which layout adds, so they
-bound the slice's figure from above only.
+placement) meets 2,604 ps with +131 ps worst slack and no failing endpoint,
+with 670,897 cells. The worst family is the ingress's request head into the
+tracker table's free count, followed by the tag pipeline's P5 flags into
+themselves (+244 ps). The cells of each unit are given in the README. The unit
+runs below (``make synth SYNTH_TOP=<unit>``, 2,048 sets) time each unit
+against the SDC's input delay (521 ps), which stands in for the paths through
+the other units. They do not see the wires and buffers between units, which
+layout adds, so they bound the slice's figure from above only. They were made
+on an earlier RTL, and the ingress, the tracker table and the snoop engine
+have changed since without a new unit run.
 
 .. list-table:: Unit runs at 2,604 ps, slow corner, before placement
    :header-rows: 1

@@ -188,21 +188,21 @@ row says otherwise. Unless the row names an earlier RTL, the figure is from
 | Random read hits per cycle per slice, every line resident, at least 0.85 | 1.000 per slice, 0.996 to 1.000 with the second hash | met | `make test` (`top_hit_rate`, `top_hit_rate_hash1`) |
 | Streaming read misses, 100-cycle memory, at least 0.5 lines per cycle per slice | 0.549 to 0.550, and 0.549 to 0.550 with 24 mesh-stop slots | met | `make test` (`top_miss_rate`, `top_miss_rate_slots24`) |
 | Same two with a clean Evict for every eviction (figures only) | hits 0.459 to 0.505, misses 0.543 to 0.552 | | `make test` (`top_hit_rate_evict`, `top_miss_rate_evict`) |
-| A read hit enables exactly one data macro, a miss none before its fill | 1 and 0 | met | `make test` (`dir_energy`, 256 sets), `make test-full` (2,048 sets) |
+| A read hit enables exactly one data macro, a miss none before its fill | 1 and 0 at 256 sets, not run at 2,048 sets on the current RTL | met at 256 sets | `make test` (`dir_energy`), `make test-full` |
 | With 8 ways gated, the gated ways see zero enables | 0 | met | `make test` (`pwr_gated`) |
 | Data-bank clock enables off at 20 % load, at least 70 % of cycles | 0.817 or more per bank | met | `make test` (`pwr_bank_idle`) |
-| Drain of 8 fully dirty ways, 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | 36,213 cycles, 48 writes, hit ratio 0.514 | met | `make drain-full` |
+| Drain of 8 fully dirty ways, 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | not run on the current RTL | not measured | `make drain-full` |
 | Same drain in the 256-set form, 2,048 lines within 6,000 cycles | 4,552 cycles, 48 writes in flight, hit ratio 0.520 | met | `make test` (`pwr_drain`) |
-| 384 MHz (2,604 ps) at the slow corner, full size, before placement | +120 ps worst slack (section Synthesis) | met | `make synth` |
+| 384 MHz (2,604 ps) at the slow corner, full size, before placement | +131 ps worst slack (section Synthesis) | met | `make synth` |
 | 384 MHz after routing, both corners, every unit at 256 sets | 8 units met, the registers and the tracker table at reduced sizes; the others missing or missed (section Physical design) | missed | `make pnr` |
-| Netlist slice in one four-slice test, and every control output known after reset from X | every control output known in 408 cycles; `dir_read_shared` and `dir_write_back` pass, `top_smoke` fails in its end-of-test RAM backdoor checks, which cannot reach the netlist slice; on the 256-set netlist of the RTL before the SnpRespData check and the tag pipeline split | met on an earlier RTL | `make gate` (`GATE_TEST=dir_read_shared`, `dir_write_back`, `smoke`) |
+| Netlist slice in one four-slice test, and every control output known after reset from X | not run on the current RTL: its 256-set netlist was synthesized (656,682 cells), and the run was stopped for time before the reset check | not measured | `make gate` |
 | Lint and elaboration at 2,048 and 256 sets | clean | met | `make lint`, `make elab` |
-| Unit and four-slice tests, directed and random, with the scoreboard, home model, quota and stash scoreboards | all 218 pass, and the 23 full-size tests pass at 2,048 sets | met | `make test`, `make test-full` |
-| RTL coverage, at least 90 % of lines and of branches, every test-plan cover point | 99.7 % of lines, 99.4 % of branches, every test-plan cover point and all 137 RTL cover properties | met | `make coverage` |
+| Unit and four-slice tests, directed and random, with the scoreboard, home model, quota and stash scoreboards | all 227 pass; the full-size tests of `make test-full` not run on the current RTL | met at 256 sets | `make test`, `make test-full` |
+| RTL coverage, at least 90 % of lines and of branches, every test-plan cover point | 99.7 % of lines, 99.4 % of branches, every test-plan cover point and all 138 RTL cover properties | met | `make coverage` |
 | Unit proofs (FIFO, link and Retry credits, Retry grant bound, hazard chains, one WBB entry per line) | 10 proofs pass | met | `make formal` |
 | 30 or more mutant rows, each killed, proved equivalent or waived (at most two) | 40 rows: 31 killed, M01, M13, M16 and M24 proved equivalent, M04 and M27 waived, M05, M23 and M39 gone (their lines changed since the draw) | met | `make mutants` |
 | Protocol and pipeline Murphi models | pass, and the 14 old variants fail on their own property | met | `make model` |
-| Tracker table under 40,000 cells (Bolster-LLC Slice Microarchitecture, section 6) | 139,509 cells | missed | `make synth` |
+| Tracker table under 40,000 cells (Bolster-LLC Slice Microarchitecture, section 6) | 138,656 cells | missed | `make synth` |
 | CI within 120 minutes on 2 cores | 3,277 s (55 minutes) on two cores, 1,163 s (19 minutes) on eight cores on an earlier tree (section CI) | met | `taskset -c 0,1 bash .ci/run`, `bash .ci/run` |
 
 Bolster-LLC Known Issues lists every failing test, open target, missing feature
@@ -211,47 +211,45 @@ and known weakness.
 ## Synthesis
 
 The table below gives the cells of each unit in the hierarchical synthesis of the
-2,048-set slice by `make synth` (ASAP7, slow corner) on the current RTL. A run
-takes about 52 minutes on the 8-core machine. The units that synthesis did not
-keep as modules (egress, snoop issue, power controller, maintenance engine and
-the unit top levels) are counted in the slice's own logic.
+2,048-set slice by `make synth` (ASAP7, slow corner) on the current RTL and
+constraints. The run took 94 minutes on the shared 8-core machine. The units
+that synthesis did not keep as modules (egress, snoop issue, power controller,
+maintenance engine and the unit top levels) are counted in the slice's own logic.
 
 | Unit | Cells | Flops | Macros |
 | --- | ---: | ---: | ---: |
-| Tracker table | 139,509 | 13,765 | 4 |
-| Memory port (read 52,259, WBB 43,467, write 32,434) | 128,160 | 13,506 | 9 |
+| Tracker table | 138,656 | 13,957 | 4 |
+| Memory port (read 52,145, WBB 43,593, write 32,434) | 128,172 | 13,506 | 9 |
 | Data array | 115,343 | 20,115 | 240 |
-| Tag pipeline (lookup stage 37,447, decision stage 24,546, result stage 7,765, array stage 5,013) | 111,489 | 13,115 | 56 |
-| Ingress | 42,461 | 7,258 | 10 |
-| Snoop engine (collection) | 39,291 | 2,542 | 0 |
-| Partition unit | 33,505 | 2,828 | 0 |
-| Data buffer | 27,049 | 3,771 | 38 |
-| Registers | 21,554 | 2,103 | 0 |
+| Tag pipeline (lookup stage 37,447, decision stage 24,138, result stage 7,765, array stage 5,013) | 111,081 | 13,115 | 56 |
+| Ingress (request side 28,382, DAT-in 11,760) | 42,867 | 7,274 | 10 |
+| Snoop engine (collection) | 41,040 | 2,546 | 0 |
+| Partition unit | 32,913 | 2,828 | 0 |
+| Data buffer | 26,579 | 3,771 | 38 |
+| Registers | 23,256 | 2,103 | 0 |
 | Maintenance engine | 3,152 | 673 | 0 |
 | FIFO of a flattened unit | 2,831 | 548 | 0 |
-| Flattened into the slice | 5,009 | 1,032 | 0 |
-| Slice | 669,353 | 81,256 | 357 |
+| Flattened into the slice | 5,007 | 1,032 | 0 |
+| Slice | 670,897 | 81,468 | 357 |
 
 The tracker table's sub-modules in the same run are listed below. The 96 tracker
 entries and the ID decoders were flattened into the table's own logic.
 
 | Tracker sub-module | Cells | Flops | Macros |
 | --- | ---: | ---: | ---: |
-| Hazard CAM and chains (`blr_tracker_chain`) | 55,636 | 5,935 | 0 |
-| Pick (`blr_tracker_pick`) | 14,560 | 299 | 1 |
-| Responses and snoop requests (`blr_tracker_resp`) | 12,217 | 981 | 3 |
-| Data writes and WBB commands (`blr_tracker_write`) | 10,241 | 436 | 0 |
-| Busy-way CAM (`blr_tracker_busy_way`) | 5,128 | 16 | 0 |
+| Hazard CAM and chains (`blr_tracker_chain`) | 53,870 | 5,935 | 0 |
+| Pick (`blr_tracker_pick`) | 14,373 | 299 | 1 |
+| Responses and snoop requests (`blr_tracker_resp`) | 12,162 | 981 | 3 |
+| Data writes and WBB commands (`blr_tracker_write`) | 10,207 | 436 | 0 |
+| Busy-way CAM (`blr_tracker_busy_way`) | 5,120 | 16 | 0 |
 | BI table (`blr_tracker_bi_table`) | 4,721 | 856 | 0 |
 | Allocation (`blr_tracker_alloc`) | 2,653 | 109 | 0 |
-| Entries, decoders and status (own logic) | 34,353 | 5,133 | 0 |
+| Entries, decoders and status (own logic) | 35,550 | 5,325 | 0 |
 
-No endpoint fails. The worst slack is +120 ps, from the tracker table's free
-count into itself, followed by the tag pipeline's P5 flags into themselves
-(+217 ps). The first path family that crosses a unit boundary has +448 ps, the
-tracker table's free count into the ingress's owed-credit class. Before
-placement the nets that cross a kept module boundary are not buffered and wires
-have no delay.
+No endpoint fails. The worst slack is +131 ps, from the ingress's request head
+into the tracker table's free count, followed by the tag pipeline's P5 flags
+into themselves (+244 ps). Before placement the nets that cross a kept module
+boundary are not buffered and wires have no delay.
 
 ## Physical design
 
