@@ -29,15 +29,17 @@ the current RTL, are listed below.
        synth``). Storage is not the cause (Bolster-LLC Synthesis and Timing,
        section 5).
    * - 384 MHz not timed after placement for most units.
-     - Only five small units are timed after routing (section 6). Before
-       placement the slice meets it with +131 ps (``make synth``).
+     - Only four small units are timed after routing on the current RTL and
+       constraints (section 6). Before placement the slice meets it with
+       +131 ps (``make synth``).
    * - Full-size drain not measured on the current RTL, and its hit ratio
        has little margin.
-     - ``make drain-full`` gave 36,272 cycles, 48 writes in flight and hits at
-       0.516 of their unloaded rate (target 0.5) on an earlier RTL.
-   * - ``dir_energy`` at 2,048 sets has no result on the current RTL.
-     - ``make test-full`` runs outside CI, and the 256-set figure of ``make
-       test`` stands for it.
+     - ``make drain-full`` was not run on this RTL. The 256-set drain of
+       ``make test`` gives a hit ratio of 0.520 (target 0.5).
+   * - The tests of ``make test-full``, ``dir_energy`` among them, have no
+       result at 2,048 sets on the current RTL.
+     - ``make test-full`` runs outside CI and was not run on this RTL. Every
+       one of its tests passes at 256 sets in ``make test``.
 
 3 Features not built
 ====================
@@ -525,25 +527,19 @@ The layout and gate-level work that is missing or incomplete is listed below.
 
    * - Item
      - Reason
-   * - The slice is timed on the netlist before placement only.
-     - Only the egress, the power controller, the maintenance engine, the
-       snoop issue queues and the partition unit are timed after routing
-       (``make pnr``, both corners, all met).
-   * - The data buffer missed its layout after two attempts on the current
-       constraints.
-     - The global-route step stopped on legalization (DPL-0036), then the
-       router was killed at 12.9 GB in detailed routing (``make pnr
-       PNR_TOP=blr_dbuf``).
-   * - The snoop engine's layout was killed by the out-of-memory handler.
-     - 12.3 GB in detailed routing with 16,237 violations, after 2 hours of
-       routing. No second attempt was made.
-   * - The registers missed their layout after two attempts.
+   * - Most units are not laid out on the current RTL and constraints.
+     - Only the power controller, the maintenance engine, the egress and the
+       snoop issue queues are (``make pnr``, both corners, all met). The
+       registers, the partition unit, the tracker table, the snoop engine,
+       the data buffer, the ingress, the memory port, the data array and the
+       tag pipeline were not run, because each takes one to several hours
+       on the shared machine and layouts run one at a time. The forms and
+       their commands are given in the README, section Physical design.
+   * - The registers at 32 partitions missed their layout after two
+       attempts.
      - Their 4,565 port bits did not fit a die for 40 % utilization, and on a
-       die sized for the pins the router was killed at 9.9 GB.
-   * - The forms chosen for the ingress, the registers, the data buffer, the
-       snoop engine and the units above 40,000 cells are not laid out.
-     - Not run. The forms and their commands are given in the README,
-       section Physical design.
+       die sized for the pins the router was killed at 9.9 GB. The form with
+       4 partitions is used instead.
    * - The tag pipeline's lookup stage exceeds 40,000 cells.
      - 46,913 cells in ``make pnr-synth PNR_TOP=blr_tag_pipe_lookup_stage``,
        so the form with the stages as blocks is not yet under the limit. The
@@ -590,9 +586,10 @@ The layout and gate-level work that is missing or incomplete is listed below.
      - Its compiler was stopped after 30 minutes on the flat model and after
        11 minutes on the netlist with the Liberty cells as modules, so the
        reset check uses the PDK's cell models and Verilator the Liberty ones.
-   * - ``make gate`` has run only on the netlist of an earlier RTL.
-     - The 256-set netlist was synthesized before the SnpRespData check and the
-       tag pipeline split, and was not synthesized again.
+   * - ``make gate`` has not run on the current RTL.
+     - Its 256-set netlist was synthesized, and the run was stopped for time
+       before the reset check, so neither the reset check nor the netlist
+       test has a result on this RTL.
 
 7 CI
 ====

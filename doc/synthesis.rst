@@ -334,8 +334,8 @@ per pass) would shrink.
 flow, from synthesis to the final report, at 256 sets, so the snoop filter
 has 4K entries. ``syn/pnr.sh`` uses the same ``syn/config.mk`` and
 ``syn/constraint.sdc`` as synthesis and sets ``SYN_PNR=1``, which selects the
-settings below. Every output goes to ``build/pnr/<unit>_256``. The layouts
-below were run two at a time, each with ``NUM_CORES=3``.
+settings below. Every output goes to ``build/pnr/<unit>_256``. Layouts run
+one at a time, with the flow's ``NUM_CORES`` threads (4 unless set).
 
 .. list-table:: Layout settings
    :header-rows: 1
@@ -444,12 +444,10 @@ flat netlist from the flow's ``synth_stat.txt``, and fails when that report
 has no count for the top or shows a kept sub-module. Its count differs in
 method from that of ``make synth``. There synthesis is hierarchical, the
 netlist is read back, and the cells of every kept module are summed, so no
-logic is optimized across a kept boundary. The flat count was 2 % lower on
-the data buffer
-(25,992 cells against 26,518) and 5 % higher on the ingress (39,978 against
-38,083). Both counts precede layout, which
-adds buffers, hold cells and the clock tree. The partition unit had 32,185
-cells after synthesis and 38,184 after layout.
+logic is optimized across a kept boundary. The flat count was 1 % higher on
+the data buffer (26,817 cells against 26,579) and on the ingress (43,371
+against 42,867). Both counts precede layout, which adds buffers, hold cells
+and the clock tree.
 
 After the flow, ``syn/pnr_sta.tcl`` reads the routed database with its
 parasitics into OpenROAD, defines the two corners, and writes
@@ -467,102 +465,14 @@ A unit passes when every net is routed, the DRC report is empty, and the
 setup and hold slack are zero or better at both corners. A unit is given at
 most two attempts.
 
-The layouts of ``make pnr`` at 256 sets are listed below. Five units pass:
-the egress, the power controller, the maintenance engine, the snoop issue
-queues and the partition unit, with the figures given in the README, section
-Physical design. The partition unit has 32,185 cells after synthesis and
-38,184 after layout, 4,371 um2 at 45 % utilization, setup slack +571 ps (WC)
-and +1,192 ps (BC) and hold slack +72 ps (WC) and +47 ps (BC). The units that
-miss are listed below.
-
-.. list-table:: Layouts that miss at 256 sets
-   :header-rows: 1
-   :widths: 22 14 64
-
-   * - Unit
-     - Cells after synthesis
-     - Outcome
-   * - Registers (``blr_regs``)
-     - 16,742
-     - Missed after two attempts. The first stopped in pin placement, because
-       4,565 port bits do not fit on a die sized for 40 % utilization. The
-       second, on a die sized for the pins (8.9 %), was killed by the
-       machine's out-of-memory handler in the first pass of detailed routing
-       at 9.9 GB. The port count limits this unit. No run with the current
-       die rule (14.9 %) has been made.
-   * - Snoop engine (``blr_snoop_engine``)
-     - 36,523
-     - Killed by the out-of-memory handler at 12.3 GB in detailed routing,
-       with 16,237 violations, after 2 hours of routing. No second attempt
-       has been made.
-   * - Data buffer (``blr_dbuf``)
-     - 26,817
-     - Missed after two attempts on the current constraints. The first
-       stopped in the global-route step, because the legalizer could not
-       place a slew repair buffer (DPL-0036). The second, with
-       ``syn/pnr_grt.tcl``, passed that step and was killed by the
-       out-of-memory handler at 12.9 GB in detailed routing, with 2,646
-       violations at half of the first pass.
+The layouts of ``make pnr`` at 256 sets on the current RTL and constraints
+are given in the README, section Physical design, with the form and command
+of every unit not yet laid out.
 
 The legalizer reach of ``syn/pnr_grt.tcl`` comes from a data buffer layout
 that stopped with DPL-0036 on five buffers at the core's top edge beside the
 write data pins of the macro row there. On that saved database the legalizer
-placed them 32.9 um away when given a reach of 100 um. The early input delay
-adds 300 ps for the neighbour's clock insertion delay, because with less the
-hold repair of the data buffer's clock-tree step reached the flow's buffer
-limit.
-
-The ingress and the units above 40,000 cells (tracker table, data array,
-memory port and tag pipeline) are not laid out, and the registers, the data
-buffer and the snoop engine get new forms. The forms are listed below in the
-order in which they should be laid out, smallest and most likely to pass
-first. Their cells, flops and macros after ``make pnr-synth`` on the current
-RTL are given in the README, section Physical design. None of these forms has
-been laid out.
-
-.. list-table:: Layout forms at 256 sets, not laid out
-   :header-rows: 1
-   :widths: 18 50 32
-
-   * - Unit
-     - Form
-     - Values
-   * - Registers
-     - Whole, 1,373 port bits
-     - ``BLR_PARTS=4``
-   * - Data buffer
-     - Whole
-     - ``PNR_UTIL=30``
-   * - Tracker table
-     - Whole
-     - ``BLR_TRACKERS=20``, ``BLR_BI_ENTRIES=4``
-   * - Ingress
-     - Whole
-     - ``BLR_NODE_W=5``
-   * - Snoop engine
-     - Whole
-     - ``PNR_UTIL=30``
-   * - Memory port
-     - ``blr_mem_rd``, ``blr_mem_wr`` and ``blr_mem_wbb`` as blocks, and
-       the port's own logic around them
-     - ``BLR_AXI_RD_TRK=16``, ``BLR_AXI_WR_TRK=12``,
-       ``BLR_WBB_ENTRIES=8``
-   * - Data array
-     - ``blr_data_bank`` as a block placed four times, and the array's own
-       logic beside the banks
-     - Default depths, ``PNR_UTIL=80``
-   * - Tag pipeline
-     - The four stage modules as blocks, and the pipeline's own logic
-       around them, see below
-     - Default sizes
-
-The registers' port bits come mostly from the 32 partitions (masks, quotas,
-occupancies and two bandwidth counters each, 3,648 of the 4,565 bits). With
-4 partitions the die is sized for 40 % utilization instead of 14.9 %. The
-data buffer and the snoop engine stopped in detailed routing with thousands
-of violations, which is congestion, so they are laid out at 30 %. The
-ingress exceeds 40,000 cells at its default sizes after flat synthesis
-(README, section Physical design), so it is laid out with 32 requester nodes.
+placed them 32.9 um away when given a reach of 100 um.
 
 The memory port has no whole form under 40,000 cells. At 8 read slots, 8
 write slots and 4 WBB entries it is still over the limit (README, section

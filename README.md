@@ -194,7 +194,7 @@ row says otherwise. Unless the row names an earlier RTL, the figure is from
 | Drain of 8 fully dirty ways, 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | not run on the current RTL | not measured | `make drain-full` |
 | Same drain in the 256-set form, 2,048 lines within 6,000 cycles | 4,552 cycles, 48 writes in flight, hit ratio 0.520 | met | `make test` (`pwr_drain`) |
 | 384 MHz (2,604 ps) at the slow corner, full size, before placement | +131 ps worst slack (section Synthesis) | met | `make synth` |
-| 384 MHz after routing, both corners, every unit at 256 sets | 8 units met, the registers and the tracker table at reduced sizes; the others missing or missed (section Physical design) | missed | `make pnr` |
+| 384 MHz after routing, both corners, every unit at 256 sets | 4 units met (power controller, maintenance engine, egress, snoop issue queues); the other units not run on the current RTL and constraints (section Physical design) | not shown | `make pnr` |
 | Netlist slice in one four-slice test, and every control output known after reset from X | not run on the current RTL: its 256-set netlist was synthesized (656,682 cells), and the run was stopped for time before the reset check | not measured | `make gate` |
 | Lint and elaboration at 2,048 and 256 sets | clean | met | `make lint`, `make elab` |
 | Unit and four-slice tests, directed and random, with the scoreboard, home model, quota and stash scoreboards | all 227 pass; the full-size tests of `make test-full` not run on the current RTL | met at 256 sets | `make test`, `make test-full` |
@@ -254,44 +254,23 @@ boundary are not buffered and wires have no delay.
 ## Physical design
 
 The table below gives the layouts run by `make pnr PNR_TOP=<unit>` at 256 sets
-(4K-entry SF), as printed by `syn/pnr_report.py`. Slack is in ps after
-routing, with parasitics, at the slow (WC) and fast (BC) corners. A unit
-passes when every net is routed, there is no DRC violation, and setup and
-hold slack are zero or better at both corners.
+(4K-entry SF) on the current RTL and constraints, as printed by
+`syn/pnr_report.py`. Slack is in ps after routing, with parasitics, at the
+slow (WC) and fast (BC) corners. A unit passes when every net is routed, there
+is no DRC violation, and setup and hold slack are zero or better at both
+corners.
 
 | Unit | Cells | Area (µm²) | Utilization | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | DRC | Unrouted | Result |
 | --- | ---: | ---: | ---: | --- | --- | --- | --- | ---: | ---: | --- |
-| Egress (`blr_egress`) | 5,290 | 618 | 55 % | 1,295 / 0 | 10 / 0 | 1,444 / 0 | 28 / 0 | 0 | 0 | pass |
-| Power controller (`blr_power_ctrl`) | 388 | 47 | 49 % | 1,730 / 0 | 45 / 0 | 1,927 / 0 | 37 / 0 | 0 | 0 | pass |
-| Maintenance engine (`blr_maint`) | 2,652 | 354 | 47 % | 1,171 / 0 | 10 / 0 | 1,392 / 0 | 22 / 0 | 0 | 0 | pass |
-| Snoop issue queues (`blr_snoop_issue`) | 4,299 | 620 | 43 % | 1,339 / 0 | 14 / 0 | 1,496 / 0 | 39 / 0 | 0 | 0 | pass |
-| Partition unit (`blr_partition`) | 38,184 | 4,371 | 45 % | 571 / 0 | 72 / 0 | 1,192 / 0 | 47 / 0 | 0 | 0 | pass |
-| Registers (`blr_regs`), 4 partitions | 12,219 | 1,482 | 45 % | 1,057 / 0 | 68 / 0 | 1,492 / 0 | 30 / 0 | 0 | 0 | pass |
-| Tracker table (`blr_tracker_table`), 20 trackers, 4 BI entries | 34,877 | 5,619 | 42 % | 584 / 0 | 66 / 0 | 1,137 / 0 | 2 / 0 | 0 | 0 | pass |
-| Snoop engine (`blr_snoop_engine`), 30 % utilization | 46,054 | 5,469 | 32 % | 105 / 0 | 70 / 0 | 858 / 0 | 31 / 0 | 0 | 0 | pass |
+| Power controller (`blr_power_ctrl`) | 447 | 54 | 49 % | 1,628 / 0 | 70 / 0 | 1,880 / 0 | 4 / 0 | 0 | 0 | pass |
+| Maintenance engine (`blr_maint`) | 3,656 | 485 | 45 % | 1,000 / 0 | 56 / 0 | 1,310 / 0 | 1 / 0 | 0 | 0 | pass |
+| Egress (`blr_egress`) | 5,095 | 603 | 53 % | 1,295 / 0 | 62 / 0 | 1,444 / 0 | 4 / 0 | 0 | 0 | pass |
+| Snoop issue queues (`blr_snoop_issue`) | 4,298 | 620 | 43 % | 1,254 / 0 | 70 / 0 | 1,496 / 0 | 6 / 0 | 0 | 0 | pass |
 
-The registers, tracker table and snoop engine were laid out on the current
-RTL, the partition unit on the last release and the other rows on earlier ones. The data buffer has had three layouts. The first, on an earlier
-RTL, stopped in clock-tree synthesis when hold repair reached the flow's buffer
-limit, because the unit constraints let an input change 130 ps after the clock
-edge while the unit's own clock tree delays the capturing edge by more. The
-early input delay now adds 300 ps for the neighbour's clock insertion delay
-(`syn/constraint.sdc`). The second passed clock-tree synthesis with 2,768 hold
-buffers and stopped in the global-route step (DPL-0036) on five repair buffers
-beside a macro row at the core edge, beyond the legalizer's default reach. The
-third, on this release's RTL, stopped the same way on one buffer after 72
-minutes. `syn/pnr_grt.tcl` now gives the legalizer of that step a reach of
-100 µm (Bolster-LLC Synthesis and Timing, section 7). The fourth layout passed
-that step with it and was killed by the machine's out-of-memory handler at
-12.9 GB in detailed routing, with 2,646 violations at half of the first pass.
-The snoop engine's layout at 40 % was killed the same way at 12.3 GB, and
-at 30 % it passes with a router peak of 17.3 GiB on six threads. The
-registers missed twice with 32 partitions, first on pin placement and then
-on the router's memory (Bolster-LLC Synthesis and Timing, section 7), and
-pass with 4. The tracker table's first layout stopped at the final report
-because its RAM macros were not on the power grid, which `syn/pnr_pdn.tcl`
-now connects, and its second passes. The other units have not been laid out. About 30,000 cells route in an hour on
-the shared build machine, so each of the larger units takes hours.
+The other units have not been laid out on the current RTL and constraints
+(Bolster-LLC Known Issues). Each takes one to several hours on the shared
+8-core machine, about 30,000 cells routing in an hour, and layouts run one at
+a time because the detailed router's memory is what limits them.
 
 A unit over 40,000 cells at 256 sets is laid out at reduced values of its
 own parameters (`PNR_PARAMS`), at reduced package sizes (`PNR_DEFINES`), or
@@ -303,18 +282,17 @@ are the defines `BLR_NODE_W`, `BLR_TRACKERS`, `BLR_BI_ENTRIES`,
 `BLR_WBB_ENTRIES`, `BLR_AXI_RD_TRK`, `BLR_AXI_WR_TRK` and `BLR_PARTS` of
 `blr_pkg`. The slice is built without them.
 
-The form chosen for each unit that is left is given in the table below, in
-the order in which the layouts should be run, smallest and most likely to
-pass first. The counts are those of `make pnr-synth` with the variables of
-the command, which runs the layout's own flat synthesis step alone, on this
-release's RTL. Of these forms, the registers, tracker table and snoop engine
-have been laid out (table above). Layout adds
-buffers, so the count after layout is higher (the partition unit went from
-32,185 cells to 38,184).
+The form of each unit that is not in the table above is given below, in the
+order in which the layouts should be run, smallest and most likely to pass
+first. The counts are those of `make pnr-synth` with the variables of the
+command, which runs the layout's own flat synthesis step alone, on the current
+RTL. Layout adds buffers, so the count after layout is higher (the
+maintenance engine went from 2,891 cells to 3,656).
 
 | Unit | Form | Cells | Flops | Macros | Command |
 | --- | --- | ---: | ---: | ---: | --- |
 | Registers (`blr_regs`) | Whole, 4 partitions (1,373 port bits) | 10,214 | 1,170 | 0 | `make pnr PNR_TOP=blr_regs PNR_DEFINES="BLR_PARTS=4"` |
+| Partition unit (`blr_partition`) | Whole, default sizes | not run | not run | not run | `make pnr PNR_TOP=blr_partition` |
 | Data buffer (`blr_dbuf`) | Whole, default sizes, 30 % utilization | 26,817 | 3,771 | 38 | `make pnr PNR_TOP=blr_dbuf PNR_UTIL=30` |
 | Tracker table (`blr_tracker_table`) | Whole, 20 trackers, 4 BI entries | 32,889 | 4,006 | 4 | `make pnr PNR_TOP=blr_tracker_table PNR_DEFINES="BLR_TRACKERS=20 BLR_BI_ENTRIES=4"` |
 | Ingress (`blr_ingress`) | Whole, 32 requester nodes | 34,013 | 6,085 | 10 | `make pnr PNR_TOP=blr_ingress PNR_DEFINES="BLR_NODE_W=5"` |
@@ -338,9 +316,9 @@ notes below give the reason for each.
   partition masks, quotas, occupancies and bandwidth counters take 3,648.
   With 4 partitions they have 1,373, so the die can be sized for 40 %
   utilization.
-- The data buffer and the snoop engine were killed in detailed routing with
-  thousands of violations (section above), which is congestion, so they are
-  laid out at 30 % instead of 40 %. The snoop engine's form is over 40,000
+- Earlier layouts of the data buffer and the snoop engine at 40 % were
+  killed in detailed routing with thousands of violations, which is
+  congestion, so they are laid out at 30 %. The snoop engine's form is over 40,000
   cells on the current RTL, and no smaller form has been chosen (Bolster-LLC
   Known Issues).
 - The tracker table at 20 trackers and 4 BI entries keeps every structure of
