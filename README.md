@@ -194,7 +194,7 @@ row says otherwise. Unless the row names an earlier RTL, the figure is from
 | Drain of 8 fully dirty ways, 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | not run on the current RTL | not measured | `make drain-full` |
 | Same drain in the 256-set form, 2,048 lines within 6,000 cycles | 4,552 cycles, 48 writes in flight, hit ratio 0.520 | met | `make test` (`pwr_drain`) |
 | 384 MHz (2,604 ps) at the slow corner, full size, before placement | +131 ps worst slack (section Synthesis) | met | `make synth` |
-| 384 MHz after routing, both corners, every unit at 256 sets | 4 units met (power controller, maintenance engine, egress, snoop issue queues); the other units not run on the current RTL and constraints (section Physical design) | not shown | `make pnr` |
+| 384 MHz after routing, both corners, every unit at 256 sets | 4 units met (power controller, maintenance engine, egress, snoop issue queues); the other units not run on the current RTL and constraints (section Physical design) | open | `make pnr` |
 | Netlist slice in one four-slice test, and every control output known after reset from X | not run on the current RTL: its 256-set netlist was synthesized (656,682 cells), and the run was stopped for time before the reset check | not measured | `make gate` |
 | Lint and elaboration at 2,048 and 256 sets | clean | met | `make lint`, `make elab` |
 | Unit and four-slice tests, directed and random, with the scoreboard, home model, quota and stash scoreboards | all 227 pass; the full-size tests of `make test-full` not run on the current RTL | met at 256 sets | `make test`, `make test-full` |
