@@ -602,12 +602,13 @@ The shortfalls of CI and of its scripts are listed below.
 
    * - Shortfall
      - Reason
-   * - CI within half an hour is missed on two cores.
-     - A cold ``.ci/run`` takes 3,277 s (6,475 s of CPU) on two cores
-       (``taskset -c 0,1``), within the 120-minute limit (README, section CI).
-   * - The eight-core CI time is from an earlier tree.
-     - 1,163 s was measured before the SnpRespData check, the tag pipeline
-       split and five four-slice tests, and was not measured again.
+   * - CI within half an hour is missed.
+     - A cold ``.ci/run`` took 2,319 s (12,045 s of CPU) on eight cores beside
+       a ``make gate`` build (README, section CI).
+   * - The CI time on two cores is not measured on the current tree.
+     - ``taskset -c 0,1 bash .ci/run`` was not run. On the tree before the
+       stray write data check, with nine fewer four-slice tests, it took
+       3,277 s, within the 120-minute limit.
    * - A fault that shows only at 2,048 sets is found before a release, not on
        each commit.
      - CI builds only the 256-set model. The full-size tests run in ``make

@@ -120,45 +120,20 @@ full-size drain through `make drain-full`, and both targets are run before each
 release. Every test of `dv/tests_full.txt` also runs in `make test` on
 `top256`.
 
-The CPU time (user plus system) of what CI builds and runs is listed below.
-Each figure was measured with GNU `time` on the shared 8-core machine at a
-load average of 20 to 35, with a private, empty compiler cache for each cold
-build. CPU time grows under such a load, so the figures are likely higher than
-on an idle machine. The test figures are from the `top256` coverage build with
-the seed and arguments of their list line.
+The wall and CPU time of each stage of a cold `.ci/run` on the current tree
+(empty compiler cache, clean clone, `HOME` empty) on all eight cores are listed
+below. The run shared the machine with a `make gate` build. A cold run on two
+cores (`taskset -c 0,1 bash .ci/run`) has not been measured on this tree.
 
-| Item | Count in CI | CPU time | Measured by |
-| --- | ---: | --- | --- |
-| Lint at both sizes | 1 | 61 s | `make lint` |
-| Elaboration at both sizes | 1 | 58 s, peak 1.1 GB | `make elab` |
-| `top256` build, cold, `BUILD_JOBS=3` | 1 | 1,562 s, of which 129 s to verilate, peak 2.3 GB (33 minutes of wall time) | `dv/scripts/build_sim.sh` |
-| Unit model builds, cold, one jobserver of 3 jobs | 16 | 798 s in all for the 16 models and one short test of each, peak 1.2 GB (15 minutes of wall time) | `dv/scripts/run_suite.sh` |
-| Four-slice tests moved from the full-size build | 23 | 285 s in all, 2.5 s (`dir_dr3`) to 65 s (`dir_apb`) | The test's binary and arguments from `dv/tests.txt` |
-| Other four-slice tests | 87 | 7 of them: 9.8 s (`dir_admit_pass_head`), 11 s (`dir_retry_wait_owed`), 25 s (`top_random`), 28 s (`top_part_random_1`), 49 s (`scrub_random`), 53 s (`top_miss_rate`), 66 s (`maint_ops`); the others not measured | Same |
-| Unit tests | 87 | 272 s in all, at most 17 s each (`common_arb`) | Same |
-| Coverage merge | 1 | 1.1 s for 24 data files, and 0.9 s for the report | `verilator_coverage`, `dv/coverage/report.py` |
-| Formal proofs, one at a time | 10 | 427 s in all, of which the two Retry proofs took most (554 s and 502 s of wall time) | `make formal` with `FORMAL_JOBS=1` |
-| Unit mutant row, warm cache | 33 | 7 s (M24 and M31 against `memport_wbb_s1` and `memport_wbb_s2`) | `mutants/run_one.sh` |
-| Four-slice mutant row, warm cache | 6 | 182 s (M21 against `top_smoke`, of which 4 C++ files missed the cache), peak 2.3 GB | `mutants/run_one.sh` |
-| Five rows in a pool of two, warm cache | | 208 s in all (M25 against `top_smoke` beside M02, M03, M28 and M33 against their unit tests), 187 s of wall time | `mutants/run.sh` with `MUTANT_JOBS=2` |
-
-The wall and CPU time of each stage of a cold `.ci/run` (empty compiler cache,
-clean clone, `HOME` empty) are listed below, once on two cores (`taskset -c 0,1
-bash .ci/run`, with the other jobs of the machine kept off those cores) and once
-on all eight cores (`bash .ci/run`, with the machine otherwise idle). The
-two-core figures are from the current RTL and tests. The eight-core figures
-are from an earlier tree with five fewer four-slice tests, before the
-SnpRespData check and the tag pipeline split.
-
-| Stage | 2 cores, wall | 2 cores, CPU | 8 cores, wall | 8 cores, CPU |
-| --- | ---: | ---: | ---: | ---: |
-| `make lint` | 24 s | 46 s | 29 s | 57 s |
-| `make elab` | 24 s | 47 s | 24 s | 58 s |
-| `make test` | 2,257 s | 4,483 s | 599 s | 4,357 s |
-| `make coverage` | 13 s | 14 s | 9 s | 9 s |
-| `make formal` | 187 s | 368 s | 72 s | 250 s |
-| `make mutants` | 772 s | 1,517 s | 430 s | 1,647 s |
-| Whole run | 3,277 s (55 minutes) | 6,475 s | 1,163 s (19 minutes) | 6,378 s |
+| Stage | 8 cores, wall | 8 cores, CPU |
+| --- | ---: | ---: |
+| `make lint` | 40 s | 80 s |
+| `make elab` | 39 s | 92 s |
+| `make test` | 1,452 s | 8,937 s |
+| `make coverage` | 22 s | 22 s |
+| `make formal` | 111 s | 426 s |
+| `make mutants` | 655 s | 2,488 s |
+| Whole run | 2,319 s (39 minutes) | 12,045 s |
 
 ## Layout
 
@@ -203,7 +178,7 @@ row says otherwise. Unless the row names an earlier RTL, the figure is from
 | 30 or more mutant rows, each killed, proved equivalent or waived (at most two) | 40 rows: 31 killed, M01, M13, M16 and M24 proved equivalent, M04 and M27 waived, M05, M23 and M39 gone (their lines changed since the draw) | met | `make mutants` |
 | Protocol and pipeline Murphi models | pass, and the 14 old variants fail on their own property | met | `make model` |
 | Tracker table under 40,000 cells (Bolster-LLC Slice Microarchitecture, section 6) | 138,656 cells | missed | `make synth` |
-| CI within 120 minutes on 2 cores | 3,277 s (55 minutes) on two cores, 1,163 s (19 minutes) on eight cores on an earlier tree (section CI) | met | `taskset -c 0,1 bash .ci/run`, `bash .ci/run` |
+| CI within 120 minutes on 2 cores | 2,319 s (39 minutes) on eight cores; not measured on two cores on this tree (section CI) | not measured | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
 
 Bolster-LLC Known Issues lists every failing test, open target, missing feature
 and known weakness.
