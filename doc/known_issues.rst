@@ -586,10 +586,9 @@ The layout and gate-level work that is missing or incomplete is listed below.
      - Its compiler was stopped after 30 minutes on the flat model and after
        11 minutes on the netlist with the Liberty cells as modules, so the
        reset check uses the PDK's cell models and Verilator the Liberty ones.
-   * - ``make gate`` has not run on the current RTL.
-     - Its 256-set netlist was synthesized, and the run was stopped for time
-       before the reset check, so neither the reset check nor the netlist
-       test has a result on this RTL.
+   * - ``make gate`` ran one four-slice test on the current netlist.
+     - ``dir_read_shared`` passes with slice 0 as the netlist. ``top_smoke``
+       and ``dir_write_back`` were not run on it.
 
 7 CI
 ====

@@ -603,12 +603,13 @@ PASSED``.
        bound to the RTL slices only. The model is built without coverage in
        ``build/sim/gate``.
 
-The reset check and the four-slice tests below ran with ``make gate`` on the
-current RTL (``BUILD_JOBS=3``), each at the seed of its row. The times and
-peak memory are those that ``make gate`` prints for each step. The netlist
-(``make synth SYNTH_SETS=256``) has 637,379 cells, 81,499 flops, 12 clock
-gates and 141 macros, and meets 2,604 ps with +194 ps worst slack at the slow
-corner before placement. Its synthesis took 51 minutes at 2.0 GiB.
+The reset check and the four-slice test below ran with ``make gate
+GATE_TEST=dir_read_shared`` on the current RTL (``BUILD_JOBS=3``), at the
+seed of its row, on the shared machine beside a CI run. The times and peak
+memory are those that ``make gate`` prints for each step. The netlist (``make
+synth SYNTH_SETS=256``) has 656,682 cells, 81,841 flops, 12 clock gates and
+141 macros. Its synthesis took 95 minutes at 2.0 GiB, and its timing report
+was not run.
 
 .. list-table:: Gate-level results
    :header-rows: 1
@@ -619,36 +620,28 @@ corner before placement. Its synthesis took 51 minutes at 2.0 GiB.
      - Wall time
      - Peak memory
    * - Flat model (Yosys)
-     - 1,549,399 gates and flops, 141 macros
-     - 6 min 21 s
-     - 12.9 GiB
+     - 1,591,887 gates and flops, 141 macros
+     - 7 min 55 s
+     - 13.6 GiB
    * - Four-slice build (Verilator)
-     - Built, 726 s of it verilating, with the C++ compiler cache warm
-     - 12 min 18 s
-     - 10.5 GiB
+     - Built, with a cold compiler cache
+     - 38 min 19 s
+     - 10.8 GiB
    * - Reset check build (Icarus)
      - Built
-     - 1 min 17 s
-     - 6.9 GiB
+     - 2 min 7 s
+     - 7.1 GiB
    * - Reset from X (Icarus)
      - Pass, 16 control outputs known in each of 408 cycles
-     - 3 min 25 s
-     - 2.4 GiB
-   * - ``top_smoke``
-     - Fail in the end-of-test RAM checks (Bolster-LLC Known Issues,
-       section 6)
-     - 52 s
-     - 88 MiB
+     - 10 min 34 s
+     - 2.5 GiB
    * - ``dir_read_shared``
      - Pass
-     - 12 s
-     - 86 MiB
-   * - ``dir_write_back``
-     - Pass
-     - 7 s
-     - 86 MiB
+     - 10 s
+     - 88 MiB
 
-Without the reset pulse, a copy of the reset testbench on the same netlist
-fails with 6,120 unknown values, which shows that the check can fail. With a
-cold compiler cache the four-slice build took 25 minutes at the same peak
-memory, 733 s verilating and 779 s compiling.
+``top_smoke`` and ``dir_write_back`` were not run on this netlist.
+
+Without the reset pulse, a copy of the reset testbench on the netlist of an
+earlier RTL failed with 6,120 unknown values, which shows that the check can
+fail.

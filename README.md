@@ -170,7 +170,7 @@ row says otherwise. Unless the row names an earlier RTL, the figure is from
 | Same drain in the 256-set form, 2,048 lines within 6,000 cycles | 4,552 cycles, 48 writes in flight, hit ratio 0.520 | met | `make test` (`pwr_drain`) |
 | 384 MHz (2,604 ps) at the slow corner, full size, before placement | +131 ps worst slack (section Synthesis) | met | `make synth` |
 | 384 MHz after routing, both corners, every unit at 256 sets | 4 units met (power controller, maintenance engine, egress, snoop issue queues); the other units not run on the current RTL and constraints (section Physical design) | open | `make pnr` |
-| Netlist slice in one four-slice test, and every control output known after reset from X | not run on the current RTL: its 256-set netlist was synthesized (656,682 cells), and the run was stopped for time before the reset check | not measured | `make gate` |
+| Netlist slice in one four-slice test, and every control output known after reset from X | every control output known in each of 408 cycles from X; `dir_read_shared` passes with slice 0 as the netlist; `top_smoke` and `dir_write_back` not run on this netlist | met | `make gate GATE_TEST=dir_read_shared` |
 | Lint and elaboration at 2,048 and 256 sets | clean | met | `make lint`, `make elab` |
 | Unit and four-slice tests, directed and random, with the scoreboard, home model, quota and stash scoreboards | all 227 pass; the full-size tests of `make test-full` not run on the current RTL | met at 256 sets | `make test`, `make test-full` |
 | RTL coverage, at least 90 % of lines and of branches, every test-plan cover point | 99.7 % of lines, 99.4 % of branches, every test-plan cover point and all 138 RTL cover properties | met | `make coverage` |
