@@ -535,6 +535,12 @@ The layout and gate-level work that is missing or incomplete is listed below.
        tag pipeline were not run, because each takes one to several hours
        on the shared machine and layouts run one at a time. The forms and
        their commands are given in the README, section Physical design.
+   * - The port delays of a unit take the clock of its first register by
+       name as the neighbour's clock.
+     - That register's insertion delay can differ from the unit's other
+       flops by the tree's skew, and by a clock gate's delay when it sits
+       behind one, so the port checks can be off by that much. Found by
+       reasoning, not measured.
    * - The registers at 32 partitions missed their layout after two
        attempts.
      - Their 4,565 port bits did not fit a die for 40 % utilization, and on a
