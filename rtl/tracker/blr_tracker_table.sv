@@ -622,25 +622,25 @@ module blr_tracker_table
   // and no DBIDResp or CompDBIDResp has left since the flit arrived. The
   // ingress learns the epoch of a flit as it arrives, from the registered
   // epoch, so a flit that arrives in the cycle of a departure counts as older.
-  logic [1:0]            check_in_range;
-  logic [1:0][TRK_W-1:0] check_index;
-
   for (genvar k = 0; k < TRACKERS; k++) begin : g_back
     assign trk_back[k] = trk_op[k] == REQ_WRITE_BACK;
   end
 
+  // Flag of a home ID, clear for an ID at or above TRACKERS
+  function automatic logic id_flag(input logic [TRACKERS-1:0] flags,
+                                   input logic [HOME_ID_W-1:0] id);
+    return (id < HOME_ID_W'(TRACKERS)) && flags[id[TRK_W-1:0]];
+  endfunction
+
   always_comb begin
     for (int unsigned check = 0; check < 2; check++) begin
-      check_in_range[check] = dat_check_id_i[check] < HOME_ID_W'(TRACKERS);
-      check_index[check]    = dat_check_id_i[check][TRK_W-1:0];
-      wr_expected_o[check]  = check_in_range[check] && trk_expect_next[check_index[check]] &&
-          (trk_epoch_next[check_index[check]] == wr_check_epoch_i[check]) &&
-          (trk_back[check_index[check]] == wr_check_cb_i[check]);
+      wr_expected_o[check] = id_flag(trk_expect_next, dat_check_id_i[check]) &&
+          (id_flag(trk_epoch_next, dat_check_id_i[check]) == wr_check_epoch_i[check]) &&
+          (id_flag(trk_back, dat_check_id_i[check]) == wr_check_cb_i[check]);
     end
   end
 
-  assign wr_epoch_o = (dat_arrive_id_i < HOME_ID_W'(TRACKERS)) &&
-      trk_epoch[dat_arrive_id_i[TRK_W-1:0]];
+  assign wr_epoch_o = id_flag(trk_epoch, dat_arrive_id_i);
 
   // ===========================================================================
   // Unexpected responses
@@ -650,11 +650,6 @@ module blr_tracker_table
   err_report_t [TRK_ERR_PORTS-1:0] err_d;
   err_report_t [TRK_ERR_PORTS-1:0] err_q;
   logic        [ RSP_IN_LANES-1:0] ack_bad;
-
-  function automatic logic id_flag(input logic [TRACKERS-1:0] flags,
-                                   input logic [HOME_ID_W-1:0] id);
-    return (id < HOME_ID_W'(TRACKERS)) && flags[id[TRK_W-1:0]];
-  endfunction
 
   always_comb begin
     for (int lane = 0; lane < RSP_IN_LANES; lane++) begin
@@ -776,8 +771,7 @@ module blr_tracker_table
   for (genvar check = 0; check < 2; check++) begin : g_lookup_check
     /* verilator lint_off SYNCASYNCNET */
     `BLR_ASSERT(LookupMatchesTable,
-                $past(wr_expected_o[check]) == ($past(check_in_range[check]) &&
-                id_flag(trk_expect_data, $past(dat_check_id_i[check])) &&
+                $past(wr_expected_o[check]) == (id_flag(trk_expect_data, $past(dat_check_id_i[check])) &&
                 id_flag(trk_epoch, $past(dat_check_id_i[check])) == $past(wr_check_epoch_i[check]) &&
                 id_flag(trk_back, $past(dat_check_id_i[check])) == $past(wr_check_cb_i[check])))
     /* verilator lint_on SYNCASYNCNET */
