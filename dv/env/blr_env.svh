@@ -4,6 +4,9 @@
 
 class blr_env;
 
+  localparam logic [11:0] EvtPulls    = 12'h430;
+  localparam logic [11:0] EvtDeclines = 12'h434;
+
   blr_tb_cfg           cfg;
   virtual blr_slice_if vif[4];
   blr_mesh             mesh;
@@ -224,12 +227,16 @@ class blr_env;
 
   // EVT_CNT[12] and EVT_CNT[13] of every slice against the answers seen since
   // the last reset. The counters are read once the agents are quiet.
+  task read_stash_events(int unsigned s, output logic [31:0] pulls, output logic [31:0] declines);
+    apb[s].read(EvtPulls, pulls);
+    apb[s].read(EvtDeclines, declines);
+  endtask
+
   task check_stash_events(string when);
     for (int s = 0; s < cfg.slices; s++) begin
       logic [31:0] pulls;
       logic [31:0] declines;
-      apb[s].read(12'h430, pulls);
-      apb[s].read(12'h434, declines);
+      read_stash_events(s, pulls, declines);
       $display("stash events %s: slice %0d EVT_CNT[12] %0d, pulls %0d, EVT_CNT[13] %0d, declines %0d",
                when, s, pulls, stash_pulls[s], declines, stash_declines[s]);
       if (pulls != 32'(stash_pulls[s]) || declines != 32'(stash_declines[s]))

@@ -14,9 +14,6 @@
 // reset.
 class blr_test_evt_stash extends blr_test_random;
 
-  localparam logic [11:0] EvtPulls    = 12'h430;
-  localparam logic [11:0] EvtDeclines = 12'h434;
-
   virtual function void configure(blr_tb_cfg cfg);
     super.configure(cfg);
     cfg.ops         = 1200;
@@ -25,10 +22,7 @@ class blr_test_evt_stash extends blr_test_random;
   endfunction
 
   task read_counters(output logic [31:0] pulls[4], output logic [31:0] declines[4]);
-    for (int s = 0; s < 4; s++) begin
-      env.apb[s].read(EvtPulls, pulls[s]);
-      env.apb[s].read(EvtDeclines, declines[s]);
-    end
+    for (int s = 0; s < 4; s++) env.read_stash_events(s, pulls[s], declines[s]);
   endtask
 
   task stash_round(string what, int unsigned s, line_addr_t la, int unsigned target, bit expect_pull);
