@@ -614,6 +614,11 @@ The shortfalls of CI and of its scripts are listed below.
      - ``taskset -c 0,1 bash .ci/run`` was not run. On the tree before the
        stray write data check, with nine fewer four-slice tests, it took
        3,277 s, within the 120-minute limit.
+   * - A CPU quota is seen only at the top of the cgroup tree that the
+       container sees.
+     - The core count reads no other cgroup. Under a quota set elsewhere (a
+       shared host cgroup namespace or a parent cgroup) the stages start
+       ``nproc`` jobs.
    * - A fault that shows only at 2,048 sets is found before a release, not on
        each commit.
      - CI builds only the 256-set model. The full-size tests run in ``make

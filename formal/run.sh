@@ -33,7 +33,7 @@ proofs=(
 
 status=0
 total_start=$(date +%s)
-cores=$(nproc)
+cores=$(bash dv/scripts/cores.sh)
 jobs=${FORMAL_JOBS:-$(( cores < 4 ? cores : 4 ))}
 
 # One proof, its result line written to build/formal/NAME.result

@@ -94,7 +94,9 @@ root with an empty `HOME`, so the compiler cache starts empty. Each stage runs
 under `timeout`, so that the whole run ends within `CI_LIMIT` (7,200 s). A stage
 cut short fails, and later stages are reported as not run. The wall and CPU
 time of every stage is printed at the end, against the 1,800 s aim. The stages
-take their parallelism from `nproc` (N), as listed below.
+take their parallelism from the core count N, as listed below. N is `nproc`, or
+the CPU quota of the container rounded up to whole CPUs when that is smaller
+(`dv/scripts/cores.sh`).
 
 | Stage | Parallelism |
 | --- | --- |
