@@ -124,9 +124,8 @@ Port assertions        ``blr_slice_if``: AXI valid held with a stable payload un
                        fields, APB at most one wait state, PMU answers exclusive and held while the
                        request is high, outbound ``src_id`` equal to the strap.
 Stash events           ``EVT_CNT[12]`` and ``EVT_CNT[13]`` of each slice equal the pulls and declines
-                       of SnpStash seen at its RSP-in ports since reset, read once the agents are
-                       quiet. It runs in ``dir_evt_stash`` and at the end of every random
-                       test, unless ``+stash_events=0`` is given.
+                       of SnpStash seen at its RSP-in ports since the last reset, read at the final
+                       check once the agents are quiet. Section 2.5 gives the tests and rules.
 =====================  =============================================================================
 
 2.1 Grant and snoop model
@@ -273,6 +272,55 @@ None                 ``top_random_s8``, 8     Rule 2 of the lane order inverted 
 Deliberate test bugs in the RTL are patches in ``dv/planted``, applied only to
 a copy of the tree by ``dv/planted/run.sh`` and listed in that folder's
 README.
+
+2.5 Stash event counters
+------------------------
+
+The final check of every test built on ``blr_test_random`` waits for quiet and
+then compares, for each slice, the SnpStash sent since the last reset, the
+answers of their targets at the RSP-in ports, and ``EVT_CNT[12]`` and
+``EVT_CNT[13]``. The test fails when a SnpStash is still without an answer,
+when the pulls and declines do not add up to the SnpStash sent, or when a
+counter differs from its answers. A domain reset clears the answers seen, as it
+clears the counters. ``+stash_events=0`` turns the comparison off. Where the
+table requires it, each slice must also have seen at least one pull and one
+decline, so that two counters left at zero cannot pass.
+
+The tests that compare are listed below.
+
+============================================  ========  ===========================================
+Test                                          Pull and  StashWrites
+                                              decline
+============================================  ========  ===========================================
+``top_random``, ``top_random_s8``,            Yes       I/O agent at the default rate, 3,000
+``top_random_s9``, ``top_random_bp``,                   operations.
+``top_random_bp400``, ``top_random_evict``,
+``top_random_err``, ``top_random_hash1``
+``scrub_random``, ``scrub_retry_storm``       Yes       As ``top_random``.
+``top_part_random_1`` to ``_3``               Yes       I/O agent at a raised rate, 3,000
+                                                        operations.
+``dir_evt_stash``                             Yes       A directed pull and decline on slice 0,
+                                                        then the I/O agent at a raised rate, 1,200
+                                                        operations.
+``top_smoke``                                 No        I/O agent at the default rate, 1,600
+                                                        operations.
+``top_random_reset``                          No        As ``top_random``, 1,000 operations after
+                                                        the last reset.
+``dir_reset``                                 No        As ``top_random``, 750 operations after the
+                                                        reset.
+``dir_reset_one_edge``                        No        Two I/O agents, 500 operations after the
+                                                        last reset.
+``dir_part_mask_shrink``,                     No        Directed, or none.
+``dir_part_quota_full_set``,
+``dir_stash_evicting``,
+``dir_stash_decline_outstanding_read``,
+``dir_sf_evict_owner_wb``,
+``dir_stash_clear_behind_bi``,
+``dir_stash_order``,
+``dir_stash_decline_txn_reuse``
+``pwr_random``, ``pwr_gated``,                No        None, so the counters are compared with
+``pwr_bank_idle``, ``scrub_gated``                      zero.
+============================================  ========  ===========================================
 
 3 Tests
 =======
@@ -511,7 +559,8 @@ Test                                    Drives                                  
                                         holds, pulled by cluster 3, another     ``EVT_CNT[13]`` rise by the pulls
                                         declined by cluster 6 (its set full),   and declines at its RSP-in ports,
                                         then random traffic with more           and at the end equal all of them
-                                        StashWrites.                            since reset.
+                                        StashWrites.                            since reset, with at least one
+                                                                                pull and one decline per slice.
 ``dir_part_mask_shrink``                A mask loses way 0 while its fill to    The fill lands in way 0 and hits
                                         way 0 waits, then more misses and an    with its PartID, the next miss
                                         empty mask.                             takes way 1, an empty mask

@@ -232,13 +232,33 @@ class blr_env;
     apb[s].read(EvtDeclines, declines);
   endtask
 
+  function int unsigned stash_still_open(int unsigned s);
+    int unsigned n = 0;
+    foreach (stash_open[k]) if (k / 128 == s) n++;
+    return n;
+  endfunction
+
+  // Every SnpStash must be answered before the counters are read, or the
+  // comparison would hold for a slice that lost its snoops. With
+  // stash_both_answers set, a slice that saw no pull or no decline fails, so
+  // that equal counts of zero are not taken for a pass.
   task check_stash_events(string when);
+    wait_quiet();
     for (int s = 0; s < cfg.slices; s++) begin
       logic [31:0] pulls;
       logic [31:0] declines;
+      int unsigned open = stash_still_open(s);
       read_stash_events(s, pulls, declines);
-      $display("stash events %s: slice %0d EVT_CNT[12] %0d, pulls %0d, EVT_CNT[13] %0d, declines %0d",
-               when, s, pulls, stash_pulls[s], declines, stash_declines[s]);
+      $display("stash events %s: slice %0d SnpStash %0d, EVT_CNT[12] %0d, pulls %0d, EVT_CNT[13] %0d, declines %0d",
+               when, s, stash_sent[s], pulls, stash_pulls[s], declines, stash_declines[s]);
+      if (open != 0)
+        tb_error($sformatf("stash events %s: slice %0d has %0d SnpStash without an answer", when, s, open));
+      if (stash_sent[s] != stash_pulls[s] + stash_declines[s])
+        tb_error($sformatf("stash events %s: slice %0d sent %0d SnpStash, its RSP-in ports saw %0d pulls and %0d declines",
+                           when, s, stash_sent[s], stash_pulls[s], stash_declines[s]));
+      if (cfg.stash_both_answers && (stash_pulls[s] == 0 || stash_declines[s] == 0))
+        tb_error($sformatf("stash events %s: slice %0d saw %0d pulls and %0d declines, the traffic must give at least one of each",
+                           when, s, stash_pulls[s], stash_declines[s]));
       if (pulls != 32'(stash_pulls[s]) || declines != 32'(stash_declines[s]))
         tb_error($sformatf("stash events %s: slice %0d EVT_CNT[12] %0d and EVT_CNT[13] %0d, its RSP-in ports saw %0d pulls and %0d declines",
                            when, s, pulls, declines, stash_pulls[s], stash_declines[s]));
@@ -306,6 +326,9 @@ class blr_env;
           tb_error($sformatf("slice %0d logged a protocol error of type %0d (ERR_STATUS[2] 0x%08h)",
                              s, status[7:4], status));
       end
+
+    // Stash event counters, since the last reset
+    if (cfg.stash_events) check_stash_events("at the end");
 
     if (!read_back) begin
       $display("final check: holders compared, read-back skipped, %0d reads checked", sb.reads_checked);

@@ -133,6 +133,8 @@ class blr_tb_cfg;
 
   // End checks
   bit          allow_protocol_errors = 0;
+  bit          stash_events = 0;
+  bit          stash_both_answers = 0;
   string       test        = "smoke";
 
   function void read_plusargs();
@@ -154,6 +156,7 @@ class blr_tb_cfg;
     void'($value$plusargs("berr=%d", berr_pm));
     void'($value$plusargs("watchdog=%d", watchdog));
     void'($value$plusargs("max_errors=%d", tb_max_errors));
+    void'($value$plusargs("stash_events=%d", stash_events));
   endfunction
 
   function int unsigned slice_of(line_addr_t la);

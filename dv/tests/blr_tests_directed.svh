@@ -517,7 +517,8 @@ class blr_test_reset extends blr_test_random;
 
   virtual function void configure(blr_tb_cfg cfg);
     super.configure(cfg);
-    cfg.ops = 1500;
+    cfg.ops                = 1500;
+    cfg.stash_both_answers = 0;
   endfunction
 
   // Port states of section 12 from the fall of rst_ni to the first credit

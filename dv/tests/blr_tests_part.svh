@@ -7,8 +7,9 @@ class blr_test_part extends blr_test_random;
   // No memory errors: a poisoned or lost line would hide the data checks
   virtual function void configure(blr_tb_cfg cfg);
     super.configure(cfg);
-    cfg.rerr_pm = 0;
-    cfg.berr_pm = 0;
+    cfg.rerr_pm            = 0;
+    cfg.berr_pm            = 0;
+    cfg.stash_both_answers = 0;
   endfunction
 
   task start_part();
@@ -78,9 +79,10 @@ class blr_test_part_random extends blr_test_part;
 
   virtual function void configure(blr_tb_cfg cfg);
     super.configure(cfg);
-    cfg.ops         = 3000;
-    cfg.io_issue_pm = 120;
-    cfg.stash_pm    = 500;
+    cfg.ops                = 3000;
+    cfg.io_issue_pm        = 120;
+    cfg.stash_pm           = 500;
+    cfg.stash_both_answers = 1;
     void'($value$plusargs("phases=%d", phases));
   endfunction
 

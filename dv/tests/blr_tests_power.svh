@@ -337,7 +337,8 @@ class blr_test_pwr_random extends blr_test_random;
 
   virtual function void configure(blr_tb_cfg cfg);
     super.configure(cfg);
-    cfg.ops = 2500;
+    cfg.ops                = 2500;
+    cfg.stash_both_answers = 0;
     void'($value$plusargs("pmu_steps=%d", steps));
   endfunction
 
@@ -811,8 +812,9 @@ class blr_test_pwr_gated extends blr_test_random;
 
   virtual function void configure(blr_tb_cfg cfg);
     super.configure(cfg);
-    cfg.lines = 1024;
-    cfg.ops   = 4000;
+    cfg.lines              = 1024;
+    cfg.ops                = 4000;
+    cfg.stash_both_answers = 0;
   endfunction
 
   // One empty set per bank of every slice, with its new lines
@@ -1028,8 +1030,9 @@ class blr_test_pwr_bank_idle extends blr_test_random;
 
   virtual function void configure(blr_tb_cfg cfg);
     super.configure(cfg);
-    cfg.lines      = 2048;
-    cfg.c_issue_pm = 60;
+    cfg.lines              = 2048;
+    cfg.c_issue_pm         = 60;
+    cfg.stash_both_answers = 0;
     void'($value$plusargs("window=%d", window));
     void'($value$plusargs("issue=%d", cfg.c_issue_pm));
   endfunction

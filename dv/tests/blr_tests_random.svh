@@ -12,7 +12,6 @@ class blr_test_random extends blr_test;
   blr_quota_sb qsb;
   blr_stash_sb ssb;
   longint      resets_at_start;
-  bit          stash_events = 1'b1;
 
   virtual function void configure(blr_tb_cfg cfg);
     cfg.c_sets    = 4;
@@ -24,8 +23,12 @@ class blr_test_random extends blr_test;
     cfg.evict_pm  = 200;
     cfg.rerr_pm   = 20;
     cfg.berr_pm   = 3;
+
+    // Stash counters compared at the end
+    cfg.stash_events       = 1;
+    cfg.stash_both_answers = 1;
+
     void'($value$plusargs("storm_rd_lat=%d", storm_rd_lat));
-    void'($value$plusargs("stash_events=%d", stash_events));
   endfunction
 
   // ===========================================================================
@@ -180,7 +183,6 @@ class blr_test_random extends blr_test;
     end
     env.final_check();
     partition_checks("at the end");
-    if (stash_events) env.check_stash_events("at the end");
     env.check_counts();
   endtask
 
@@ -189,7 +191,8 @@ endclass
 class blr_test_smoke extends blr_test_random;
   virtual function void configure(blr_tb_cfg cfg);
     super.configure(cfg);
-    cfg.ops = 1600;
+    cfg.ops                = 1600;
+    cfg.stash_both_answers = 0;
   endfunction
 endclass
 
@@ -222,7 +225,8 @@ endclass
 class blr_test_random_reset extends blr_test_random;
   virtual function void configure(blr_tb_cfg cfg);
     super.configure(cfg);
-    resets = 2;
+    resets                 = 2;
+    cfg.stash_both_answers = 0;
   endfunction
 endclass
 

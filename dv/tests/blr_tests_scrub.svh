@@ -682,8 +682,9 @@ class blr_test_scrub_gated extends blr_test_random;
 
   virtual function void configure(blr_tb_cfg cfg);
     super.configure(cfg);
-    cfg.lines = 1024;
-    cfg.ops   = 2000;
+    cfg.lines              = 1024;
+    cfg.ops                = 2000;
+    cfg.stash_both_answers = 0;
   endfunction
 
   virtual task body();
