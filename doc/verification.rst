@@ -601,14 +601,18 @@ Test                                  Drives                             Checks
                                       transaction, RETENTION and back
                                       when idle.
 ``dir_reset``                         Domain reset in traffic, an APB    Outputs, AXI handshakes and ``irq_o`` low in
-                                      read of slice 0 and ``STATUS``     reset, the read within one wait state, no
-                                      polls of slices 1 to 3 from the    credit before a read of ``init_done`` clear,
-                                      next cycle, requests queued in     AXI idle until the first credit, queued
-                                      the sweep.                         requests sent at it (DR-5, SR-4).
+                                      read of slice 0's ``ID`` and of    reset, the reads within one wait state,
+                                      the ``STATUS`` of slices 1 to 3    ``STATUS`` at its reset value in every bit,
+                                      from the next cycle, then          ``EVT_CNT[0]`` to ``[15]``, ``ERR_STATUS``,
+                                      ``STATUS`` polls, requests queued  ``IRQ_STATUS`` and ``CTRL`` at their reset
+                                      in the sweep.                      values before the first credit, a read of
+                                                                         ``init_done`` clear before it, AXI idle until
+                                                                         it, queued requests sent at it (DR-5, SR-4).
 ``dir_reset_one_edge``                Six clusters and I/O nodes 40 and  At each reset the checks of ``dir_reset``,
-                                      42 in random traffic, four domain  with APB reads of every slice in the first
-                                      resets with ``rst_ni`` low across  cycle after reset. The scoreboard, the home
-                                      exactly one rising edge.           model and the end check of section 2 on the
+                                      42 in random traffic, four domain  with ``ID`` of slices 0 and 2 and ``STATUS``
+                                      resets with ``rst_ni`` low across  of slices 1 and 3 read in the first cycle
+                                      exactly one rising edge.           after reset. The scoreboard, the home model
+                                                                         and the end check of section 2 on the
                                                                          resumed traffic.
 ``dir_bad_flits``                     Into slice 0's stop: CompAck for   Each logged alone in log 2 with its type,
                                       home IDs 120 and idle 10, SnpResp  count 1, zero address and location,

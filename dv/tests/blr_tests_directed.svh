@@ -527,6 +527,7 @@ class blr_test_reset extends blr_test_random;
     for (int s = 0; s < 4; s++) begin
       first_credit[s]  = -1;
       first_req[s]     = -1;
+      last_not_done[s] = -1;
       in_reset_seen[s] = 0;
     end
     while (watch_ports) begin
@@ -557,11 +558,76 @@ class blr_test_reset extends blr_test_random;
     end
   endtask
 
-  // STATUS read from the first cycle after reset until init_done
+  // First STATUS read after reset, every bit against its reset value
+  task status_at_reset(int unsigned s, string what);
+    logic [31:0] d;
+    longint      t = tb_cycle;
+    env.apb[s].read(12'h008, d);
+    check(d === 32'h0, $sformatf("%s: slice %0d STATUS reads %08h in the first cycle after reset, reset value 00000000",
+                                 what, s, d));
+    if (d[0] === 1'b0) last_not_done[s] = t;
+  endtask
+
+  // Counters, logs, interrupts and CTRL at their reset values. The reads run
+  // in the sweep, before any credit, while no event can be counted, so a
+  // credit seen before they end leaves the comparison undecided.
+  task expect_reset_values(int unsigned s, string what);
+    logic [11:0] addr[$];
+    string       name[$];
+    logic [31:0] value[$];
+    for (int n = 0; n < 16; n++) begin
+      addr.push_back(12'h400 + 12'(4 * n));
+      name.push_back($sformatf("EVT_CNT[%0d]", n));
+      value.push_back(32'h0);
+    end
+    for (int k = 0; k < 3; k++) begin
+      addr.push_back(12'h300 + 12'(16 * k));
+      name.push_back($sformatf("ERR_STATUS[%0d]", k));
+      value.push_back(32'h0);
+    end
+    addr.push_back(12'h340);
+    name.push_back("IRQ_STATUS");
+    value.push_back(32'h0);
+    addr.push_back(12'h004);
+    name.push_back("CTRL");
+    value.push_back(32'h0000_0003);
+
+    foreach (addr[i]) begin
+      logic [31:0] d;
+      env.apb[s].read(addr[i], d);
+      check(d === value[i], $sformatf("%s: slice %0d %s reads %08h after reset, reset value %08h", what, s,
+                                      name[i], d, value[i]));
+    end
+    check(first_credit[s] < 0,
+          $sformatf("%s: slice %0d returned a credit in cycle %0d, before its reset values were read", what, s,
+                    first_credit[s]));
+  endtask
+
+  // First-cycle read, reset values, then STATUS until init_done
+  task after_reset(int unsigned s, bit status_first, string what);
+    if (status_first) status_at_reset(s, what);
+    else env.apb[s].expect_read(12'h000, 32'h424C_5201);
+    expect_reset_values(s, what);
+    poll_init(s);
+  endtask
+
+  // A slice whose reads never saw init_done clear leaves the credit order
+  // unchecked, which fails
+  function void check_credit_order(int unsigned s, string what);
+    check(first_credit[s] >= 0, $sformatf("%s: slice %0d returned no credit after reset", what, s));
+    check(last_not_done[s] >= 0,
+          $sformatf("%s: slice %0d: no STATUS read after reset saw init_done clear, so the credit order is not checked",
+                    what, s));
+    if (last_not_done[s] >= 0)
+      check(first_credit[s] >= last_not_done[s] + 2,
+            $sformatf("%s: slice %0d returned a credit in cycle %0d, STATUS.init_done still clear in the read started in cycle %0d",
+                      what, s, first_credit[s], last_not_done[s]));
+  endfunction
+
+  // STATUS read until init_done
   task poll_init(int unsigned s);
     logic [31:0] d;
     longint      t0 = tb_cycle;
-    last_not_done[s] = -1;
     forever begin
       longint t = tb_cycle;
       env.apb[s].read(12'h008, d);
@@ -588,15 +654,14 @@ class blr_test_reset extends blr_test_random;
     while (env.vif[0].rst_ni !== 1'b0) @(posedge env.vif[0].clk_i);
     while (env.vif[0].rst_ni !== 1'b1) @(posedge env.vif[0].clk_i);
 
-    // This edge is the first after rst_ni rose, so the transfer below has its
-    // setup phase in the first cycle after reset
+    // This edge is the first after rst_ni rose, so the first transfer of each
+    // slice has its setup phase in the first cycle after reset
     fork
-      env.apb[0].expect_read(12'h000, 32'h424C_5201);
-      poll_init(1);
-      poll_init(2);
-      poll_init(3);
+      after_reset(0, 1'b0, "reset");
+      after_reset(1, 1'b1, "reset");
+      after_reset(2, 1'b1, "reset");
+      after_reset(3, 1'b1, "reset");
     join
-    poll_init(0);
 
     // Requests queued before the first credit
     for (int s = 0; s < 4; s++) load(4 * s + 1, line_of(s, 3), 0);
@@ -604,11 +669,7 @@ class blr_test_reset extends blr_test_random;
     for (int s = 0; s < 4; s++) wait_line(4 * s + 1, line_of(s, 3));
     watch_ports = 0;
     for (int s = 0; s < 4; s++) begin
-      check(first_credit[s] >= 0, $sformatf("slice %0d returned no credit after reset", s));
-      if (last_not_done[s] >= 0)
-        check(first_credit[s] >= last_not_done[s] + 2,
-              $sformatf("slice %0d: credit returned in cycle %0d, STATUS.init_done still clear in the read started in cycle %0d",
-                        s, first_credit[s], last_not_done[s]));
+      check_credit_order(s, "reset");
       $display("slice %0d: first credit in cycle %0d, first request sent in cycle %0d", s,
                first_credit[s], first_req[s]);
     end

@@ -108,9 +108,10 @@ endclass
 // different point each time, rst_ni falls 2 units after an edge and rises 2
 // units after the next, so exactly one rising edge sees it low. The mesh
 // stops, memories and agents are reset with the slices. An APB read of every
-// slice has its setup phase in the first cycle after reset, the port checks
-// of the domain reset test apply, and the traffic then resumes under the
-// scoreboard and the home model.
+// slice has its setup phase in the first cycle after reset, the registers
+// with a reset value are read back in the sweep, the port checks of the
+// domain reset test apply, and the traffic then resumes under the scoreboard
+// and the home model.
 class blr_test_reset_one_edge extends blr_test_reset;
 
   int unsigned active[6] = '{0, 3, 5, 8, 10, 14};
@@ -176,34 +177,24 @@ class blr_test_reset_one_edge extends blr_test_reset;
     $display("NOTE [%0d] %s: rst_ni back high, %0d clusters and I/O nodes reset", tb_cycle, what,
              CLUSTERS + 2);
 
-    // This edge is the first after rst_ni rose, so each transfer below has its
-    // setup phase in the first cycle after reset
+    // This edge is the first after rst_ni rose, so the first transfer of each
+    // slice has its setup phase in the first cycle after reset
     fork
-      env.apb[0].expect_read(12'h000, 32'h424C_5201);
-      env.apb[1].expect_read(12'h008, 32'h0, 32'h0000_000C);
-      env.apb[2].expect_read(12'h000, 32'h424C_5201);
-      env.apb[3].expect_read(12'h008, 32'h0, 32'h0000_000C);
+      after_reset(0, 1'b0, what);
+      after_reset(1, 1'b1, what);
+      after_reset(2, 1'b0, what);
+      after_reset(3, 1'b1, what);
     join
     count_edges = 0;
     check(low_edges == 1, $sformatf("%s: %0d rising edges saw rst_ni low, expected one", what, low_edges));
     check(env.reset_count == resets0 + 1, $sformatf("%s: the domain was reset %0d times", what,
                                                     env.reset_count - resets0));
 
-    fork
-      poll_init(0);
-      poll_init(1);
-      poll_init(2);
-      poll_init(3);
-    join
     env.wait_ready();
     env.cycles(40);
     watch_ports = 0;
     for (int s = 0; s < 4; s++) begin
-      check(first_credit[s] >= 0, $sformatf("%s: slice %0d returned no credit", what, s));
-      if (last_not_done[s] >= 0)
-        check(first_credit[s] >= last_not_done[s] + 2,
-              $sformatf("%s: slice %0d returned a credit in cycle %0d, STATUS.init_done still clear in the read started in cycle %0d",
-                        what, s, first_credit[s], last_not_done[s]));
+      check_credit_order(s, what);
       $display("%s: slice %0d first credit in cycle %0d, first request in cycle %0d", what, s,
                first_credit[s], first_req[s]);
     end
