@@ -1002,11 +1002,12 @@ The findings are listed below.
      - A stray from another node that arrives after the DBIDResp has left,
        ahead of the requester's data, is taken as that write's data.
      - Medium
-     - None. Write data is matched by its home ID and opcode alone, as the
-       specification now states in section 11, and the case is listed in
-       Bolster-LLC Known Issues. Only a node that breaks the protocol
-       reaches it.
-     - Not tested.
+     - None. Write data is matched by its home ID and opcode alone, whatever
+       its source (specification, section 11), so the requester's own flit
+       is dropped and logged. The case is listed in Bolster-LLC Known Issues.
+       Only a node that breaks the protocol reaches it.
+     - ``dir_stray_write_data_burst`` expects this outcome for a
+       WriteUnique. Not yet run.
    * - WD-3
      - A cancelled CBWriteData for a WriteUnique, or a partial WriteData for
        a WriteBack, is taken as the write's data.

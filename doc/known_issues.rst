@@ -91,7 +91,8 @@ The weaknesses of the RTL and of the specification are listed below.
        Slice Interface Specification, section 11), so the requester's own
        flit is then dropped with ``ERR_BAD_DAT``, and a stray cancel loses a
        WriteBack's dirty line. Only a node that breaks the protocol reaches
-       it. Found by reasoning, not by a test.
+       it. ``dir_stray_write_data_burst`` drives the WriteData case for a
+       WriteUnique. The CBWriteData case is found by reasoning only.
    * - A scrub repair leaves one tracker for a PCrdGrant in every cycle, also
        when no credit is owed.
      - The tracker table does not see the owed credits.
@@ -341,12 +342,49 @@ are listed below.
        the DAT-in stage, while the home ID is retired and taken again.
      - A flit that reaches the port is taken by the slice, and no port shows
        how long it stays in the DAT-in stage.
-   * - ``dir_stray_write_data_burst`` accepts the data of either flit of the
-       pair as the WriteUnique's data, and only counts one of them as logged.
-     - Bolster-LLC Slice Interface Specification, sections 3 and 11, does not
-       say whether the source of a WriteData is compared with the requester
-       of its home ID, and it orders no flits of different sources. Which
-       flit of the pair is dropped is therefore open.
+   * - ``dir_stray_write_data_burst`` drives its pair of WriteData for one
+       home ID in one order only, cluster 9's flit ahead of the requester's.
+     - Write data is matched by its home ID and opcode alone (Bolster-LLC
+       Slice Interface Specification, section 11), so the first flit at the
+       port must be the write's data and the second is logged. The test
+       reads the order at the port and expects that outcome, and the mesh
+       queue keeps the order it was given.
+   * - ``dir_stray_write_early`` cannot show that its stray reached the
+       DAT-in head after the DBIDResp left.
+     - Its window counts a round when the DBIDResp leaves up to three
+       cycles after the eighth DAT credit pulse, and no port shows when the
+       stray reaches the head.
+   * - ``dir_stray_write_early``, ``dir_stray_write_data_realloc`` and
+       ``dir_stray_write_retention`` expect the lowest free tracker to be
+       taken next.
+     - Bolster-LLC Slice Interface Specification, section 5.1, gives no
+       allocation order, so a design that picks another free tracker fails
+       them without a fault.
+   * - No test drives a WriteData with ``cancel`` set inside its window, a
+       stray for the home ID of a StashWrite or a back-invalidation, or a
+       stray CBWriteData ahead of a WriteBack's own.
+     - These cases of section 11 of the specification are not stimulated, so
+       a fault in them is not caught.
+   * - ``dir_evt_stash`` drives none of the counting cases of section 8.4 of
+       the specification.
+     - Two answers in one cycle, a pull from a node that is not the target,
+       a pull answering an ordinary snoop, ``EVT_CTRL`` freeze and clear and
+       the 32-bit wrap of ``EVT_CNT[12]`` and ``EVT_CNT[13]`` are not
+       stimulated.
+   * - ``dir_reset_one_edge`` does not confirm that traffic was live at each
+       reset edge.
+     - The reset falls at a random delay after a count of operations, and
+       no request, snoop or data flit is required in flight at that edge.
+   * - The stash event comparison requires a pull and a decline on every
+       slice only in the tests that Bolster-LLC Slice Verification, section
+       2.5, marks.
+     - ``top_smoke``, ``top_random_reset``, ``dir_reset`` and
+       ``dir_reset_one_edge`` run too few StashWrites since their last reset
+       to guarantee both answers on each slice, the partition and stash
+       directed tests stash only chosen lines, and ``pwr_random``,
+       ``pwr_gated``, ``pwr_bank_idle`` and ``scrub_gated`` send none. The
+       tests that do require it rely on their seed and rate, not on directed
+       stimulus.
    * - The stray helper ``wait_dat_credit`` returns at once when it is called
        while the stray still waits in the mesh.
      - The mesh spends the credit only when it drives the flit.

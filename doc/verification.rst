@@ -675,10 +675,11 @@ Test                                  Drives                             Checks
                                       credit.
 ``dir_stray_write_data_burst``        Two rounds of four strays for      Readers and holders golden in S, the pair in
                                       reads with held snoops, queued     consecutive cycles, the written line holds
-                                      with a SnpRespData, and a stray    the data of either flit of the pair, log 2
-                                      WriteData from cluster 9 directly  counts 5 with the overflow bit and the first
-                                      ahead of an I/O WriteUnique's      stray's home ID, every credit back.
-                                      WriteData for the same home ID,
+                                      with a SnpRespData, and a          the flit of the pair that crossed the port
+                                      WriteData from cluster 9, sent     first (cluster 9's as queued), log 2 counts
+                                      after the DBIDResp left, directly  5 with the overflow bit and the first
+                                      ahead of an I/O WriteUnique's      stray's home ID (the second flit of the pair
+                                      WriteData for the same home ID,    among them), every credit back.
                                       seven flits back to back.
 ``dir_stray_write_early``             26 rounds: seven I/O WriteData     One ERR_BAD_DAT with the stray's home ID per
                                       fill slice 0's DAT queue, a        round, log 1 empty, the write's Comp without

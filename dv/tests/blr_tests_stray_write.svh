@@ -358,23 +358,23 @@ endclass
 // Four reads of slice 0 wait for snoops held in the mesh: two holders in M,
 // which answer with SnpRespData, and two in E. With the DAT-in port held shut,
 // the queue is filled in this order: strays for the first two reads, the
-// genuine SnpRespData of the first holder, a stray for the third read, a stray
-// WriteData from cluster 9 for the home ID of an I/O WriteUnique and that
-// write's own WriteData directly behind it, and a stray for the fourth read.
-// The seven flits then enter in seven consecutive cycles.
+// genuine SnpRespData of the first holder, a stray for the third read, a
+// WriteData from cluster 9 for the home ID of an I/O WriteUnique whose
+// DBIDResp has left, that write's own WriteData directly behind it, and a
+// stray for the fourth read. The seven flits then enter in seven consecutive
+// cycles.
 //
-// The specification does not say whether the slice compares a WriteData's
-// source with the requester of its home ID, and it orders no flits of
-// different sources, so either of the two flits for the WriteUnique's home ID
-// may be taken as its data and the other dropped. The write's line is then
-// accepted with either value, and exactly one of the pair must be logged.
+// Write data is matched by its home ID and opcode alone, whatever its source,
+// so the first of the pair at the port is the write's data and the second is
+// dropped and logged. The queue places cluster 9's flit first, and the test
+// takes the order seen at the port to choose the line the write must leave.
 class blr_test_stray_write_data_burst extends blr_test_stray_write;
 
   localparam int unsigned Readers = 4;
 
   int unsigned rounds;
-  int unsigned genuine_kept;
-  int unsigned stray_kept;
+  int unsigned pair_first;
+  int unsigned own_first;
 
   // Index of the DAT flit of slice 0's mesh queue for home_id from src, or -1
   function int queued(int unsigned home_id, int unsigned src);
@@ -401,12 +401,15 @@ class blr_test_stray_write_data_burst extends blr_test_stray_write;
     int unsigned           first = 1000 + 8 * rounds;
     line_addr_t            w = line_of(0, first + Readers);
     logic [LINE_W-1:0]     pair = stray_for(w);
+    logic [LINE_W-1:0]     own = 'x;
+    logic [LINE_W-1:0]     kept;
     logic [LINE_W-1:0]     written;
     int unsigned           n9 = env.cl[9].node_id;
     int                    txn;
     int                    hw;
-    longint                stray_at = -1;
-    longint                genuine_at = -1;
+    longint                pair_at = -1;
+    longint                own_at = -1;
+    bit                    pair_ahead;
     int unsigned           flits = 0;
     string                 what = $sformatf("burst round %0d", rounds);
     rounds++;
@@ -466,15 +469,25 @@ class blr_test_stray_write_data_burst extends blr_test_stray_write;
       if (env.vif[0].dati_valid === 1'b1) begin
         flits++;
         if (env.vif[0].dati_flit.txn_id == HOME_ID_W'(hw) && env.vif[0].dati_flit.src_id == NODE_W'(n9))
-          stray_at = tb_cycle;
-        if (env.vif[0].dati_flit.txn_id == HOME_ID_W'(hw) && env.vif[0].dati_flit.src_id == NODE_W'(cfg.io_node))
-          genuine_at = tb_cycle;
+          pair_at = tb_cycle;
+        if (env.vif[0].dati_flit.txn_id == HOME_ID_W'(hw) && env.vif[0].dati_flit.src_id == NODE_W'(cfg.io_node)) begin
+          own_at = tb_cycle;
+          own    = env.vif[0].dati_flit.data;
+        end
       end
     end
     check(flits == 7, $sformatf("%s: %0d DAT flits reached the port, expected 7", what, flits));
-    check(stray_at >= 0 && genuine_at == stray_at + 1,
-          $sformatf("%s: the stray for home ID %0d reached the port in cycle %0d and the WriteData in %0d", what,
-                    hw, stray_at, genuine_at));
+    check(pair_at >= 0 && own_at >= 0 && (own_at == pair_at + 1 || pair_at == own_at + 1),
+          $sformatf("%s: the WriteData of cluster 9 for home ID %0d reached the port in cycle %0d and the I/O node's in %0d, expected consecutive cycles",
+                    what, hw, pair_at, own_at));
+
+    // The first of the pair at the port is the write's data
+    pair_ahead = pair_at >= 0 && (own_at < 0 || pair_at < own_at);
+    kept       = pair_ahead ? pair : own;
+    if (pair_ahead) pair_first++;
+    else own_first++;
+    $display("NOTE [%0d] %s: %s WriteData for home ID %0d reached the port first", tb_cycle, what,
+             pair_ahead ? "cluster 9's" : "the I/O node's", hw);
 
     // The other snoops answered
     for (int k = 1; k < Readers; k++) env.mesh.hold_snp_to[env.cl[2 * k].node_id] = 1'b0;
@@ -491,25 +504,25 @@ class blr_test_stray_write_data_burst extends blr_test_stray_write;
       expect_state(2 * k + 1, z[k], ST_S, r);
     end
 
-    // Either flit of the pair may be the write's data
-    begin
-      blr_scoreboard::gold_t alt;
-      blr_scoreboard::gold_t kept[$];
-      alt.data         = pair;
-      alt.maybe_poison = '0;
-      alt.unknown      = 1'b0;
-      if (env.sb.alts.exists(w)) kept = env.sb.alts[w];
-      kept.push_back(alt);
-      env.sb.alts[w] = kept;
-      env.sb.merge_alts(w);
+    // The I/O agent's Comp committed its own data, which the slice dropped
+    // when cluster 9's flit came first, so the golden line is set to the
+    // flit that the port order makes the write's data
+    if (pair_ahead || own_at >= 0) begin
+      blr_scoreboard::gold_t g = env.sb.get(w);
+      g.data         = kept;
+      g.maybe_poison = '0;
+      g.unknown      = 1'b0;
+      env.sb.gold[w] = g;
+      env.sb.alts.delete(w);
     end
     load(10, w);
     written = env.cl[10].cdata.exists(w) ? env.cl[10].cdata[w] : '0;
-    if (written === pair) stray_kept++;
-    else if (written === env.sb.get(w).data) genuine_kept++;
-    else tb_error($sformatf("%s: the WriteUnique's line holds neither its WriteData nor the stray", what));
+    check(written === kept,
+          $sformatf("%s: the WriteUnique's line holds %s, expected %s WriteData, which reached the port first", what,
+                    written === pair ? "cluster 9's WriteData" : written === own ? "the I/O node's WriteData"
+                    : "neither WriteData", pair_ahead ? "cluster 9's" : "the I/O node's"));
 
-    // Four strays and one flit of the pair, the first stray's home ID
+    // Four strays and the second flit of the pair, the first stray's home ID
     wait_dat_credit(what);
     env.wait_quiet();
     env.cycles(16);
@@ -532,8 +545,8 @@ class blr_test_stray_write_data_burst extends blr_test_stray_write;
 
     round(1'b0);
     round(1'b1);
-    $display("NOTE [%0d] %0d of %0d rounds failed, WriteUnique kept its WriteData in %0d and the stray in %0d",
-             tb_cycle, rounds_failed, rounds, genuine_kept, stray_kept);
+    $display("NOTE [%0d] %0d of %0d rounds failed, cluster 9's WriteData first in %0d, the I/O node's in %0d",
+             tb_cycle, rounds_failed, rounds, pair_first, own_first);
 
     restore_mesh();
     traffic_clean("after the strays");
