@@ -124,9 +124,8 @@ Port assertions        ``blr_slice_if``: AXI valid held with a stable payload un
                        fields, APB at most one wait state, PMU answers exclusive and held while the
                        request is high, outbound ``src_id`` equal to the strap.
 Stash events           ``EVT_CNT[12]`` and ``EVT_CNT[13]`` of each slice equal the pulls and declines
-                       of SnpStash seen at its RSP-in ports since reset, read once the agents are
-                       quiet. It runs in ``dir_evt_stash`` and at the end of every random
-                       test, unless ``+stash_events=0`` is given.
+                       of SnpStash seen at its RSP-in ports since the last reset, read at the final
+                       check once the agents are quiet. Section 2.5 gives the tests and rules.
 =====================  =============================================================================
 
 2.1 Grant and snoop model
@@ -273,6 +272,55 @@ None                 ``top_random_s8``, 8     Rule 2 of the lane order inverted 
 Deliberate test bugs in the RTL are patches in ``dv/planted``, applied only to
 a copy of the tree by ``dv/planted/run.sh`` and listed in that folder's
 README.
+
+2.5 Stash event counters
+------------------------
+
+The final check of every test built on ``blr_test_random`` waits for quiet and
+then compares, for each slice, the SnpStash sent since the last reset, the
+answers of their targets at the RSP-in ports, and ``EVT_CNT[12]`` and
+``EVT_CNT[13]``. The test fails when a SnpStash is still without an answer,
+when the pulls and declines do not add up to the SnpStash sent, or when a
+counter differs from its answers. A domain reset clears the answers seen, as it
+clears the counters. ``+stash_events=0`` turns the comparison off. Where the
+table requires it, each slice must also have seen at least one pull and one
+decline, so that two counters left at zero cannot pass.
+
+The tests that compare are listed below.
+
+============================================  ========  ===========================================
+Test                                          Pull and  StashWrites
+                                              decline
+============================================  ========  ===========================================
+``top_random``, ``top_random_s8``,            Yes       I/O agent at the default rate, 3,000
+``top_random_s9``, ``top_random_bp``,                   operations.
+``top_random_bp400``, ``top_random_evict``,
+``top_random_err``, ``top_random_hash1``
+``scrub_random``, ``scrub_retry_storm``       Yes       As ``top_random``.
+``top_part_random_1`` to ``_3``               Yes       I/O agent at a raised rate, 3,000
+                                                        operations.
+``dir_evt_stash``                             Yes       A directed pull and decline on slice 0,
+                                                        then the I/O agent at a raised rate, 1,200
+                                                        operations.
+``top_smoke``                                 No        I/O agent at the default rate, 1,600
+                                                        operations.
+``top_random_reset``                          No        As ``top_random``, 1,000 operations after
+                                                        the last reset.
+``dir_reset``                                 No        As ``top_random``, 750 operations after the
+                                                        reset.
+``dir_reset_one_edge``                        No        Two I/O agents, 500 operations after the
+                                                        last reset.
+``dir_part_mask_shrink``,                     No        Directed, or none.
+``dir_part_quota_full_set``,
+``dir_stash_evicting``,
+``dir_stash_decline_outstanding_read``,
+``dir_sf_evict_owner_wb``,
+``dir_stash_clear_behind_bi``,
+``dir_stash_order``,
+``dir_stash_decline_txn_reuse``
+``pwr_random``, ``pwr_gated``,                No        None, so the counters are compared with
+``pwr_bank_idle``, ``scrub_gated``                      zero.
+============================================  ========  ===========================================
 
 3 Tests
 =======
@@ -511,7 +559,8 @@ Test                                    Drives                                  
                                         holds, pulled by cluster 3, another     ``EVT_CNT[13]`` rise by the pulls
                                         declined by cluster 6 (its set full),   and declines at its RSP-in ports,
                                         then random traffic with more           and at the end equal all of them
-                                        StashWrites.                            since reset.
+                                        StashWrites.                            since reset, with at least one
+                                                                                pull and one decline per slice.
 ``dir_part_mask_shrink``                A mask loses way 0 while its fill to    The fill lands in way 0 and hits
                                         way 0 waits, then more misses and an    with its PartID, the next miss
                                         empty mask.                             takes way 1, an empty mask
@@ -552,14 +601,18 @@ Test                                  Drives                             Checks
                                       transaction, RETENTION and back
                                       when idle.
 ``dir_reset``                         Domain reset in traffic, an APB    Outputs, AXI handshakes and ``irq_o`` low in
-                                      read of slice 0 and ``STATUS``     reset, the read within one wait state, no
-                                      polls of slices 1 to 3 from the    credit before a read of ``init_done`` clear,
-                                      next cycle, requests queued in     AXI idle until the first credit, queued
-                                      the sweep.                         requests sent at it (DR-5, SR-4).
+                                      read of slice 0's ``ID`` and of    reset, the reads within one wait state,
+                                      the ``STATUS`` of slices 1 to 3    ``STATUS`` at its reset value in every bit,
+                                      from the next cycle, then          ``EVT_CNT[0]`` to ``[15]``, ``ERR_STATUS``,
+                                      ``STATUS`` polls, requests queued  ``IRQ_STATUS`` and ``CTRL`` at their reset
+                                      in the sweep.                      values before the first credit, a read of
+                                                                         ``init_done`` clear before it, AXI idle until
+                                                                         it, queued requests sent at it (DR-5, SR-4).
 ``dir_reset_one_edge``                Six clusters and I/O nodes 40 and  At each reset the checks of ``dir_reset``,
-                                      42 in random traffic, four domain  with APB reads of every slice in the first
-                                      resets with ``rst_ni`` low across  cycle after reset. The scoreboard, the home
-                                      exactly one rising edge.           model and the end check of section 2 on the
+                                      42 in random traffic, four domain  with ``ID`` of slices 0 and 2 and ``STATUS``
+                                      resets with ``rst_ni`` low across  of slices 1 and 3 read in the first cycle
+                                      exactly one rising edge.           after reset. The scoreboard, the home model
+                                                                         and the end check of section 2 on the
                                                                          resumed traffic.
 ``dir_bad_flits``                     Into slice 0's stop: CompAck for   Each logged alone in log 2 with its type,
                                       home IDs 120 and idle 10, SnpResp  count 1, zero address and location,
@@ -622,10 +675,11 @@ Test                                  Drives                             Checks
                                       credit.
 ``dir_stray_write_data_burst``        Two rounds of four strays for      Readers and holders golden in S, the pair in
                                       reads with held snoops, queued     consecutive cycles, the written line holds
-                                      with a SnpRespData, and a stray    the data of either flit of the pair, log 2
-                                      WriteData from cluster 9 directly  counts 5 with the overflow bit and the first
-                                      ahead of an I/O WriteUnique's      stray's home ID, every credit back.
-                                      WriteData for the same home ID,
+                                      with a SnpRespData, and a          the flit of the pair that crossed the port
+                                      WriteData from cluster 9, sent     first (cluster 9's as queued), log 2 counts
+                                      after the DBIDResp left, directly  5 with the overflow bit and the first
+                                      ahead of an I/O WriteUnique's      stray's home ID (the second flit of the pair
+                                      WriteData for the same home ID,    among them), every credit back.
                                       seven flits back to back.
 ``dir_stray_write_early``             26 rounds: seven I/O WriteData     One ERR_BAD_DAT with the stray's home ID per
                                       fill slice 0's DAT queue, a        round, log 1 empty, the write's Comp without
