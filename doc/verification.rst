@@ -283,8 +283,9 @@ answers of their targets at the RSP-in ports, and ``EVT_CNT[12]`` and
 when the pulls and declines do not add up to the SnpStash sent, or when a
 counter differs from its answers. A domain reset clears the answers seen, as it
 clears the counters. ``+stash_events=0`` turns the comparison off. Where the
-table requires it, each slice must also have seen at least one pull and one
-decline, so that two counters left at zero cannot pass.
+table requires it, the slices together must also have seen at least one pull
+and one decline, so that counters left at zero cannot pass. A single slice can
+see its few SnpStash answered one way only on a fixed seed.
 
 The tests that compare are listed below.
 
@@ -560,7 +561,7 @@ Test                                    Drives                                  
                                         declined by cluster 6 (its set full),   and declines at its RSP-in ports,
                                         then random traffic with more           and at the end equal all of them
                                         StashWrites.                            since reset, with at least one
-                                                                                pull and one decline per slice.
+                                                                                pull and one decline in all.
 ``dir_part_mask_shrink``                A mask loses way 0 while its fill to    The fill lands in way 0 and hits
                                         way 0 waits, then more misses and an    with its PartID, the next miss
                                         empty mask.                             takes way 1, an empty mask

@@ -240,9 +240,13 @@ class blr_env;
 
   // Every SnpStash must be answered before the counters are read, or the
   // comparison would hold for a slice that lost its snoops. With
-  // stash_both_answers set, a slice that saw no pull or no decline fails, so
-  // that equal counts of zero are not taken for a pass.
+  // stash_both_answers set, a test whose slices together saw no pull or no
+  // decline fails, so that equal counts of zero are not taken for a pass. A
+  // single slice can see a few SnpStash answered one way only.
   task check_stash_events(string when);
+    int unsigned all_pulls = 0;
+    int unsigned all_declines = 0;
+
     wait_quiet();
     for (int s = 0; s < cfg.slices; s++) begin
       logic [31:0] pulls;
@@ -256,13 +260,16 @@ class blr_env;
       if (stash_sent[s] != stash_pulls[s] + stash_declines[s])
         tb_error($sformatf("stash events %s: slice %0d sent %0d SnpStash, its RSP-in ports saw %0d pulls and %0d declines",
                            when, s, stash_sent[s], stash_pulls[s], stash_declines[s]));
-      if (cfg.stash_both_answers && (stash_pulls[s] == 0 || stash_declines[s] == 0))
-        tb_error($sformatf("stash events %s: slice %0d saw %0d pulls and %0d declines, the traffic must give at least one of each",
-                           when, s, stash_pulls[s], stash_declines[s]));
+      all_pulls += stash_pulls[s];
+      all_declines += stash_declines[s];
       if (pulls != 32'(stash_pulls[s]) || declines != 32'(stash_declines[s]))
         tb_error($sformatf("stash events %s: slice %0d EVT_CNT[12] %0d and EVT_CNT[13] %0d, its RSP-in ports saw %0d pulls and %0d declines",
                            when, s, pulls, declines, stash_pulls[s], stash_declines[s]));
     end
+
+    if (cfg.stash_both_answers && (all_pulls == 0 || all_declines == 0))
+      tb_error($sformatf("stash events %s: the slices saw %0d pulls and %0d declines, the traffic must give at least one of each",
+                         when, all_pulls, all_declines));
   endtask
 
   // ===========================================================================

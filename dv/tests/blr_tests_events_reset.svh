@@ -11,7 +11,7 @@
 // while the agents are quiet and must rise by the pulls and declines that
 // crossed its RSP-in ports. Random traffic with more StashWrites follows, and
 // at its end the counters of every slice must equal every answer seen since
-// reset, with at least one pull and one decline on each slice.
+// reset, with at least one pull and one decline in all.
 class blr_test_evt_stash extends blr_test_random;
 
   virtual function void configure(blr_tb_cfg cfg);
