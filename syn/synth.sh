@@ -54,12 +54,22 @@ elif ! make -C "$FLOW_HOME" --no-print-directory \
 fi
 log=$work/logs/asap7/$name/base/1_2_yosys.log
 echo "== Synthesis"
-grep -hE "Peak memory" "$log" | tail -1
+peak=$(grep -hE "Peak memory" "$log" 2>/dev/null | tail -1)
+if [ -z "$peak" ]; then
+  echo "FAIL synth: no peak memory line in the Yosys log"
+  exit 1
+fi
+echo "$peak"
 if ! memories=$(python3 "$FLOW_HOME/scripts/mem_dump.py" --max-bits 8192 "$results/mem.json"); then
   echo "FAIL synth: no memory summary"
   exit 1
 fi
-echo "$memories" | sed -n '/^Summary/,$p'
+summary=$(echo "$memories" | sed -n '/^Summary/,$p')
+if [ -z "$summary" ]; then
+  echo "FAIL synth: no Summary section in the memory report"
+  exit 1
+fi
+echo "$summary"
 
 # Library list of the slow corner, as the flow resolves it
 libs=$(make -C "$FLOW_HOME" --no-print-directory \
