@@ -25,7 +25,9 @@ of every unit and of its larger sub-modules can be read from the netlist.
 Smaller modules are flattened into their parent and are counted as its own
 logic.
 
-The settings that differ from the flow's defaults are listed below.
+The settings of ``syn/config.mk`` that differ from the flow's defaults for
+synthesis are listed below. The design's own files, names and libraries are
+left out.
 
 .. list-table:: Flow settings
    :header-rows: 1
@@ -50,6 +52,19 @@ The settings that differ from the flow's defaults are listed below.
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
      - 12 macros
      - The fakeram and fakeregfile macros that ``blr_ram_pkg`` tiles onto
+   * - ``ABC_CLOCK_PERIOD_IN_PS``
+     - 2,604
+     - The flow reads the period from the SDC only when it is a number after
+       ``-period`` or a variable named ``clk_period``, and
+       ``syn/constraint.sdc`` uses ``$clock_period``
+   * - ``ADDER_MAP_FILE``
+     - empty
+     - Full adders are not extracted onto the platform's adder cells, so ABC
+       maps them with the rest of the logic
+   * - ``VERILOG_DEFINES``
+     - ``BLR_SETS``, ``BLR_NO_SVA``
+     - The set count of the run (``SYNTH_SETS``), and assertion macros that
+       expand to nothing, because Yosys has no concurrent SVA
    * - ``CORNER``
      - ``WC``
      - The slow corner sets the clock
@@ -130,18 +145,18 @@ rerun alone.
 =========
 
 The slice at full size (``make synth``, 2,048 sets, slow corner, before
-placement) meets 2,604 ps with +131 ps worst slack and no failing endpoint,
-with 670,897 cells. The worst family is the ingress's request head into the
-tracker table's free count, followed by the tag pipeline's P5 flags into
-themselves (+244 ps). The cells of each unit are given in the README. The unit
-runs below (``make synth SYNTH_TOP=<unit>``, 2,048 sets) time each unit
-against the SDC's input delay (521 ps), which stands in for the paths through
-the other units. They do not see the wires and buffers between units, which
-layout adds, so they bound the slice's figure from above only. They were made
-on an earlier RTL, and the ingress, the tracker table and the snoop engine
-have changed since without a new unit run.
+placement) meets 2,604 ps with no failing endpoint. Its worst slack, its worst
+paths and the cells of each unit are given in Bolster-LLC, section Synthesis.
 
-.. list-table:: Unit runs at 2,604 ps, slow corner, before placement
+The unit runs below (``make synth SYNTH_TOP=<unit>``, 2,048 sets) time each
+unit against the SDC's input delay (521 ps), which stands in for the paths
+through the other units. They do not see the wires and buffers between units,
+which layout adds, so they bound the slice's figure from above only. They
+were made on an earlier RTL and have not been repeated on the current one.
+The ingress and the snoop engine have changed since, so their rows are left
+out.
+
+.. list-table:: Unit runs on an earlier RTL at 2,604 ps, slow corner, before placement
    :header-rows: 1
    :widths: 26 22 14 38
 
@@ -149,12 +164,6 @@ have changed since without a new unit run.
      - Cells, flops, macros
      - Worst slack
      - Worst path family
-   * - ``blr_ingress`` with the per-lane REQ credits
-     - 41,283, 7,274
-     - +199 ps
-     - ``free_cnt_i`` into the owed-credit class register of the Retry
-       logic. In the slice that input comes from a flop, and its paths into
-       the ingress have +480 ps or more.
    * - ``blr_syn_array_dbuf`` (data array and data buffer together)
      - 142,411, 23,886, 278
      - +453 ps
@@ -169,11 +178,6 @@ have changed since without a new unit run.
      - +426 ps
      - ``egress_rd_id_i`` through the stage's ID compare to the write RAM's
        read enable
-   * - ``blr_snoop_engine``
-     - 35,407
-     - +1,317 ps
-     - Clock-gate enable from a pending flop of the collection table, 15
-       cells, meeting the ``ICGx1`` setup of 52 ps with 1,753 ps to spare
 
 The wrapper ``syn/wrap/blr_syn_array_dbuf.sv`` connects the data array and the
 data buffer as the slice does, so the path from the bank queue to the RAM read
@@ -208,35 +212,28 @@ WBB entries (about 850 ps of XNOR stages) into the effect, and ``p4_q`` reaches
 The data buffer takes the DAT-in writes into a two-slot registered stage
 (``blr_dbuf``), so the RAM write and read enables and the ready returned to
 the ingress start at flops, and a read of a line whose data still waits in the
-stage is held back. The DAT-in queue of the ingress, which sees that
-registered ready, has its worst endpoint at +1,234 ps (``make synth
-SYNTH_TOP=blr_ingress`` before the per-lane REQ credits, 37,980 cells, +299 ps
-worst slack).
+stage is held back.
 
 Every term of the snoop-engine and memory-port clock-gate enables that comes
 from another unit leaves a flop in that unit, so none is registered again
 (Bolster-LLC Snoop Engine, Data Array and Data Buffer, section 2.4, and
 Bolster-LLC Memory Port and Maintenance Engine, section 1.1). The only other
 terms are the AXI response valids, which reach the slice with the SDC's input
-delay. In the tag pipeline netlist (``make synth SYNTH_TOP=blr_tag_pipe``),
-every bit of ``snp_req_o``, ``mem_rd_o``, ``wbb_rsv_o`` and ``wbb_drain_o``
-reaches its port by 501 ps, within the 521 ps that the SDC assumes at the
-snoop engine's and the memory port's inputs. The data array's
-``wbb_fill_valid_o`` reaches its port by 110 ps in the wrapper run. The snoop
-engine's enable therefore keeps at least its 1,753 ps on those paths in the
-slice, before placement. The arrival of the tracker table's pick and snoop
-FIFO and of the ingress answer registers at their ports is not measured.
+delay.
 
-The memory port's gate enable, the drain pass's prefix counts and rank
-compare in P4 and the WBB's reservation lanes in P5 are not timed. The ``make
-synth`` run that would time them did not finish (Yosys was still mapping the
-memory port after 85 minutes on the shared machine).
+The slice run times both enables from their source flops in every unit, and
+with them the drain pass's prefix counts and rank compare in P4 and the WBB's
+reservation lanes in P5. The Liberty model of the ``ICGx1`` cell gives its
+``ENA`` pin a setup check against ``CLK``, which OpenSTA times as it times
+the ``D`` pin of a flop, and ``syn/sta.tcl`` turns off only the recovery and
+removal checks (section 2). No endpoint of the run fails. Its report lists the 3,000 worst endpoints
+(``STA_PATHS``), down to +710 ps, and no clock-gate enable is among them.
 
 5 Tracker table storage
 =======================
 
-The tracker table has 13,658 flops of its 138,602 cells, so its size comes from logic
-rather than storage. The payload fields that no CAM searches are already in four
+The tracker table's flops are a small part of its cells (Bolster-LLC, section
+Synthesis), so its size comes from logic rather than storage. The payload fields that no CAM searches are already in four
 ``blr_ram_1r1w`` copies on macros. The remaining storage is listed below with the
 reason it stays in flops.
 
@@ -276,10 +273,12 @@ hand-off arbiter and the next-pointer muxes) and in the 96 entries.
 6 Storage of the large units
 ============================
 
-The five units above 40,000 cells in the slice (tracker table, data array,
-memory port, tag pipeline and data buffer) were read for storage in flops
-that could sit behind a RAM wrapper and for logic repeated per entry that
-could be shared. The tracker table is covered in section 5. The one change
+The tracker table, the data array, the memory port, the tag pipeline and the
+data buffer were read for storage in flops that could sit behind a RAM
+wrapper and for logic repeated per entry that could be shared. The ingress
+and the snoop engine, which are also above 40,000 cells in the slice
+(Bolster-LLC, section Synthesis), were not read. The tracker table is covered
+in section 5. The one change
 made is in the data buffer. The rest is listed below with the reason it
 stays.
 
@@ -290,10 +289,8 @@ data, and each line keeps two flops that say whether it holds some or all of
 its bytes there. Those two flops decide which regions a read enables, as the
 mask did, and the mask read from the RAM steers the merge two cycles later.
 The write RAM grows from 520 to 584 bits, one more ``fakeregfile_64x64``
-column per bank. Synthesized alone, the data buffer went from 61,831 cells and
-9,650 flops to 26,518 cells and 3,771 flops with this change and the DAT-in
-stage together (section 4). The slice run that would give the other units'
-counts on this RTL did not finish, and those units were not changed here.
+column per bank. With this change and the DAT-in stage of section 4, the data
+buffer is under 40,000 cells in the slice (Bolster-LLC, section Synthesis).
 
 .. list-table:: Storage left in flops
    :header-rows: 1
@@ -321,8 +318,8 @@ counts on this RTL did not finish, and those units were not changed here.
      - Each stage holds one pass (a 16-way row of tag and SF entries),
        which is pipeline state, not an array.
 
-The per-entry logic of the units other than the data buffer is in files
-is unchanged by this storage review. The largest candidates
+The storage review left the per-entry logic of the other units unchanged.
+The largest candidates
 are the tracker table's per-node hazard compares (section 5) and the WBB's
 lane-by-entry reservation compare, which a narrower allocation (fewer lanes
 per pass) would shrink.
@@ -334,8 +331,16 @@ per pass) would shrink.
 flow, from synthesis to the final report, at 256 sets, so the snoop filter
 has 4K entries. ``syn/pnr.sh`` uses the same ``syn/config.mk`` and
 ``syn/constraint.sdc`` as synthesis and sets ``SYN_PNR=1``, which selects the
-settings below. Every output goes to ``build/pnr/<unit>_256``. Layouts run
-one at a time, with the flow's ``NUM_CORES`` threads (4 unless set).
+settings below. ``MACRO_PLACE_HALO`` and ``GDS_ALLOW_EMPTY`` are set for
+every run, and only the layout steps read them.
+
+Every output goes to ``build/pnr/<unit>_<sets>``, followed by the values of
+``PNR_PARAMS`` and ``PNR_DEFINES``, ``blocks`` and the ``PNR_BLOCKS`` list,
+and ``util`` and the ``PNR_UTIL`` value when these are given, with spaces and
+equals signs turned into underscores (for example
+``build/pnr/blr_regs_256_BLR_PARTS_4``). Layouts run one at a time, with the
+flow's ``NUM_CORES`` threads (4 unless set), because the detailed router's
+memory is what limits them.
 
 .. list-table:: Layout settings
    :header-rows: 1
@@ -368,6 +373,15 @@ one at a time, with the flow's ``NUM_CORES`` threads (4 unless set).
      - ``syn/pnr_grt.tcl``
      - Gives the legalizer of the global-route step a reach of 100 um, as
        described below
+   * - ``MACRO_PLACE_HALO``
+     - 2 2
+     - The fakeregfile macros are 8.4 um wide, and the platform's halo of
+       10 um on each side would keep several times their own area free of
+       cells
+   * - ``GDS_ALLOW_EMPTY``
+     - ``fake.*``
+     - The fakeram and fakeregfile macros have no GDS, and the platform's
+       own pattern (``fakeram.*``) leaves out the fakeregfile ones
 
 The repairs after global routing place each new buffer beside the pin it
 drives. When that pin belongs to a macro row along the core edge, the buffer
@@ -383,9 +397,7 @@ not fit them on a die sized for 40 % utilization (the registers have 4,565
 port bits), so ``syn/pnr.sh`` synthesizes first, counts the top level's port
 bits and lowers ``CORE_UTILIZATION`` until they fill about 90 % of the edge.
 The chosen figure is printed with the pin count. The die is kept no larger
-than that, because the detailed router's memory grows with the die area. In
-``make pnr PNR_TOP=blr_regs`` with the pins at 70 % of the edge (8.9 %
-utilization, 163 um a side), the detailed router reached 9.9 GB.
+than that, because the detailed router's memory grows with the die area.
 
 A unit that exceeds 40,000 cells at 256 sets is laid out at reduced values of
 its own parameters, at reduced package sizes, or with sub-modules laid out
@@ -401,9 +413,9 @@ with the defines ``BLR_NODE_W``, ``BLR_TRACKERS``, ``BLR_BI_ENTRIES``,
 Verification, section 9). They are given in ``PNR_DEFINES`` (for example
 ``PNR_DEFINES="BLR_WBB_ENTRIES=8"``) and added to ``VERILOG_DEFINES``. The
 partition count must be a power of two of at most 32, because the partition
-ID keeps its five bits. ``PNR_UTIL`` replaces the utilization of 40 % for a
-unit that stopped on routing congestion, and the pin count can still lower
-it. All four variables, ``PNR_BLOCKS`` included, name the run folder.
+ID keeps its five bits. ``PNR_UTIL`` replaces the utilization of 40 %, lower for a
+unit that stopped on routing congestion and higher for one that is mostly
+blocks, and the pin count can still lower it.
 
 ``PNR_BLOCKS`` names sub-modules that are laid out as hard blocks. Each block
 has its own ``syn/<block>/config.mk``, which sets ``SYN_BLOCK`` and includes
@@ -419,7 +431,7 @@ result row for each block and one for the unit.
 The flow's own ``BLOCKS`` variable is not used. It gives each block's
 library to the unit's synthesis, where the liberty cell has none of the
 parameters that Yosys writes on the black-box instance, and the hierarchy
-pass stops with an error (seen on the data array with a bank abstract).
+pass stops with an error.
 ``syn/config.mk`` adds the same LEF, GDS and libraries to the layout steps
 only. OpenSTA's netlist reader rejects the parameter list on a black-box
 instance, so ``syn/pnr.sh`` removes it from the unit's netlist after
@@ -444,10 +456,10 @@ flat netlist from the flow's ``synth_stat.txt``, and fails when that report
 has no count for the top or shows a kept sub-module. Its count differs in
 method from that of ``make synth``. There synthesis is hierarchical, the
 netlist is read back, and the cells of every kept module are summed, so no
-logic is optimized across a kept boundary. The flat count was 1 % higher on
-the data buffer (26,817 cells against 26,579) and on the ingress (43,371
-against 42,867). Both counts precede layout, which adds buffers, hold cells
-and the clock tree.
+logic is optimized across a kept boundary. The flat counts of the data
+buffer and of the ingress are about 1 % above their counts in the slice
+(Bolster-LLC, sections Synthesis and Physical design). Both counts precede
+layout, which adds buffers, hold cells and the clock tree.
 
 After the flow, ``syn/pnr_sta.tcl`` reads the routed database with its
 parasitics into OpenROAD, defines the two corners, and writes
@@ -466,40 +478,28 @@ setup and hold slack are zero or better at both corners. A unit is given at
 most two attempts.
 
 The layouts of ``make pnr`` at 256 sets on the current RTL and constraints
-are given in the README, section Physical design, with the form and command
+are given in Bolster-LLC, section Physical design, with the form and command
 of every unit not yet laid out.
 
-The legalizer reach of ``syn/pnr_grt.tcl`` comes from a data buffer layout
-that stopped with DPL-0036 on five buffers at the core's top edge beside the
-write data pins of the macro row there. On that saved database the legalizer
-placed them 32.9 um away when given a reach of 100 um.
-
-The memory port has no whole form under 40,000 cells. At 8 read slots, 8
-write slots and 4 WBB entries it is still over the limit (README, section
-Physical design), because its 512-bit data paths and the WBB's reservation
-and drain lanes do not shrink with the slot counts. Its three
-sub-modules are therefore laid out as blocks, each well under 40,000 cells,
-and the port's layout holds the clock gate and the busy terms around them.
-At these values the memory port's unit test passes with both of its seeds
-(``tb_mem_port`` built with the three defines). The blocks take the port's
-gated clock at their clock pins, and whether the unit's clock-tree step
-balances that clock with the blocks' own trees has not been tried. The floorplan step ran in the same way as for the data array below,
-on abstracts made from each block's floorplan. The blocks' dies are 91 um
-(read side), 81 um (write side) and 117 um (WBB) a side, and the port's die
-is 272 um a side at 40 %.
+The memory port has no whole form under 40,000 cells (Bolster-LLC, section
+Physical design), so its three sub-modules are laid out as blocks, each well
+under 40,000 cells, and the port's layout holds the clock gate and the busy
+terms around them. The blocks take the port's gated clock at their clock
+pins, and whether the unit's clock-tree step balances that clock with the
+blocks' own trees has not been tried.
 
 The data bank is laid out once and placed four times beside the array's
 encoders, decoders and arbiters, so every cell of the array is in one of the
-two layouts. The bank's die is 307 um a side at 40 % utilization. The four
-bank dies count in the array's utilization, so at 40 % the array's die is
-979 um a side with channels of 120 um, and at 80 % it is 693 um with channels
-of 25 um, for 2,336 um2 of the array's own cells. Both sizes come from the
-floorplan step. The bank's floorplan ran in the array's run folder. The
-array's floorplans ran in a copy of that folder, on an abstract that the
-flow's ``generate_abstract`` made from the bank's floorplan
-(``ABSTRACT_SOURCE=2_floorplan``), so they show that the flow takes the
-array's netlist, block placement and power grid, but not timing or pin
-access, because that abstract has no pins placed.
+two layouts. The four bank dies count in the array's utilization, so the
+array is laid out at 80 % (``PNR_UTIL=80``).
+
+The flow's floorplan step was run on the data array and on the memory port
+outside ``make pnr``, in a copy of each run folder, on abstracts that the
+flow's ``generate_abstract`` made from the blocks' floorplans
+(``ABSTRACT_SOURCE=2_floorplan``). It took each unit's netlist, block
+placement and power grid. Timing and pin access were not tried, because
+those abstracts have no pins placed, and the die sizes of these runs are not
+given, because no make target measured them.
 
 The tag pipeline has no size parameter, so it is laid out with its four
 stage modules as blocks. The pipeline's own layout holds the stage clock
@@ -508,7 +508,7 @@ Each stage module holds its own stage registers (Bolster-LLC Tag Pipeline and
 Partitions, section 1.2). The table below gives the port bits that size each
 module's die, as printed by ``make pnr-synth`` with the tag pipeline's
 command on the current RTL. The cells, flops and macros of that run are given
-in the README, section Physical design.
+in Bolster-LLC, section Physical design.
 
 .. list-table:: Tag pipeline module pins at 256 sets
    :header-rows: 1
@@ -540,10 +540,14 @@ for the pins (4.4 % and 1.1 % utilization).
 8 Gate-level simulation
 =======================
 
-``make gate`` runs the synthesized 256-set slice, taken from
-``build/synth/blr_slice_256`` or synthesized there first. It is not part of
-CI. Two models of the netlist are built from it in ``build/gate`` on every
-run, and neither is committed.
+``make gate`` runs the synthesized 256-set slice from
+``build/synth/blr_slice_256``. When that folder holds no netlist,
+``syn/gate/gate.sh`` first runs ``syn/synth.sh blr_slice 256``, which is
+``make synth SYNTH_SETS=256`` and times the netlist as well. The gate runs go
+on whatever that timing gives, and a netlist that exists already is used
+without any check against the RTL (Bolster-LLC Known Issues, section 6).
+``make gate`` is not part of CI. Two models of the netlist are built from it
+in ``build/gate``, and neither is committed.
 
 For Verilator, Yosys flattens the netlist into one module of Yosys gates and
 flops (``syn/gate/cells.tcl``). Each standard cell is replaced by its Liberty
@@ -561,9 +565,8 @@ For Icarus, the netlist keeps its hierarchy and its cells are the ASAP7 RVT
 models of the flow's ``verilog/stdcell`` folder and its ``empty.v``. Icarus
 prints a "sorry" line for each ``ifnone`` with an edge-sensitive path in the
 sequential models and goes on, which is expected. Its compiler does not get
-through the Liberty models at this size: it was stopped after 30 minutes on
-the flat model and after 11 minutes on the netlist with the Liberty cells as
-modules.
+through the Liberty models at this size (Bolster-LLC Known Issues,
+section 6).
 
 In both models the RAM macros are simulated by the behavioural models of
 ``dv/unit/common/tb_macro_models.sv``, which follow the Liberty pin timing
@@ -571,8 +574,26 @@ and scramble the read data in every cycle without a read. No cell model
 carries a delay, so the runs check function and reset, not timing.
 ``syn/gate/netlist.py`` prefixes the netlist's modules with ``gl_``, so that
 they compile beside the RTL, and writes the reset testbench.
-``GATE_REUSE=1`` keeps the flat model, the Icarus model and the Verilator
-model of the last run when they are newer than the netlist and the scripts.
+
+``GATE_REUSE=1`` keeps the models of the last run by comparing file dates, as
+listed below. No reuse looks at the RTL, the testbench,
+``syn/gate/netlist.py``, the macro models, the cell models or the Liberty
+files.
+
+.. list-table:: Models kept by GATE_REUSE=1
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Model
+     - Kept when
+   * - Flat model (``build/gate/blr_slice_flat.v``)
+     - Neither the netlist nor ``syn/gate/cells.tcl`` nor
+       ``syn/gate/icg_cells.v`` is newer than it
+   * - Icarus model of the reset check
+     - It is newer than the netlist and than ``syn/gate/gate.sh``
+   * - Verilator four-slice model (``build/sim/gate``)
+     - Its last build finished, and the flat model is not newer than that
+       build
 
 The two runs are listed below. Each passes only when it prints ``TEST
 PASSED``.
@@ -606,10 +627,10 @@ PASSED``.
 The reset check and the four-slice test below ran with ``make gate
 GATE_TEST=dir_read_shared`` on the current RTL (``BUILD_JOBS=3``), at the
 seed of its row, on the shared machine beside a CI run. The times and peak
-memory are those that ``make gate`` prints for each step. The netlist (``make
-synth SYNTH_SETS=256``) has 656,682 cells, 81,841 flops, 12 clock gates and
-141 macros. Its synthesis took 95 minutes at 2.0 GiB, and its timing report
-was not run.
+memory are those that ``make gate`` prints for each step. The netlist was made
+beforehand by ``make synth SYNTH_SETS=256``, which timed it at +250 ps worst
+slack with no failing endpoint. It has 656,682 cells, 81,841 flops, 12 clock
+gates and 141 macros.
 
 .. list-table:: Gate-level results
    :header-rows: 1
@@ -640,8 +661,10 @@ was not run.
      - 10 s
      - 88 MiB
 
-``top_smoke`` and ``dir_write_back`` were not run on this netlist.
+No other four-slice test was run on this netlist (Bolster-LLC Known Issues,
+section 6).
 
 Without the reset pulse, a copy of the reset testbench on the netlist of an
-earlier RTL failed with 6,120 unknown values, which shows that the check can
-fail.
+earlier RTL reported unknown control outputs and failed, which shows that the
+check can fail. That copy was run by hand, not by ``make gate``, so its count
+is not given.
