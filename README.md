@@ -146,7 +146,7 @@ cores (`taskset -c 0,1 bash .ci/run`) has not been measured on this tree.
 | `model/` | Murphi models |
 | `formal/` | Proof harnesses, checkers bound in the proofs and in simulation, sby files |
 | `doc/` | Specification (`interface.rst`), architecture, unit datasheets, review tables, known issues |
-| `syn/` | Lint and elaboration scripts, macro blackboxes |
+| `syn/` | Lint and elaboration scripts, the flow settings and SDC, the synthesis, timing, layout and gate-level scripts, the configurations of hard blocks, the wrappers of joined units and the macro and clock-gate blackboxes |
 | `sw/` | C register header and its generator |
 | `mutants/` | Mutant table, draw and run scripts |
 
@@ -170,17 +170,17 @@ row says otherwise. Unless the row names an earlier RTL, the figure is from
 | Data-bank clock enables off at 20 % load, at least 70 % of cycles | 0.817 or more per bank | met | `make test` (`pwr_bank_idle`) |
 | Drain of 8 fully dirty ways, 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | not run on the current RTL | not measured | `make drain-full` |
 | Same drain in the 256-set form, 2,048 lines within 6,000 cycles | 4,552 cycles, 48 writes in flight, hit ratio 0.520 | met | `make test` (`pwr_drain`) |
-| 384 MHz (2,604 ps) at the slow corner, full size, before placement | +131 ps worst slack (section Synthesis) | met | `make synth` |
+| 384 MHz (2,604 ps) at the slow corner, full size, before placement | no failing endpoint (section Synthesis) | met | `make synth` |
 | 384 MHz after routing, both corners, every unit at 256 sets | 4 units met (power controller, maintenance engine, egress, snoop issue queues); the other units not run on the current RTL and constraints (section Physical design) | open | `make pnr` |
-| Netlist slice in one four-slice test, and every control output known after reset from X | every control output known in each of 408 cycles from X; `dir_read_shared` passes with slice 0 as the netlist; `top_smoke` and `dir_write_back` not run on this netlist | met | `make gate GATE_TEST=dir_read_shared` |
+| Netlist slice in one four-slice test, and every control output known after reset from X | reset check and `dir_read_shared` pass with slice 0 as the netlist (Bolster-LLC Synthesis and Timing, section 8); no other four-slice test run on this netlist (Bolster-LLC Known Issues) | met | `make gate GATE_TEST=dir_read_shared` |
 | Lint and elaboration at 2,048 and 256 sets | clean | met | `make lint`, `make elab` |
 | Unit and four-slice tests, directed and random, with the scoreboard, home model, quota and stash scoreboards | all 227 pass; the full-size tests of `make test-full` not run on the current RTL | met at 256 sets | `make test`, `make test-full` |
 | RTL coverage, at least 90 % of lines and of branches, every test-plan cover point | 99.7 % of lines, 99.4 % of branches, every test-plan cover point and all 138 RTL cover properties | met | `make coverage` |
 | Unit proofs (FIFO, link and Retry credits, Retry grant bound, hazard chains, one WBB entry per line) | 10 proofs pass | met | `make formal` |
 | 30 or more mutant rows, each killed, proved equivalent or waived (at most two) | 40 rows: 31 killed, M01, M13, M16 and M24 proved equivalent, M04 and M27 waived, M05, M23 and M39 gone (their lines changed since the draw) | met | `make mutants` |
 | Protocol and pipeline Murphi models | pass, and the 14 old variants fail on their own property | met | `make model` |
-| Tracker table under 40,000 cells (Bolster-LLC Slice Microarchitecture, section 6) | 138,656 cells | missed | `make synth` |
-| CI within 120 minutes on 2 cores | 2,319 s (39 minutes) on eight cores; not measured on two cores on this tree (section CI) | not measured | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
+| Tracker table under 40,000 cells (Bolster-LLC Slice Microarchitecture, section 6) | over the limit (section Synthesis) | missed | `make synth` |
+| CI within 120 minutes on 2 cores | not measured on two cores (section CI) | not measured | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
 
 Bolster-LLC Known Issues lists every failing test, open target, missing feature
 and known weakness.
@@ -189,9 +189,9 @@ and known weakness.
 
 The table below gives the cells of each unit in the hierarchical synthesis of the
 2,048-set slice by `make synth` (ASAP7, slow corner) on the current RTL and
-constraints. The run took 94 minutes on the shared 8-core machine. The units
-that synthesis did not keep as modules (egress, snoop issue, power controller,
-maintenance engine and the unit top levels) are counted in the slice's own logic.
+constraints. The units that synthesis did not keep as modules (egress, snoop
+issue, power controller and the unit top levels) are counted in the slice's
+own logic.
 
 | Unit | Cells | Flops | Macros |
 | --- | ---: | ---: | ---: |
@@ -233,9 +233,8 @@ boundary are not buffered and wires have no delay.
 The table below gives the layouts run by `make pnr PNR_TOP=<unit>` at 256 sets
 (4K-entry SF) on the current RTL and constraints, as printed by
 `syn/pnr_report.py`. Slack is in ps after routing, with parasitics, at the
-slow (WC) and fast (BC) corners. A unit passes when every net is routed, there
-is no DRC violation, and setup and hold slack are zero or better at both
-corners.
+slow (WC) and fast (BC) corners. The rule by which a unit passes is given in
+Bolster-LLC Synthesis and Timing, section 7.
 
 | Unit | Cells | Area (µm²) | Utilization | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | DRC | Unrouted | Result |
 | --- | ---: | ---: | ---: | --- | --- | --- | --- | ---: | ---: | --- |
@@ -245,31 +244,24 @@ corners.
 | Snoop issue queues (`blr_snoop_issue`) | 4,298 | 620 | 43 % | 1,254 / 0 | 70 / 0 | 1,496 / 0 | 6 / 0 | 0 | 0 | pass |
 
 The other units have not been laid out on the current RTL and constraints
-(Bolster-LLC Known Issues). Each takes one to several hours on the shared
-8-core machine, about 30,000 cells routing in an hour, and layouts run one at
-a time because the detailed router's memory is what limits them.
+(Bolster-LLC Known Issues, section 6).
 
-A unit over 40,000 cells at 256 sets is laid out at reduced values of its
-own parameters (`PNR_PARAMS`), at reduced package sizes (`PNR_DEFINES`), or
-with sub-modules laid out first as hard blocks (`PNR_BLOCKS`), which the
-unit's own layout then places as macros. `PNR_UTIL` sets the unit's core
-utilization in place of 40 %, lower for a unit that stopped on routing
-congestion and higher for one that is mostly blocks. The package sizes
-are the defines `BLR_NODE_W`, `BLR_TRACKERS`, `BLR_BI_ENTRIES`,
-`BLR_WBB_ENTRIES`, `BLR_AXI_RD_TRK`, `BLR_AXI_WR_TRK` and `BLR_PARTS` of
-`blr_pkg`. The slice is built without them.
+A unit over 40,000 cells at 256 sets is laid out at reduced sizes or with
+sub-modules as hard blocks, through the variables `PNR_PARAMS`,
+`PNR_DEFINES`, `PNR_BLOCKS` and `PNR_UTIL` of Bolster-LLC Synthesis and
+Timing, section 7. The slice is built without these reductions.
 
 The form of each unit that is not in the table above is given below, in the
 order in which the layouts should be run, smallest and most likely to pass
 first. The counts are those of `make pnr-synth` with the variables of the
 command, which runs the layout's own flat synthesis step alone, on the current
-RTL. Layout adds buffers, so the count after layout is higher (the
-maintenance engine went from 2,891 cells to 3,656).
+RTL. The partition unit's count is from the same step run as the first step of
+its `make pnr`. Layout adds buffers, so the count after layout is higher.
 
 | Unit | Form | Cells | Flops | Macros | Command |
 | --- | --- | ---: | ---: | ---: | --- |
 | Registers (`blr_regs`) | Whole, 4 partitions (1,373 port bits) | 10,214 | 1,170 | 0 | `make pnr PNR_TOP=blr_regs PNR_DEFINES="BLR_PARTS=4"` |
-| Partition unit (`blr_partition`) | Whole, default sizes | not run | not run | not run | `make pnr PNR_TOP=blr_partition` |
+| Partition unit (`blr_partition`) | Whole, default sizes | 32,185 | 2,828 | 0 | `make pnr PNR_TOP=blr_partition` |
 | Data buffer (`blr_dbuf`) | Whole, default sizes, 30 % utilization | 26,817 | 3,771 | 38 | `make pnr PNR_TOP=blr_dbuf PNR_UTIL=30` |
 | Tracker table (`blr_tracker_table`) | Whole, 20 trackers, 4 BI entries | 32,889 | 4,006 | 4 | `make pnr PNR_TOP=blr_tracker_table PNR_DEFINES="BLR_TRACKERS=20 BLR_BI_ENTRIES=4"` |
 | Ingress (`blr_ingress`) | Whole, 32 requester nodes | 34,013 | 6,085 | 10 | `make pnr PNR_TOP=blr_ingress PNR_DEFINES="BLR_NODE_W=5"` |
@@ -300,8 +292,8 @@ notes below give the reason for each.
   Known Issues).
 - The tracker table at 20 trackers and 4 BI entries keeps every structure of
   the full table (entries, hazard chains, BI table, busy-way CAM, pick and
-  payload RAMs). At these sizes `tracker_smoke` and `tracker_random` pass
-  and `tracker_chain` fails on its wait bound (Bolster-LLC Known Issues).
+  payload RAMs). The results of the tracker tests at these sizes are listed
+  in Bolster-LLC Known Issues, section 6.
 - The ingress has 43,371 cells at its default sizes (`make pnr-synth
   PNR_TOP=blr_ingress`), so it is laid out with 32 requester nodes instead of
   64 (a define that the Retry proofs also use).
@@ -313,8 +305,9 @@ notes below give the reason for each.
   them. At these sizes the memory port's unit test passes with both seeds.
 - The data array's bank is laid out once and placed four times beside the
   array's own logic (encoders, decoders and arbiters). The four bank dies
-  count in the array's utilization, so the array is sized at 80 %, which
-  leaves channels of about 25 µm between the banks (die 693 µm a side, 979 µm
+  count in the array's utilization, so the array is sized at 80 % (its die
+  size is not given, because only a floorplan run outside the make targets
+  gave it, at 80 % and
   at 40 %).
 - The tag pipeline has no size parameter, so its four stage modules, each
   holding its own stage registers, are laid out as blocks, and the
