@@ -25,13 +25,13 @@ the current RTL, are listed below.
    * - Target
      - Figure or reason
    * - Tracker table over 40,000 cells.
-     - 138,656 cells, of which the hazard CAM and chains 53,870 (``make
-       synth``). Storage is not the cause (Bolster-LLC Synthesis and Timing,
-       section 5).
+     - Its count and that of its hazard CAM and chains, the largest part, are
+       given in Bolster-LLC, section Synthesis (``make synth``). Storage is
+       not the cause (Bolster-LLC Synthesis and Timing, section 5).
    * - 384 MHz not timed after placement for most units.
      - Only four small units are timed after routing on the current RTL and
-       constraints (section 6). Before placement the slice meets it with
-       +131 ps (``make synth``).
+       constraints (section 6). Before placement the slice meets it
+       (Bolster-LLC, section Synthesis).
    * - Full-size drain not measured on the current RTL, and its hit ratio
        has little margin.
      - ``make drain-full`` was not run on this RTL. The 256-set drain of
@@ -179,9 +179,11 @@ The weaknesses of the RTL and of the specification are listed below.
        by itself. The gate is off in 0.31 to 0.32 of core cycles at 20 % load
        (``make test``, ``pwr_bank_idle``).
    * - The enables of the snoop-engine and memory-port clock gates combine
-       terms from other units, and the memory port's enable is not timed.
-     - The snoop engine's enable meets the gate cell's setup with 1,753 ps to
-       spare before placement (``make synth SYNTH_TOP=blr_snoop_engine``).
+       terms from other units.
+     - Their paths cross unit boundaries, so the wires that layout adds
+       between units are not timed until the slice is laid out. Before
+       placement both enables meet the gate cell's setup in the slice run
+       (Bolster-LLC Synthesis and Timing, section 4).
 
 5 Weaknesses of the testbench and checks
 ========================================
@@ -275,8 +277,9 @@ are listed below.
        check of the random tests still walks that slice's copied rows.
      - The rows were never read, so each valid-looking one is reported as a
        line in a partition no request named (768 errors for the netlist
-       slice in ``top_smoke`` under ``make gate``), after the error that
-       the RAMs were not found.
+       slice in ``top_smoke`` under ``make gate``, seen on the netlist of an
+       earlier RTL and not run on the current one), after the error that the
+       RAMs were not found.
    * - The deadlock of AR-5 (a resend without a grant at the priority head
        while 92 credits are held) is allowed by the specification and not
        tested.
@@ -543,8 +546,8 @@ are listed below.
      - It changes only when a pass is replayed. ``dir_wbb_full`` kills it.
    * - Mutant row M24 is proved equivalent, not killed, and rows M04 and M27
        are waived.
-     - The proof starts unreset registers at zero in both copies
-       (``mutants/proofs/README.md``). The waivers are in
+     - The proof starts unreset registers at zero in both copies (Mutant
+       Equivalence Proofs, section 3). The waivers are in
        ``mutants/waived.txt``.
    * - Mutant rows M05, M23 and M39 report GONE.
      - Their lines changed after the draw. M31 was drawn in place of M05, and
@@ -570,9 +573,11 @@ The layout and gate-level work that is missing or incomplete is listed below.
        snoop issue queues are (``make pnr``, both corners, all met). The
        registers, the partition unit, the tracker table, the snoop engine,
        the data buffer, the ingress, the memory port, the data array and the
-       tag pipeline were not run, because each takes one to several hours
-       on the shared machine and layouts run one at a time. The forms and
-       their commands are given in the README, section Physical design.
+       tag pipeline have no layout result, because layouts run one at a time
+       (Bolster-LLC Synthesis and Timing, section 7) and their turn had not
+       come, except the partition unit's, whose run was stopped before it
+       finished. The forms and their commands are given in Bolster-LLC,
+       section Physical design.
    * - The port delays of a unit take the clock of its first register by
        name as the neighbour's clock.
      - That register's insertion delay can differ from the unit's other
@@ -600,8 +605,10 @@ The layout and gate-level work that is missing or incomplete is listed below.
        memory port's gated clock into its blocks are untried.
    * - The layout forms of the registers (4 partitions) and the ingress (32
        nodes) are not simulated.
-     - The registers have no unit test and are tested only at 32 partitions
-       in the four-slice tests. The memory port's form passes its unit test.
+     - Neither unit has a unit testbench, and the four-slice model, in which
+       both are tested, has been built only at the default sizes (32
+       partitions, 64 requester nodes). The memory port's form passes its
+       unit test.
    * - At 20 trackers and 4 BI entries, ``tracker_chain`` fails and
        ``tracker_smoke`` and ``tracker_random`` pass (seed 1, tracker
        testbench built with the two defines).
@@ -610,26 +617,40 @@ The layout and gate-level work that is missing or incomplete is listed below.
        the testbench's fixed bound of 5,000, while allocations go on. By
        reasoning, the bound was set for 96 trackers. The slice's size is not
        affected, and this run is not in the suite.
-   * - The data array's layout has a die of 693 um a side at 80 %.
-     - The four bank dies count in the utilization. The detailed router's
-       memory grows with the die area, which no layout run so far has
-       reached.
-   * - ``top_smoke`` fails with slice 0 as the netlist (``make gate``, seed
-       1).
+   * - The data array's die at 80 % is larger than that of any unit routed
+       so far.
+     - The four bank dies count in its utilization, and the detailed router's
+       memory grows with the die area. Whether it routes has not been
+       tried.
+   * - ``top_smoke`` failed with slice 0 as the netlist (``make gate``, seed
+       1) on the netlist of an earlier RTL, and has not been run on the
+       current one.
      - Its end-of-test quota, stash and partition checks read the tag, SF
        and data RAMs of every slice through a backdoor bound into the RTL RAM
        wrapper, which the netlist does not have, so they cannot run for slice
        0 and fail. No error was reported before them, with 1,505 reads
-       checked and no lost memory write.
+       checked and no lost memory write. ``make gate`` without ``GATE_TEST``
+       runs this test, because the Makefile's default is ``smoke``.
    * - A random test on the netlist does not repeat the RTL run of the same
        seed.
-     - ``top_smoke`` at seed 1 chose slice 0 for its storm with the netlist
-       and slice 2 in RTL, so the RTL run is no reference for the traffic of
-       the gate run.
+     - ``top_smoke`` at seed 1 chose slice 0 for its storm with the netlist of
+       an earlier RTL and slice 2 in RTL, so the RTL run is no reference for
+       the traffic of the gate run.
    * - Icarus does not read the flat Liberty model of the netlist.
-     - Its compiler was stopped after 30 minutes on the flat model and after
-       11 minutes on the netlist with the Liberty cells as modules, so the
-       reset check uses the PDK's cell models and Verilator the Liberty ones.
+     - Its compiler was stopped before it finished on the flat model and on
+       the netlist with the Liberty cells as modules, in runs outside ``make
+       gate``, so the reset check uses the PDK's cell models and Verilator
+       the Liberty ones.
+   * - ``make gate`` uses an existing 256-set netlist, and with
+       ``GATE_REUSE=1`` the models of the last run, without checking them
+       against the RTL.
+     - The netlist records nothing of the RTL it was made from, and a new
+       synthesis takes over an hour and a half (``make synth
+       SYNTH_SETS=256``), so ``syn/gate/gate.sh`` synthesizes only when no
+       netlist exists. The reuse compares file dates with the netlist and
+       some gate scripts only (Bolster-LLC Synthesis and Timing, section 8).
+       A netlist or model left from an earlier RTL must be removed by
+       hand.
    * - ``make gate`` ran one four-slice test on the current netlist.
      - ``dir_read_shared`` passes with slice 0 as the netlist. ``top_smoke``
        and ``dir_write_back`` were not run on it.
@@ -646,12 +667,13 @@ The shortfalls of CI and of its scripts are listed below.
    * - Shortfall
      - Reason
    * - CI within half an hour is missed.
-     - A cold ``.ci/run`` took 2,319 s (12,045 s of CPU) on eight cores beside
-       a ``make gate`` build (README, section CI).
+     - A cold ``.ci/run`` on eight cores beside a ``make gate`` build took
+       longer (Bolster-LLC, section CI).
    * - The CI time on two cores is not measured on the current tree.
-     - ``taskset -c 0,1 bash .ci/run`` was not run. On the tree before the
-       stray write data check, with nine fewer four-slice tests, it took
-       3,277 s, within the 120-minute limit.
+     - ``taskset -c 0,1 bash .ci/run`` was not run. Estimated from the CPU
+       time of the eight-core run (Bolster-LLC, section CI) with both cores
+       busy throughout, it is about 100 minutes, which is close to the
+       120-minute limit.
    * - A CPU quota is seen only at the top of the cgroup tree that the
        container sees.
      - The core count reads no other cgroup. Under a quota set elsewhere (a
