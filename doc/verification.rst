@@ -1184,7 +1184,7 @@ The results of ``make mutants`` are listed below, with the failure recorded
 for the rows of the data array, the memory port, the power controller and the
 maintenance engine. Each row's change is given in ``mutants/table.csv``, and a
 row is named against a unit test where one catches it. Of the 40 rows, 31 are
-killed, four are proved equivalent (``mutants/proofs/README.md``), two are
+killed, four are proved equivalent (Mutant Equivalence Proofs, section 2), two are
 waived with their reasons in ``mutants/waived.txt`` and three are gone, so 37
 rows have their line.
 
