@@ -581,11 +581,16 @@ The layout and gate-level work that is missing or incomplete is listed below.
        finished. The forms and their commands are given in Bolster-LLC,
        section Physical design.
    * - The port delays of a unit take the clock of its first register by
-       name as the neighbour's clock.
-     - That register's insertion delay can differ from the unit's other
-       flops by the tree's skew, and by a clock gate's delay when it sits
-       behind one, so the port checks can be off by that much. Found by
-       reasoning, not measured.
+       name as the neighbour's clock, which stands for a central estimate of
+       the neighbour's insertion delay, not a bound.
+     - In the registers' layout (4 partitions) the reference sits near the
+       median latency of the unit's registers, and taking the latest
+       register instead keeps every port check met. A virtual clock bounded
+       by the tree's minimum and maximum latency would also drop the early
+       and late spread of the capture side, and then the BC output hold of
+       that layout fails. In the power controller the reference is near the
+       latest register. Found by a probe with OpenSTA on the routed
+       databases, which is not part of the tree or of ``make pnr``.
    * - The registers at 32 partitions missed their layout after two
        attempts.
      - Their 4,565 port bits did not fit a die for 40 % utilization, and on a
