@@ -551,15 +551,19 @@ The layout and gate-level work that is missing or incomplete is listed below.
        so the form with the stages as blocks is not yet under the limit. The
        further cut is described in Bolster-LLC Synthesis and Timing,
        section 7, and has not been made.
-   * - The snoop engine's layout form exceeds 40,000 cells.
-     - Its count in ``make pnr-synth PNR_TOP=blr_snoop_engine PNR_UTIL=30``
-       on the current RTL is given in the README, section Physical design.
-       No smaller form has been chosen.
+   * - The snoop collection block is 524 cells under 40,000.
+     - Its count in the snoop engine's form (README, section Physical
+       design) leaves little room, so a small addition to its table of home
+       IDs puts the form over the limit. No further cut of the collection
+       has been made.
    * - A unit with hard blocks (``PNR_BLOCKS``) has not been laid out.
      - The floorplans of the data array and the memory port ran only on
        block abstracts made from the blocks' floorplans, which have no pins
        placed, so pin access, the timing of blocks and the clock tree of the
-       memory port's gated clock into its blocks are untried.
+       memory port's gated clock into its blocks are untried. The snoop
+       engine's form with the collection as a block has run only to the end
+       of synthesis (``make pnr-synth``), and its gated clock also enters the
+       block.
    * - The layout forms of the registers (4 partitions) and the ingress (32
        nodes) are not simulated.
      - The registers have no unit test and are tested only at 32 partitions

@@ -351,7 +351,8 @@ one at a time, with the flow's ``NUM_CORES`` threads (4 unless set).
      - 40 at most, 1, 2
      - Room for the hold buffers of the fast corner and the reset and
        clock-gate trees, lowered for the pins as described below.
-       ``PNR_UTIL`` replaces the 40.
+       ``PNR_UTIL`` replaces the 40 for a unit, and a block's own
+       ``config.mk`` can set the block's own.
    * - ``PLACE_DENSITY_LB_ADDON``
      - 0.20
      - Spreads the cells beyond the minimum density to ease routing
@@ -426,8 +427,10 @@ instance, so ``syn/pnr.sh`` removes it from the unit's netlist after
 synthesis. For the die size, each block instance counts with the area of its
 die, taken from its abstract, or before the block's layout estimated from its
 synthesis at its utilization. ``PNR_UTIL`` sets the unit's utilization
-only, and the blocks keep 40 %. ``PNR_PARAMS`` reach every block as well, so
-they can be used only with blocks that have the same parameters.
+only. A block is laid out at 40 % unless its ``syn/<block>/config.mk`` sets
+``CORE_UTILIZATION``, which ``syn/pnr.sh`` reads from the flow before
+it sizes the block. ``PNR_PARAMS`` reach every block as well, so they can be
+used only with blocks that have the same parameters.
 
 The flow's macro placer stopped with MPL-0045 (no balanced partitioning) on
 the data array, whose only macros are its four banks, and the platform's

@@ -4,7 +4,8 @@
 # synth.sh and pnr.sh set SYN_TOP, SYN_NAME, SYN_FILES, SYN_SETS and SYN_ROOT.
 # pnr.sh also sets SYN_PNR=1, for a reduced unit SYN_PARAMS or SYN_DEFINES,
 # and for a unit with hard blocks SYN_BLOCKS and SYN_ABSTRACTS. A block's own
-# config.mk sets SYN_BLOCK and includes this file.
+# config.mk sets SYN_BLOCK, can set its own CORE_UTILIZATION, and includes
+# this file.
 
 export PLATFORM         = asap7
 export DESIGN_NAME      = $(if $(SYN_BLOCK),$(SYN_BLOCK),$(SYN_TOP))

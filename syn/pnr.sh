@@ -17,7 +17,7 @@ case "${TERM:-dumb}" in dumb) export TERM=xterm ;; esac
 # "BLR_TRACKERS=48"), or with sub-modules laid out first as hard blocks
 # (PNR_BLOCKS, each with its own syn/<block>/config.mk). PNR_UTIL replaces
 # the unit's core utilization of 40 %, which the pin count can still lower.
-# Blocks keep 40 %. All four name the run.
+# A block's config.mk can set its own. All four name the run.
 params=${PNR_PARAMS:-}
 defines=${PNR_DEFINES:-}
 blocks=${PNR_BLOCKS:-}
@@ -126,9 +126,17 @@ PY
       dies+=("$block=${block_die[$block]:-0}")
     done
   fi
+  # A block takes the utilization of its own config.mk, 40 % unless set
   local sizing
-  local cap=40
-  [ "$design" = "$top" ] && cap=$util_cap
+  local cap=$util_cap
+  if [ "$design" != "$top" ]; then
+    cap=$("${flow[@]}" DESIGN_CONFIG="$config" SYN_ABSTRACTS="$abstracts" print-CORE_UTILIZATION 2>/dev/null |
+      sed -n 's/^CORE_UTILIZATION: //p')
+    if ! [[ $cap =~ ^[0-9]+([.][0-9]+)?$ ]]; then
+      echo "FAIL pnr: no core utilization in the config of $design"
+      exit 1
+    fi
+  fi
   if ! sizing=$(python3 - "$results/1_2_yosys.v" "$stat" "$design" "$cap" "${dies[@]}" <<'PY'
 import math
 import re

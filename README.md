@@ -252,10 +252,11 @@ own parameters (`PNR_PARAMS`), at reduced package sizes (`PNR_DEFINES`), or
 with sub-modules laid out first as hard blocks (`PNR_BLOCKS`), which the
 unit's own layout then places as macros. `PNR_UTIL` sets the unit's core
 utilization in place of 40 %, lower for a unit that stopped on routing
-congestion and higher for one that is mostly blocks. The package sizes
-are the defines `BLR_NODE_W`, `BLR_TRACKERS`, `BLR_BI_ENTRIES`,
-`BLR_WBB_ENTRIES`, `BLR_AXI_RD_TRK`, `BLR_AXI_WR_TRK` and `BLR_PARTS` of
-`blr_pkg`. The slice is built without them.
+congestion and higher for one that is mostly blocks. A block is laid out at
+40 % unless its own `syn/<block>/config.mk` sets `CORE_UTILIZATION`.
+The package sizes are the defines `BLR_NODE_W`, `BLR_TRACKERS`,
+`BLR_BI_ENTRIES`, `BLR_WBB_ENTRIES`, `BLR_AXI_RD_TRK`, `BLR_AXI_WR_TRK` and
+`BLR_PARTS` of `blr_pkg`. The slice is built without them.
 
 The form of each unit that is not in the table above is given below, in the
 order in which the layouts should be run, smallest and most likely to pass
@@ -271,7 +272,8 @@ maintenance engine went from 2,891 cells to 3,656).
 | Data buffer (`blr_dbuf`) | Whole, default sizes, 30 % utilization | 26,817 | 3,771 | 38 | `make pnr PNR_TOP=blr_dbuf PNR_UTIL=30` |
 | Tracker table (`blr_tracker_table`) | Whole, 20 trackers, 4 BI entries | 32,889 | 4,006 | 4 | `make pnr PNR_TOP=blr_tracker_table PNR_DEFINES="BLR_TRACKERS=20 BLR_BI_ENTRIES=4"` |
 | Ingress (`blr_ingress`) | Whole, 32 requester nodes | 34,013 | 6,085 | 10 | `make pnr PNR_TOP=blr_ingress PNR_DEFINES="BLR_NODE_W=5"` |
-| Snoop engine (`blr_snoop_engine`) | Whole, default sizes, 30 % utilization, over 40,000 cells | 43,594 | 3,320 | 0 | `make pnr PNR_TOP=blr_snoop_engine PNR_UTIL=30` |
+| Snoop engine (`blr_snoop_engine`) | Whole, default sizes, 80 % utilization, with the collection as a block | 4,030 and 1 block | 774 | 0 | `make pnr PNR_TOP=blr_snoop_engine PNR_BLOCKS=blr_snoop_collect PNR_UTIL=80` |
+| Snoop engine block | Collection (`blr_snoop_collect`), 30 % utilization | 39,476 | 2,546 | 0 | Same |
 | Memory port (`blr_mem_port`) | Whole, 16 read slots, 12 write slots, 8 WBB entries, with three blocks | 38 and 3 blocks | 9 | 0 | `make pnr PNR_TOP=blr_mem_port PNR_DEFINES="BLR_AXI_RD_TRK=16 BLR_AXI_WR_TRK=12 BLR_WBB_ENTRIES=8" PNR_BLOCKS="blr_mem_rd blr_mem_wr blr_mem_wbb"` |
 | Memory port block | Read side (`blr_mem_rd`) | 21,906 | 3,947 | 0 | Same |
 | Memory port block | Write side (`blr_mem_wr`) | 16,677 | 2,871 | 0 | Same |
@@ -293,9 +295,17 @@ notes below give the reason for each.
   utilization.
 - Earlier layouts of the data buffer and the snoop engine at 40 % were
   killed in detailed routing with thousands of violations, which is
-  congestion, so they are laid out at 30 %. The snoop engine's form is over 40,000
-  cells on the current RTL, and no smaller form has been chosen (Bolster-LLC
-  Known Issues).
+  congestion. The data buffer is therefore laid out at 30 %, and so is the
+  snoop engine's collection block, which holds most of the engine's cells.
+- The whole snoop engine has 43,594 cells (`make pnr-synth
+  PNR_TOP=blr_snoop_engine PNR_UTIL=30`), of which the collection, with its
+  table of 112 home IDs, takes 39,476. The collection is laid out as a block
+  at its default size, and the engine's layout holds the issue queues, the
+  clock gate and the sent-event flop around it. The block's die counts in
+  the engine's utilization, so the engine is sized at 80 %, which leaves
+  channels of about 9 µm around the block for the engine's own 576 µm² of
+  cells. The collection has little room below the limit (Bolster-LLC Known
+  Issues).
 - The tracker table at 20 trackers and 4 BI entries keeps every structure of
   the full table (entries, hazard chains, BI table, busy-way CAM, pick and
   payload RAMs). At these sizes `tracker_smoke` and `tracker_random` pass
