@@ -571,9 +571,9 @@ The layout and gate-level work that is missing or incomplete is listed below.
    * - Item
      - Reason
    * - Most units are not laid out on the current RTL and constraints.
-     - Only the power controller, the maintenance engine, the egress and the
-       snoop issue queues are (``make pnr``, both corners, all met). The
-       registers, the partition unit, the tracker table, the snoop engine,
+     - Only the power controller, the maintenance engine, the egress, the
+       snoop issue queues and the registers are (``make pnr``, both corners,
+       all met). The partition unit, the tracker table, the snoop engine,
        the data buffer, the ingress, the memory port, the data array and the
        tag pipeline have no layout result, because layouts run one at a time
        (Bolster-LLC Synthesis and Timing, section 7) and their turn had not

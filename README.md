@@ -171,7 +171,7 @@ row says otherwise. Unless the row names an earlier RTL, the figure is from
 | Drain of 8 fully dirty ways, 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | not run on the current RTL | not measured | `make drain-full` |
 | Same drain in the 256-set form, 2,048 lines within 6,000 cycles | 4,552 cycles, 48 writes in flight, hit ratio 0.520 | met | `make test` (`pwr_drain`) |
 | 384 MHz (2,604 ps) at the slow corner, full size, before placement | no failing endpoint (section Synthesis) | met | `make synth` |
-| 384 MHz after routing, both corners, every unit at 256 sets | 4 units met (power controller, maintenance engine, egress, snoop issue queues); the other units not run on the current RTL and constraints (section Physical design) | open | `make pnr` |
+| 384 MHz after routing, both corners, every unit at 256 sets | 5 units met (power controller, maintenance engine, egress, snoop issue queues, registers); the other units not run on the current RTL and constraints (section Physical design) | open | `make pnr` |
 | Netlist slice in one four-slice test, and every control output known after reset from X | reset check and `dir_read_shared` pass with slice 0 as the netlist (Bolster-LLC Synthesis and Timing, section 8); no other four-slice test run on this netlist (Bolster-LLC Known Issues) | met | `make gate GATE_TEST=dir_read_shared` |
 | Lint and elaboration at 2,048 and 256 sets | clean | met | `make lint`, `make elab` |
 | Unit and four-slice tests, directed and random, with the scoreboard, home model, quota and stash scoreboards | all 227 pass; the full-size tests of `make test-full` not run on the current RTL | met at 256 sets | `make test`, `make test-full` |
@@ -242,6 +242,7 @@ Bolster-LLC Synthesis and Timing, section 7.
 | Maintenance engine (`blr_maint`) | 3,656 | 485 | 45 % | 1,000 / 0 | 56 / 0 | 1,310 / 0 | 1 / 0 | 0 | 0 | pass |
 | Egress (`blr_egress`) | 5,095 | 603 | 53 % | 1,295 / 0 | 62 / 0 | 1,444 / 0 | 4 / 0 | 0 | 0 | pass |
 | Snoop issue queues (`blr_snoop_issue`) | 4,298 | 620 | 43 % | 1,254 / 0 | 70 / 0 | 1,496 / 0 | 6 / 0 | 0 | 0 | pass |
+| Registers (`blr_regs`), 4 partitions | 12,219 | 1,482 | 45 % | 919 / 0 | 68 / 0 | 1,492 / 0 | 5 / 0 | 0 | 0 | pass |
 
 The other units have not been laid out on the current RTL and constraints
 (Bolster-LLC Known Issues, section 6).
@@ -260,7 +261,6 @@ its `make pnr`. Layout adds buffers, so the count after layout is higher.
 
 | Unit | Form | Cells | Flops | Macros | Command |
 | --- | --- | ---: | ---: | ---: | --- |
-| Registers (`blr_regs`) | Whole, 4 partitions (1,373 port bits) | 10,214 | 1,170 | 0 | `make pnr PNR_TOP=blr_regs PNR_DEFINES="BLR_PARTS=4"` |
 | Partition unit (`blr_partition`) | Whole, default sizes | 32,185 | 2,828 | 0 | `make pnr PNR_TOP=blr_partition` |
 | Data buffer (`blr_dbuf`) | Whole, default sizes, 30 % utilization | 26,817 | 3,771 | 38 | `make pnr PNR_TOP=blr_dbuf PNR_UTIL=30` |
 | Tracker table (`blr_tracker_table`) | Whole, 20 trackers, 4 BI entries | 32,889 | 4,006 | 4 | `make pnr PNR_TOP=blr_tracker_table PNR_DEFINES="BLR_TRACKERS=20 BLR_BI_ENTRIES=4"` |
@@ -280,12 +280,13 @@ its `make pnr`. Layout adds buffers, so the count after layout is higher.
 | Tag pipeline block | Result stage (`blr_tag_pipe_result`) | 7,829 | 1,642 | 0 | Same |
 
 Each of these forms holds every cell of its unit, registers included. The
-notes below give the reason for each.
+notes below give the reason for each reduced form, in either table.
 
 - The registers have 4,565 port bits with 32 partitions, of which the
   partition masks, quotas, occupancies and bandwidth counters take 3,648.
   With 4 partitions they have 1,373, so the die can be sized for 40 %
-  utilization.
+  utilization (`make pnr PNR_TOP=blr_regs PNR_DEFINES="BLR_PARTS=4"`,
+  10,214 cells and 1,170 flops after its synthesis step).
 - Earlier layouts of the data buffer and the snoop engine at 40 % were
   killed in detailed routing with thousands of violations, which is
   congestion. The data buffer is therefore laid out at 30 %, and so is the
