@@ -548,9 +548,11 @@ The layout and gate-level work that is missing or incomplete is listed below.
        4 partitions is used instead.
    * - The tag pipeline's lookup stage exceeds 40,000 cells.
      - 46,913 cells in ``make pnr-synth PNR_TOP=blr_tag_pipe_lookup_stage``,
-       so the form with the stages as blocks is not yet under the limit. The
-       further cut is described in Bolster-LLC Synthesis and Timing,
-       section 7, and has not been made.
+       so the form with the stages as blocks is not yet under the limit.
+       The lookup alone as a block has no register, and by the sum of the
+       counts the pipeline's own netlist would then exceed the limit. No cut
+       under the limit has been found (Bolster-LLC Synthesis and Timing,
+       section 7).
    * - The snoop engine's layout form exceeds 40,000 cells.
      - Its count in ``make pnr-synth PNR_TOP=blr_snoop_engine PNR_UTIL=30``
        on the current RTL is given in the README, section Physical design.

@@ -528,11 +528,41 @@ in the README, section Physical design.
      - 2,014
 
 The lookup stage exceeds 40,000 cells, so this form does not yet meet the
-limit. In ``make synth SYNTH_TOP=blr_tag_pipe`` at 2,048 sets, the lookup
-(``blr_tag_pipe_lookup``, with the 32 SECDED decoders of the bank row, the
-compare and the SF slot) holds 18,426 of the stage's 37,264 cells. Part of
-it, such as the decoders, must move to the array stage, and that cut has not
-been made. The lookup and result stages have over 12,000 pins
+limit. The table below splits it with the lookup (``blr_tag_pipe_lookup``,
+with the 32 SECDED decoders, the compare, the SF slot and the error reports)
+as a block of the stage, in ``make pnr-synth
+PNR_TOP=blr_tag_pipe_lookup_stage PNR_BLOCKS=blr_tag_pipe_lookup``.
+
+.. list-table:: Lookup stage split at 256 sets
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Netlist
+     - Cells
+     - Flops
+     - Pins
+   * - Lookup (``blr_tag_pipe_lookup``)
+     - 19,687
+     - 0
+     - 5,148
+   * - Rest of the stage (P3 registers, forwards, bank row select, P4 lookup
+       register)
+     - 19,945
+     - 1,888
+     - 13,563
+   * - Whole stage, flat
+     - 46,913
+     - 1,874
+     - 13,563
+
+The lookup alone is not a usable block. It has no register, so the port
+delays of ``syn/constraint.sdc`` have no clock pin to refer to (found by
+reading the constraints, not run). The rest of the stage would also join the
+pipeline's own netlist, and the two counts sum to 42,903 cells (22,958 and
+19,945, not synthesized together). The stage synthesized flat is 7,281
+cells larger than its two parts, so the cut that remains should keep the
+decoders in a netlist apart from the bank row select and the forwards. That
+cut has not been made. The lookup and result stages have over 12,000 pins
 each, because the P5 effect and the forwarded rows cross both boundaries and
 the rows of all four banks enter the lookup stage, so their dies are sized
 for the pins (4.4 % and 1.1 % utilization).

@@ -318,5 +318,6 @@ notes below give the reason for each.
   holding its own stage registers, are laid out as blocks, and the
   pipeline's layout holds the stage clock gates, the RAM wrappers and the
   connections. The lookup stage is still over 40,000 cells, so this form
-  needs one more cut before it is laid out (Bolster-LLC Synthesis and
-  Timing, section 7).
+  needs one more cut before it is laid out. No form has been found in which
+  the pipeline's own netlist and every block are under the limit
+  (Bolster-LLC Synthesis and Timing, section 7).
