@@ -687,9 +687,9 @@ themselves come from the P5 or hold flops through one 2:1 mux. The removed-line 
 for the pass in P3 (16 tag compares and one BI tag compare against the P5 flops) and
 the OR of the reserved ways into the busy-way mask run beside the decode and end in
 the P4 flops. The same removed-line test against the pass in P2 runs in P5 and ends in
-the hold. P4 gains one OR term in the replay cause. The slack of the tag pipeline given
-in the README was measured before the forward was added. No timing run has been made
-on this unit since.
+the hold. P4 gains one OR term in the replay cause. These paths are timed with the rest of the
+slice before placement (Bolster-LLC Synthesis and Timing, section 4), and the tag
+pipeline has not been laid out with them.
 
 8 Verification
 ==============
