@@ -363,11 +363,18 @@ are listed below.
      - Bolster-LLC Slice Interface Specification, section 5.1, gives no
        allocation order, so a design that picks another free tracker fails
        them without a fault.
-   * - No test drives a WriteData with ``cancel`` set inside its window, a
-       stray for the home ID of a StashWrite or a back-invalidation, or a
-       stray CBWriteData ahead of a WriteBack's own.
-     - These cases of section 11 of the specification are not stimulated, so
-       a fault in them is not caught.
+   * - ``dir_stray_write_cb_ahead`` cannot show at the ports that the
+       WriteBack had taken its tracker when the stray for that home ID
+       arrived.
+     - The home ID shows only in the CompDBIDResp. The strays follow the
+       WriteBack's request by 50 cycles, one for each tracker, because
+       Bolster-LLC Slice Interface Specification, section 5.1, gives no
+       allocation order.
+   * - ``dir_stray_write_stash_id`` sends no stray while the stash CompData
+       itself waits to leave the slice.
+     - The mesh model cannot hold the DAT-out credits, so its second round
+       sends the stray after the stash CompData has left, while the target's
+       CompAck is held.
    * - ``dir_evt_stash`` drives none of the counting cases of section 8.4 of
        the specification.
      - Two answers in one cycle, a pull from a node that is not the target,

@@ -705,6 +705,38 @@ Test                                  Drives                             Checks
                                       SnpRespData, for home ID 3 sent    one ERR_BAD_DAT for home ID 3, then a
                                       to slice 0 in RETENTION, 40        WriteUnique that takes tracker 3 reads back
                                       cycles, then the wake (WD-5).      its own data.
+``dir_stray_write_cancel_window``     An I/O WriteUnique's WriteData     DBIDResp, stray and own WriteData cross in
+                                      held at the closed DAT-in port,    that order, one ERR_BAD_DAT with the home ID
+                                      and a WriteData with cancel set    and the overflow bit clear, log 1 empty, a
+                                      and other data queued ahead of it  reader gets the golden line, every credit
+                                      for its home ID, from cluster 3    back.
+                                      before a full write, then from
+                                      the I/O node before a partial
+                                      one.
+``dir_stray_write_stash_id``          A WriteData with other data for    Own WriteData, SnpStash or stash CompData,
+                                      the home ID of an I/O StashWrite   stray and the target's answer cross in that
+                                      to cluster 11 after its own        order, one ERR_BAD_DAT with the home ID, the
+                                      WriteData, from cluster 9 while    target holds the golden line in E, the LLC
+                                      the SnpStash is held in the mesh,  copy read through the backdoor and a reader's
+                                      then from the I/O node while the   line are golden.
+                                      target's CompAck is held after
+                                      the stash CompData (partial
+                                      write).
+``dir_stray_write_cb_ahead``          Cluster 13 reads a line unique     Every stray crosses after the WriteBack's
+                                      with its CompAck held, stores and  request and before its CompDBIDResp, log 2
+                                      sends a WriteBack, which waits     counts 96 with the overflow bit and the first
+                                      behind the read. A CBWriteData     stray's home ID, the own CBWriteData carries
+                                      for each of the 96 trackers        data, the LLC copy and a reader's line hold
+                                      follows, with data from cluster    the store.
+                                      9, then cancelled from cluster
+                                      13, and the CompAck is let go.
+``dir_stray_write_bi_id``             Cluster 0 holds Y in M, fifteen    The BI sends SnpUnique for Y to cluster 0,
+                                      more lines of its SF set are read  both strays cross before its SnpRespData, two
+                                      twice, every snoop is held and a   ERR_BAD_DAT with the overflow bit and the
+                                      seventeenth line is read. A        BI's home ID, the LLC copy and a reader's
+                                      WriteData from the I/O node and a  line hold cluster 0's store.
+                                      CBWriteData from cluster 9 for
+                                      the BI's home ID follow.
 ``dir_axi_bad_id``                    A read held 3,000 cycles and one   Each group logs ``ERR_AXI_BAD_ID`` with its
                                       R beat on each other ID, then B    count, no address and the overflow bit,
                                       held and one B beat on each other  counted in ``EVT_CNT[8]``, held and later

@@ -25,6 +25,7 @@ package blr_test_pkg;
   `include "blr_tests_stray_review.svh"
   `include "blr_tests_stray_write.svh"
   `include "blr_tests_stray_write_review.svh"
+  `include "blr_tests_stray_write_cases.svh"
   `include "blr_tests_admission.svh"
   `include "blr_tests_retry_review.svh"
   `include "blr_tests_lanes.svh"
@@ -179,6 +180,10 @@ package blr_test_pkg;
       "stray_write_opcode":    begin blr_test_stray_write_opcode    t = new(); return t; end
       "stray_write_duplicate": begin blr_test_stray_write_duplicate t = new(); return t; end
       "stray_write_retention": begin blr_test_stray_write_retention t = new(); return t; end
+      "stray_write_cancel_window": begin blr_test_stray_write_cancel_window t = new(); return t; end
+      "stray_write_stash_id":      begin blr_test_stray_write_stash_id      t = new(); return t; end
+      "stray_write_cb_ahead":      begin blr_test_stray_write_cb_ahead      t = new(); return t; end
+      "stray_write_bi_id":         begin blr_test_stray_write_bi_id         t = new(); return t; end
       "axi_bad_id":      begin blr_test_axi_bad_id         t = new(); return t; end
       "axi_bad_id_idle": begin blr_test_axi_bad_id_idle    t = new(); return t; end
       "err_count_saturate": begin blr_test_err_count_saturate t = new(); return t; end
