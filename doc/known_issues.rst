@@ -368,12 +368,24 @@ are listed below.
        stray CBWriteData ahead of a WriteBack's own.
      - These cases of section 11 of the specification are not stimulated, so
        a fault in them is not caught.
-   * - ``dir_evt_stash`` drives none of the counting cases of section 8.4 of
-       the specification.
-     - Two answers in one cycle, a pull from a node that is not the target,
-       a pull answering an ordinary snoop, ``EVT_CTRL`` freeze and clear and
-       the 32-bit wrap of ``EVT_CNT[12]`` and ``EVT_CNT[13]`` are not
-       stimulated.
+   * - No test drives the 32-bit wrap of ``EVT_CNT[12]`` and ``EVT_CNT[13]``
+       (section 8.4 of the specification).
+     - The wrap needs 2^32 answers, and the counters are read-only, so no
+       test can preset them.
+   * - ``dir_evt_ctrl_freeze_clear`` cannot show that a stash event in the
+       cycle of an ``EVT_CTRL`` clear is lost.
+     - Section 8.3 of the specification gives the rule, but neither the
+       cycle in which the write takes effect nor the delay from an answer at
+       the RSP-in port to its event. The sweep fails a clear that is lost to
+       the event or keeps the old count, and passes a design that counts the
+       event just after the clear.
+   * - No test writes ``EVT_CTRL`` with ``freeze`` and ``clear`` both set.
+     - Section 8.3 of the specification does not say which of the two
+       takes effect.
+   * - ``dir_evt_stash_bad_answers`` does not compare the address fields of
+       log 2.
+     - Section 11 of the specification does not say whether a dropped answer
+       for a live home ID can be located.
    * - ``dir_reset_one_edge`` does not confirm that traffic was live at each
        reset edge.
      - The reset falls at a random delay after a count of operations, and

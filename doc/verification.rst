@@ -303,6 +303,8 @@ Test                                          Pull and  StashWrites
 ``dir_evt_stash``                             Yes       A directed pull and decline on slice 0,
                                                         then the I/O agent at a raised rate, 1,200
                                                         operations.
+``dir_evt_stash_same_cycle``,                 No        Directed, on slice 0.
+``dir_evt_stash_bad_answers``
 ``top_smoke``                                 No        I/O agent at the default rate, 1,600
                                                         operations.
 ``top_random_reset``                          No        As ``top_random``, 1,000 operations after
@@ -562,6 +564,23 @@ Test                                    Drives                                  
                                         then random traffic with more           and at the end equal all of them
                                         StashWrites.                            since reset, with at least one
                                                                                 pull and one decline in all.
+``dir_evt_stash_same_cycle``            Two StashWrites to slice 0 whose        Both answers cross the two
+                                        SnpStash to clusters 2 and 5 are held   RSP-in lanes in one cycle, and
+                                        and released together, giving two       ``EVT_CNT[12]`` and ``[13]``
+                                        pulls, two declines, and one of each,   rise by the answers seen.
+                                        each tried up to four times.
+``dir_evt_stash_bad_answers``           A pull from cluster 7 for a held        The counters move only by the
+                                        SnpStash of cluster 3, which then       target's first answer. Each case
+                                        pulls or declines. A pull set in the    logs one ``ERR_BAD_RSP``
+                                        SnpResp to a SnpShared and to a         with its home ID and adds one
+                                        SnpUnique. A second pull while the      to ``EVT_CNT[8]``, and the
+                                        CompAck is held, and a second           snooped request completes.
+                                        decline.
+``dir_evt_ctrl_freeze_clear``           A pull and a decline with               No counter moves while frozen,
+                                        ``EVT_CTRL.freeze`` set, a pull after   all sixteen read zero after the
+                                        it is cleared, a clear, then 32         clear, and after each swept
+                                        rounds of a held pull released 0 to     clear ``EVT_CNT[12]`` reads 0
+                                        31 cycles after a clear is started.     or 1, with both values seen.
 ``dir_part_mask_shrink``                A mask loses way 0 while its fill to    The fill lands in way 0 and hits
                                         way 0 waits, then more misses and an    with its PartID, the next miss
                                         empty mask.                             takes way 1, an empty mask

@@ -30,6 +30,7 @@ package blr_test_pkg;
   `include "blr_tests_lanes.svh"
   `include "blr_tests_scrub_rows.svh"
   `include "blr_tests_events_reset.svh"
+  `include "blr_tests_stash_events.svh"
 
   // ===========================================================================
   // Test selection by name
@@ -185,6 +186,9 @@ package blr_test_pkg;
       "snp_queue_full":  begin blr_test_snp_queue_full     t = new(); return t; end
       "scrub_offer":     begin blr_test_scrub_offer        t = new(); return t; end
       "evt_stash":       begin blr_test_evt_stash          t = new(); return t; end
+      "evt_stash_same_cycle":   begin blr_test_evt_stash_same_cycle   t = new(); return t; end
+      "evt_stash_bad_answers":  begin blr_test_evt_stash_bad_answers  t = new(); return t; end
+      "evt_ctrl_freeze_clear":  begin blr_test_evt_ctrl_freeze_clear  t = new(); return t; end
       "reset_one_edge":  begin blr_test_reset_one_edge     t = new(); return t; end
       default:          return null;
     endcase
