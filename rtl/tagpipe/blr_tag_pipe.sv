@@ -220,27 +220,55 @@ module blr_tag_pipe
   // ===========================================================================
   // P3: forwards and lookup
   // ===========================================================================
+  tag_row_t p3_tag_row;
+  sf_row_t  p3_sf_row;
+  tag_entry_t [WAYS-1:0] fwd_tag_row;
+  sf_entry_t  [WAYS-1:0] fwd_sf_row;
+  logic fwd_removed;
+
+  blr_tag_pipe_forward_stage u_forward_stage (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .p3_clk_i     (stage_clk[1]),
+      .p2_valid_i   (p2_valid),
+      .p2_pass_i    (p2_pass),
+      .p2_ctx_i     (p2_ctx),
+      .tag_rdata_i  (tag_rdata),
+      .sf_rdata_i   (sf_rdata),
+      .effect_i     (out),
+      .p5_set_i     (p5_pass.set),
+      .hold_match_i (hold_match),
+      .hold_i       (hold),
+      .p3_valid_o   (p3_valid),
+      .p3_pass_o    (p3_pass),
+      .p3_ctx_o     (p3_ctx),
+      .p3_tag_row_o (p3_tag_row),
+      .p3_sf_row_o  (p3_sf_row),
+      .fwd_near_o   (fwd_near),
+      .fwd_tag_o    (fwd_tag),
+      .fwd_sf_o     (fwd_sf),
+      .fwd_tag_row_o(fwd_tag_row),
+      .fwd_sf_row_o (fwd_sf_row),
+      .fwd_removed_o(fwd_removed)
+  );
+
   blr_tag_pipe_lookup_stage u_lookup_stage (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .p3_clk_i    (stage_clk[1]),
-      .p4_clk_i    (stage_clk[2]),
-      .p2_valid_i  (p2_valid),
-      .p2_pass_i   (p2_pass),
-      .p2_ctx_i    (p2_ctx),
-      .tag_rdata_i (tag_rdata),
-      .sf_rdata_i  (sf_rdata),
-      .effect_i    (out),
-      .p5_set_i    (p5_pass.set),
-      .hold_match_i(hold_match),
-      .hold_i      (hold),
-      .p3_valid_o  (p3_valid),
-      .p3_pass_o   (p3_pass),
-      .p3_ctx_o    (p3_ctx),
-      .p4_lookup_o (p4_lookup),
-      .fwd_near_o  (fwd_near),
-      .fwd_tag_o   (fwd_tag),
-      .fwd_sf_o    (fwd_sf)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .p4_clk_i     (stage_clk[2]),
+      .p3_valid_i   (p3_valid),
+      .p3_kind_i    (p3_pass.kind),
+      .p3_addr_i    (p3_pass.addr),
+      .p3_set_i     (p3_pass.set),
+      .p3_part_i    (p3_ctx.part),
+      .p3_tag_row_i (p3_tag_row),
+      .p3_sf_row_i  (p3_sf_row),
+      .fwd_tag_i    (fwd_tag),
+      .fwd_tag_row_i(fwd_tag_row),
+      .fwd_sf_i     (fwd_sf),
+      .fwd_sf_row_i (fwd_sf_row),
+      .fwd_removed_i(fwd_removed),
+      .p4_lookup_o  (p4_lookup)
   );
 
   // ===========================================================================

@@ -1,5 +1,5 @@
 // =============================================================================
-// blr_tag_pipe_lookup_stage.sv : tag pipeline P3 stage and forwards
+// blr_tag_pipe_lookup_stage.sv : tag pipeline P3 lookup and P4 register
 // =============================================================================
 
 `include "blr_assert.svh"
@@ -10,80 +10,27 @@ module blr_tag_pipe_lookup_stage
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic p3_clk_i,
     input logic p4_clk_i,
 
-    // Pass in P2
-    input logic      p2_valid_i,
-    input pass_t     p2_pass_i,
-    input pass_ctx_t p2_ctx_i,
-
-    // Bank rows
-    input tag_row_t [BANKS-1:0] tag_rdata_i,
-    input sf_row_t  [BANKS-1:0] sf_rdata_i,
-
-    // Completed passes ahead on the set
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The forward reads the rows, reservations and removals of the effect
-    input effect_t effect_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input set_t    p5_set_i,
-    input logic    hold_match_i,
-    input fwd_t    hold_i,
-
     // Pass in P3
-    output logic      p3_valid_o,
-    output pass_t     p3_pass_o,
-    output pass_ctx_t p3_ctx_o,
+    input logic                    p3_valid_i,
+    input pass_kind_e              p3_kind_i,
+    input line_addr_t              p3_addr_i,
+    input set_t                    p3_set_i,
+    input logic       [PART_W-1:0] p3_part_i,
+    input tag_row_t                p3_tag_row_i,
+    input sf_row_t                 p3_sf_row_i,
+
+    // Forward from the pass ahead on the same set
+    input logic                  fwd_tag_i,
+    input tag_entry_t [WAYS-1:0] fwd_tag_row_i,
+    input logic                  fwd_sf_i,
+    input sf_entry_t  [WAYS-1:0] fwd_sf_row_i,
+    input logic                  fwd_removed_i,
 
     // Lookup of the pass in P4
-    output lookup_t p4_lookup_o,
-
-    // Forward sources
-    output logic fwd_near_o,
-    output logic fwd_tag_o,
-    output logic fwd_sf_o
+    output lookup_t p4_lookup_o
 );
-
-  // ===========================================================================
-  // Stage registers
-  // ===========================================================================
-  logic p3_valid_q;
-  pass_t p3_q;
-  pass_ctx_t p3_ctx_q;
-  lookup_t p4_lookup_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p3_valid_q <= 1'b0;
-    end else begin
-      p3_valid_q <= p2_valid_i;
-    end
-  end
-
-  always_ff @(posedge p3_clk_i) begin
-    p3_q     <= p2_pass_i;
-    p3_ctx_q <= p2_ctx_i;
-  end
-
-  // ===========================================================================
-  // P3: forward from the pass ahead on the same set
-  // ===========================================================================
-  // The completed pass two cycles ahead is in P5, and the one three cycles
-  // ahead is in the hold. Both match at once only if those two passes were
-  // one cycle apart on the set, which the P1 kill prevents.
-  logic fwd_near, fwd_far, fwd_any;
-  fwd_t fwd_near_data, fwd;
-
-  assign fwd_near      = p3_valid_q && effect_i.complete && (p5_set_i == p3_q.set);
-  assign fwd_far       = p3_valid_q && hold_match_i;
-  assign fwd_any       = fwd_near || fwd_far;
-  assign fwd_near_data = forward_of(effect_i, p3_q.kind, p3_q.addr);
-  assign fwd           = fwd_near ? fwd_near_data : hold_i;
-
-  assign fwd_near_o    = fwd_near;
-  assign fwd_tag_o     = fwd_any && fwd.tag_we;
-  assign fwd_sf_o      = fwd_any && fwd.sf_we;
 
   // ===========================================================================
   // P3: ECC, compare and SF slot
@@ -93,51 +40,42 @@ module blr_tag_pipe_lookup_stage
   blr_tag_pipe_lookup u_lookup (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .valid_i      (p3_valid_q),
-      .kind_i       (p3_q.kind),
-      .addr_i       (p3_q.addr),
-      .set_i        (p3_q.set),
-      .part_i       (p3_ctx_q.part),
-      .tag_row_i    (tag_rdata_i[bank_of(p3_q.set)]),
-      .sf_row_i     (sf_rdata_i[bank_of(p3_q.set)]),
-      .fwd_tag_i    (fwd_any && fwd.tag_we),
-      .fwd_tag_row_i(fwd.tag_row),
-      .fwd_sf_i     (fwd_any && fwd.sf_we),
-      .fwd_sf_row_i (fwd.sf_row),
+      .valid_i      (p3_valid_i),
+      .kind_i       (p3_kind_i),
+      .addr_i       (p3_addr_i),
+      .set_i        (p3_set_i),
+      .part_i       (p3_part_i),
+      .tag_row_i    (p3_tag_row_i),
+      .sf_row_i     (p3_sf_row_i),
+      .fwd_tag_i    (fwd_tag_i),
+      .fwd_tag_row_i(fwd_tag_row_i),
+      .fwd_sf_i     (fwd_sf_i),
+      .fwd_sf_row_i (fwd_sf_row_i),
       .lookup_o     (p3_lookup)
   );
 
-  // The busy-way mask was captured before the reservations of the pass
-  // ahead reached the busy-way CAM.
   always_comb begin
     p3_result         = p3_lookup;
-    p3_result.removed = fwd_any && fwd.removed;
-    p3_ctx_o          = p3_ctx_q;
-    p3_ctx_o.busy     = p3_ctx_q.busy | (fwd_any ? fwd.rsv : '0);
+    p3_result.removed = fwd_removed_i;
   end
+
+  // ===========================================================================
+  // P4 lookup register
+  // ===========================================================================
+  lookup_t p4_lookup_q;
 
   always_ff @(posedge p4_clk_i) begin
     p4_lookup_q <= p3_result;
   end
 
-  assign p3_valid_o  = p3_valid_q;
-  assign p3_pass_o   = p3_q;
   assign p4_lookup_o = p4_lookup_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  /* verilator lint_off SYNCASYNCNET */
-  // The pass in P3 has at most one source to forward from.
-  `BLR_ASSERT(a_one_forward_source, !(fwd_near && fwd_far))
-
-  `BLR_COVER(c_forward_near, fwd_near && !p3_q.kill)
-  `BLR_COVER(c_forward_far, fwd_far && !p3_q.kill)
-  `BLR_COVER(c_forward_tag_row, fwd_any && fwd.tag_we && !p3_q.kill)
-  `BLR_COVER(c_forward_sf_row, fwd_any && fwd.sf_we && !p3_q.kill)
-  `BLR_COVER(c_forward_busy_way, fwd_any && (fwd.rsv != '0) && !p3_q.kill)
-  `BLR_COVER(c_forward_removed_near, fwd_near && fwd.removed && !p3_q.kill)
-  `BLR_COVER(c_forward_removed_far, fwd_far && fwd.removed && !p3_q.kill)
-  /* verilator lint_on SYNCASYNCNET */
+  // Only a request or stash-clear pass can find its line removed ahead.
+  `BLR_ASSERT(a_removed_tracker_pass,
+              !(p3_valid_i && fwd_removed_i) || (p3_kind_i == PASS_REQ) ||
+                  (p3_kind_i == PASS_STASH_CLEAR))
 
 endmodule

@@ -5,6 +5,7 @@ rtl/tagpipe/blr_tag_pipe_request.sv
 rtl/tagpipe/blr_tag_pipe_maint.sv
 rtl/tagpipe/blr_tag_pipe_decide.sv
 rtl/tagpipe/blr_tag_pipe_array.sv
+rtl/tagpipe/blr_tag_pipe_forward_stage.sv
 rtl/tagpipe/blr_tag_pipe_lookup_stage.sv
 rtl/tagpipe/blr_tag_pipe_decide_stage.sv
 rtl/tagpipe/blr_tag_pipe_result.sv
