@@ -36,6 +36,12 @@ the current RTL, are listed below.
        has little margin.
      - ``make drain-full`` was not run on this RTL. The 256-set drain of
        ``make test`` gives a hit ratio of 0.520 (target 0.5).
+   * - Slice cells and timing before placement not measured on the current
+       RTL.
+     - ``make synth`` was not run after P3 of the tag pipeline was split into
+       the forward and lookup stages. The cells and the timing before
+       placement in Bolster-LLC, section Synthesis, are those of the RTL
+       with P3 in one module.
    * - The tests of ``make test-full``, ``dir_energy`` among them, have no
        result at 2,048 sets on the current RTL.
      - ``make test-full`` runs outside CI and was not run on this RTL. Every
@@ -596,13 +602,18 @@ The layout and gate-level work that is missing or incomplete is listed below.
      - Their 4,565 port bits did not fit a die for 40 % utilization, and on a
        die sized for the pins the router was killed at 9.9 GB. The form with
        4 partitions is used instead.
-   * - The tag pipeline's lookup stage exceeds 40,000 cells.
-     - 46,913 cells in ``make pnr-synth PNR_TOP=blr_tag_pipe_lookup_stage``,
-       so the form with the stages as blocks is not yet under the limit.
-       The lookup alone as a block has no register, and by the sum of the
-       counts the pipeline's own netlist would then exceed the limit. No cut
-       under the limit has been found (Bolster-LLC Synthesis and Timing,
-       section 7).
+   * - The tag pipeline's stage blocks take their gated stage clocks at
+       ports that ``syn/constraint.sdc`` does not define as clocks.
+     - The constraints define the clock at ``clk_i`` only, so in a block's
+       own layout its registers on ``p2_clk_i`` to ``p5_clk_i`` are not
+       clocked. The lookup stage's only registers are on ``p4_clk_i``, so
+       that block would have no timed path, which ``syn/pnr_report.py``
+       fails. Found by reading the constraints, not run.
+   * - The path from the tag pipeline's P3 registers to its P4 lookup
+       register crosses the forward and lookup stage blocks.
+     - Each block may take four fifths of the cycle on its side of the
+       boundary, so the two block budgets do not bound the path, and no
+       layout has timed it as a whole. Found by reasoning, not run.
    * - The snoop collection block is 524 cells under 40,000.
      - Its count in the snoop engine's form (Bolster-LLC, section Physical
        design) leaves little room, so a small addition to its table of home

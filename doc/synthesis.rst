@@ -504,71 +504,61 @@ placement and power grid. Timing and pin access were not tried, because
 those abstracts have no pins placed, and the die sizes of these runs are not
 given, because no make target measured them.
 
-The tag pipeline has no size parameter, so it is laid out with its four
+The tag pipeline has no size parameter, so it is laid out with its five
 stage modules as blocks. The pipeline's own layout holds the stage clock
 gates, the tag and SF RAM wrappers of the four banks and the connections.
 Each stage module holds its own stage registers (Bolster-LLC Tag Pipeline and
 Partitions, section 1.2). The table below gives the port bits that size each
-module's die, as printed by ``make pnr-synth`` with the tag pipeline's
-command on the current RTL. The cells, flops and macros of that run are given
-in Bolster-LLC, section Physical design.
+module's die and the utilization chosen for them, as printed by ``make
+pnr-synth`` with the tag pipeline's command on the current RTL. The cells,
+flops and macros of that run are given in Bolster-LLC, section Physical
+design.
 
 .. list-table:: Tag pipeline module pins at 256 sets
    :header-rows: 1
-   :widths: 60 40
+   :widths: 60 20 20
 
    * - Module
      - Pins
+     - Utilization
    * - Array stage (``blr_tag_pipe_array``)
      - 3,709
+     - 7.2 %
+   * - Forward stage (``blr_tag_pipe_forward_stage``)
+     - 15,134
+     - 1.0 %
    * - Lookup stage (``blr_tag_pipe_lookup_stage``)
-     - 13,563
+     - 5,150
+     - 15.1 %
    * - Decision stage (``blr_tag_pipe_decide_stage``)
      - 7,782
+     - 7.4 %
    * - Result stage (``blr_tag_pipe_result``)
      - 12,120
+     - 1.1 %
    * - Own logic of ``blr_tag_pipe``
      - 2,014
+     - 40 %
 
-The lookup stage exceeds 40,000 cells, so this form does not yet meet the
-limit. The table below splits it with the lookup (``blr_tag_pipe_lookup``,
-with the 32 SECDED decoders, the compare, the SF slot and the error reports)
-as a block of the stage, in ``make pnr-synth
-PNR_TOP=blr_tag_pipe_lookup_stage PNR_BLOCKS=blr_tag_pipe_lookup``.
+P3 is held in two blocks, because together they have over 40,000 cells.
+The forward stage holds the P3 registers, the forwards from the pass in P5
+and from the hold, and the selection of the bank rows of the pass. The lookup
+stage holds the lookup (``blr_tag_pipe_lookup``, with the 32 SECDED decoders,
+the compare, the SF slot and the error reports) and the P4 lookup register.
+Neither block holds both the decoders and the bank row select.
 
-.. list-table:: Lookup stage split at 256 sets
-   :header-rows: 1
-   :widths: 52 16 16 16
+The P4 lookup register is the lookup stage's only register, so the port
+delays of ``syn/constraint.sdc`` refer to its clock pin, which takes the
+gated P4 clock at ``p4_clk_i``. The constraints define the clock at
+``clk_i`` only (Bolster-LLC Known Issues, section 6). The path from the P3
+registers through the bank row select to the decoders and the P4 lookup
+register crosses both blocks. The constraints leave each block four fifths
+of the cycle on its own side of a port, so together the two blocks can take
+more than the cycle on this path, which has not been timed as a whole.
 
-   * - Netlist
-     - Cells
-     - Flops
-     - Pins
-   * - Lookup (``blr_tag_pipe_lookup``)
-     - 19,687
-     - 0
-     - 5,148
-   * - Rest of the stage (P3 registers, forwards, bank row select, P4 lookup
-       register)
-     - 19,945
-     - 1,888
-     - 13,563
-   * - Whole stage, flat
-     - 46,913
-     - 1,874
-     - 13,563
-
-The lookup alone is not a usable block. It has no register, so the port
-delays of ``syn/constraint.sdc`` have no clock pin to refer to (found by
-reading the constraints, not run). The rest of the stage would also join the
-pipeline's own netlist, and the two counts sum to 42,903 cells (22,958 and
-19,945, not synthesized together). The stage synthesized flat is 7,281
-cells larger than its two parts, so the cut that remains should keep the
-decoders in a netlist apart from the bank row select and the forwards. That
-cut has not been made. The lookup and result stages have over 12,000 pins
-each, because the P5 effect and the forwarded rows cross both boundaries and
-the rows of all four banks enter the lookup stage, so their dies are sized
-for the pins (4.4 % and 1.1 % utilization).
+The forward and result stages have over 12,000 pins each, because the P5
+effect and the forwarded rows cross both boundaries and the rows of all four
+banks enter the forward stage, so their dies are sized for the pins.
 
 8 Gate-level simulation
 =======================

@@ -136,11 +136,13 @@ mask and quota flags by partition.
 1.2 Stage modules
 -----------------
 
-Each stage of ``blr_tag_pipe`` is a module that holds its own stage registers, so
-the unit can be synthesized and laid out in pieces. The top level keeps the four stage
-clock gates, the tag and SF RAM wrappers of the four banks, the connections and the
-assertions that span stages. The RAM wrappers stay at the top level because the unit
-testbench flips their bits by instance path. The modules are listed below.
+Each stage of ``blr_tag_pipe`` is held in modules that have their own stage
+registers, so the unit can be synthesized and laid out in pieces. P3 is held in two
+modules, because as one it is too large for a block (Bolster-LLC Synthesis and
+Timing, section 7). The top level keeps the four stage clock gates, the tag and SF
+RAM wrappers of the four banks, the connections and the assertions that span stages.
+The RAM wrappers stay at the top level because the unit testbench flips their bits
+by instance path. The modules are listed below.
 
 .. list-table:: Tag pipeline modules
    :header-rows: 1
@@ -151,9 +153,12 @@ testbench flips their bits by instance path. The modules are listed below.
    * - ``blr_tag_pipe_array``
      - Same-set check in P1, bank port choice between the P1 read and the P5 write,
        P5 row encoders, P2 registers and the P2 context
+   * - ``blr_tag_pipe_forward_stage``
+     - P3 registers, forward from the pass in P5 and from the hold, the busy-way
+       merge and the selection of the bank rows of the pass
    * - ``blr_tag_pipe_lookup_stage``
-     - P3 registers, forward from the pass in P5 and from the hold, the lookup
-       (``blr_tag_pipe_lookup``) and the P4 lookup register
+     - The lookup (``blr_tag_pipe_lookup``) of the selected and forwarded rows and the
+       P4 lookup register
    * - ``blr_tag_pipe_decide_stage``
      - P4 registers, the decision (``blr_tag_pipe_decide``), the quota delta register
        and the P5 effect registers (payload and flags)

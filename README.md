@@ -198,7 +198,7 @@ own logic.
 | Tracker table | 138,656 | 13,957 | 4 |
 | Memory port (read 52,145, WBB 43,593, write 32,434) | 128,172 | 13,506 | 9 |
 | Data array | 115,343 | 20,115 | 240 |
-| Tag pipeline (lookup stage 37,447, decision stage 24,138, result stage 7,765, array stage 5,013) | 111,081 | 13,115 | 56 |
+| Tag pipeline (P3 stage 37,447, decision stage 24,138, result stage 7,765, array stage 5,013) | 111,081 | 13,115 | 56 |
 | Ingress (request side 28,382, DAT-in 11,760) | 42,867 | 7,274 | 10 |
 | Snoop engine (collection) | 41,040 | 2,546 | 0 |
 | Partition unit | 32,913 | 2,828 | 0 |
@@ -208,6 +208,10 @@ own logic.
 | FIFO of a flattened unit | 2,831 | 548 | 0 |
 | Flattened into the slice | 5,007 | 1,032 | 0 |
 | Slice | 670,897 | 81,468 | 357 |
+
+The tag pipeline's row was measured with P3 in one module, before it was split
+into the forward and lookup stages, and `make synth` has not been run since
+(Bolster-LLC Known Issues, section 2).
 
 The tracker table's sub-modules in the same run are listed below. The 96 tracker
 entries and the ID decoders were flattened into the table's own logic.
@@ -273,9 +277,10 @@ its `make pnr`. Layout adds buffers, so the count after layout is higher.
 | Memory port block | WBB (`blr_mem_wbb`) | 23,413 | 1,157 | 9 | Same |
 | Data array (`blr_data_array`) | Whole, default depths, 80 % utilization, with the bank placed four times as a block | 17,157 and 4 blocks | 1,779 | 0 | `make pnr PNR_TOP=blr_data_array PNR_BLOCKS=blr_data_bank PNR_UTIL=80` |
 | Data array block | Bank (`blr_data_bank`) | 22,937 | 4,536 | 12 | Same |
-| Tag pipeline (`blr_tag_pipe`) | Whole, default sizes, with the four stage modules as blocks | 22,958 and 4 blocks | 7,112 | 32 | `make pnr PNR_TOP=blr_tag_pipe PNR_BLOCKS="blr_tag_pipe_array blr_tag_pipe_lookup_stage blr_tag_pipe_decide_stage blr_tag_pipe_result"` |
+| Tag pipeline (`blr_tag_pipe`) | Whole, default sizes, with the five stage modules as blocks | 22,959 and 5 blocks | 7,112 | 32 | `make pnr PNR_TOP=blr_tag_pipe PNR_BLOCKS="blr_tag_pipe_array blr_tag_pipe_forward_stage blr_tag_pipe_lookup_stage blr_tag_pipe_decide_stage blr_tag_pipe_result"` |
 | Tag pipeline block | Array stage (`blr_tag_pipe_array`) | 5,252 | 66 | 0 | Same |
-| Tag pipeline block | Lookup stage (`blr_tag_pipe_lookup_stage`), over 40,000 cells | 46,913 | 1,874 | 0 | Same |
+| Tag pipeline block | Forward stage (`blr_tag_pipe_forward_stage`) | 19,746 | 131 | 0 | Same |
+| Tag pipeline block | Lookup stage (`blr_tag_pipe_lookup_stage`) | 21,321 | 1,743 | 0 | Same |
 | Tag pipeline block | Decision stage (`blr_tag_pipe_decide_stage`) | 25,521 | 2,930 | 0 | Same |
 | Tag pipeline block | Result stage (`blr_tag_pipe_result`) | 7,829 | 1,642 | 0 | Same |
 
@@ -319,10 +324,10 @@ notes below give the reason for each reduced form, in either table.
   size is not given, because only a floorplan run outside the make targets
   gave it, at 80 % and
   at 40 %).
-- The tag pipeline has no size parameter, so its four stage modules, each
+- The tag pipeline has no size parameter, so its five stage modules, each
   holding its own stage registers, are laid out as blocks, and the
   pipeline's layout holds the stage clock gates, the RAM wrappers and the
-  connections. The lookup stage is still over 40,000 cells, so this form
-  needs one more cut before it is laid out. No form has been found in which
-  the pipeline's own netlist and every block are under the limit
-  (Bolster-LLC Synthesis and Timing, section 7).
+  connections. P3 is held in two blocks, the forward stage (P3 registers,
+  forwards and bank row select) and the lookup stage (32 SECDED decoders,
+  compare, SF slot and P4 lookup register), whose counts sum to over 40,000
+  cells (Bolster-LLC Synthesis and Timing, section 7).
