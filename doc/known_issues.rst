@@ -29,7 +29,7 @@ the current RTL, are listed below.
        given in Bolster-LLC, section Synthesis (``make synth``). Storage is
        not the cause (Bolster-LLC Synthesis and Timing, section 5).
    * - 384 MHz not timed after placement for most units.
-     - Only four small units are timed after routing on the current RTL and
+     - Only five small units are timed after routing on the current RTL and
        constraints (section 6). Before placement the slice meets it
        (Bolster-LLC, section Synthesis).
    * - Full-size drain not measured on the current RTL, and its hit ratio
@@ -664,6 +664,14 @@ The layout and gate-level work that is missing or incomplete is listed below.
        some gate scripts only (Bolster-LLC Synthesis and Timing, section 8).
        A netlist or model left from an earlier RTL must be removed by
        hand.
+   * - ``make synth`` and ``make gate`` ran on the RTL before the last change
+       of the tracker table, which rewrote its write-data lookup through its
+       existing ``id_flag`` function.
+     - An equivalence check of the two tables with eqy, outside the make
+       targets, proved every partition equal at 20 trackers and 4 BI
+       entries. The default sizes were not proved, because the partitioning
+       step alone outgrew the time given to the check, and neither target
+       was run again.
    * - ``make gate`` ran one four-slice test on the current netlist.
      - ``dir_read_shared`` passes with slice 0 as the netlist. ``top_smoke``
        and ``dir_write_back`` were not run on it.

@@ -188,8 +188,10 @@ and known weakness.
 ## Synthesis
 
 The table below gives the cells of each unit in the hierarchical synthesis of the
-2,048-set slice by `make synth` (ASAP7, slow corner) on the current RTL and
-constraints. The units that synthesis did not keep as modules (egress, snoop
+2,048-set slice by `make synth` (ASAP7, slow corner) on the current constraints
+and on the RTL before the last change of the tracker table, which rewrote its
+write-data lookup through an existing function (Bolster-LLC Known Issues,
+section 6). The units that synthesis did not keep as modules (egress, snoop
 issue, power controller and the unit top levels) are counted in the slice's
 own logic.
 
