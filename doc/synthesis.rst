@@ -658,8 +658,8 @@ PASSED``.
        ``build/sim/gate``.
 
 The reset check and the four-slice test below ran with ``make gate
-GATE_TEST=dir_read_shared`` on the RTL before the last tracker-table change
-(Bolster-LLC Known Issues, section 6) (``BUILD_JOBS=3``), at the
+GATE_TEST=dir_read_shared BUILD_JOBS=3`` on the RTL before the last
+tracker-table change (Bolster-LLC Known Issues, section 6), at the
 seed of its row, on the shared machine beside a CI run. The times and peak
 memory are those that ``make gate`` prints for each step. The netlist was made
 beforehand by ``make synth SYNTH_SETS=256``, which timed it at +250 ps worst
