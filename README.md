@@ -171,7 +171,7 @@ row says otherwise. Unless the row names an earlier RTL, the figure is from
 | Drain of 8 fully dirty ways, 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | not run on the current RTL | not measured | `make drain-full` |
 | Same drain in the 256-set form, 2,048 lines within 6,000 cycles | 4,552 cycles, 48 writes in flight, hit ratio 0.520 | met | `make test` (`pwr_drain`) |
 | 384 MHz (2,604 ps) at the slow corner, full size, before placement | no failing endpoint (section Synthesis) | met | `make synth` |
-| 384 MHz after routing, both corners, every unit at 256 sets | 5 units met (power controller, maintenance engine, egress, snoop issue queues, registers); the other units not run on the current RTL and constraints (section Physical design) | open | `make pnr` |
+| 384 MHz after routing, both corners, every unit at 256 sets | 5 units met (power controller, maintenance engine, egress, snoop issue queues, registers), the tracker table missed by 0.9 ps of fast-corner hold; the other units not run on the current RTL and constraints (section Physical design) | open | `make pnr` |
 | Netlist slice in one four-slice test, and every control output known after reset from X | reset check and `dir_read_shared` pass with slice 0 as the netlist (Bolster-LLC Synthesis and Timing, section 8); no other four-slice test run on this netlist (Bolster-LLC Known Issues) | met | `make gate GATE_TEST=dir_read_shared` |
 | Lint and elaboration at 2,048 and 256 sets | clean | met | `make lint`, `make elab` |
 | Unit and four-slice tests, directed and random, with the scoreboard, home model, quota and stash scoreboards | all 227 pass; the full-size tests of `make test-full` not run on the current RTL | met at 256 sets | `make test`, `make test-full` |
@@ -249,6 +249,7 @@ Bolster-LLC Synthesis and Timing, section 7.
 | Egress (`blr_egress`) | 5,095 | 603 | 53 % | 1,295 / 0 | 62 / 0 | 1,444 / 0 | 4 / 0 | 0 | 0 | pass |
 | Snoop issue queues (`blr_snoop_issue`) | 4,298 | 620 | 43 % | 1,254 / 0 | 70 / 0 | 1,496 / 0 | 6 / 0 | 0 | 0 | pass |
 | Registers (`blr_regs`), 4 partitions | 12,219 | 1,482 | 45 % | 919 / 0 | 68 / 0 | 1,492 / 0 | 5 / 0 | 0 | 0 | pass |
+| Tracker table (`blr_tracker_table`), 20 trackers, 4 BI entries | 34,951 | 5,655 | 42 % | 206 / 0 | 66 / 0 | 1,156 / 0 | -1 / -1 | 0 | 0 | fail |
 
 The other units have not been laid out on the current RTL and constraints
 (Bolster-LLC Known Issues, section 6).
@@ -269,7 +270,6 @@ its `make pnr`. Layout adds buffers, so the count after layout is higher.
 | --- | --- | ---: | ---: | ---: | --- |
 | Partition unit (`blr_partition`) | Whole, default sizes | 32,185 | 2,828 | 0 | `make pnr PNR_TOP=blr_partition` |
 | Data buffer (`blr_dbuf`) | Whole, default sizes, 30 % utilization | 26,817 | 3,771 | 38 | `make pnr PNR_TOP=blr_dbuf PNR_UTIL=30` |
-| Tracker table (`blr_tracker_table`) | Whole, 20 trackers, 4 BI entries | 32,889 | 4,006 | 4 | `make pnr PNR_TOP=blr_tracker_table PNR_DEFINES="BLR_TRACKERS=20 BLR_BI_ENTRIES=4"` |
 | Ingress (`blr_ingress`) | Whole, 32 requester nodes | 34,013 | 6,085 | 10 | `make pnr PNR_TOP=blr_ingress PNR_DEFINES="BLR_NODE_W=5"` |
 | Snoop engine (`blr_snoop_engine`) | Whole, default sizes, 80 % utilization, with the collection as a block | 4,030 and 1 block | 774 | 0 | `make pnr PNR_TOP=blr_snoop_engine PNR_BLOCKS=blr_snoop_collect PNR_UTIL=80` |
 | Snoop engine block | Collection (`blr_snoop_collect`), 30 % utilization | 39,476 | 2,546 | 0 | Same |
@@ -309,7 +309,10 @@ notes below give the reason for each reduced form, in either table.
   Issues).
 - The tracker table at 20 trackers and 4 BI entries keeps every structure of
   the full table (entries, hazard chains, BI table, busy-way CAM, pick and
-  payload RAMs). The results of the tracker tests at these sizes are listed
+  payload RAMs) (`make pnr PNR_TOP=blr_tracker_table
+  PNR_DEFINES="BLR_TRACKERS=20 BLR_BI_ENTRIES=4"`). Its one failing endpoint
+  is a data pin of a stash-row register file, 0.9 ps short of hold at the
+  fast corner after routing. The results of the tracker tests at these sizes are listed
   in Bolster-LLC Known Issues, section 6.
 - The ingress has 43,371 cells at its default sizes (`make pnr-synth
   PNR_TOP=blr_ingress`), so it is laid out with 32 requester nodes instead of
