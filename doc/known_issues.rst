@@ -727,13 +727,12 @@ The shortfalls of CI and of its scripts are listed below.
    * - Shortfall
      - Reason
    * - CI within half an hour is missed.
-     - A cold ``.ci/run`` on eight cores beside a ``make gate`` build took
-       longer (Bolster-LLC, section CI).
-   * - The CI time on two cores is not measured on the current tree.
-     - ``taskset -c 0,1 bash .ci/run`` was not run. Estimated from the CPU
-       time of the eight-core run (Bolster-LLC, section CI) with both cores
-       busy throughout, it is about 100 minutes, which is close to the
-       120-minute limit.
+     - A cold ``.ci/run`` takes longer on six cores (Bolster-LLC, section
+       CI), most of it in the four-slice tests and their build.
+   * - CI on two cores leaves 19 minutes of the 120-minute limit.
+     - A cold run on two cores took 101 minutes (Bolster-LLC, section CI),
+       three quarters of it in the test stage, so about 20 more minutes of
+       four-slice tests or mutant rows would exceed the limit.
    * - A CPU quota is seen only at the top of the cgroup tree that the
        container sees.
      - The core count reads no other cgroup. Under a quota set elsewhere (a

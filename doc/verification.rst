@@ -1499,16 +1499,17 @@ is set only when the assertion ``OneLinePerWay`` fails.
 10.1 Results
 ------------
 
-``make coverage`` over ``dv/tests.txt`` gives the figures below.
+``make coverage`` over ``dv/tests.txt`` is held to the targets below. Its
+measured figures are given in Bolster-LLC, section Results.
 
-==================================  ===============  =============
-Figure                              Target           Measured
-==================================  ===============  =============
-Lines of ``rtl/``                   90 %             99.7 %
-Branches of ``rtl/``                90 %             99.5 %
-Test-plan cover points (section 4)  Every one hit    All 11 hit
-RTL cover properties                Every one hit    All 135 hit
-==================================  ===============  =============
+==================================  ===============
+Figure                              Target
+==================================  ===============
+Lines of ``rtl/``                   90 %
+Branches of ``rtl/``                90 %
+Test-plan cover points (section 4)  Every one hit
+RTL cover properties                Every one hit
+==================================  ===============
 
 The cover properties below are hard to reach through the slice's ports. They
 are listed with the case that reaches each and the tests that hit it.

@@ -123,19 +123,21 @@ release. Every test of `dv/tests_full.txt` also runs in `make test` on
 `top256`.
 
 The wall and CPU time of each stage of a cold `.ci/run` on the current tree
-(empty compiler cache, clean clone, `HOME` empty) on all eight cores are listed
-below. The run shared the machine with a `make gate` build. A cold run on two
-cores (`taskset -c 0,1 bash .ci/run`) has not been measured on this tree.
+(empty compiler cache, clean clone, `HOME` empty) are listed below, on six
+cores (`taskset -c 2-7 bash .ci/run`) and on two cores (`taskset -c 0,1 bash
+.ci/run`). The two runs were started together on the eight-core machine,
+each on its own cores, so the first 38 minutes of the two-core run, its model
+builds included, shared the memory system with the six-core run.
 
-| Stage | 8 cores, wall | 8 cores, CPU |
-| --- | ---: | ---: |
-| `make lint` | 40 s | 80 s |
-| `make elab` | 39 s | 92 s |
-| `make test` | 1,452 s | 8,937 s |
-| `make coverage` | 22 s | 22 s |
-| `make formal` | 111 s | 426 s |
-| `make mutants` | 655 s | 2,488 s |
-| Whole run | 2,319 s (39 minutes) | 12,045 s |
+| Stage | 6 cores, wall | 6 cores, CPU | 2 cores, wall | 2 cores, CPU |
+| --- | ---: | ---: | ---: | ---: |
+| `make lint` | 38 s | 76 s | 39 s | 77 s |
+| `make elab` | 38 s | 87 s | 42 s | 83 s |
+| `make test` | 1,552 s | 9,087 s | 4,586 s | 9,116 s |
+| `make coverage` | 19 s | 20 s | 19 s | 19 s |
+| `make formal` | 84 s | 353 s | 202 s | 400 s |
+| `make mutants` | 554 s | 2,265 s | 1,175 s | 2,297 s |
+| Whole run | 2,285 s (38 minutes) | 11,888 s | 6,063 s (101 minutes) | 11,992 s |
 
 ## Layout
 
@@ -174,7 +176,7 @@ row says otherwise. Unless the row names an earlier RTL, the figure is from
 | 384 MHz after routing, both corners, every unit at 256 sets | 5 units met (power controller, maintenance engine, egress, snoop issue queues, registers), the tracker table missed by 0.9 ps of fast-corner hold; the other units not run on the current RTL and constraints (section Physical design) | open | `make pnr` |
 | Netlist slice in one four-slice test, and every control output known after reset from X | reset check and `dir_read_shared` pass with slice 0 as the netlist (Bolster-LLC Synthesis and Timing, section 8); no other four-slice test run on this netlist (Bolster-LLC Known Issues) | met | `make gate GATE_TEST=dir_read_shared` |
 | Lint and elaboration at 2,048 and 256 sets | clean | met | `make lint`, `make elab` |
-| Unit and four-slice tests, directed and random, with the scoreboard, home model, quota and stash scoreboards | all 227 pass; the full-size tests of `make test-full` not run on the current RTL | met at 256 sets | `make test`, `make test-full` |
+| Unit and four-slice tests, directed and random, with the scoreboard, home model, quota and stash scoreboards | all 234 pass; the full-size tests of `make test-full` not run on the current RTL | met at 256 sets | `make test`, `make test-full` |
 | RTL coverage, at least 90 % of lines and of branches, every test-plan cover point | 99.7 % of lines, 99.4 % of branches, every test-plan cover point and all 138 RTL cover properties | met | `make coverage` |
 | Unit proofs (FIFO, link and Retry credits, Retry grant bound, hazard chains, one WBB entry per line) | 10 proofs pass | met | `make formal` |
 | 30 or more mutant rows, each killed, proved equivalent or waived (at most two) | 40 rows: 31 killed, M01, M13, M16 and M24 proved equivalent, M04 and M27 waived, M05, M23 and M39 gone (their lines changed since the draw) | met | `make mutants` |
