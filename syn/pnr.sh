@@ -71,6 +71,12 @@ flow=(make -C "$FLOW_HOME" --no-print-directory WORK_HOME="$work"
 # Synthesis of one design: the unit (config.mk) or a block (its own config.mk).
 # Sets util to the core utilization for the pins and the cap, and records the
 # design's die area.
+# Value of one flow variable for a design's config
+flow_var() {
+  "${flow[@]}" DESIGN_CONFIG="$1" SYN_ABSTRACTS="$abstracts" "print-$2" 2>/dev/null |
+    sed -n "s/^$2: //p"
+}
+
 declare -A block_die=()
 synthesize() {
   local config=$1 nick=$2 design=$3
@@ -130,8 +136,7 @@ PY
   local sizing
   local cap=$util_cap
   if [ "$design" != "$top" ]; then
-    cap=$("${flow[@]}" DESIGN_CONFIG="$config" SYN_ABSTRACTS="$abstracts" print-CORE_UTILIZATION 2>/dev/null |
-      sed -n 's/^CORE_UTILIZATION: //p')
+    cap=$(flow_var "$config" CORE_UTILIZATION)
     if ! [[ $cap =~ ^[0-9]+([.][0-9]+)?$ ]]; then
       echo "FAIL pnr: no core utilization in the config of $design"
       exit 1
@@ -226,8 +231,7 @@ lay_out() {
 # Timing per corner on the routed design with its parasitics
 # The platform already appends the macro libraries, so each file is read once
 libs_of() {
-  "${flow[@]}" DESIGN_CONFIG="$1" SYN_ABSTRACTS="$abstracts" "print-$2" 2>/dev/null |
-    sed -n "s/^$2: //p" | tr ' ' '\n' | awk 'NF && !seen[$0]++' | tr '\n' ' '
+  flow_var "$1" "$2" | tr ' ' '\n' | awk 'NF && !seen[$0]++' | tr '\n' ' '
 }
 time_corners() {
   local config=$1 nick=$2 report=$3
