@@ -117,23 +117,6 @@ virtual class blr_test_stray_write_case extends blr_test_stray_write_review;
   // ===========================================================================
   // Checks
   // ===========================================================================
-  // Log 2 holds count ERR_BAD_DAT errors, the first for home_id, with the
-  // overflow bit exactly when there is more than one, and log 1 is empty
-  task expect_bad_dats(int unsigned home_id, int unsigned count, string what);
-    logic [31:0] status;
-    env.wait_quiet();
-    env.cycles(16);
-    env.apb[0].read(ErrStatus, status);
-    check(status[0] && status[1] == (count > 1) && status[7:4] == 4'(ERR_BAD_DAT) &&
-          status[15:8] == 8'(home_id) && status[31:16] == 16'(count),
-          $sformatf("%s: log 2 reads %08h (type %0d, home ID %0d, count %0d, overflow %0b), expected %0d ERR_BAD_DAT from home ID %0d",
-                    what, status, status[7:4], status[15:8], status[31:16], status[1], count, home_id));
-    env.apb[0].read(ErrStatusFatal, status);
-    check(!status[0], $sformatf("%s: log 1 reads %08h (type %0d), expected empty", what, status, status[7:4]));
-    expect_error_events(what);
-    clear_logs();
-  endtask
-
   // LLC copy of la in slice 0 through the RAM backdoor, on a quiet slice
   task expect_llc_golden(line_addr_t la, logic [LINE_W-1:0] stray, string what);
     blr_scoreboard::gold_t g = env.sb.get(la);
