@@ -729,9 +729,9 @@ The shortfalls of CI and of its scripts are listed below.
    * - CI within half an hour is missed.
      - A cold ``.ci/run`` takes longer on six cores (Bolster-LLC, section
        CI), most of it in the four-slice tests and their build.
-   * - CI on two cores leaves 19 minutes of the 120-minute limit.
-     - A cold run on two cores took 101 minutes (Bolster-LLC, section CI),
-       three quarters of it in the test stage, so about 20 more minutes of
+   * - CI on two cores has little room under its limit.
+     - A cold run on two cores (Bolster-LLC, section CI) spends three
+       quarters of its time in the test stage, so about 20 more minutes of
        four-slice tests or mutant rows would exceed the limit.
    * - A CPU quota is seen only at the top of the cgroup tree that the
        container sees.
@@ -742,7 +742,8 @@ The shortfalls of CI and of its scripts are listed below.
        each commit.
      - CI builds only the 256-set model. The full-size tests run in ``make
        test-full`` and ``make drain-full``.
-   * - ``make formal`` can reach its 900 s limit on the two Retry proofs.
+   * - ``make formal`` can reach its time limit per proof (Bolster-LLC Slice
+       Verification, section 9) on the two Retry proofs.
      - ``ingress_retry_nodes4`` and ``ingress_retry_nodes4_freed`` take 573 to
        592 s alone on a loaded machine. A time-out fails the target.
    * - ``build_sim.sh`` reuses a finished build folder whatever its compile

@@ -85,7 +85,7 @@ make lint elab test coverage formal mutants
 Tools: Verilator 5.052 with `verilator_coverage`, slang, Yosys with `read_slang`, SymbiYosys for the mutant
 equivalence proofs and `make formal`, rumur (installed by `make model` from Debian's packages), and
 for `make synth`, `make pnr` and `make gate` the OpenROAD flow in `$FLOW_HOME` with OpenSTA and Icarus Verilog. `.ci/run` installs
-ccache from Debian when it is missing and prints the wall and CPU time of each stage.
+make, python3 and ccache from Debian when they are missing.
 
 ### CI
 
@@ -127,7 +127,8 @@ The wall and CPU time of each stage of a cold `.ci/run` on the current tree
 cores (`taskset -c 2-7 bash .ci/run`) and on two cores (`taskset -c 0,1 bash
 .ci/run`). The two runs were started together on the eight-core machine,
 each on its own cores, so the first 38 minutes of the two-core run, its model
-builds included, shared the memory system with the six-core run.
+builds included, shared the memory system with the six-core run. Both runs
+passed every stage.
 
 | Stage | 6 cores, wall | 6 cores, CPU | 2 cores, wall | 2 cores, CPU |
 | --- | ---: | ---: | ---: | ---: |
@@ -182,7 +183,8 @@ row says otherwise. Unless the row names an earlier RTL, the figure is from
 | 30 or more mutant rows, each killed, proved equivalent or waived (at most two) | 40 rows: 31 killed, M01, M13, M16 and M24 proved equivalent, M04 and M27 waived, M05, M23 and M39 gone (their lines changed since the draw) | met | `make mutants` |
 | Protocol and pipeline Murphi models | pass, and the 14 old variants fail on their own property | met | `make model` |
 | Tracker table under 40,000 cells (Bolster-LLC Slice Microarchitecture, section 6) | over the limit (section Synthesis) | missed | `make synth` |
-| CI within 120 minutes on 2 cores | not measured on two cores (section CI) | not measured | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
+| CI within half an hour | over the aim on six cores (section CI) | missed | `taskset -c 2-7 bash .ci/run` |
+| CI within 120 minutes on 2 cores | within the limit, every stage passed (section CI) | met | `taskset -c 0,1 bash .ci/run` |
 
 Bolster-LLC Known Issues lists every failing test, open target, missing feature
 and known weakness.
