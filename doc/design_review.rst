@@ -945,7 +945,7 @@ The findings are listed below.
      - Medium
      - Timed in the slice's synthesis.
      - ``make synth`` meets 2,604 ps, with the path outside the worst
-       path families (slice worst slack +131 ps).
+       path families (Bolster-LLC, section Synthesis).
    * - SD-15
      - ``dir_dr17`` compares memory 20 idle cycles after the mesh, not after
        the slice's last write.

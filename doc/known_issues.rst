@@ -30,13 +30,14 @@ the current RTL, are listed below.
        not the cause (Bolster-LLC Synthesis and Timing, section 5).
    * - 384 MHz not met or not timed after routing for most units.
      - Five small units meet it after routing on the current RTL and
-       constraints, the tracker table misses fast-corner hold by 0.9 ps, and
-       the other units are not laid out (section 6). Before placement the
+       constraints, the tracker table misses fast-corner hold, and the other
+       units are not laid out (section 6). Before placement the
        slice meets it (Bolster-LLC, section Synthesis).
    * - Full-size drain not measured on the current RTL, and its hit ratio
        has little margin.
-     - ``make drain-full`` was not run on this RTL. The 256-set drain of
-       ``make test`` gives a hit ratio of 0.520 (target 0.5).
+     - ``make drain-full`` was not run on this RTL. The hit ratio of the
+       256-set drain of ``make test`` is close to its target (Bolster-LLC,
+       section Results).
    * - Slice cells and timing before placement not measured on the current
        RTL.
      - ``make synth`` was not run after P3 of the tag pipeline was split into
@@ -183,8 +184,8 @@ The weaknesses of the RTL and of the specification are listed below.
        eight macros awake.
    * - The snoop engine's clock gate stays on while a snoop is outstanding.
      - None of its flops changes until the answer, whose valid opens the gate
-       by itself. The gate is off in 0.31 to 0.32 of core cycles at 20 % load
-       (``make test``, ``pwr_bank_idle``).
+       by itself. How often the gate is off is given in Bolster-LLC Power
+       Controller and Array Sleep, section 5.
    * - The enables of the snoop-engine and memory-port clock gates combine
        terms from other units.
      - Their paths cross unit boundaries, so the wires that layout adds

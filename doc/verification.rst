@@ -1083,29 +1083,28 @@ clusters that drop clean lines silently. Hits are measured with every line
 resident and 16 clusters reading, misses as a stream with a 100-cycle memory
 and a full SF. A drain empties 8 dirty ways with at most 48 writes in flight
 while hits to the other ways keep at least half their unloaded rate. The
-targets and the figures measured on the current RTL are listed below. Every
-test named runs in ``make test``, and the full-size drain in ``make
-drain-full``.
+targets and the tests that measure them are listed below, and the figures
+measured are given in Bolster-LLC, section Results. Every test named runs in
+``make test``, and the full-size drain in ``make drain-full``.
 
 =================================  ===================  ==========================================================
-Target                             Required             Measured (test)
+Target                             Required             Test
 =================================  ===================  ==========================================================
-Read hits per cycle per slice      At least 0.85        1.000, and 0.996 to 1.000 with the second hash
-                                                        (``top_hit_rate``, ``top_hit_rate_hash1``)
-Read misses per cycle per slice    At least 0.5         0.549 to 0.550, and the same with 24 slots
-                                                        (``top_miss_rate``, ``top_miss_rate_slots24``)
-Both with Evict notices            Figure only          Hits 0.459 to 0.505, misses 0.543 to 0.552
-                                                        (``top_hit_rate_evict``, ``top_miss_rate_evict``)
-Data macros per hit and miss       1 and 0              1 for a read hit, also one that snoops a clean unique
-                                                        holder, and 0 for a miss before its fill (``dir_energy``)
-Bank clock enables off, 20 % load  At least 0.70        0.813 or more per bank (``pwr_bank_idle``)
-Enables of 8 gated ways            0                    0 (``pwr_gated``)
-Snoop and memory-port gates off    Figure only          Bolster-LLC Power Controller and Array Sleep, section 5
-                                                        (``pwr_bank_idle``)
-Drain at 256 sets                  2,048 lines in       4,552 cycles, 48 writes, hit ratio 0.520 (``pwr_drain``)
+Read hits per cycle per slice      At least 0.85        ``top_hit_rate``, and ``top_hit_rate_hash1`` with the
+                                                        second hash
+Read misses per cycle per slice    At least 0.5         ``top_miss_rate``, and ``top_miss_rate_slots24`` with
+                                                        24 slots
+Both with Evict notices            Figure only          ``top_hit_rate_evict``, ``top_miss_rate_evict``
+Data macros per hit and miss       1 and 0              ``dir_energy``, with a read hit that snoops a clean
+                                                        unique holder among its hits
+Bank clock enables off, 20 % load  At least 0.70        ``pwr_bank_idle``
+Enables of 8 gated ways            0                    ``pwr_gated``
+Snoop and memory-port gates off    Figure only          ``pwr_bank_idle`` (Bolster-LLC Power Controller and
+                                                        Array Sleep, section 5)
+Drain at 256 sets                  2,048 lines in       ``pwr_drain``
                                    6,000 cycles
-Drain at full size                 16,384 lines in      36,272 cycles, 48 writes, hit ratio 0.516, on an earlier
-                                   48,000 cycles        RTL (``pwr_drain``, ``make drain-full``)
+Drain at full size                 16,384 lines in      ``pwr_drain`` (``make drain-full``)
+                                   48,000 cycles
 =================================  ===================  ==========================================================
 
 ``make drain-full`` runs ``pwr_drain`` alone on the 2,048-set build. The test
@@ -1235,10 +1234,10 @@ the job end and the done flags.
 The results of ``make mutants`` are listed below, with the failure recorded
 for the rows of the data array, the memory port, the power controller and the
 maintenance engine. Each row's change is given in ``mutants/table.csv``, and a
-row is named against a unit test where one catches it. Of the 40 rows, 31 are
-killed, four are proved equivalent (Mutant Equivalence Proofs, section 2), two are
-waived with their reasons in ``mutants/waived.txt`` and three are gone, so 37
-rows have their line.
+row is named against a unit test where one catches it. The rows proved
+equivalent are described in Mutant Equivalence Proofs, section 2, and the
+reasons of the waived rows are given in ``mutants/waived.txt``. The counts
+are summarized in Bolster-LLC, section Results.
 
 =====  =============================  ============================  ========  ==============================================
 Row    Module                         Test or proof                 Result    Failure recorded
@@ -1313,8 +1312,8 @@ M40    ``blr_maint``                  ``maint_unit_ops_sweep``      Killed    ``
 ===============
 
 ``make formal`` runs ``formal/run.sh``, which proves properties of small units
-with SymbiYosys, up to four proofs at a time and no more than the machine's
-cores (``FORMAL_JOBS``). Each proof reads the RTL with Yosys ``read_slang`` and
+with SymbiYosys, as many at a time as Bolster-LLC, section CI, gives
+(``FORMAL_JOBS`` overrides it). Each proof reads the RTL with Yosys ``read_slang`` and
 the define ``BLR_NO_SVA``, because Yosys takes no implication or sequence, and
 binds a checker from ``formal/`` whose properties are each one expression. A
 harness per unit holds reset in the first cycle, leaves every other input free

@@ -157,10 +157,9 @@ passed every stage.
 
 The table below gives every target of the requirements, and the checks a
 release needs, with the figure that the named make target measured. The
-throughput and power figures come from the 256-set four-slice build with a
-fabric latency of 8 to 10 cycles, 8 slots per mesh-stop channel, cluster caches
-scaled in proportion and clusters that drop clean lines silently, unless the
-row says otherwise. Unless the row names an earlier RTL, the figure is from
+throughput and power figures come from the 256-set four-slice build under the
+conditions of Bolster-LLC Slice Verification, section 5, unless the row says
+otherwise. Unless the row names an earlier RTL, the figure is from
 `.ci/run` on the current RTL.
 
 | Target | Figure | Result | Measured by |
