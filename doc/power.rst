@@ -479,14 +479,16 @@ two before.
 The clock gates of the snoop engine and the memory port carry their
 assertions in every four-slice test of ``make test``. The testbench's power
 probe prints at the end of every four-slice test how many core clock cycles
-each gate was off. The fractions are listed below as the range over the four
-slices.
+each gate was off. The fractions below are the range over the four slices.
+They were measured by ``make test`` on an earlier RTL than the current one,
+when ``dv/tests.txt`` still ran ``top_smoke`` and ``dir_energy`` on the
+full-size build, and have not been measured on the current RTL.
 
 .. list-table:: Snoop engine and memory port clock gates off
    :header-rows: 1
    :widths: 40 30 30
 
-   * - Test (``make test``)
+   * - Test
      - Snoop engine
      - Memory port
    * - ``top_smoke`` (full size, 5,350 core cycles)
