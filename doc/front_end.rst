@@ -14,7 +14,7 @@ against outbound credits. The register block is an APB4 slave holding configurat
 the error logs, interrupts and event counters.
 
 All three units run on ``clk_i``, which is never gated, so that no credit is lost in
-retention (Bolster-LLC Slice Architecture, section 8). The units behind the link front
+retention (Bolster-LLC Power Controller and Array Sleep, section 1). The units behind the link front
 may be stopped. While ``core_on_i`` is low nothing leaves the inbound queues, no
 allocation is offered and the egress accepts nothing. The power controller may only
 lower ``core_on_i`` while ``busy_o`` of the ingress and the egress is low.

@@ -17,33 +17,33 @@ The slice is documented in the files below, listed from the ports inwards.
 
    * - Document
      - Contents
-   * - `Interface specification <interface.rst>`_
+   * - `Bolster-LLC Slice Interface Specification <interface.rst>`_
      - Ports, flits, flows, registers, power, errors, reset and collisions
-   * - `Microarchitecture <architecture.rst>`_
+   * - `Bolster-LLC Slice Microarchitecture <architecture.rst>`_
      - Units, tag pipeline, storage, ordering rules, budgets and changes
-   * - `Unit interfaces <unit_interfaces.rst>`_
+   * - `Bolster-LLC Slice Unit Interfaces <unit_interfaces.rst>`_
      - Signal-level contract between the units
-   * - `Common blocks <common.rst>`_
+   * - `Bolster-LLC Common Block Library <common.rst>`_
      - RAM wrappers, clock gate, reset synchronizer, FIFOs, arbiters, SECDED
-   * - `Front end <front_end.rst>`_
+   * - `Bolster-LLC Ingress, Egress and Registers <front_end.rst>`_
      - Ingress, egress and registers
-   * - `Tracker table <tracker.rst>`_
+   * - `Bolster-LLC Tracker Table <tracker.rst>`_
      - Trackers, BI table, hazard CAM and chains
-   * - `Tag pipeline <tagpipe.rst>`_
+   * - `Bolster-LLC Tag Pipeline and Partitions <tagpipe.rst>`_
      - Pipeline stages, lookup, replacement and reservation
-   * - `Datapath <datapath.rst>`_
+   * - `Bolster-LLC Snoop Engine, Data Array and Data Buffer <datapath.rst>`_
      - Snoop engine, data array and data buffer
-   * - `Memory port <memport.rst>`_
-     - AXI4 manager and write-back buffer
-   * - `Power <power.rst>`_
+   * - `Bolster-LLC Memory Port and Maintenance Engine <memport.rst>`_
+     - AXI4 manager, write-back buffer and maintenance engine
+   * - `Bolster-LLC Power Controller and Array Sleep <power.rst>`_
      - Power controller, clock domains, way gating and array sleep
-   * - `Models <models.rst>`_
+   * - `Bolster-LLC Protocol Models <models.rst>`_
      - Murphi models of the protocol and of the tag pipeline
-   * - `Synthesis and timing <synthesis.rst>`_
+   * - `Bolster-LLC Synthesis and Timing <synthesis.rst>`_
      - ASAP7 synthesis flow, constraints, reports and results
-   * - `Verification <verification.rst>`_
+   * - `Bolster-LLC Slice Verification <verification.rst>`_
      - Top-level testbench, reference model, scoreboard and test plan
-   * - `Design review <design_review.rst>`_
+   * - `Bolster-LLC Design Review <design_review.rst>`_
      - Review findings, fixes and covering tests
-   * - `Known issues <known_issues.rst>`_
+   * - `Bolster-LLC Known Issues <known_issues.rst>`_
      - Failing tests, open targets, features not built and weaknesses

@@ -1176,7 +1176,8 @@ proofs are listed in Bolster-LLC Known Issues, section 5.
 Every test of ``dv/tests.txt`` passes in ``make test`` except those named in
 ``dv/known_failures.txt`` (Bolster-LLC Known Issues, section 1). The results
 of the tests below on the RTL without the fix that each aims at are listed
-below, and the two that pass there are listed in Known Issues, section 5.
+below, and the two that pass there are listed in Bolster-LLC Known Issues,
+section 5.
 
 =============================  ====================================================
 Test                           Result without the fix

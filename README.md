@@ -148,7 +148,7 @@ passed every stage.
 | `dv/` | Unit testbenches, the four-slice top-level environment, tests and test list |
 | `model/` | Murphi models |
 | `formal/` | Proof harnesses, checkers bound in the proofs and in simulation, sby files |
-| `doc/` | Specification (`interface.rst`), architecture, unit datasheets, review tables, known issues |
+| `doc/` | Interface specification, microarchitecture, unit datasheets, protocol models, synthesis and timing, verification, design review, known issues |
 | `syn/` | Lint and elaboration scripts, the flow settings and SDC, the synthesis, timing, layout and gate-level scripts, the configurations of hard blocks, the wrappers of joined units and the macro and clock-gate blackboxes |
 | `sw/` | C register header and its generator |
 | `mutants/` | Mutant table, draw and run scripts |
