@@ -282,11 +282,10 @@ in section 5. The one change
 made is in the data buffer. The rest is listed below with the reason it
 stays.
 
-The data buffer kept a 64-bit byte mask per line in flops (7,168 flops for
-its 112 lines), read through a 56-way mux in each bank. The mask is written
-only with the line's write data, so it now sits in the write RAM beside that
-data, and each line keeps two flops that say whether it holds some or all of
-its bytes there. Those two flops decide which regions a read enables, as the
+The data buffer's 64-bit byte mask per line is written only with the line's
+write data, so it sits in the write RAM beside that data rather than in
+7,168 flops read through a 56-way mux in each bank. Each line keeps two flops
+that say whether it holds some or all of its bytes there. Those two flops decide which regions a read enables, as the
 mask did, and the mask read from the RAM steers the merge two cycles later.
 The write RAM grows from 520 to 584 bits, one more ``fakeregfile_64x64``
 column per bank. With this change and the DAT-in stage of section 4, the data
