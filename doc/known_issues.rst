@@ -630,13 +630,6 @@ The layout and gate-level work that is missing or incomplete is listed below.
      - Their 4,565 port bits did not fit a die for 40 % utilization, and on a
        die sized for the pins the router was killed at 9.9 GB. The form with
        4 partitions is used instead.
-   * - The tag pipeline's stage blocks take their gated stage clocks at
-       ports that ``syn/constraint.sdc`` does not define as clocks.
-     - The constraints define the clock at ``clk_i`` only, so in a block's
-       own layout its registers on ``p2_clk_i`` to ``p5_clk_i`` are not
-       clocked. The lookup stage's only registers are on ``p4_clk_i``, so
-       that block would have no timed path, which ``syn/pnr_report.py``
-       fails. Found by reading the constraints, not run.
    * - The path from the tag pipeline's P3 registers to its P4 lookup
        register crosses the forward and lookup stage blocks.
      - Each block may take four fifths of the cycle on its side of the

@@ -73,15 +73,20 @@ left out.
 ====================
 
 ``syn/constraint.sdc`` serves synthesis and layout alike. It defines one
-clock of 2,604 ps (384 MHz) on ``clk_i`` and gives every other port,
-``rst_ni`` included, a late and an early external delay. Every port of a unit
-faces a registered neighbour on the same clock tree, and the slice balances
-that tree, so the neighbour's flops see each edge when the unit's own flops
-do. All four port delays are therefore given relative to the clock pin of one
-register of the unit (the first by name, ``-reference_pin``). Before
-clock-tree synthesis that pin has no latency, and after it the pin's insertion
-delay shifts the neighbour's launch and capture edges alike, on inputs and on
-outputs. The SDC has no timing exception.
+clock of 2,604 ps (384 MHz), whose sources are ``clk_i`` and every input port
+named ``*_clk_i``, and gives every other port, ``rst_ni`` included, a late and
+an early external delay. Clock ports get no external delay. The only modules
+with a second clock port are the five stage blocks of the tag pipeline, which
+take the gated stage clocks of ``blr_tag_pipe`` at ``p2_clk_i`` to
+``p5_clk_i``, so in a block's own layout every stage register is clocked.
+
+Every port of a unit faces a registered neighbour on the same clock tree,
+and the slice balances that tree, so the neighbour's flops see each edge when
+the unit's own flops do. All four port delays are therefore given relative
+to the clock pin of one register of the unit (the first by name,
+``-reference_pin``). Before clock-tree synthesis that pin has no latency, and
+after it the pin's insertion delay shifts the neighbour's launch and capture
+edges alike, on inputs and on outputs. The SDC has no timing exception.
 
 .. list-table:: Port delays after the reference pin's clock edge
    :header-rows: 1
@@ -549,8 +554,7 @@ Neither block holds both the decoders and the bank row select.
 
 The P4 lookup register is the lookup stage's only register, so the port
 delays of ``syn/constraint.sdc`` refer to its clock pin, which takes the
-gated P4 clock at ``p4_clk_i``. The constraints define the clock at
-``clk_i`` only (Bolster-LLC Known Issues, section 6). The path from the P3
+gated P4 clock at ``p4_clk_i`` (section 2). The path from the P3
 registers through the bank row select to the decoders and the P4 lookup
 register crosses both blocks. The constraints leave each block four fifths
 of the cycle on its own side of a port, so together the two blocks can take

@@ -3,7 +3,6 @@
 # =============================================================================
 
 set clock_period 2604
-set clock_port   clk_i
 
 # Port delays as fractions of the cycle
 set input_max_fraction   0.20
@@ -11,7 +10,11 @@ set input_min_fraction   0.05
 set output_max_fraction  0.20
 set output_min_fraction -0.02
 
-create_clock -name core_clock -period $clock_period [get_ports $clock_port]
+# A tag pipeline stage block takes its gated stage clocks at ports of their
+# own (p2_clk_i to p5_clk_i) beside clk_i. Every such port is made a source
+# of the core clock, because the gates that drive them sit outside the block.
+set clock_ports [concat [get_ports clk_i] [get_ports -quiet *_clk_i]]
+create_clock -name core_clock -period $clock_period $clock_ports
 
 # Every port faces a registered neighbour on the same clock tree, which the
 # slice balances, so the neighbour's flops see the clock when the unit's own
