@@ -17,6 +17,7 @@ PNR_PARAMS  ?=
 PNR_DEFINES ?=
 PNR_BLOCKS  ?=
 PNR_UTIL    ?=
+PNR_HOLD_MARGIN ?=
 
 # The tests run on builds instrumented for coverage, so that make coverage and
 # the mutant rows reuse the builds and the compiler cache of make test.
@@ -90,12 +91,12 @@ synth:
 # ASAP7 layout of one unit, timed at both corners (outside CI)
 pnr:
 	@PNR_PARAMS="$(PNR_PARAMS)" PNR_DEFINES="$(PNR_DEFINES)" PNR_BLOCKS="$(PNR_BLOCKS)" \
-	  PNR_UTIL="$(PNR_UTIL)" bash syn/pnr.sh $(PNR_TOP) $(PNR_SETS)
+	  PNR_UTIL="$(PNR_UTIL)" PNR_HOLD_MARGIN="$(PNR_HOLD_MARGIN)" bash syn/pnr.sh $(PNR_TOP) $(PNR_SETS)
 
 # Flat synthesis of one unit as the layout runs it (outside CI)
 pnr-synth:
 	@PNR_PARAMS="$(PNR_PARAMS)" PNR_DEFINES="$(PNR_DEFINES)" PNR_BLOCKS="$(PNR_BLOCKS)" \
-	  PNR_UTIL="$(PNR_UTIL)" PNR_SYNTH_ONLY=1 bash syn/pnr.sh $(PNR_TOP) $(PNR_SETS)
+	  PNR_UTIL="$(PNR_UTIL)" PNR_HOLD_MARGIN="$(PNR_HOLD_MARGIN)" PNR_SYNTH_ONLY=1 bash syn/pnr.sh $(PNR_TOP) $(PNR_SETS)
 
 # Gate-level runs of the 256-set slice netlist (outside CI)
 GATE_TEST ?= smoke

@@ -613,7 +613,7 @@ The layout and gate-level work that is missing or incomplete is listed below.
        register file (``fakeregfile_128x64``), 0.9 ps short once the routed
        parasitics are in. Every net is routed with no DRC violation and the
        other checks are met. A second attempt, with a hold margin in the
-       flow's repair, has not been run.
+       flow's repair (``PNR_HOLD_MARGIN``), has not been run.
    * - The port delays of a unit take the clock of its first register by
        name as the neighbour's clock, which stands for a central estimate of
        the neighbour's insertion delay, not a bound.

@@ -341,11 +341,11 @@ every run, and only the layout steps read them.
 
 Every output goes to ``build/pnr/<unit>_<sets>``, followed by the values of
 ``PNR_PARAMS`` and ``PNR_DEFINES``, ``blocks`` and the ``PNR_BLOCKS`` list,
-and ``util`` and the ``PNR_UTIL`` value when these are given, with spaces and
-equals signs turned into underscores (for example
-``build/pnr/blr_regs_256_BLR_PARTS_4``). Layouts run one at a time, with the
-flow's ``NUM_CORES`` threads (4 unless set), because the detailed router's
-memory is what limits them.
+``util`` and the ``PNR_UTIL`` value, and ``hold`` and the ``PNR_HOLD_MARGIN``
+value when these are given, with spaces and equals signs turned into
+underscores (for example ``build/pnr/blr_regs_256_BLR_PARTS_4``). Layouts run
+one at a time, with the flow's ``NUM_CORES`` threads (4 unless set), because
+the detailed router's memory is what limits them.
 
 .. list-table:: Layout settings
    :header-rows: 1
@@ -422,6 +422,15 @@ partition count must be a power of two of at most 32, because the partition
 ID keeps its five bits. ``PNR_UTIL`` replaces the utilization of 40 %, lower for a
 unit that stopped on routing congestion and higher for one that is mostly
 blocks, and the pin count can still lower it.
+
+``PNR_HOLD_MARGIN`` gives the flow's ``HOLD_SLACK_MARGIN`` in ps (zero or
+more) for the unit and its blocks, so that the hold repair after clock-tree
+synthesis and after global routing works towards that slack rather than zero.
+It is meant for a unit whose hold slack ends just below zero after detailed
+routing, because the last repair works on the parasitics of global routing
+and the routed wires differ from them. When it is empty, which is the
+default, ``syn/pnr.sh`` does not pass the variable and the flow keeps its own
+margin of zero. The pass rule and the reports below do not change with it.
 
 ``PNR_BLOCKS`` names sub-modules that are laid out as hard blocks. Each block
 has its own ``syn/<block>/config.mk``, which sets ``SYN_BLOCK`` and includes

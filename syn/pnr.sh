@@ -17,17 +17,25 @@ case "${TERM:-dumb}" in dumb) export TERM=xterm ;; esac
 # "BLR_TRACKERS=48"), or with sub-modules laid out first as hard blocks
 # (PNR_BLOCKS, each with its own syn/<block>/config.mk). PNR_UTIL replaces
 # the unit's core utilization of 40 %, which the pin count can still lower.
-# A block's config.mk can set its own. All four name the run.
+# A block's config.mk can set its own. PNR_HOLD_MARGIN (ps) sets the flow's
+# HOLD_SLACK_MARGIN for the unit and its blocks, so that hold repair aims
+# above zero slack. All five name the run.
 params=${PNR_PARAMS:-}
 defines=${PNR_DEFINES:-}
 blocks=${PNR_BLOCKS:-}
 util_cap=${PNR_UTIL:-40}
+hold_margin=${PNR_HOLD_MARGIN:-}
 if ! [[ $util_cap =~ ^[0-9]+([.][0-9]+)?$ ]] || ! python3 -c "import sys; sys.exit(not 0 < $util_cap < 100)"; then
   echo "FAIL pnr: PNR_UTIL must be a percentage above 0 and below 100"
   exit 1
 fi
-suffix=$(echo "$params $defines ${blocks:+blocks $blocks} ${PNR_UTIL:+util $PNR_UTIL}" |
-  tr -s ' =' '__' | sed 's/^_//; s/_$//')
+# A negative margin would stop the repair short of zero slack
+if [ -n "$hold_margin" ] && ! [[ $hold_margin =~ ^[0-9]+([.][0-9]+)?$ ]]; then
+  echo "FAIL pnr: PNR_HOLD_MARGIN must be a time in ps of zero or more"
+  exit 1
+fi
+suffix=$(echo "$params $defines ${blocks:+blocks $blocks} ${PNR_UTIL:+util $PNR_UTIL}" \
+  "${hold_margin:+hold $hold_margin}" | tr -s ' =' '__' | sed 's/^_//; s/_$//')
 
 name=${top}_$sets${suffix:+_$suffix}
 work=$root/build/pnr/$name
@@ -67,6 +75,7 @@ flow=(make -C "$FLOW_HOME" --no-print-directory WORK_HOME="$work"
   SYN_TOP="$top" SYN_NAME="$name" SYN_SETS="$sets" SYN_ROOT="$root" SYN_FILES="$files"
   SYN_PNR=1 SYN_PARAMS="$params" SYN_DEFINES="$defines" SYN_BLOCKS="$blocks"
   NUM_CORES="${NUM_CORES:-4}")
+[ -z "$hold_margin" ] || flow+=(HOLD_SLACK_MARGIN="$hold_margin")
 
 # Synthesis of one design: the unit (config.mk) or a block (its own config.mk).
 # Sets util to the core utilization for the pins and the cap, and records the
