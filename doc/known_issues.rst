@@ -614,7 +614,7 @@ The layout and gate-level work that is missing or incomplete is listed below.
        register file (``fakeregfile_128x64``), 0.9 ps short once the routed
        parasitics are in. Every net is routed with no DRC violation and the
        other checks are met. A second attempt, with a hold margin in the
-       flow's repair, has not been run.
+       flow's repair (``PNR_HOLD_MARGIN``), has not been run.
    * - The port delays of a unit take the clock of its first register by
        name as the neighbour's clock, which stands for a central estimate of
        the neighbour's insertion delay, not a bound.
@@ -631,13 +631,6 @@ The layout and gate-level work that is missing or incomplete is listed below.
      - Their 4,565 port bits did not fit a die for 40 % utilization, and on a
        die sized for the pins the router was killed at 9.9 GB. The form with
        4 partitions is used instead.
-   * - The tag pipeline's stage blocks take their gated stage clocks at
-       ports that ``syn/constraint.sdc`` does not define as clocks.
-     - The constraints define the clock at ``clk_i`` only, so in a block's
-       own layout its registers on ``p2_clk_i`` to ``p5_clk_i`` are not
-       clocked. The lookup stage's only registers are on ``p4_clk_i``, so
-       that block would have no timed path, which ``syn/pnr_report.py``
-       fails. Found by reading the constraints, not run.
    * - The path from the tag pipeline's P3 registers to its P4 lookup
        register crosses the forward and lookup stage blocks.
      - Each block may take four fifths of the cycle on its side of the
