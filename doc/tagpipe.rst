@@ -775,7 +775,7 @@ the bank named by ``block_bank_o`` in the cycle before, as the pick does.
 The same-set tests below are written from this specification and Bolster-LLC Slice
 Microarchitecture, not from the forwarding RTL. Each directed test runs its
 cases with the second pass one, two and three cycles behind the first on one set, and
-checks the kill at one cycle.
+checks the kill at one cycle, unless the table gives other distances.
 
 .. list-table:: Same-set tests
    :header-rows: 1
@@ -832,6 +832,26 @@ checks the kill at one cycle.
      - A reset with two passes in flight behind a completed pass on their set, then
        initialization passes with requests two and three cycles behind them, and two
        misses two cycles apart.
+   * - ``tagpipe_fwd_ecc_split``
+     - A single-bit and then a double-bit SF error made after the read of a pass that
+       writes only the tag row and before the read of the pass behind, which must
+       report the error and keep the first pass's tag row. Then double-bit tag and SF
+       errors in rows that the first pass rewrites, made after its read and before it,
+       which the pass behind must not report. Seeds 1 and 2.
+   * - ``tagpipe_fwd_gate``
+     - A pass three cycles behind another on its set, one to three idle cycles, a pass
+       on a set of another bank with a pass two or three cycles behind it, then a pass
+       back on the first set five to eight cycles behind the second.
+   * - ``tagpipe_fwd_reset_first``
+     - A reset asserted in either clock phase while the pass in P3 takes the rows of
+       the pass in P5 or in the hold, over one or two rising edges. The set's
+       initialization pass is picked in the first cycle after the reset, with requests
+       two and three cycles behind it.
+   * - ``tagpipe_fwd_nontracker_removed``
+     - Maintenance passes by line, way, partition and way groups, full-flush passes and
+       scrub passes, two and three cycles behind a miss that evicted or
+       back-invalidated the line of their address. They must complete on the forwarded
+       rows, and a scrub repair for that line must replay with ``RES_SET_BUSY``.
    * - ``tagpipe_random_sameset``, ``tagpipe_random_sameset_errors``
      - One pick in every cycle that the pick rules allow, on one set, two sets of one
        bank or two sets of two banks, changed every 2,000 cycles, with 20% maintenance
@@ -867,16 +887,46 @@ Each row lists the directed tests that failed. ``tagpipe_random_sameset`` and ``
    * - Nothing taken from a pass three cycles ahead
      - Every directed test except ``tagpipe_fwd_replay_ahead`` and ``tagpipe_fwd_bank``
 
+The changes below were made to a copy of the testbench to show that each test of
+the split P3 stage can fail. They are deliberate test bugs, run outside the test list
+against the current RTL at seed 1, and each made its test fail.
+
+.. list-table:: Split-stage tests that fail with a deliberate test bug
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Change
+   * - ``tagpipe_fwd_ecc_split``
+     - The model never takes a flip made between two reads. Separately, it takes the
+       flip after the first pass's rows are applied, so the flip outlives the rewrite.
+   * - ``tagpipe_fwd_gate``
+     - The model keeps the rows from before a pass that took the hold, as a stale hold
+       would. Separately, the pass meant for another set is placed on the first set.
+   * - ``tagpipe_fwd_reset_first``
+     - The initialization pass is picked one cycle late. Separately, the testbench
+       keeps the passes in flight across the reset and expects their results.
+   * - ``tagpipe_fwd_nontracker_removed``
+     - The model replays every pass kind for a removed line. Separately, it does not
+       replay a scrub repair for one.
+
 The stimulus leaves out some cases, as listed below.
 
 * No random stream contains initialization passes or pass kinds 5 to 7, because the
   slice sends initialization passes only in the sweep, before any line is in the set.
 * The random streams contain requests for one line two or three cycles apart, which
   the hazard chain of the tracker table does not let happen.
-* No bit is flipped in a set that has a pass in flight, so an error never appears
-  between the reads of two passes on a set.
-* ``tagpipe_fwd_reset`` would miss a held pass that a reset leaves valid if the RTL
-  only used it behind the initialization pass that replaces it.
+* The random streams flip no bit in a set that has a pass in flight. Only
+  ``tagpipe_fwd_ecc_split`` makes an error appear between the reads of two passes on
+  a set, and only in the SF row behind a pass that writes the tag row, not the
+  reverse.
+* ``tagpipe_fwd_reset`` and ``tagpipe_fwd_reset_first`` would miss a held pass that
+  a reset leaves valid if the RTL only used it behind the initialization pass that
+  replaces it. No request is picked on a set between a reset and its initialization
+  pass, because the specification defines no row contents there (Bolster-LLC Slice
+  Interface Specification, section 12.1).
+* ``tagpipe_fwd_gate`` checks the outcomes of the passes only. It does not observe
+  the enables of the stage clock gates, which are not ports of ``blr_tag_pipe``.
 
 The sequences of the directed tests also check that the intended case happened.
 

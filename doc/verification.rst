@@ -1010,7 +1010,10 @@ The unit tests of the other units are described in their datasheets.
 ``common_ram``, ``common_ram_macro``, ``common_fifo``, ``common_arb``,
 ``common_secded``, ``common_secded_256`` and ``common_clock_reset`` are in
 Bolster-LLC Common Block Library, section 8, the ``tagpipe_*`` tests in
-Bolster-LLC Tag Pipeline and Partitions, section 8, the ``tracker_*`` tests in
+Bolster-LLC Tag Pipeline and Partitions, section 8, among them the same-set tests
+of the split P3 stage (``tagpipe_fwd_ecc_split``, ``tagpipe_fwd_gate``,
+``tagpipe_fwd_reset_first`` and ``tagpipe_fwd_nontracker_removed``), the
+``tracker_*`` tests in
 Bolster-LLC Tracker Table, section 9, and ``power_ctrl_s1``, ``power_ctrl_s2``
 and ``power_ctrl_s3`` in Bolster-LLC Power Controller and Array Sleep, section
 5. The review cases that

@@ -289,6 +289,19 @@ module tb_tagpipe;
   ways_t mask_q[PARTS];
   int unsigned quota_q[PARTS];
 
+  // Bit flips made between the reads of two passes on a set
+  typedef struct {
+    int label;
+    int set;
+    bit in_tag;
+    int way;
+    int bits;
+    int b0;
+    int b1;
+    bit flipped;
+  } late_flip_t;
+  late_flip_t late_flips[$];
+
   // Observed outcomes by label
   expect_t observed[int];
   pass_rec_t observed_rec[int];
@@ -443,6 +456,7 @@ module tb_tagpipe;
     if (e.sf_err.valid) `CHECK_EQ("sf_err", sf_err, e.sf_err)
 
     // Model and resource bookkeeping
+    take_late_flips(label);
     model.apply(rec, e);
     checked_passes++;
     if (label >= 0) begin
@@ -819,6 +833,15 @@ module tb_tagpipe;
         inject(s, $urandom_range(1), $urandom_range(1) + 1, $urandom_range(WAYS - 1));
     end
 
+    // Late flips, once the pass they follow has read its rows
+    foreach (late_flips[i]) begin
+      if (!late_flips[i].flipped && picked(cycle - 2) &&
+          rec_label[slot(cycle-2)] == late_flips[i].label) begin
+        flip_late(late_flips[i]);
+        late_flips[i].flipped = 1;
+      end
+    end
+
     // Pick
     rec_valid[slot(cycle)] = 0;
     begin
@@ -884,6 +907,53 @@ module tb_tagpipe;
       if (bits == 2) begin
         flip_sf_bit(s, way * SF_CW + b1);
         model.sets[s].sf_flip[way][b1] = 1;
+      end
+    end
+  endfunction
+
+  // A flip of one or two bits of a way, made in the array two cycles after
+  // the pick of the pass with the given label. That pass has then read its
+  // rows, and a pass two or three behind it has not. The model takes the
+  // flip after that pass is checked and before its rows are applied, so a
+  // row that the pass writes loses the flip, as the array does.
+  function automatic void inject_late(int label, int s, bit in_tag, int bits, int way);
+    late_flip_t item;
+    int width;
+    width        = in_tag ? TAG_CW : SF_CW;
+    item.label   = label;
+    item.set     = s;
+    item.in_tag  = in_tag;
+    item.way     = way;
+    item.bits    = bits;
+    item.b0      = $urandom_range(width - 1);
+    item.b1      = (item.b0 + 1 + $urandom_range(width - 2)) % width;
+    item.flipped = 0;
+    late_flips.push_back(item);
+  endfunction
+
+  function automatic void flip_late(late_flip_t item);
+    if (item.in_tag) begin
+      flip_tag_bit(item.set, item.way * TAG_CW + item.b0);
+      if (item.bits == 2) flip_tag_bit(item.set, item.way * TAG_CW + item.b1);
+    end else begin
+      flip_sf_bit(item.set, item.way * SF_CW + item.b0);
+      if (item.bits == 2) flip_sf_bit(item.set, item.way * SF_CW + item.b1);
+    end
+  endfunction
+
+  function automatic void take_late_flips(int label);
+    for (int i = late_flips.size() - 1; i >= 0; i--) begin
+      if (late_flips[i].label == label && late_flips[i].flipped) begin
+        late_flip_t item;
+        item = late_flips[i];
+        if (item.in_tag) begin
+          model.sets[item.set].tag_flip[item.way][item.b0] ^= 1'b1;
+          if (item.bits == 2) model.sets[item.set].tag_flip[item.way][item.b1] ^= 1'b1;
+        end else begin
+          model.sets[item.set].sf_flip[item.way][item.b0] ^= 1'b1;
+          if (item.bits == 2) model.sets[item.set].sf_flip[item.way][item.b1] ^= 1'b1;
+        end
+        late_flips.delete(i);
       end
     end
   endfunction
@@ -2486,6 +2556,295 @@ module tb_tagpipe;
             "allocations after the reset take two ways");
   endtask
 
+  // ===========================================================================
+  // Same-set passes: errors between reads, idle gaps, reset, removed lines
+  // ===========================================================================
+  // Errors that appear between the reads of a pass and of the pass behind it.
+  // The pass ahead writes the tag row only, so the pass behind decodes the SF
+  // row itself and reports the flip there. Then double-bit errors in rows that
+  // the pass ahead rewrites, made before its read and after it, which the pass
+  // behind must not report.
+  task automatic test_fwd_ecc_split();
+    for (int d = 1; d <= 3; d++) begin
+      int s, a, b;
+      s = pool_sets[d-1];
+      fill_clean(s, 0, 4);
+
+      // Single-bit, then double-bit, SF flip behind a tag-only write
+      for (int bits = 1; bits <= 2; bits++) begin
+        a = push(PASS_REQ, line(s, 19 + bits), REQ_WRITE_BACK, from_cluster(9, 0));
+        inject_late(a, s, 1'b0, bits, bits);
+        push_gap(d - 1);
+        b = push(PASS_REQ, line(s, 3), REQ_READ_SHARED, from_cluster(4 + bits, 0));
+        settle(12);
+        require(done(a) && observed[a].tag_we && !observed[a].sf_we && !observed[a].sf_err.valid,
+                "pass ahead writes the tag row only, before the SF flip");
+        require_apart(a, b, d, "request behind a tag-only write");
+        if (d == 1) begin
+          require_killed(b, "request behind a tag-only write");
+          b = push(PASS_REQ, line(s, 3), REQ_READ_SHARED, from_cluster(4 + bits, 0));
+          settle(12);
+        end else require_forwarded(b, d, "request behind a tag-only write");
+        require(done(b) && observed[b].sf_err.valid && int'(observed[b].sf_err.way) == bits &&
+                observed[b].sf_err.etype == ((bits == 1) ? ERR_SF_CE : ERR_SF_UE) &&
+                !observed[b].tag_err.valid,
+                $sformatf("SF error of %0d bits reported by the pass behind", bits));
+        require(done(b) && row_has_line(observed[b].tag_row, line(s, 19 + bits)),
+                "pass behind keeps the line that the pass ahead wrote");
+        settle(20);
+      end
+
+      // Double-bit flips after the read of a pass that rewrites both rows
+      a = push(PASS_REQ, line(s, 22), REQ_READ_SHARED, from_cluster(5, 0));
+      inject_late(a, s, 1'b1, 2, 0);
+      inject_late(a, s, 1'b0, 2, 0);
+      push_gap(d - 1);
+      b = push(PASS_REQ, line(s, 0), REQ_READ_SHARED, from_cluster(6, 0));
+      settle(12);
+      require(done(a) && observed[a].tag_we && observed[a].sf_we && !observed[a].tag_err.valid &&
+              !observed[a].sf_err.valid, "pass ahead rewrites both rows, before the flips");
+      require_apart(a, b, d, "request behind the rewrite");
+      if (d == 1) begin
+        require_killed(b, "request behind the rewrite");
+        b = push(PASS_REQ, line(s, 0), REQ_READ_SHARED, from_cluster(6, 0));
+        settle(12);
+      end else require_forwarded(b, d, "request behind the rewrite");
+      require(done(b) && !observed[b].tag_err.valid && !observed[b].sf_err.valid &&
+              observed[b].result.llc_hit && !observed[b].result.err_fatal,
+              "flips overwritten by the pass ahead are not reported, and the line still hits");
+      settle(20);
+
+      // Double-bit errors before the read of a pass that rewrites both rows
+      inject(s, 1, 2, 1);
+      inject(s, 0, 2, 2);
+      a = push(PASS_REQ, line(s, 23), REQ_READ_SHARED, from_cluster(7, 0));
+      push_gap(d - 1);
+      b = push(PASS_REQ, line(s, 1), REQ_READ_SHARED, from_cluster(8, 0));
+      settle(12);
+      require(done(a) && observed[a].tag_err.etype == ERR_TAG_UE && observed[a].tag_err.way == 1 &&
+              observed[a].sf_err.etype == ERR_SF_UE && observed[a].sf_err.way == 2,
+              "pass ahead reports both uncorrectable errors");
+      require_apart(a, b, d, "request behind the uncorrectable errors");
+      if (d == 1) require_killed(b, "request behind the uncorrectable errors");
+      else require_forwarded(b, d, "request behind the uncorrectable errors");
+      require(seen(b) && !observed[b].tag_err.valid && !observed[b].sf_err.valid &&
+              !observed[b].result.err_fatal, "uncorrectable errors reported once");
+      require(!done(b) || !observed[b].result.llc_hit, "lost line reads as invalid behind");
+      settle(20);
+    end
+    require(late_flips.size() == 0, "every late flip made");
+  endtask
+
+  // A pass three behind another takes the hold, then 1 to 3 idle cycles. A
+  // pass on a set of another bank must take nothing from the hold or from
+  // the payload left in P3 and P4, a pass two or three behind it must take
+  // its rows, and a pass back on the first set must read the rows that the
+  // pass which took the hold wrote.
+  task automatic test_fwd_gate();
+    int round;
+    round = 0;
+    for (int g = 1; g <= 3; g++) begin
+      for (int dd = 2; dd <= 3; dd++) begin
+        int s, t, a, b, c, e, f;
+        s = pool_sets[(round % 2) * 2];
+        t = pool_sets[(round % 2) * 2 + 1];
+        a = push(PASS_REQ, line(s, 2 * round), REQ_READ_SHARED, from_cluster(1, 0));
+        push_gap(2);
+        b = push(PASS_REQ, line(s, 2 * round + 1), REQ_READ_UNIQUE, from_cluster(2, 1));
+        push_gap(g);
+        c = push(PASS_REQ, line(t, 2 * round), (dd == 2) ? REQ_READ_SHARED : REQ_WRITE_BACK,
+                 from_cluster(3 + dd, 2));
+        push_gap(dd - 1);
+        e = push(PASS_REQ, line(t, 2 * round + 1), REQ_READ_SHARED, from_cluster(6, 3));
+        f = push(PASS_REQ, line(s, 2 * round), REQ_READ_SHARED, from_cluster(7, 0));
+        settle(12);
+        require_apart(a, b, 3, "pass taking the hold");
+        require_forwarded(b, 3, "pass taking the hold");
+        require_apart(b, c, g + 1, "pass on another set after the gap");
+        require(done(c) && observed[c].fwd_distance == 0 && !observed_rec[c].killed,
+                "pass on another set takes nothing from the hold");
+        require_apart(c, e, dd, "pass behind the pass on another set");
+        require_forwarded(e, dd, "pass behind the pass on another set");
+        require(done(e) && row_has_line(observed[e].tag_row, line(t, 2 * round)),
+                "pass behind keeps the line of the pass on another set");
+        require(done(f) && observed[f].fwd_distance == 0 &&
+                observed_rec[f].p1_cycle - observed_rec[b].p1_cycle >= 5,
+                "pass back on the first set reads its row");
+        require(done(f) && observed[f].result.llc_hit &&
+                row_has_line(observed[f].tag_row, line(s, 2 * round + 1)),
+                "pass back on the first set sees the line of the pass that took the hold");
+        settle(20);
+        round++;
+      end
+    end
+  endtask
+
+  // Cycle in which a labelled pass was picked, or -1
+  function automatic int pick_cycle_of(int label);
+    foreach (recs[i]) if (rec_valid[i] && rec_label[i] == label) return recs[i].p1_cycle;
+    return -1;
+  endfunction
+
+  // Reset asserted in either clock phase while a pass in P3 takes the rows of
+  // the pass two ahead (in P5) or three ahead (in the hold), held for one or
+  // two rising edges. In the first cycle after it the set gets its
+  // initialization pass, with requests two and three cycles behind.
+  task automatic test_fwd_reset_first();
+    for (int round = 0; round < 8; round++) begin
+      int s, a, b, init, r1, r2, bc, first;
+      bit low_phase;
+      int d, edges;
+      low_phase = round[0];
+      d         = round[1] ? 3 : 2;
+      edges     = round[2] ? 2 : 1;
+      s         = pool_sets[round % 4];
+      fill_dirty(s, 0, 4, 0);
+      inject(s, 1, 1, 2);
+      inject(s, 0, 1, 0);
+      a = push(PASS_REQ, line(s, 20), REQ_READ_SHARED, from_cluster(1, 0));
+      push_gap(d - 1);
+      b = push(PASS_REQ, line(s, 21), REQ_READ_SHARED, from_cluster(2, 0));
+      while (pick_cycle_of(b) < 0) @(posedge clk);
+      bc = pick_cycle_of(b);
+      require(pick_cycle_of(a) == bc - d, $sformatf("pass picked %0d behind before the reset", d));
+
+      // Into P3 of the pass behind, in the clock phase of the round
+      if (low_phase) begin
+        wait (cycle == bc + 3);
+        #1;
+      end else begin
+        wait (cycle == bc + 2);
+        @(posedge clk);
+        #1;
+      end
+      rst_n = 1'b0;
+      foreach (rec_valid[i]) rec_valid[i] = 0;
+      plan.delete();
+      busy.delete();
+      late_flips.delete();
+      model.reset();
+      foreach (bw_rd_model[p]) begin
+        bw_rd_model[p] = 0;
+        bw_wr_model[p] = 0;
+      end
+      sweep_after_reset = 1;
+      repeat (edges) @(posedge clk);
+      #1;
+      rst_n = 1'b1;
+
+      // First cycle after the reset
+      first = cycle;
+      init  = push(PASS_INIT, line(s, 0), REQ_READ_SHARED, '0);
+      push_gap(1);
+      r1 = push(PASS_REQ, line(s, 22), REQ_READ_SHARED, from_cluster(3, 0));
+      push_gap(2);
+      r2 = push(PASS_REQ, line(s, 23), REQ_READ_UNIQUE, from_cluster(4, 0));
+      foreach (pool_sets[i])
+        if (pool_sets[i] != s) void'(push(PASS_INIT, line(pool_sets[i], 0), REQ_READ_SHARED, '0));
+      settle(12);
+      require(!seen(b), "pass in P3 dropped by the reset");
+      require(seen(init) && observed_rec[init].p1_cycle == first,
+              "initialization picked in the first cycle after the reset");
+      require(done(init) && observed[init].tag_we && observed[init].sf_we &&
+              !observed[init].tag_err.valid && !observed[init].sf_err.valid,
+              "initialization rewrites both rows");
+      require_forwarded(r1, 2, "request behind the first initialization");
+      require(done(r1) && observed[r1].result.way == 0 && !observed[r1].evict &&
+              !observed[r1].snp.valid && !observed[r1].tag_err.valid && !observed[r1].sf_err.valid,
+              "request finds the set empty");
+      require_forwarded(r2, 3, "request three behind the first request");
+      require(done(r2) && observed[r2].result.way == 1 && !observed[r2].snp.valid,
+              "second request takes the next way");
+      sweep_after_reset = 0;
+      settle(20);
+    end
+  endtask
+
+  // Maintenance and scrub passes two and three cycles behind a pass that
+  // removed the line whose address they carry. Only a tracker pass (a scrub
+  // repair here) replays for it. The others decide on the forwarded rows.
+  // The kinds, in the order of a run: 0 by line, 1 by way, 2 by partition,
+  // 3 scrub, 4 scrub repair, 5 by way groups, 6 full flush.
+  function automatic int push_behind(int kind, line_addr_t gone, int s);
+    case (kind)
+      0: return push_maint(MSEL_LINE, tag_of(gone), s);
+      1: return push_maint(MSEL_WAY, tag_of(gone), s);
+      2: return push_maint(MSEL_PART, tag_of(gone), s);
+      3: return push_scrub(s, int'(tag_of(gone)));
+      4: return push(PASS_REQ, gone, REQ_SCRUB_FIX, '0);
+      5: return push_maint(MSEL_GROUPS, tag_of(gone), s);
+      default: return push_maint(MSEL_ALL, tag_of(gone), s);
+    endcase
+  endfunction
+
+  function automatic void check_behind(int kind, int a, int b, int d, line_addr_t gone);
+    string what;
+    what = $sformatf("pass of kind %0d for the removed line", kind);
+    require_apart(a, b, d, what);
+    require(seen(b) && observed_rec[b].pick.addr == gone, $sformatf("%s carries its address", what));
+    if (kind == 4) require_removed(b, d, what);
+    else require(done(b) && observed[b].fwd_distance == d && !observed[b].fwd_removed,
+                 $sformatf("%s completes", what));
+  endfunction
+
+  task automatic test_fwd_nontracker_removed();
+    for (int d = 2; d <= 3; d++) begin
+      int s, a, b;
+      line_addr_t gone;
+      int order[7];
+
+      // LLC victims: sixteen dirty lines whose tags are their ways, evicted
+      // in way order by misses, so the victim of the n-th miss has tag n
+      s = pool_sets[d-2];
+      for (int k = 0; k < WAYS; k++) begin
+        void'(push(PASS_REQ, addr_of(tag_t'(k), set_t'(s)), REQ_WRITE_BACK, from_cluster(9, 0)));
+        settle(12);
+      end
+      for (int kind = 0; kind < 6; kind++) begin
+        settle(40);
+        gone = llc_victim_line(s);
+        require(tag_of(gone) == tag_t'(kind), "victims taken in way order");
+        a = push(PASS_REQ, line(s, 20 + kind), REQ_READ_SHARED, from_cluster(kind % 8, 0));
+        push_gap(d - 1);
+        b = push_behind(kind, gone, s);
+        settle(12);
+        require(done(a) && observed[a].evict && observed[a].wbb[0].valid &&
+                observed[a].wbb[0].addr == gone, "miss evicts the dirty line");
+        check_behind(kind, a, b, d, gone);
+      end
+
+      // SF victims: sixteen SF entries with no LLC copy, whose tags are
+      // placed so that the n-th miss back-invalidates the line that the
+      // n-th kind names, the last with tag 0
+      s = pool_sets[d];
+      order = '{5, 1, 2, 3, 4, 6, 0};
+      alloc_en = 0;
+      settle(2);
+      for (int k = 0; k < WAYS; k++) begin
+        int tg;
+        tg = (k < 7) ? order[k] : k;
+        void'(push(PASS_REQ, addr_of(tag_t'(tg), set_t'(s)), REQ_READ_SHARED,
+                   from_cluster(k % 8, 0)));
+        settle(12);
+      end
+      alloc_en = 1;
+      settle(2);
+      for (int kind = 0; kind < 7; kind++) begin
+        settle(40);
+        gone = sf_victim_line(s);
+        require(tag_of(gone) == tag_t'(order[kind]), "SF victims taken in slot order");
+        a = push(PASS_REQ, line(s, 20 + kind), REQ_READ_SHARED, from_cluster(kind % 8, 0));
+        push_gap(d - 1);
+        b = push_behind(kind, gone, s);
+        settle(12);
+        require(done(a) && observed[a].bi.valid && observed[a].bi.addr == gone,
+                "miss back-invalidates the SF victim");
+        check_behind(kind, a, b, d, gone);
+      end
+      settle(40);
+    end
+  endtask
+
   function automatic void random_knobs();
     p_busy_noise = 10;
     busy_life_min = 3;
@@ -2656,6 +3015,10 @@ module tb_tagpipe;
       "tagpipe_fwd_bank": test_fwd_bank();
       "tagpipe_fwd_init": test_fwd_init();
       "tagpipe_fwd_reset": test_fwd_reset();
+      "tagpipe_fwd_ecc_split": test_fwd_ecc_split();
+      "tagpipe_fwd_gate": test_fwd_gate();
+      "tagpipe_fwd_reset_first": test_fwd_reset_first();
+      "tagpipe_fwd_nontracker_removed": test_fwd_nontracker_removed();
       "tagpipe_random": begin
         random_knobs();
         test_random(cycles);
