@@ -1007,7 +1007,7 @@ The findings are listed below.
        is dropped and logged. The case is listed in Bolster-LLC Known Issues.
        Only a node that breaks the protocol reaches it.
      - ``dir_stray_write_data_burst`` expects this outcome for a
-       WriteUnique. Not yet run.
+       WriteUnique and passes (``make test``).
    * - WD-3
      - A cancelled CBWriteData for a WriteUnique, or a partial WriteData for
        a WriteBack, is taken as the write's data.
@@ -1030,3 +1030,80 @@ The findings are listed below.
      - None needed. A head whose bit is clear is dropped in every cycle in
        which it may leave, for SnpRespData too.
      - ``dir_stray_write_retention`` passes (``make test``).
+
+11 Split P3 stage review
+========================
+
+After its RTL was written, the split of the tag pipeline's P3 stage into a
+forward stage and a lookup stage, each laid out as a block (Bolster-LLC Tag
+Pipeline and Partitions, section 7), was reviewed from the requirements, the
+specification and the written change only. The review found no case in which
+a pass that replays in P4 forwards anything or the split adds state, so the
+replay with full queues downstream is sound. The findings are listed below.
+
+.. list-table:: Split P3 stage review findings
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - TS-1
+     - Passes on one set one, two and three cycles apart need the write
+       flags, the completed flag, the reserved ways and the removed bit of
+       the pass ahead to cross the boundary between the two blocks, whose
+       ports no document lists.
+     - Low
+     - None. The ports of ``blr_tag_pipe`` and every register are unchanged,
+       and the same-set tests run on the split RTL.
+     - ``tagpipe_set_kill``, the ``tagpipe_fwd_*`` tests and
+       ``tagpipe_random_sameset*`` pass (``make test``).
+   * - TS-2
+     - A select that merged the tag and SF rows would hide an error that the
+       pass behind decodes itself in a row the pass ahead did not write.
+     - Medium
+     - None needed. The test shows that each array's row is forwarded on
+       its own.
+     - ``tagpipe_fwd_ecc_split`` passes (``make test``).
+   * - TS-3
+     - A stage clock gated off after a hold forward could leave a stale hold
+       or payload for a later pass.
+     - Medium
+     - None needed. The hold is used only for a completed pass on the same
+       set.
+     - ``tagpipe_fwd_gate`` passes (``make test``). It sees pass outcomes,
+       not the gate enables.
+   * - TS-4
+     - A reset in either clock phase while the pass in P3 forwards from P5
+       or the hold, followed by a pick on the set in the first cycle after
+       the reset.
+     - Medium
+     - None needed. The valid flags and the hold's match flop are reset.
+     - ``tagpipe_fwd_reset_first`` passes (``make test``).
+   * - TS-5
+     - A maintenance or scrub pass two or three cycles behind a pass that
+       evicted or back-invalidated its line must not replay, and the lookup
+       stage's assertion on removals must stay silent.
+     - Medium
+     - None needed. Only tracker passes replay for a removed line.
+     - ``tagpipe_fwd_nontracker_removed`` passes (``make test``).
+   * - TS-6
+     - The path from the P3 registers to the P4 lookup register crosses two
+       blocks, each allowed four fifths of the cycle on its side, so the two
+       block layouts do not bound it.
+     - High
+     - The tag pipeline's own layout times the path through the blocks'
+       timing models, and the slice's synthesis times it whole.
+     - ``make synth``, ``make pnr PNR_TOP=blr_tag_pipe`` with its blocks
+       (Bolster-LLC Known Issues, section 6).
+   * - TS-7
+     - The stage blocks take their gated clocks at ports that the
+       constraints did not define as clocks, so their registers were not
+       timed in the blocks' own layouts.
+     - High
+     - Every ``*_clk_i`` port is a source of the core clock (Bolster-LLC
+       Synthesis and Timing, section 2).
+     - OpenSTA on the blocks' netlists from ``make pnr-synth`` finds every
+       register clocked.
