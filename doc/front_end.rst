@@ -553,10 +553,11 @@ sets the number of error report inputs.
 ----------------
 
 The register map is kept in ``rtl/regs/blr_regs.csv``, together with the codes of
-``ERR_STATUS.type``. The C header ``sw/include/blr_regs.h`` is generated from it by
-``sw/gen_regs.py``, and ``make regs-check`` fails when the committed header differs or
-the codes differ from ``err_type_e`` in ``blr_pkg``. The RTL decode is written by hand
-to the same map.
+``ERR_STATUS.type``. The C header ``sw/include/blr_regs.h`` and the testbench package
+``dv/env/blr_regs_tb_pkg.sv``, which holds the register offsets that the tests use, are
+generated from it by ``sw/gen_regs.py``. ``make regs-check`` fails when either committed
+file differs or the codes differ from ``err_type_e`` in ``blr_pkg``. The RTL decode is
+written by hand to the same map.
 
 4.3 APB behaviour
 -----------------

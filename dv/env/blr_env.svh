@@ -4,8 +4,8 @@
 
 class blr_env;
 
-  localparam logic [11:0] EvtPulls    = 12'h430;
-  localparam logic [11:0] EvtDeclines = 12'h434;
+  localparam logic [11:0] EvtPulls    = EVT_CNT_OFFSET + 12'(EVT_CNT_STRIDE * 12);
+  localparam logic [11:0] EvtDeclines = EVT_CNT_OFFSET + 12'(EVT_CNT_STRIDE * 13);
 
   blr_tb_cfg           cfg;
   virtual blr_slice_if vif[4];
@@ -328,7 +328,7 @@ class blr_env;
     if (!cfg.allow_protocol_errors)
       for (int s = 0; s < 4; s++) begin
         logic [31:0] status;
-        apb[s].read(12'h320, status);
+        apb[s].read(ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * 2), status);
         if (status[0])
           tb_error($sformatf("slice %0d logged a protocol error of type %0d (ERR_STATUS[2] 0x%08h)",
                              s, status[7:4], status));

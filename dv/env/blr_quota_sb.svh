@@ -236,12 +236,12 @@ class blr_quota_sb;
   // Register writes that the checks must know about
   // ===========================================================================
   task set_mask(int unsigned s, int unsigned p, logic [WAYS-1:0] mask);
-    env.apb[s].write(12'h080 + 12'(4 * p), 32'(mask));
+    env.apb[s].write(PART_MASK_OFFSET + 12'(PART_MASK_STRIDE * p), 32'(mask));
     mask_union[s][p] |= mask;
   endtask
 
   task set_quota(int unsigned s, int unsigned p, int unsigned q);
-    env.apb[s].write(12'h100 + 12'(4 * p), 32'(q));
+    env.apb[s].write(PART_QUOTA_OFFSET + 12'(PART_QUOTA_STRIDE * p), 32'(q));
     quota[s][p] = q;
     if (q > quota_max[s][p]) quota_max[s][p] = q;
     if (q < QUOTA_RESET) quota_lowered[s][p] = 1;
@@ -291,16 +291,16 @@ class blr_quota_sb;
       int unsigned     occ[PARTS];
 
       // Gated ways in WAYS_REDUCED
-      env.apb[s].read(12'h008, status);
+      env.apb[s].read(STATUS_OFFSET, status);
       if (pwr_state_e'(status[3:2]) == PWR_WAYS_REDUCED) begin
-        env.apb[s].read(12'h014, d);
+        env.apb[s].read(PWR_CFG_OFFSET, d);
         for (int g = 0; g < WAY_GROUPS; g++) if (d[g]) gated[4*g+:4] = '1;
       end
 
       count(s, gated, occ);
       for (int p = 0; p < PARTS; p++) begin
         int unsigned ceiling = quota_max[s][p] > last_count[s][p] ? quota_max[s][p] : last_count[s][p];
-        env.apb[s].read(12'h180 + 12'(4 * p), d);
+        env.apb[s].read(PART_OCC_OFFSET + 12'(PART_OCC_STRIDE * p), d);
         if (d != 32'(occ[p]))
           tb_error($sformatf("quota check %s: slice %0d PART_OCC[%0d] reads %0d, %0d valid lines in the tag arrays",
                              when, s, p, d, occ[p]));

@@ -57,8 +57,8 @@ class blr_stash_sb;
   // CTRL.stash_en as the test programs it
   task set_stash_en(bit en);
     logic [31:0] d;
-    env.apb[0].read(12'h004, d);
-    for (int s = 0; s < 4; s++) env.apb[s].write(12'h004, {d[31:2], en, d[0]});
+    env.apb[0].read(CTRL_OFFSET, d);
+    for (int s = 0; s < 4; s++) env.apb[s].write(CTRL_OFFSET, {d[31:2], en, d[0]});
     stash_en = en;
     foreach (by_home[k]) by_home[k].en_changed = 1;
     foreach (by_txn[k]) by_txn[k].en_changed = 1;

@@ -5,6 +5,7 @@
 package blr_tb_pkg;
 
   import blr_pkg::*;
+  import blr_regs_tb_pkg::*;
 
   `include "blr_tb_cfg.svh"
   `include "blr_scoreboard.svh"

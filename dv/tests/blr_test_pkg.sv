@@ -5,6 +5,7 @@
 package blr_test_pkg;
 
   import blr_pkg::*;
+  import blr_regs_tb_pkg::*;
   import blr_tb_pkg::*;
 
   `include "blr_test_base.svh"

@@ -1361,11 +1361,11 @@ class blr_test_retry_wait_scrub_repair extends blr_test_retry_wait_claims;
     end
 
     // Fill without allocation, then the scrub with allocation back on
-    kit.wr(0, 12'h004, 32'h2);
+    kit.wr(0, CTRL_OFFSET, 32'h2);
     fill(FILL - 1, 1000, 0, FILL_LAT);
     cfg.rd_lat = RD_SHORT;
-    for (int k = 0; k < 3; k++) kit.wr(0, 12'h300 + 12'(16 * k), 32'h1);
-    kit.rd(0, 12'h300, d0);
+    for (int k = 0; k < 3; k++) kit.wr(0, ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * k), 32'h1);
+    kit.rd(0, ERR_STATUS_OFFSET, d0);
     kit.scrub_on(0, 8);
     flipping = 1;
     fork flipper(); join_none
@@ -1387,13 +1387,13 @@ class blr_test_retry_wait_scrub_repair extends blr_test_retry_wait_claims;
     end
     flipping = 0;
     env.cycles(64);
-    kit.rd(0, 12'h300, d1);
+    kit.rd(0, ERR_STATUS_OFFSET, d1);
     void'(check_claims());
     $display("scrub repair: %0d flips, corrected-error count %0d, %0d heads admitted at once, %0d retried",
              flips, d1[31:16], admitted, retried);
     check(d1[0] && d1[31:16] > 0, "setup: the scrub logged no corrected data error, so no repair was asked for");
     check(admitted > ROUNDS / 2, $sformatf("setup: only %0d of %0d heads admitted", admitted, ROUNDS));
-    kit.wr(0, 12'h004, 32'h3);
+    kit.wr(0, CTRL_OFFSET, 32'h3);
     drain();
   endtask
 endclass

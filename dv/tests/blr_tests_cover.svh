@@ -7,12 +7,12 @@
 // =============================================================================
 virtual class blr_test_err_log extends blr_test;
 
-  localparam logic [11:0] ErrStatus = 12'h320;
-  localparam logic [11:0] ErrAddrLo = 12'h324;
-  localparam logic [11:0] ErrAddrHi = 12'h328;
-  localparam logic [11:0] ErrLoc    = 12'h32C;
-  localparam logic [11:0] IrqStatus = 12'h340;
-  localparam logic [11:0] EvtErrors = 12'h420;
+  localparam logic [11:0] ErrStatus = ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * 2);
+  localparam logic [11:0] ErrAddrLo = ERR_ADDR_LO_OFFSET + 12'(ERR_ADDR_LO_STRIDE * 2);
+  localparam logic [11:0] ErrAddrHi = ERR_ADDR_HI_OFFSET + 12'(ERR_ADDR_HI_STRIDE * 2);
+  localparam logic [11:0] ErrLoc    = ERR_LOC_OFFSET + 12'(ERR_LOC_STRIDE * 2);
+  localparam logic [11:0] IrqStatus = IRQ_STATUS_OFFSET;
+  localparam logic [11:0] EvtErrors = EVT_CNT_OFFSET + 12'(EVT_CNT_STRIDE * 8);
 
   logic [31:0] evt_base;
   longint      injected;
@@ -392,9 +392,8 @@ endclass
 // =============================================================================
 virtual class blr_test_axi_stray extends blr_test_err_log;
 
-  localparam logic [11:0] Ctrl      = 12'h004;
-  localparam logic [11:0] EvtReads  = 12'h418;
-  localparam logic [11:0] EvtWrites = 12'h41C;
+  localparam logic [11:0] EvtReads  = EVT_CNT_OFFSET + 12'(EVT_CNT_STRIDE * 6);
+  localparam logic [11:0] EvtWrites = EVT_CNT_OFFSET + 12'(EVT_CNT_STRIDE * 7);
 
   task stray(bit is_read, int unsigned id);
     longint t0 = tb_cycle;
@@ -431,7 +430,7 @@ virtual class blr_test_axi_stray extends blr_test_err_log;
     env.apb[0].read(EvtReads, rd0);
     env.apb[0].read(EvtWrites, wr0);
     traffic_after(first);
-    env.apb[0].write(Ctrl, 32'h2);
+    env.apb[0].write(CTRL_OFFSET, 32'h2);
     for (int i = 0; i < 4; i++) begin
       y = line_of(0, first + 20 + i);
       store(1, y);
@@ -439,7 +438,7 @@ virtual class blr_test_axi_stray extends blr_test_err_log;
       load(2, y);
     end
     env.wait_quiet();
-    env.apb[0].write(Ctrl, 32'h3);
+    env.apb[0].write(CTRL_OFFSET, 32'h3);
     env.apb[0].read(EvtReads, rd1);
     env.apb[0].read(EvtWrites, wr1);
     check(rd1 != rd0 && wr1 != wr0, $sformatf("%0d memory reads and %0d writes after the stray beats",
@@ -477,7 +476,7 @@ class blr_test_axi_bad_id extends blr_test_axi_stray;
     wait_line(2, r);
 
     // A write held at the memory, with allocation off so the write-back goes there
-    env.apb[0].write(Ctrl, 32'h2);
+    env.apb[0].write(CTRL_OFFSET, 32'h2);
     store(3, w);
     env.mem[0].hold_writes = 1;
     env.cl[3].evict_line(w);
@@ -489,7 +488,7 @@ class blr_test_axi_bad_id extends blr_test_axi_stray;
     env.mem[0].hold_writes = 0;
     wait_line(3, w);
     env.wait_quiet();
-    env.apb[0].write(Ctrl, 32'h3);
+    env.apb[0].write(CTRL_OFFSET, 32'h3);
 
     memory_traffic(60);
     env.final_check();
@@ -599,14 +598,14 @@ class blr_test_snp_queue_full extends blr_test;
     env.mesh.hold_snp_crd[0] = 1;
     env.cycles(4);
     credits = env.mesh.held[0][0];
-    env.apb[0].read(12'h408, evt0);
+    env.apb[0].read(EVT_CNT_OFFSET + 12'(EVT_CNT_STRIDE * 2), evt0);
     snoops0 = env.mesh.snp_count[0];
     foreach (x[i]) load(0, x[i], 0);
     for (int t = 0; t < 400; t++) begin
       env.cycles(1);
       tb_last_progress = tb_cycle;
     end
-    env.apb[0].read(12'h408, evt1);
+    env.apb[0].read(EVT_CNT_OFFSET + 12'(EVT_CNT_STRIDE * 2), evt1);
     waiting = env.cl[0].outstanding();
     check(credits == cfg.out_slots, $sformatf("slice 0 holds %0d SNP credits, the stop has %0d slots",
                                               credits, cfg.out_slots));
@@ -699,7 +698,7 @@ class blr_test_scrub_offer extends blr_test;
       check(took >= 0, $sformatf("row of 0x%011h not repaired within %0d cycles", x[i], bound));
     end
     kit.scrub_off(0);
-    env.apb[0].read(12'h300, status);
+    env.apb[0].read(ERR_STATUS_OFFSET, status);
     check(status[0] && status[7:4] == 4'(ERR_DATA_CE),
           $sformatf("ERR_STATUS[0] 0x%08h, expected a logged ERR_DATA_CE", status));
     check(status[31:16] >= Lines, $sformatf("%0d corrected errors counted for %0d flips", status[31:16], Lines));

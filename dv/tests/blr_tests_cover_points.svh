@@ -52,7 +52,7 @@ class blr_test_victim_after_bi extends blr_test_power;
     void'($value$plusargs("loaders=%d", Loaders));
     start();
     for (int s = 0; s < 4; s++) begin
-      wr(s, R_PART_MASK + 12'(4 * 1), 32'h0000_0001);
+      wr(s, PART_MASK_OFFSET + 12'(PART_MASK_STRIDE * 1), 32'h0000_0001);
       prepare_loaders(s);
     end
 
@@ -93,7 +93,7 @@ class blr_test_victim_after_bi extends blr_test_power;
       memory_matches(v, $sformatf("round %0d, SF victim after its BI", r));
       load(3, v);
     end
-    for (int s = 0; s < 4; s++) wr(s, R_PART_MASK + 12'(4 * 1), 32'h0000_FFFF);
+    for (int s = 0; s < 4; s++) wr(s, PART_MASK_OFFSET + 12'(PART_MASK_STRIDE * 1), 32'h0000_FFFF);
     env.final_check();
   endtask
 endclass
@@ -132,7 +132,7 @@ class blr_test_drain_wbb_line extends blr_test_power;
     cycle_limit(TestLimit);
 
     // Partition 0 allocates only in way 12
-    wr(Slice, R_PART_MASK, 32'h0000_1000);
+    wr(Slice, PART_MASK_OFFSET, 32'h0000_1000);
     for (int i = 0; i < Lines; i++) begin
       lines_in_set(Slice, set_t'(40 + 16 * i), 2, q, 16'h5000);
       y.push_back(q[0]);
@@ -145,14 +145,14 @@ class blr_test_drain_wbb_line extends blr_test_power;
 
     // Write-backs of other lines fill the memory port's AW queue
     env.mem[Slice].hold_aw = 1;
-    wr(Slice, R_CTRL, 32'h2);
+    wr(Slice, CTRL_OFFSET, 32'h2);
     for (int k = 0; k < AwFill; k++) begin
       other.push_back(line_of(Slice, 2000 + k));
       store(4 + k, other[k]);
       env.cl[4 + k].evict_line(other[k]);
     end
     env.cycles(Settle);
-    wr(Slice, R_CTRL, 32'h3);
+    wr(Slice, CTRL_OFFSET, 32'h3);
 
     // Each Y is evicted to the WBB by a miss on X and read back into way 12
     // from its entry, then written back dirty
@@ -174,7 +174,7 @@ class blr_test_drain_wbb_line extends blr_test_power;
 
     // Drain group 3, then release the memory writes
     env.wait_quiet(AcceptLimit);
-    wr(Slice, R_PWR_CFG, 32'h0000_4008);
+    wr(Slice, PWR_CFG_OFFSET, 32'h0000_4008);
 
     // A bare wait fork would also wait for the environment's cycle loop and
     // the AXI watcher, which never end, so both branches are joined here.
@@ -195,8 +195,8 @@ class blr_test_drain_wbb_line extends blr_test_power;
 
     env.pmu[Slice].request_checked(PWR_ON, PMU_ACCEPT, ok);
     check(ok, "ON after WAYS_REDUCED denied");
-    wr(Slice, R_PART_MASK, 32'h0000_FFFF);
-    wr(Slice, R_PWR_CFG, 32'h0000_400C);
+    wr(Slice, PART_MASK_OFFSET, 32'h0000_FFFF);
+    wr(Slice, PWR_CFG_OFFSET, 32'h0000_400C);
     foreach (y[i]) load(5, y[i]);
     env.final_check();
   endtask

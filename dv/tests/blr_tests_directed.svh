@@ -278,37 +278,37 @@ class blr_test_errors extends blr_test;
     env.cl[0].issue_illegal(4'd7, a);
     env.io.issue_illegal(4'(REQ_READ_SHARED), a);
     env.wait_quiet();
-    env.apb[0].expect_read(12'h320, {16'd2, 8'd0, 4'(ERR_BAD_REQ), 4'b0001}, 32'hFFFF_00F1);
-    env.apb[0].expect_read(12'h340, 32'h4, 32'h4);
-    env.apb[0].write(12'h320, 32'h1);
-    env.apb[0].write(12'h340, 32'h1F);
-    env.apb[0].expect_read(12'h320, 32'h0, 32'h1);
+    env.apb[0].expect_read(ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * 2), {16'd2, 8'd0, 4'(ERR_BAD_REQ), 4'b0001}, 32'hFFFF_00F1);
+    env.apb[0].expect_read(IRQ_STATUS_OFFSET, 32'h4, 32'h4);
+    env.apb[0].write(ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * 2), 32'h1);
+    env.apb[0].write(IRQ_STATUS_OFFSET, 32'h1F);
+    env.apb[0].expect_read(ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * 2), 32'h0, 32'h1);
 
     // Poison in WriteData is stored and forwarded
     io_write(a, '1, -1, 1, 8'h04);
     load(1, a);
     check(env.cl[1].cpois.exists(a) && env.cl[1].cpois[a] == 8'h04, "poison of WriteData not forwarded");
-    env.apb[0].expect_read(12'h310, {16'd0, 8'd0, 4'(ERR_POISON_IN), 4'b0001}, 32'h0000_00F1);
+    env.apb[0].expect_read(ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * 1), {16'd0, 8'd0, 4'(ERR_POISON_IN), 4'b0001}, 32'h0000_00F1);
 
     // Write error (DR-8): logged with its address and raises the interrupt
-    env.apb[0].write(12'h310, 32'h1);
-    env.apb[0].write(12'h340, 32'h1F);
+    env.apb[0].write(ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * 1), 32'h1);
+    env.apb[0].write(IRQ_STATUS_OFFSET, 32'h1F);
     check(env.vif[0].irq === 1'b0, "irq_o high with IRQ_ENABLE clear");
-    env.apb[0].write(12'h344, 32'h2);
+    env.apb[0].write(IRQ_ENABLE_OFFSET, 32'h2);
     env.cycles(2);
     check(env.vif[0].irq === 1'b0, "irq_o high with IRQ_STATUS clear");
-    env.apb[0].write(12'h004, 32'h2);
+    env.apb[0].write(CTRL_OFFSET, 32'h2);
     store(2, line_of(0, 301));
     writes0 = env.mem[0].writes;
     cfg.berr_pm = 1000;
     env.cl[2].evict_line(line_of(0, 301));
     wait_mem_write(0, writes0);
     cfg.berr_pm = 0;
-    env.apb[0].expect_read(12'h310, {16'd0, 8'd0, 4'(ERR_AXI_BRESP), 4'b0001}, 32'h0000_00F1);
-    env.apb[0].expect_read(12'h314, 32'(line_of(0, 301)));
+    env.apb[0].expect_read(ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * 1), {16'd0, 8'd0, 4'(ERR_AXI_BRESP), 4'b0001}, 32'h0000_00F1);
+    env.apb[0].expect_read(ERR_ADDR_LO_OFFSET + 12'(ERR_ADDR_LO_STRIDE * 1), 32'(line_of(0, 301)));
     check(env.vif[0].irq === 1'b1, "irq_o low after a write error with IRQ_ENABLE[1] set");
-    env.apb[0].write(12'h004, 32'h3);
-    env.apb[0].read(12'h420, d);
+    env.apb[0].write(CTRL_OFFSET, 32'h3);
+    env.apb[0].read(EVT_CNT_OFFSET + 12'(EVT_CNT_STRIDE * 8), d);
     check(d != 0, "EVT_CNT[8] counted no error");
     env.final_check();
   endtask
@@ -339,39 +339,51 @@ class blr_test_apb extends blr_test;
     int unsigned k;
     if (addr[1:0] != 2'b00) return r;
     case (addr)
-      12'h000: r = '{REG_RO, 32'h424C_5201, 32'h0, 32'h0};
-      12'h004: r = '{REG_RW, 32'h0000_0003, 32'h0000_0007, 32'h0};
-      12'h008: r = '{REG_RO, 32'h0000_0001, 32'h0, 32'h0};
-      12'h00C: r = '{REG_RW, 32'h0000_001F, 32'h0000_001F, 32'h0};
-      12'h010: r = '{REG_RW, 32'h0001_0000, 32'h00FF_FFFF, 32'h0};
-      12'h014: r = '{REG_RW, 32'h0000_400C, 32'h0000_FF0F, 32'h0};
-      12'h018: r = '{REG_RW, 32'h0000_0000, 32'h0000_1F07, 32'h0};
-      12'h01C: r = '{REG_RW, 32'h0000_0000, 32'hFFFF_FFFF, 32'h0};
-      12'h020: r = '{REG_RW, 32'h0000_0000, 32'hFFFF_03FF, 32'h0};
-      12'h340: r = '{REG_W1C, 32'h0, 32'h0, 32'h0000_001F};
-      12'h344: r = '{REG_RW, 32'h0, 32'h0000_001F, 32'h0};
-      12'h480: r = '{REG_RW, 32'h0, 32'h0000_0001, 32'h0};
+      ID_OFFSET:            r = '{REG_RO, 32'h424C_5201, 32'h0, 32'h0};
+      CTRL_OFFSET:          r = '{REG_RW, 32'h0000_0003, 32'h0000_0007, 32'h0};
+      STATUS_OFFSET:        r = '{REG_RO, 32'h0000_0001, 32'h0, 32'h0};
+      STASH_PART_OFFSET:    r = '{REG_RW, 32'h0000_001F, 32'h0000_001F, 32'h0};
+      SCRUB_INTVL_OFFSET:   r = '{REG_RW, 32'h0001_0000, 32'h00FF_FFFF, 32'h0};
+      PWR_CFG_OFFSET:       r = '{REG_RW, 32'h0000_400C, 32'h0000_FF0F, 32'h0};
+      MAINT_CMD_OFFSET:     r = '{REG_RW, 32'h0000_0000, 32'h0000_1F07, 32'h0};
+      MAINT_ADDR_LO_OFFSET: r = '{REG_RW, 32'h0000_0000, 32'hFFFF_FFFF, 32'h0};
+      MAINT_ADDR_HI_OFFSET: r = '{REG_RW, 32'h0000_0000, 32'hFFFF_03FF, 32'h0};
+      IRQ_STATUS_OFFSET:    r = '{REG_W1C, 32'h0, 32'h0, 32'h0000_001F};
+      IRQ_ENABLE_OFFSET:    r = '{REG_RW, 32'h0, 32'h0000_001F, 32'h0};
+      EVT_CTRL_OFFSET:      r = '{REG_RW, 32'h0, 32'h0000_0001, 32'h0};
       default: ;
     endcase
     if (r.kind != REG_NONE) return r;
-    if (addr >= 12'h040 && addr < 12'h080) begin
-      k = (addr - 12'h040) / 4;
+    if (in_array(addr, NODE_MAP_OFFSET, NODE_MAP_STRIDE, NODE_MAP_COUNT)) begin
+      k = (addr - NODE_MAP_OFFSET) / NODE_MAP_STRIDE;
       return '{REG_RW, 32'h8000_0000 + k, 32'h8000_003F, 32'h0};
     end
-    if (addr >= 12'h080 && addr < 12'h100) return '{REG_RW, 32'h0000_FFFF, 32'h0000_FFFF, 32'h0};
-    if (addr >= 12'h100 && addr < 12'h180) return '{REG_RW, 32'h0000_8000, 32'h0001_FFFF, 32'h0};
-    if (addr >= 12'h180 && addr < 12'h300) return '{REG_RO, 32'h0, 32'h0, 32'h0};
-    if (addr >= 12'h300 && addr < 12'h330) begin
-      if (addr[3:0] == 4'h0) return '{REG_W1C, 32'h0, 32'h0, 32'h0000_0001};
+    if (in_array(addr, PART_MASK_OFFSET, PART_MASK_STRIDE, PART_MASK_COUNT))
+      return '{REG_RW, 32'h0000_FFFF, 32'h0000_FFFF, 32'h0};
+    if (in_array(addr, PART_QUOTA_OFFSET, PART_QUOTA_STRIDE, PART_QUOTA_COUNT))
+      return '{REG_RW, 32'h0000_8000, 32'h0001_FFFF, 32'h0};
+    if (in_array(addr, PART_OCC_OFFSET, PART_OCC_STRIDE, PART_OCC_COUNT)
+        || in_array(addr, PART_BW_RD_OFFSET, PART_BW_RD_STRIDE, PART_BW_RD_COUNT)
+        || in_array(addr, PART_BW_WR_OFFSET, PART_BW_WR_STRIDE, PART_BW_WR_COUNT))
       return '{REG_RO, 32'h0, 32'h0, 32'h0};
-    end
-    if (addr >= 12'h400 && addr < 12'h440) return '{REG_RO, 32'h0, 32'h0, 32'h0};
+    if (in_array(addr, ERR_STATUS_OFFSET, ERR_STATUS_STRIDE, ERR_STATUS_COUNT))
+      return '{REG_W1C, 32'h0, 32'h0, 32'h0000_0001};
+    if (in_array(addr, ERR_ADDR_LO_OFFSET, ERR_ADDR_LO_STRIDE, ERR_ADDR_LO_COUNT)
+        || in_array(addr, ERR_ADDR_HI_OFFSET, ERR_ADDR_HI_STRIDE, ERR_ADDR_HI_COUNT)
+        || in_array(addr, ERR_LOC_OFFSET, ERR_LOC_STRIDE, ERR_LOC_COUNT)
+        || in_array(addr, EVT_CNT_OFFSET, EVT_CNT_STRIDE, EVT_CNT_COUNT))
+      return '{REG_RO, 32'h0, 32'h0, 32'h0};
     return r;
+  endfunction
+
+  // Element of a register array
+  function bit in_array(logic [11:0] addr, logic [11:0] base, int unsigned stride, int unsigned count);
+    return addr >= base && int'(addr - base) < stride * count && int'(addr - base) % stride == 0;
   endfunction
 
   // MAINT_CMD must never be written with a nonzero op
   function logic [31:0] safe(logic [11:0] addr, logic [31:0] v);
-    return addr == 12'h018 ? v & ~32'h7 : v;
+    return addr == MAINT_CMD_OFFSET ? v & ~32'h7 : v;
   endfunction
 
   task check_all(blr_apb_agent a, string when);
@@ -428,10 +440,10 @@ class blr_test_apb extends blr_test;
 
       // No access of the sweep logs an error or raises an interrupt cause
       for (int k = 0; k < 3; k++) begin
-        a.read(12'h300 + 12'(16 * k), d);
+        a.read(ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * k), d);
         check(d == 0, $sformatf("ERR_STATUS[%0d] reads %08h after the accesses to 0x%03h", k, d, addr));
       end
-      a.read(12'h340, d);
+      a.read(IRQ_STATUS_OFFSET, d);
       check(d == 0, $sformatf("IRQ_STATUS reads %08h after the accesses to 0x%03h", d, addr));
     end
     check_all(a, "after the sweep of every address");
@@ -439,33 +451,33 @@ class blr_test_apb extends blr_test;
     // W1C with a logged protocol error: a zero or a partial write keeps it
     env.cl[0].issue_illegal(4'd7, line_of(0, 100));
     env.wait_quiet();
-    a.expect_read(12'h320, 32'h0000_0001, 32'h0000_0001);
-    a.expect_read(12'h340, 32'h0000_0004);
-    a.write(12'h320, 32'h0);
-    a.write(12'h320, 32'hFFFF_FFFE);
-    a.write(12'h320, 32'h1, 1, 4'b0001);
-    a.expect_read(12'h320, 32'h0000_0001, 32'h0000_0001);
-    a.write(12'h340, 32'h0000_001B);
-    a.write(12'h340, 32'h4, 1, 4'b0001);
-    a.expect_read(12'h340, 32'h0000_0004);
+    a.expect_read(ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * 2), 32'h0000_0001, 32'h0000_0001);
+    a.expect_read(IRQ_STATUS_OFFSET, 32'h0000_0004);
+    a.write(ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * 2), 32'h0);
+    a.write(ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * 2), 32'hFFFF_FFFE);
+    a.write(ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * 2), 32'h1, 1, 4'b0001);
+    a.expect_read(ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * 2), 32'h0000_0001, 32'h0000_0001);
+    a.write(IRQ_STATUS_OFFSET, 32'h0000_001B);
+    a.write(IRQ_STATUS_OFFSET, 32'h4, 1, 4'b0001);
+    a.expect_read(IRQ_STATUS_OFFSET, 32'h0000_0004);
     check(env.vif[0].irq === 1'b0, "irq_o high with IRQ_ENABLE clear");
-    a.write(12'h344, 32'h4);
+    a.write(IRQ_ENABLE_OFFSET, 32'h4);
     env.cycles(2);
     check(env.vif[0].irq === 1'b1, "irq_o low with IRQ_STATUS[2] and IRQ_ENABLE[2] set");
-    a.write(12'h320, 32'h1);
-    a.expect_read(12'h320, 32'h0, 32'hFFFF_0003);
-    a.write(12'h340, 32'h4);
-    a.expect_read(12'h340, 32'h0);
+    a.write(ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * 2), 32'h1);
+    a.expect_read(ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * 2), 32'h0, 32'hFFFF_0003);
+    a.write(IRQ_STATUS_OFFSET, 32'h4);
+    a.expect_read(IRQ_STATUS_OFFSET, 32'h0);
     env.cycles(2);
     check(env.vif[0].irq === 1'b0, "irq_o high after IRQ_STATUS was cleared");
-    a.write(12'h344, 32'h0);
+    a.write(IRQ_ENABLE_OFFSET, 32'h0);
 
     // EVT_CTRL.clear is W1S and reads zero
-    a.expect_read(12'h420, 32'h1);
-    a.write(12'h480, 32'h3);
-    a.expect_read(12'h480, 32'h1);
-    a.write(12'h480, 32'h0);
-    for (int n = 0; n < 16; n++) a.expect_read(12'h400 + 12'(4 * n), 32'h0);
+    a.expect_read(EVT_CNT_OFFSET + 12'(EVT_CNT_STRIDE * 8), 32'h1);
+    a.write(EVT_CTRL_OFFSET, 32'h3);
+    a.expect_read(EVT_CTRL_OFFSET, 32'h1);
+    a.write(EVT_CTRL_OFFSET, 32'h0);
+    for (int n = 0; n < 16; n++) a.expect_read(EVT_CNT_OFFSET + 12'(EVT_CNT_STRIDE * n), 32'h0);
     env.final_check();
   endtask
 endclass
@@ -491,15 +503,15 @@ class blr_test_pmu extends blr_test;
     env.wait_quiet();
 
     // Idle: RETENTION and back
-    env.apb[0].write(12'h344, 32'h10);
+    env.apb[0].write(IRQ_ENABLE_OFFSET, 32'h10);
     env.pmu[0].request(PWR_RETENTION, ok);
     check(ok, "RETENTION denied while idle");
-    env.apb[0].expect_read(12'h008, 32'(PWR_RETENTION) << 2, 32'hC);
-    env.apb[0].expect_read(12'h340, 32'h10, 32'h10);
+    env.apb[0].expect_read(STATUS_OFFSET, 32'(PWR_RETENTION) << 2, 32'hC);
+    env.apb[0].expect_read(IRQ_STATUS_OFFSET, 32'h10, 32'h10);
     env.pmu[0].request(PWR_ON, ok);
     check(ok, "return from RETENTION denied");
-    env.apb[0].write(12'h340, 32'h10);
-    env.apb[0].write(12'h344, 32'h0);
+    env.apb[0].write(IRQ_STATUS_OFFSET, 32'h10);
+    env.apb[0].write(IRQ_ENABLE_OFFSET, 32'h0);
     load(1, a);
     env.final_check();
   endtask
@@ -562,7 +574,7 @@ class blr_test_reset extends blr_test_random;
   task status_at_reset(int unsigned s, string what);
     logic [31:0] d;
     longint      t = tb_cycle;
-    env.apb[s].read(12'h008, d);
+    env.apb[s].read(STATUS_OFFSET, d);
     check(d === 32'h0, $sformatf("%s: slice %0d STATUS reads %08h in the first cycle after reset, reset value 00000000",
                                  what, s, d));
     if (d[0] === 1'b0) last_not_done[s] = t;
@@ -576,19 +588,19 @@ class blr_test_reset extends blr_test_random;
     string       name[$];
     logic [31:0] value[$];
     for (int n = 0; n < 16; n++) begin
-      addr.push_back(12'h400 + 12'(4 * n));
+      addr.push_back(EVT_CNT_OFFSET + 12'(EVT_CNT_STRIDE * n));
       name.push_back($sformatf("EVT_CNT[%0d]", n));
       value.push_back(32'h0);
     end
     for (int k = 0; k < 3; k++) begin
-      addr.push_back(12'h300 + 12'(16 * k));
+      addr.push_back(ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * k));
       name.push_back($sformatf("ERR_STATUS[%0d]", k));
       value.push_back(32'h0);
     end
-    addr.push_back(12'h340);
+    addr.push_back(IRQ_STATUS_OFFSET);
     name.push_back("IRQ_STATUS");
     value.push_back(32'h0);
-    addr.push_back(12'h004);
+    addr.push_back(CTRL_OFFSET);
     name.push_back("CTRL");
     value.push_back(32'h0000_0003);
 
@@ -606,7 +618,7 @@ class blr_test_reset extends blr_test_random;
   // First-cycle read, reset values, then STATUS until init_done
   task after_reset(int unsigned s, bit status_first, string what);
     if (status_first) status_at_reset(s, what);
-    else env.apb[s].expect_read(12'h000, 32'h424C_5201);
+    else env.apb[s].expect_read(ID_OFFSET, 32'h424C_5201);
     expect_reset_values(s, what);
     poll_init(s);
   endtask
@@ -630,7 +642,7 @@ class blr_test_reset extends blr_test_random;
     longint      t0 = tb_cycle;
     forever begin
       longint t = tb_cycle;
-      env.apb[s].read(12'h008, d);
+      env.apb[s].read(STATUS_OFFSET, d);
       if (d[0] === 1'b1) break;
       last_not_done[s] = t;
       if (tb_cycle - t0 > 100000) begin
@@ -673,7 +685,7 @@ class blr_test_reset extends blr_test_random;
       $display("slice %0d: first credit in cycle %0d, first request sent in cycle %0d", s,
                first_credit[s], first_req[s]);
     end
-    env.apb[1].expect_read(12'h008, 32'h1, 32'h1);
+    env.apb[1].expect_read(STATUS_OFFSET, 32'h1, 32'h1);
     traffic(cfg.ops / 2);
     env.final_check();
   endtask
@@ -713,7 +725,7 @@ class blr_test_dr3 extends blr_test;
     env.cl[0].evict_line(x);
     load(1, x);
     check(env.cl[1].cpois.exists(x) && env.cl[1].cpois[x] == '1, "second reader of a failed fill saw no poison");
-    env.apb[2].expect_read(12'h310, {16'd0, 8'd0, 4'(ERR_AXI_RRESP), 4'b0001}, 32'h0000_00F1);
+    env.apb[2].expect_read(ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * 1), {16'd0, 8'd0, 4'(ERR_AXI_RRESP), 4'b0001}, 32'h0000_00F1);
     env.final_check();
   endtask
 endclass
@@ -808,7 +820,7 @@ class blr_test_dr17 extends blr_test;
   virtual task body();
     line_addr_t x = line_of(3, 800);
     start();
-    env.apb[3].write(12'h004, 32'h2);
+    env.apb[3].write(CTRL_OFFSET, 32'h2);
 
     // Data held in the WBB: later write-backs overwrite the entry in place
     store(0, x);
@@ -837,7 +849,7 @@ class blr_test_dr17 extends blr_test;
     env.cl[4].evict_line(x);
     wait_slice_done(3, "after the write-back behind a held B");
     check(env.mem[3].peek(x) === env.sb.get(x).data, "memory does not hold the newest write-back");
-    env.apb[3].write(12'h004, 32'h3);
+    env.apb[3].write(CTRL_OFFSET, 32'h3);
     load(5, x);
     env.final_check();
   endtask
@@ -858,7 +870,7 @@ class blr_test_wbb_full extends blr_test;
     line_addr_t  y;
     int unsigned waiting;
     start();
-    env.apb[3].write(12'h004, 32'h2);
+    env.apb[3].write(CTRL_OFFSET, 32'h2);
 
     for (int i = 0; i < Lines; i++) begin
       x.push_back(line_of(3, 1200 + i));
@@ -901,7 +913,7 @@ class blr_test_wbb_full extends blr_test;
     foreach (x[i])
       check(env.mem[3].peek(x[i]) === env.sb.get(x[i]).data,
             $sformatf("memory does not hold the newest write-back of line %0d", i));
-    env.apb[3].write(12'h004, 32'h3);
+    env.apb[3].write(CTRL_OFFSET, 32'h3);
     env.final_check();
   endtask
 endclass
@@ -917,7 +929,7 @@ class blr_test_sr3 extends blr_test;
     line_addr_t other[$];
     int unsigned s = 2;
     start();
-    env.apb[s].write(12'h004, 32'h2);
+    env.apb[s].write(CTRL_OFFSET, 32'h2);
     for (int round = 0; round < 4; round++) begin
       lines_in_set(s, set_t'(20 + round), WAYS + 1, q, 16'h4000 + round * 16'h100);
       store(0, q[0]);
@@ -940,7 +952,7 @@ class blr_test_sr3 extends blr_test;
       expect_state(1, q[0], ST_I, "SF victim holder after the BI");
       load(9, q[0]);
     end
-    env.apb[s].write(12'h004, 32'h3);
+    env.apb[s].write(CTRL_OFFSET, 32'h3);
     env.final_check();
   endtask
 endclass

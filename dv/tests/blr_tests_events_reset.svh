@@ -79,7 +79,7 @@ class blr_test_evt_stash extends blr_test_random;
     line_addr_t y;
     line_addr_t q[$];
     start();
-    env.apb[0].expect_read(12'h004, 32'h3, 32'h7);
+    env.apb[0].expect_read(CTRL_OFFSET, 32'h3, 32'h7);
 
     // Pull by cluster 3
     stash_round("pull", 0, line_of(0, 70), 3, 1);

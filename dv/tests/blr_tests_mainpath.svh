@@ -29,15 +29,15 @@ class blr_test_part_bw extends blr_test;
     longint      rd_sum = 0;
     longint      wr_sum = 0;
     for (int p = 0; p < PARTS; p++) begin
-      env.apb[0].read(12'(12'h200 + 4 * p), d);
+      env.apb[0].read(PART_BW_RD_OFFSET + 12'(PART_BW_RD_STRIDE * p), d);
       rd_sum += d;
       check(d == exp_rd[p], $sformatf("%s: PART_BW_RD[%0d] reads %0d, expected %0d", phase, p, d,
                                       exp_rd[p]));
-      env.apb[0].read(12'(12'h280 + 4 * p), d);
+      env.apb[0].read(PART_BW_WR_OFFSET + 12'(PART_BW_WR_STRIDE * p), d);
       wr_sum += d;
       check(d == exp_wr[p], $sformatf("%s: PART_BW_WR[%0d] reads %0d, expected %0d", phase, p, d,
                                       exp_wr[p]));
-      env.apb[0].read(12'(12'h180 + 4 * p), d);
+      env.apb[0].read(PART_OCC_OFFSET + 12'(PART_OCC_STRIDE * p), d);
       check(d == exp_occ[p], $sformatf("%s: PART_OCC[%0d] reads %0d, expected %0d", phase, p, d,
                                        exp_occ[p]));
     end
@@ -63,7 +63,7 @@ class blr_test_part_bw extends blr_test;
 
     // Full WriteUniques of the I/O agent (partition 1) that miss with
     // allocation off go to memory
-    env.apb[0].write(12'h004, 32'h2);
+    env.apb[0].write(CTRL_OFFSET, 32'h2);
     lines_in_set(0, set_t'(400), NoAllocLines, q);
     foreach (q[i]) io_write(q[i], '1);
     exp_wr[1] += NoAllocLines;
@@ -82,7 +82,7 @@ class blr_test_part_bw extends blr_test;
       exp_wr[c] += WriteBackLines;
     end
     settle();
-    env.apb[0].write(12'h004, 32'h3);
+    env.apb[0].write(CTRL_OFFSET, 32'h3);
     check_monitors("WriteBacks that miss");
 
     // Dirty lines of partition 0 in ways 0 to 3, then replaced by partition 1.
@@ -90,8 +90,8 @@ class blr_test_part_bw extends blr_test;
     // is inserted at RRPV 2, so each fill takes one old line. The slice may
     // pass a WriteBack after a later request for another line of the set, so
     // every WriteBack is let finish before the new lines are read.
-    env.apb[0].write(12'h080, 32'h0000_000F);
-    env.apb[0].write(12'h084, 32'h0000_000F);
+    env.apb[0].write(PART_MASK_OFFSET, 32'h0000_000F);
+    env.apb[0].write(PART_MASK_OFFSET + 12'(PART_MASK_STRIDE * 1), 32'h0000_000F);
     lines_in_set(0, set_t'(500), VictimLines, q);
     foreach (q[i]) begin
       store(0, q[i]);
@@ -107,8 +107,8 @@ class blr_test_part_bw extends blr_test;
     settle();
     check_monitors("dirty victims");
 
-    env.apb[0].write(12'h080, 32'h0000_FFFF);
-    env.apb[0].write(12'h084, 32'h0000_FFFF);
+    env.apb[0].write(PART_MASK_OFFSET, 32'h0000_FFFF);
+    env.apb[0].write(PART_MASK_OFFSET + 12'(PART_MASK_STRIDE * 1), 32'h0000_FFFF);
     env.final_check();
   endtask
 endclass

@@ -55,7 +55,7 @@ class blr_test_maint_ops extends blr_test_power;
     a = line_of(0, 4000);
     b = line_of(0, 4001);
     while (x == set_of(a) || x == set_of(b)) x++;
-    wr(0, R_IRQ_ENABLE, 32'h8);
+    wr(0, IRQ_ENABLE_OFFSET, 32'h8);
     background(x);
 
     // 1: by address, a dirty and a clean line
@@ -110,9 +110,9 @@ class blr_test_maint_ops extends blr_test_power;
     cfg.wr_lat = 300;
     maint_start(0, 3, 6);
     expect_maint_busy(0, "clean and invalidate by partition");
-    wr(0, R_MAINT_LO, way_lines[0][31:0]);
-    wr(0, R_MAINT_HI, {4'd0, 12'(x), 6'b0, way_lines[0][41:32]});
-    wr(0, R_MAINT_CMD, 32'h2);
+    wr(0, MAINT_ADDR_LO_OFFSET, way_lines[0][31:0]);
+    wr(0, MAINT_ADDR_HI_OFFSET, {4'd0, 12'(x), 6'b0, way_lines[0][41:32]});
+    wr(0, MAINT_CMD_OFFSET, 32'h2);
     maint_wait(0, "clean and invalidate by partition", cyc);
     cfg.wr_lat = 30;
     foreach (p6[i]) wait_written(p6[i], wr_before[p6[i]] + 1);
@@ -130,11 +130,11 @@ class blr_test_maint_ops extends blr_test_power;
     check(reads(way_lines[0]) == r0, "a command written while busy was not ignored");
 
     // Values 5 to 7 start nothing
-    wr(0, R_MAINT_CMD, 32'h5);
-    rd(0, R_MAINT_CMD, d);
+    wr(0, MAINT_CMD_OFFSET, 32'h5);
+    rd(0, MAINT_CMD_OFFSET, d);
     check(!d[31], "MAINT_CMD op 5 started an operation");
     env.cycles(50);
-    rd(0, R_IRQ_STATUS, d);
+    rd(0, IRQ_STATUS_OFFSET, d);
     check(!d[3], "MAINT_CMD op 5 raised IRQ_STATUS[3]");
 
     // 4: full flush, every LLC line and every SF entry
@@ -163,7 +163,7 @@ class blr_test_maint_ops extends blr_test_power;
 
     for (int c = 8; c < CLUSTERS; c++) env.cl[c].mode = blr_cluster::MODE_IDLE;
     env.io.active = 0;
-    wr(0, R_IRQ_ENABLE, 32'h0);
+    wr(0, IRQ_ENABLE_OFFSET, 32'h0);
     env.final_check();
   endtask
 endclass
@@ -215,15 +215,15 @@ class blr_test_ecc_base extends blr_test_power;
 
   task automatic expect_log(int unsigned s, int unsigned log, err_type_e t, string when);
     logic [31:0] d;
-    rd(s, R_ERR_STATUS + 12'(16 * log), d);
+    rd(s, ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * log), d);
     if (!d[0] || d[7:4] != 4'(t))
       tb_error($sformatf("slice %0d %s: log %0d valid %0b type %0d, expected %s", s, when, log, d[0], d[7:4],
                          t.name()));
   endtask
 
   task automatic clear_logs(int unsigned s);
-    for (int k = 0; k < 3; k++) wr(s, R_ERR_STATUS + 12'(16 * k), 32'h1);
-    wr(s, R_IRQ_STATUS, 32'h1F);
+    for (int k = 0; k < 3; k++) wr(s, ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * k), 32'h1);
+    wr(s, IRQ_STATUS_OFFSET, 32'h1F);
   endtask
 
 endclass
@@ -280,12 +280,12 @@ class blr_test_ecc extends blr_test_ecc_base;
     load(3, a);
     check(reads(a) == r0, "a line with a corrected tag error missed");
     expect_log(2, 0, ERR_TAG_CE, "tag single error");
-    rd(2, R_ERR_LOC, d);
+    rd(2, ERR_LOC_OFFSET, d);
     check(d[11:0] == 12'(30), $sformatf("tag error logged in set %0d, expected 30", d[11:0]));
     clear_logs(2);
     env.cl[3].evict_line(a);
     load(4, a);
-    rd(2, R_ERR_STATUS, d);
+    rd(2, ERR_STATUS_OFFSET, d);
     check(!d[0], "the corrected tag row was not written back");
 
     // A set of another row, because the flips above reach that row in every bank

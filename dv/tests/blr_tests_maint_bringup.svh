@@ -3,11 +3,6 @@
 // =============================================================================
 
 class blr_test_maint_bringup extends blr_test;
-  localparam logic [11:0] RegMaintCmd = 12'h018;
-  localparam logic [11:0] RegAddrLo = 12'h01C;
-  localparam logic [11:0] RegAddrHi = 12'h020;
-  localparam logic [11:0] RegPartOcc = 12'h180;
-  localparam logic [11:0] RegIrqStatus = 12'h340;
   localparam int unsigned MaintDoneBit = 3;
   localparam int unsigned BusyBit = 31;
 
@@ -17,24 +12,24 @@ class blr_test_maint_bringup extends blr_test;
   task run_command(int unsigned s, logic [31:0] cmd, string what);
     logic [31:0] d;
     longint t0;
-    env.apb[s].write(RegIrqStatus, 32'h1 << MaintDoneBit);
-    env.apb[s].write(RegMaintCmd, cmd);
+    env.apb[s].write(IRQ_STATUS_OFFSET, 32'h1 << MaintDoneBit);
+    env.apb[s].write(MAINT_CMD_OFFSET, cmd);
     t0 = tb_cycle;
     do begin
-      env.apb[s].read(RegMaintCmd, d);
+      env.apb[s].read(MAINT_CMD_OFFSET, d);
       if (tb_cycle - t0 > 400000) begin
         tb_error($sformatf("slice %0d: %s still busy after 400000 cycles", s, what));
         return;
       end
     end while (d[BusyBit]);
-    env.apb[s].read(RegIrqStatus, d);
+    env.apb[s].read(IRQ_STATUS_OFFSET, d);
     check(d[MaintDoneBit], $sformatf("slice %0d: %s ended without IRQ_STATUS[3]", s, what));
   endtask
 
   task read_occ(int unsigned s, output int unsigned occ[PARTS]);
     logic [31:0] d;
     for (int p = 0; p < PARTS; p++) begin
-      env.apb[s].read(RegPartOcc + 12'(4 * p), d);
+      env.apb[s].read(PART_OCC_OFFSET + 12'(PART_OCC_STRIDE * p), d);
       occ[p] = d;
     end
   endtask
@@ -82,8 +77,8 @@ class blr_test_maint_bringup extends blr_test;
     // By address
     la = written[0][0];
     read_occ(0, occ_before);
-    env.apb[0].write(RegAddrLo, la[31:0]);
-    env.apb[0].write(RegAddrHi, 32'(la[LA_W-1:32]));
+    env.apb[0].write(MAINT_ADDR_LO_OFFSET, la[31:0]);
+    env.apb[0].write(MAINT_ADDR_HI_OFFSET, 32'(la[LA_W-1:32]));
     run_command(0, 32'd1, "clean and invalidate by address");
     read_occ(0, occ_after);
     check(total(occ_after) + 1 == total(occ_before), "by address: PART_OCC did not drop by one");
@@ -94,7 +89,7 @@ class blr_test_maint_bringup extends blr_test;
     set = set_of(la);
     read_occ(1, occ_before);
     for (int w = 0; w < WAYS; w++) begin
-      env.apb[1].write(RegAddrHi, (32'(set) << 16) | (32'(w) << 28));
+      env.apb[1].write(MAINT_ADDR_HI_OFFSET, (32'(set) << 16) | (32'(w) << 28));
       run_command(1, 32'd2, $sformatf("clean and invalidate set %0d way %0d", set, w));
     end
     read_occ(1, occ_after);

@@ -114,7 +114,7 @@ class blr_test_part_random extends blr_test_part;
       case (urand(0, 4))
         0, 1: qsb.set_mask(s, p, rand_mask());
         2, 3: qsb.set_quota(s, p, rand_quota());
-        default: env.apb[s].write(12'h00C, chance(500) ? 32'd31 : 32'(urand(0, PARTS - 1)));
+        default: env.apb[s].write(STASH_PART_OFFSET, chance(500) ? 32'd31 : 32'(urand(0, PARTS - 1)));
       endcase
     end
   endtask

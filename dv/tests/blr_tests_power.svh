@@ -7,21 +7,6 @@
 // =============================================================================
 class blr_test_power extends blr_test;
 
-  localparam logic [11:0] R_CTRL        = 12'h004;
-  localparam logic [11:0] R_STATUS      = 12'h008;
-  localparam logic [11:0] R_SCRUB_INTVL = 12'h010;
-  localparam logic [11:0] R_PWR_CFG     = 12'h014;
-  localparam logic [11:0] R_MAINT_CMD   = 12'h018;
-  localparam logic [11:0] R_MAINT_LO    = 12'h01C;
-  localparam logic [11:0] R_MAINT_HI    = 12'h020;
-  localparam logic [11:0] R_PART_MASK   = 12'h080;
-  localparam logic [11:0] R_PART_OCC    = 12'h180;
-  localparam logic [11:0] R_ERR_STATUS  = 12'h300;
-  localparam logic [11:0] R_ERR_LOC     = 12'h30C;
-  localparam logic [11:0] R_IRQ_STATUS  = 12'h340;
-  localparam logic [11:0] R_IRQ_ENABLE  = 12'h344;
-  localparam logic [11:0] R_EVT_CNT     = 12'h400;
-
   // AXI traffic per line, all slices
   int unsigned reads_of[line_addr_t];
   int unsigned writes_of[line_addr_t];
@@ -80,19 +65,19 @@ class blr_test_power extends blr_test;
 
   task automatic evt(int unsigned s, int unsigned n, output longint value);
     logic [31:0] d;
-    rd(s, R_EVT_CNT + 12'(4 * n), d);
+    rd(s, EVT_CNT_OFFSET + 12'(EVT_CNT_STRIDE * n), d);
     value = d;
   endtask
 
   task automatic part_occ(int unsigned s, int unsigned p, output int unsigned occ);
     logic [31:0] d;
-    rd(s, R_PART_OCC + 12'(4 * p), d);
+    rd(s, PART_OCC_OFFSET + 12'(PART_OCC_STRIDE * p), d);
     occ = d[16:0];
   endtask
 
   task automatic expect_power(int unsigned s, pwr_state_e st, string when);
     logic [31:0] d;
-    rd(s, R_STATUS, d);
+    rd(s, STATUS_OFFSET, d);
     if (d[3:2] != 2'(st))
       tb_error($sformatf("slice %0d %s: STATUS.power_state %0d, expected %s", s, when, d[3:2], st.name()));
   endtask
@@ -101,7 +86,7 @@ class blr_test_power extends blr_test;
     logic [31:0] d;
     longint      t0 = tb_cycle;
     do begin
-      rd(s, R_STATUS, d);
+      rd(s, STATUS_OFFSET, d);
       if (tb_cycle - t0 > limit) begin
         tb_error($sformatf("slice %0d: STATUS.init_done not set in %0d cycles", s, limit));
         return;
@@ -117,15 +102,15 @@ class blr_test_power extends blr_test;
     pmu_pred_e   table_pred = env.pmu[s].predict(to, COND_UNKNOWN, COND_UNKNOWN);
     if (table_pred != PMU_FREE && want != PMU_FREE && table_pred != want)
       tb_error($sformatf("pmu %0d: test and agent table disagree on %s to %s", s, from.name(), to.name()));
-    wr(s, R_IRQ_STATUS, 32'h10);
+    wr(s, IRQ_STATUS_OFFSET, 32'h10);
     env.pmu[s].request_checked(to, want, ok);
     if (want != PMU_FREE && ok != (want == PMU_ACCEPT))
       $display("  (%s, slice %0d)", when, s);
     if (ok && from != to) begin
       expect_power(s, to, when);
-      rd(s, R_IRQ_STATUS, d);
+      rd(s, IRQ_STATUS_OFFSET, d);
       if (!d[4]) tb_error($sformatf("slice %0d %s: IRQ_STATUS[4] clear after an accepted change", s, when));
-      wr(s, R_IRQ_STATUS, 32'h10);
+      wr(s, IRQ_STATUS_OFFSET, 32'h10);
     end else if (!ok) expect_power(s, from, when);
   endtask
 
@@ -134,10 +119,10 @@ class blr_test_power extends blr_test;
   // ===========================================================================
   task automatic maint_start(int unsigned s, int unsigned op, int unsigned part = 0,
                              line_addr_t la = '0, int unsigned set = 0, int unsigned way = 0);
-    wr(s, R_IRQ_STATUS, 32'h8);
-    wr(s, R_MAINT_LO, la[31:0]);
-    wr(s, R_MAINT_HI, {4'(way), 12'(set), 6'b0, la[41:32]});
-    wr(s, R_MAINT_CMD, {19'b0, 5'(part), 5'b0, 3'(op)});
+    wr(s, IRQ_STATUS_OFFSET, 32'h8);
+    wr(s, MAINT_ADDR_LO_OFFSET, la[31:0]);
+    wr(s, MAINT_ADDR_HI_OFFSET, {4'(way), 12'(set), 6'b0, la[41:32]});
+    wr(s, MAINT_CMD_OFFSET, {19'b0, 5'(part), 5'b0, 3'(op)});
   endtask
 
   // Returns the cycles from the call until busy read 0
@@ -149,8 +134,8 @@ class blr_test_power extends blr_test;
     // Read STATUS first. An operation can end between the two reads, but busy
     // cannot rise again without a new command.
     forever begin
-      rd(s, R_STATUS, st);
-      rd(s, R_MAINT_CMD, cmd);
+      rd(s, STATUS_OFFSET, st);
+      rd(s, MAINT_CMD_OFFSET, cmd);
       if (!cmd[31]) break;
       if (!st[4]) tb_error($sformatf("slice %0d %s: MAINT_CMD.busy set but STATUS.maint_busy clear", s, what));
       if (tb_cycle - t0 > limit) begin
@@ -160,18 +145,18 @@ class blr_test_power extends blr_test;
       env.cycles(20);
     end
     cycles = tb_cycle - t0;
-    rd(s, R_STATUS, st);
+    rd(s, STATUS_OFFSET, st);
     if (st[4]) tb_error($sformatf("slice %0d %s: STATUS.maint_busy set after MAINT_CMD.busy cleared", s, what));
-    rd(s, R_IRQ_STATUS, st);
+    rd(s, IRQ_STATUS_OFFSET, st);
     if (!st[3]) tb_error($sformatf("slice %0d %s: IRQ_STATUS[3] clear after the operation", s, what));
     if (irq_enabled && env.vif[s].irq !== 1'b1)
       tb_error($sformatf("slice %0d %s: irq_o low with IRQ_STATUS[3] and IRQ_ENABLE[3] set", s, what));
-    wr(s, R_IRQ_STATUS, 32'h8);
+    wr(s, IRQ_STATUS_OFFSET, 32'h8);
   endtask
 
   task automatic expect_maint_busy(int unsigned s, string what);
     logic [31:0] cmd;
-    rd(s, R_MAINT_CMD, cmd);
+    rd(s, MAINT_CMD_OFFSET, cmd);
     if (!cmd[31]) tb_error($sformatf("slice %0d %s: MAINT_CMD.busy not set while the operation runs", s, what));
   endtask
 
@@ -277,7 +262,7 @@ class blr_test_pwr_transitions extends blr_test_power;
     // list does not expect, so the rest of that slice's list is skipped.
     for (int s = 0; s < cfg.slices; s++) begin
       pwr_state_e planned = PWR_ON;
-      wr(s, R_IRQ_ENABLE, 32'h10);
+      wr(s, IRQ_ENABLE_OFFSET, 32'h10);
       foreach (idle_steps[i]) begin
         pwr_state_e from = env.pmu[s].state;
         if (from != planned) begin
@@ -290,7 +275,7 @@ class blr_test_pwr_transitions extends blr_test_power;
         if (idle_steps[i].want == PMU_ACCEPT) planned = idle_steps[i].to;
         if (env.pmu[s].state == PWR_ON && from == PWR_OFF) wait_init_done(s);
       end
-      wr(s, R_IRQ_ENABLE, 32'h0);
+      wr(s, IRQ_ENABLE_OFFSET, 32'h0);
       if (env.pmu[s].state != PWR_ON) begin
         pmu(s, env.pmu[s].state == PWR_RETENTION ? env.pmu[s].before_retention : PWR_ON, PMU_ACCEPT,
             "return to ON", ok);
@@ -312,13 +297,13 @@ class blr_test_pwr_transitions extends blr_test_power;
 
     // Interrupt follows IRQ_ENABLE[4]
     env.wait_quiet();
-    wr(0, R_IRQ_ENABLE, 32'h10);
+    wr(0, IRQ_ENABLE_OFFSET, 32'h10);
     env.pmu[0].request_checked(PWR_RETENTION, PMU_ACCEPT, ok);
     env.cycles(2);
     check(env.vif[0].irq === 1'b1, "irq_o low after a power-state change with IRQ_ENABLE[4] set");
     env.pmu[0].request_checked(PWR_ON, PMU_ACCEPT, ok);
-    wr(0, R_IRQ_STATUS, 32'h10);
-    wr(0, R_IRQ_ENABLE, 32'h0);
+    wr(0, IRQ_STATUS_OFFSET, 32'h10);
+    wr(0, IRQ_ENABLE_OFFSET, 32'h0);
     env.cycles(2);
     check(env.vif[0].irq === 1'b0, "irq_o high after IRQ_STATUS[4] was cleared");
 
@@ -402,7 +387,7 @@ class blr_test_pwr_retention extends blr_test_power;
         check(env.vif[0].pmu_active === 1'b1, "pmu_active_o not raised by flits waiting in RETENTION");
       end
       env.cycles(200);
-      env.apb[0].expect_read(12'h000, 32'h424C_5201);
+      env.apb[0].expect_read(ID_OFFSET, 32'h424C_5201);
       check(env.mesh.dato_count[0] == dato0, "CompData sent in RETENTION");
       begin
         longint rsp1 = 0;
@@ -542,7 +527,7 @@ class blr_test_pwr_way_fill extends blr_test_power;
     a = q[0];
 
     // Fill reserved in way 12, the only way in partition 0's mask
-    wr(0, R_PART_MASK, 32'h0000_1000);
+    wr(0, PART_MASK_OFFSET, 32'h0000_1000);
     cfg.rd_lat = 1500;
     store(0, a, 0);
     begin
@@ -550,7 +535,7 @@ class blr_test_pwr_way_fill extends blr_test_power;
       while (env.mem[0].rd_pend.size() == 0 && tb_cycle - t0 < 2000) env.cycles(1);
       check(env.mem[0].rd_pend.size() != 0, "the fill's memory read was not issued");
     end
-    wr(0, R_PART_MASK, 32'h0000_00FF);
+    wr(0, PART_MASK_OFFSET, 32'h0000_00FF);
     wait_line(0, a);
     cfg.rd_lat = 40;
 
@@ -571,7 +556,7 @@ class blr_test_pwr_way_fill extends blr_test_power;
 
     // Gating group 3 drains way 12: the dirty line reaches memory
     env.wait_quiet();
-    wr(0, R_PWR_CFG, 32'h0000_4008);
+    wr(0, PWR_CFG_OFFSET, 32'h0000_4008);
     pmu(0, PWR_WAYS_REDUCED, PMU_ACCEPT, "WAYS_REDUCED gating the filled way", ok);
     if (!ok) begin
       tb_error("WAYS_REDUCED denied, so the drain of the filled way was not checked");
@@ -589,8 +574,8 @@ class blr_test_pwr_way_fill extends blr_test_power;
     check(reads(a) == r0 + 1, "read after the drain did not go to memory");
 
     pmu(0, PWR_ON, PMU_ACCEPT, "ON after WAYS_REDUCED", ok);
-    wr(0, R_PART_MASK, 32'h0000_FFFF);
-    wr(0, R_PWR_CFG, 32'h0000_400C);
+    wr(0, PART_MASK_OFFSET, 32'h0000_FFFF);
+    wr(0, PWR_CFG_OFFSET, 32'h0000_400C);
     report_pmu();
     env.final_check();
   endtask
@@ -665,11 +650,11 @@ class blr_test_pwr_maint_held extends blr_test_power;
     logic [31:0] st;
     longint      w0 = env.mem[s].writes;
     for (int i = 0; i < 3; i++) begin
-      rd(s, R_MAINT_CMD, cmd);
-      rd(s, R_STATUS, st);
+      rd(s, MAINT_CMD_OFFSET, cmd);
+      rd(s, STATUS_OFFSET, st);
       check(cmd[31], $sformatf("slice %0d %s: MAINT_CMD.busy clear while the command is held", s, what));
       check(st[4], $sformatf("slice %0d %s: STATUS.maint_busy clear while the command is held", s, what));
-      rd(s, R_IRQ_STATUS, st);
+      rd(s, IRQ_STATUS_OFFSET, st);
       check(!st[3], $sformatf("slice %0d %s: IRQ_STATUS[3] set while the command is held", s, what));
       env.cycles(cycles / 3);
     end
@@ -1041,7 +1026,7 @@ class blr_test_pwr_bank_idle extends blr_test_random;
   task pace_start();
     logic [31:0] d;
     for (int s = 0; s < cfg.slices; s++) begin
-      env.apb[s].read(12'h424, d);
+      env.apb[s].read(EVT_CNT_OFFSET + 12'(EVT_CNT_STRIDE * 9), d);
       pace_count[s] = d;
     end
     pace_cycle = tb_cycle;
@@ -1054,7 +1039,7 @@ class blr_test_pwr_bank_idle extends blr_test_random;
     longint      sum = 0;
     real         load;
     for (int s = 0; s < cfg.slices; s++) begin
-      env.apb[s].read(12'h424, d);
+      env.apb[s].read(EVT_CNT_OFFSET + 12'(EVT_CNT_STRIDE * 9), d);
       delta = d - pace_count[s][31:0];
       sum += delta;
       pace_count[s] = d;
@@ -1087,14 +1072,14 @@ class blr_test_pwr_bank_idle extends blr_test_random;
     pace_start();
     paced_cycles(3000);
     for (int s = 0; s < cfg.slices; s++) begin
-      env.apb[s].read(12'h424, d);
+      env.apb[s].read(EVT_CNT_OFFSET + 12'(EVT_CNT_STRIDE * 9), d);
       req0[s] = d;
       bank_counts_clear(s);
     end
     paced_cycles(window);
     for (int s = 0; s < cfg.slices; s++) begin
       real load;
-      env.apb[s].read(12'h424, d);
+      env.apb[s].read(EVT_CNT_OFFSET + 12'(EVT_CNT_STRIDE * 9), d);
       load = real'(longint'(d) - req0[s]) / real'(bank_cycles[s]);
       for (int b = 0; b < BANKS; b++) begin
         real off = bank_cycles[s] == 0 ? 0.0 : 1.0 - real'(bank_en_cycles[s][b]) / real'(bank_cycles[s]);
@@ -1173,7 +1158,7 @@ class blr_test_pwr_drain extends blr_test_power;
     unloaded = real'(env.mesh.dato_count[0] - dato0) / window;
 
     // Drain groups 2 and 3 with the reads running
-    wr(0, R_PWR_CFG, 32'h0000_400C);
+    wr(0, PWR_CFG_OFFSET, 32'h0000_400C);
     writes_in_flight_max[0] = 0;
     w0    = env.mem[0].writes;
     dato0 = env.mesh.dato_count[0];
@@ -1240,7 +1225,7 @@ class blr_test_pwr_reset_drain extends blr_test_power;
 
     // The request stays up through the reset, so it must be answered after the sweep
     cfg.wr_lat = 400;
-    wr(0, R_PWR_CFG, 32'h0000_400C);
+    wr(0, PWR_CFG_OFFSET, 32'h0000_400C);
     w0 = env.mem[0].writes;
     fork
       env.pmu[0].request(PWR_WAYS_REDUCED, ok, 400000);
@@ -1258,7 +1243,7 @@ class blr_test_pwr_reset_drain extends blr_test_power;
         cfg.wr_lat = 30;
 
         // APB transfer started in the first cycle after reset
-        env.apb[0].expect_read(R_STATUS, 32'h0, 32'h0000_001C);
+        env.apb[0].expect_read(STATUS_OFFSET, 32'h0, 32'h0000_001C);
         while (env.mesh.crd_req[0][blr_mesh::LANE_NEW] == 0) env.cycles(1);
         t_credit = tb_cycle;
       end

@@ -25,7 +25,7 @@ class blr_test_pwr_maint_off_flush extends blr_test_power;
     for (int i = 0; i < Lines; i++) q.push_back(line_of(0, 6000 + i));
     io_fill(q);
     env.cycles(300);
-    wr(0, R_IRQ_STATUS, 32'h8);
+    wr(0, IRQ_STATUS_OFFSET, 32'h8);
 
     // Slow memory writes keep the flush running while the command is written
     cfg.wr_lat = 1500;
@@ -39,7 +39,7 @@ class blr_test_pwr_maint_off_flush extends blr_test_power;
         env.cycles(200);
         maint_start(0, 4);
         entering = env.vif[0].pmu_accept !== 1'b1 && env.vif[0].pmu_deny !== 1'b1;
-        rd(0, R_MAINT_CMD, cmd);
+        rd(0, MAINT_CMD_OFFSET, cmd);
         check(cmd[31], "MAINT_CMD.busy clear after a command written during the flush for OFF");
       end
     join
@@ -58,9 +58,9 @@ class blr_test_pwr_maint_off_flush extends blr_test_power;
 
     // Held in OFF: busy in both registers, no interrupt
     for (int i = 0; i < 3; i++) begin
-      rd(0, R_MAINT_CMD, cmd);
-      rd(0, R_STATUS, st);
-      rd(0, R_IRQ_STATUS, irq);
+      rd(0, MAINT_CMD_OFFSET, cmd);
+      rd(0, STATUS_OFFSET, st);
+      rd(0, IRQ_STATUS_OFFSET, irq);
       check(cmd[31], "MAINT_CMD.busy clear in OFF with a command written during the flush");
       check(st[4], "STATUS.maint_busy clear in OFF with a command written during the flush");
       check(!irq[3], "IRQ_STATUS[3] set in OFF with a command written during the flush");
@@ -72,9 +72,9 @@ class blr_test_pwr_maint_off_flush extends blr_test_power;
     pmu(0, PWR_ON, PMU_ACCEPT, "ON after OFF with a held command", ok);
     t0 = tb_cycle;
     forever begin
-      rd(0, R_STATUS, st);
-      rd(0, R_IRQ_STATUS, irq);
-      rd(0, R_MAINT_CMD, cmd);
+      rd(0, STATUS_OFFSET, st);
+      rd(0, IRQ_STATUS_OFFSET, irq);
+      rd(0, MAINT_CMD_OFFSET, cmd);
       if (irq[3] && !st[0]) begin
         tb_error("the held command ended before the initialization sweep did");
         break;
@@ -86,12 +86,12 @@ class blr_test_pwr_maint_off_flush extends blr_test_power;
       end
       env.cycles(10);
     end
-    rd(0, R_STATUS, st);
-    rd(0, R_IRQ_STATUS, irq);
+    rd(0, STATUS_OFFSET, st);
+    rd(0, IRQ_STATUS_OFFSET, irq);
     check(st[0], "MAINT_CMD.busy clear while STATUS.init_done is clear");
     check(!st[4], "STATUS.maint_busy set after MAINT_CMD.busy cleared");
     check(irq[3], "IRQ_STATUS[3] clear after the wake, so the command written during the flush never ran");
-    wr(0, R_IRQ_STATUS, 32'h8);
+    wr(0, IRQ_STATUS_OFFSET, 32'h8);
     check(env.mem[0].writes == w0, $sformatf("%0d memory writes after the wake, the held flush must find every line invalid",
                                              env.mem[0].writes - w0));
     for (int p = 0; p < 16; p++) begin
@@ -180,7 +180,7 @@ class blr_test_pwr_ways_reduced_hits extends blr_test_power;
     env.io.pool   = writes_pool;
     env.io.active = 1;
     env.cycles(1000);
-    wr(0, R_PWR_CFG, 32'h0000_400C);
+    wr(0, PWR_CFG_OFFSET, 32'h0000_400C);
     dato0 = env.mesh.dato_count[0];
     t_req = tb_cycle;
     fork
@@ -276,8 +276,8 @@ class blr_test_maint_flush_done_mem extends blr_test_power;
 
     // Full flush with slow memory writes, done taken from irq_o
     cfg.wr_lat = 800;
-    wr(s, R_IRQ_STATUS, 32'hFF);
-    wr(s, R_IRQ_ENABLE, 32'h8);
+    wr(s, IRQ_STATUS_OFFSET, 32'hFF);
+    wr(s, IRQ_ENABLE_OFFSET, 32'h8);
     w0 = env.mem[s].writes;
     maint_start(s, 4);
     fork
@@ -305,7 +305,7 @@ class blr_test_maint_flush_done_mem extends blr_test_power;
                                              snoops_in_flight));
     end
     maint_wait(s, "full flush", cyc, 1);
-    wr(s, R_IRQ_ENABLE, 32'h0);
+    wr(s, IRQ_ENABLE_OFFSET, 32'h0);
     cfg.wr_lat = 30;
     env.wait_quiet();
     env.final_check();
@@ -364,7 +364,7 @@ class blr_test_scrub_off_pending extends blr_test_scrub_base;
           early_reads++;
         end
       for (int k = 0; k < 2; k++) begin
-        rd(0, R_ERR_STATUS + 12'(16 * k), d);
+        rd(0, ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * k), d);
         if (d[0]) begin
           tb_error($sformatf("round %0d: log %0d holds error type %0d after the wake from OFF", r, k, d[7:4]));
           kit.clear_log(0, k);

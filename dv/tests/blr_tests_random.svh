@@ -133,7 +133,7 @@ class blr_test_random extends blr_test;
       longint      rd_sum = 0;
       longint      wr_sum = 0;
       int unsigned lines = 0;
-      env.apb[s].read(12'h00C, stash_part);
+      env.apb[s].read(STASH_PART_OFFSET, stash_part);
       for (int set = 0; set < SETS; set++)
         for (int w = 0; w < WAYS; w++) begin
           tag_entry_t e = tag_entry_at(s, set_t'(set), w);
@@ -149,9 +149,9 @@ class blr_test_random extends blr_test;
                                when, s, la, e.part));
         end
       for (int p = 0; p < PARTS; p++) begin
-        env.apb[s].read(12'h200 + 12'(4 * p), d);
+        env.apb[s].read(PART_BW_RD_OFFSET + 12'(PART_BW_RD_STRIDE * p), d);
         rd_sum += d;
-        env.apb[s].read(12'h280 + 12'(4 * p), d);
+        env.apb[s].read(PART_BW_WR_OFFSET + 12'(PART_BW_WR_STRIDE * p), d);
         wr_sum += d;
       end
       $display("RESULT partition_monitors_slice%0d lines %0d bw_rd %0d reads %0d bw_wr %0d writes %0d", s, lines,

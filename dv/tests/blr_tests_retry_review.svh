@@ -384,11 +384,11 @@ class blr_test_retry_wait_bad_resend extends blr_test_retry_wait_claims;
   localparam int unsigned TIMER2_LAT = 1100;
   localparam logic [1:0]  NO_CREDIT  = 2'd2;
 
-  localparam logic [11:0] ErrStatus2 = 12'h320;
-  localparam logic [11:0] ErrAddrLo2 = 12'h324;
-  localparam logic [11:0] ErrAddrHi2 = 12'h328;
-  localparam logic [11:0] ErrLoc2    = 12'h32C;
-  localparam logic [11:0] EvtErrors  = 12'h420;
+  localparam logic [11:0] ErrStatus2 = ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * 2);
+  localparam logic [11:0] ErrAddrLo2 = ERR_ADDR_LO_OFFSET + 12'(ERR_ADDR_LO_STRIDE * 2);
+  localparam logic [11:0] ErrAddrHi2 = ERR_ADDR_HI_OFFSET + 12'(ERR_ADDR_HI_STRIDE * 2);
+  localparam logic [11:0] ErrLoc2    = ERR_LOC_OFFSET + 12'(ERR_LOC_STRIDE * 2);
+  localparam logic [11:0] EvtErrors  = EVT_CNT_OFFSET + 12'(EVT_CNT_STRIDE * 8);
 
   virtual function void configure(blr_tb_cfg cfg);
     super.configure(cfg);

@@ -7,13 +7,6 @@
 // =============================================================================
 class blr_scrub_kit;
 
-  localparam logic [11:0] R_CTRL        = 12'h004;
-  localparam logic [11:0] R_SCRUB_INTVL = 12'h010;
-  localparam logic [11:0] R_ERR_STATUS  = 12'h300;
-  localparam logic [11:0] R_ERR_ADDR_LO = 12'h304;
-  localparam logic [11:0] R_ERR_ADDR_HI = 12'h308;
-  localparam logic [11:0] R_ERR_LOC     = 12'h30C;
-
   // The specification gives one valid line per SCRUB_INTVL cycles, but not
   // the cost of stepping over sets that hold no valid line or of a scrub pass
   // that is replayed. The bounds allow 8 cycles per set stepped and 512 cycles
@@ -55,12 +48,12 @@ class blr_scrub_kit;
   // alloc_en and stash_en stay at their reset values
   task automatic scrub_on(int unsigned s, int unsigned cycles);
     interval[s] = cycles;
-    wr(s, R_SCRUB_INTVL, 32'(cycles));
-    wr(s, R_CTRL, 32'h7);
+    wr(s, SCRUB_INTVL_OFFSET, 32'(cycles));
+    wr(s, CTRL_OFFSET, 32'h7);
   endtask
 
   task automatic scrub_off(int unsigned s);
-    wr(s, R_CTRL, 32'h3);
+    wr(s, CTRL_OFFSET, 32'h3);
   endtask
 
   // ===========================================================================
@@ -81,24 +74,24 @@ class blr_scrub_kit;
   // ===========================================================================
   task automatic read_log(int unsigned s, int unsigned k, output log_t l);
     logic [31:0] d;
-    logic [11:0] base = 12'(16 * k);
-    rd(s, R_ERR_STATUS + base, d);
+    logic [11:0] base = 12'(ERR_STATUS_STRIDE * k);
+    rd(s, ERR_STATUS_OFFSET + base, d);
     l.valid    = d[0];
     l.overflow = d[1];
     l.etype    = err_type_e'(d[7:4]);
     l.syndrome = d[15:8];
     l.count    = d[31:16];
-    rd(s, R_ERR_ADDR_LO + base, d);
+    rd(s, ERR_ADDR_LO_OFFSET + base, d);
     l.la[31:0] = d;
-    rd(s, R_ERR_ADDR_HI + base, d);
+    rd(s, ERR_ADDR_HI_OFFSET + base, d);
     l.la[41:32] = d[9:0];
-    rd(s, R_ERR_LOC + base, d);
+    rd(s, ERR_LOC_OFFSET + base, d);
     l.set = d[11:0];
     l.way = d[19:16];
   endtask
 
   task automatic clear_log(int unsigned s, int unsigned k);
-    wr(s, R_ERR_STATUS + 12'(16 * k), 32'h1);
+    wr(s, ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * k), 32'h1);
   endtask
 
   // Polls log k until it holds an error. took is -1 when limit passes first.
@@ -107,7 +100,7 @@ class blr_scrub_kit;
     longint      t0 = tb_cycle;
     took = -1;
     forever begin
-      rd(s, R_ERR_STATUS + 12'(16 * k), d);
+      rd(s, ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * k), d);
       if (d[0]) begin
         took = tb_cycle - t0;
         break;
@@ -276,7 +269,7 @@ class blr_test_maint_scrub extends blr_test_scrub_base;
     check(took >= 0, "the backdoor row still holds the flipped bit, so the scrub wrote no repair");
     clear_logs(0);
     env.cycles(kit.walk_bound(0, 1));
-    rd(0, R_ERR_STATUS, d);
+    rd(0, ERR_STATUS_OFFSET, d);
     check(!d[0], "the line still has its error after the scrub repair");
     r0 = reads(a);
     load(1, a);
@@ -300,7 +293,7 @@ class blr_test_maint_scrub extends blr_test_scrub_base;
       evict((round + 8) % CLUSTERS, a);
     end
     env.wait_quiet();
-    rd(0, R_ERR_STATUS, d);
+    rd(0, ERR_STATUS_OFFSET, d);
     $display("COVER scrub_rounds_ce_count %0d", d[31:16]);
 
     // Once the writes stop, a new error is repaired in place
@@ -308,7 +301,7 @@ class blr_test_maint_scrub extends blr_test_scrub_base;
     kit.flip(id, row, 7);
     kit.wait_row(id, row, clean, kit.walk_bound(0, 1), took);
     check(took >= 0, "the scrub did not repair the line after the racing writes");
-    wr(0, R_CTRL, 32'h3);
+    wr(0, CTRL_OFFSET, 32'h3);
     load(0, a);
     env.final_check();
   endtask

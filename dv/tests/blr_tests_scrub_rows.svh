@@ -94,7 +94,7 @@ class blr_test_retry_wait_scrub_rows extends blr_test_scrub_rows_timed;
     for (int k = 0; k < 3; k++) kit.clear_log(0, k);
 
     // Fill without allocation, then the scrub with allocation back on
-    kit.wr(0, blr_scrub_kit::R_CTRL, 32'h2);
+    kit.wr(0, CTRL_OFFSET, 32'h2);
     fill(FILL - 1, 1000, 0, FILL_LAT);
     cfg.rd_lat = RD_SHORT;
     kit.scrub_on(0, INTERVAL);
@@ -143,7 +143,7 @@ class blr_test_retry_wait_scrub_rows extends blr_test_scrub_rows_timed;
       else tb_error($sformatf("row of 0x%011h not repaired within %0d cycles", x[i], bound));
     end
     kit.scrub_off(0);
-    kit.rd(0, 12'h300, status);
+    kit.rd(0, ERR_STATUS_OFFSET, status);
     $display("scrub repair: %0d of %0d rows repaired (%0d while the heads were sent), %0d corrected errors counted, %0d heads admitted at once (%0d with four free, longest wait %0d cycles), %0d retried",
              repaired, ids.size(), early, status[31:16], admitted, at_four, longest, retried);
     check(status[0] && status[31:16] > 0, "setup: the scrub logged no corrected data error, so no repair was asked for");

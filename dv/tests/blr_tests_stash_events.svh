@@ -7,8 +7,6 @@
 // =============================================================================
 virtual class blr_test_stash_evt extends blr_test_err_log;
 
-  localparam logic [11:0] EvtCnt0 = 12'h400;
-  localparam logic [11:0] EvtCtrl = 12'h480;
   localparam longint      Limit   = 2000;
 
   typedef struct { longint cycle; snp_flit_t f; } snp_rec_t;
@@ -40,7 +38,7 @@ virtual class blr_test_stash_evt extends blr_test_err_log;
       for (int l = 0; l < RSP_IN_LANES; l++)
         if (v.rspi_valid[l] === 1'b1) rspi_seen.push_back('{tb_cycle, l, v.rspi_flit[l]});
       if (v.psel === 1'b1 && v.penable === 1'b1 && v.pready === 1'b1 && v.pwrite === 1'b1
-          && v.paddr == EvtCtrl && v.pwdata[1])
+          && v.paddr == EVT_CTRL_OFFSET && v.pwdata[1])
         clear_cycles.push_back(tb_cycle);
     end
   endtask
@@ -159,7 +157,7 @@ virtual class blr_test_stash_evt extends blr_test_err_log;
   endtask
 
   task read_all_events(output logic [31:0] d[16]);
-    for (int n = 0; n < 16; n++) env.apb[0].read(EvtCnt0 + 12'(4 * n), d[n]);
+    for (int n = 0; n < 16; n++) env.apb[0].read(EVT_CNT_OFFSET + 12'(EVT_CNT_STRIDE * n), d[n]);
   endtask
 
   task expect_events(logic [31:0] pulls, logic [31:0] declines, string what);
@@ -486,8 +484,8 @@ class blr_test_evt_ctrl_freeze_clear extends blr_test_stash_evt;
     logic [31:0] p0, d0;
     int          snoops = snp_seen.size();
 
-    env.apb[0].write(EvtCtrl, 32'h1);
-    env.apb[0].expect_read(EvtCtrl, 32'h1, 32'h3);
+    env.apb[0].write(EVT_CTRL_OFFSET, 32'h1);
+    env.apb[0].expect_read(EVT_CTRL_OFFSET, 32'h1, 32'h3);
     read_all_events(held);
     stash_round_frozen(3, 1'b1, "pull while frozen");
     stash_round_frozen(6, 1'b0, "decline while frozen");
@@ -497,8 +495,8 @@ class blr_test_evt_ctrl_freeze_clear extends blr_test_stash_evt;
       check(now[n] == held[n], $sformatf("EVT_CNT[%0d] moved from %0d to %0d while frozen", n,
                                              held[n], now[n]));
 
-    env.apb[0].write(EvtCtrl, 32'h0);
-    env.apb[0].expect_read(EvtCtrl, 32'h0, 32'h3);
+    env.apb[0].write(EVT_CTRL_OFFSET, 32'h0);
+    env.apb[0].expect_read(EVT_CTRL_OFFSET, 32'h0, 32'h3);
     read_events(p0, d0);
     check(p0 == held[12] && d0 == held[13], "EVT_CNT[12] or [13] moved when freeze was cleared");
     stash_round(4, 1'b1, "pull after freeze");
@@ -527,8 +525,8 @@ class blr_test_evt_ctrl_freeze_clear extends blr_test_stash_evt;
     wait_slice_done(0, "before the clear");
     read_events(p0, d0);
     if (p0 == 0 || d0 == 0) setup_error($sformatf("EVT_CNT[12] %0d and EVT_CNT[13] %0d before the clear", p0, d0));
-    env.apb[0].write(EvtCtrl, 32'h2);
-    env.apb[0].expect_read(EvtCtrl, 32'h0, 32'h3);
+    env.apb[0].write(EVT_CTRL_OFFSET, 32'h2);
+    env.apb[0].expect_read(EVT_CTRL_OFFSET, 32'h0, 32'h3);
     read_all_events(all);
     for (int n = 0; n < 16; n++)
       check(all[n] == 0, $sformatf("EVT_CNT[%0d] reads %0d after the clear", n, all[n]));
@@ -561,7 +559,7 @@ class blr_test_evt_ctrl_freeze_clear extends blr_test_stash_evt;
     fork
       begin
         env.cycles(Lead);
-        env.apb[0].write(EvtCtrl, 32'h2);
+        env.apb[0].write(EVT_CTRL_OFFSET, 32'h2);
       end
       begin
         env.cycles(d);

@@ -7,7 +7,7 @@
 // =============================================================================
 virtual class blr_test_stray_write_review extends blr_test_stray_write;
 
-  localparam logic [11:0] ErrStatusFatal = 12'h310;
+  localparam logic [11:0] ErrStatusFatal = ERR_STATUS_OFFSET + 12'(ERR_STATUS_STRIDE * 1);
 
   // Port events of one round
   bit                watching;

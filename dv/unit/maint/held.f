@@ -11,4 +11,5 @@ rtl/power/blr_power_ctrl.sv
 rtl/regs/blr_regs_err_log.sv
 rtl/regs/blr_regs_events.sv
 rtl/regs/blr_regs.sv
+dv/env/blr_regs_tb_pkg.sv
 dv/unit/maint/tb_maint_held.sv

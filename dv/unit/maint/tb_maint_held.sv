@@ -5,13 +5,11 @@
 module tb_maint_held;
 
   import blr_pkg::*;
+  import blr_regs_tb_pkg::*;
 
   localparam int unsigned MaxErrors = 20;
   localparam int unsigned PassLatency = 5;
   localparam int unsigned AnswerLimit = 20 * SETS;
-  localparam logic [APB_ADDR_W-1:0] AddrStatus = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] AddrMaintCmd = 12'h018;
-  localparam logic [APB_ADDR_W-1:0] AddrIrqStatus = 12'h340;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -271,11 +269,11 @@ module tb_maint_held;
   // for as long as it is held
   task automatic expect_held(input string what);
     logic [APB_DATA_W-1:0] value;
-    read_reg(AddrMaintCmd, value);
+    read_reg(MAINT_CMD_OFFSET, value);
     if (!value[31]) fail($sformatf("%s: MAINT_CMD.busy clear while the command is held", what));
     if (value[2:0] != 3'd3) fail($sformatf("%s: MAINT_CMD.op reads %0d, written 3", what,
                                            value[2:0]));
-    read_reg(AddrStatus, value);
+    read_reg(STATUS_OFFSET, value);
     if (!value[4]) fail($sformatf("%s: STATUS.maint_busy clear while the command is held", what));
     if (op_first_pick >= 0) fail($sformatf("%s: the held operation started", what));
   endtask
@@ -294,10 +292,10 @@ module tb_maint_held;
     else if (op_first_pick <= after)
       fail($sformatf("%s: operation started in cycle %0d, not after cycle %0d", what,
                      op_first_pick, after));
-    read_reg(AddrIrqStatus, value);
+    read_reg(IRQ_STATUS_OFFSET, value);
     if (!value[3]) fail($sformatf("%s: IRQ_STATUS[3] clear after the operation", what));
-    write_reg(AddrIrqStatus, 32'h8);
-    read_reg(AddrMaintCmd, value);
+    write_reg(IRQ_STATUS_OFFSET, 32'h8);
+    read_reg(MAINT_CMD_OFFSET, value);
     if (value[31]) fail($sformatf("%s: MAINT_CMD.busy set after the operation", what));
   endtask
 
@@ -377,7 +375,7 @@ module tb_maint_held;
           while (!maint_busy) next_cycle();
           repeat ($urandom_range(0, SETS / 2)) next_cycle();
           if (!flush_req) fail("flush for OFF over before the command was written");
-          write_reg(AddrMaintCmd, 32'h0000_0503);
+          write_reg(MAINT_CMD_OFFSET, 32'h0000_0503);
           expect_held("during the flush");
           while (!pmu_accept && !pmu_deny) next_cycle();
           if (!pmu_accept || pwr_state != PWR_OFF) fail("OFF not accepted");
@@ -402,7 +400,7 @@ module tb_maint_held;
           pmu_req   = 1'b1;
           while (!maint_busy) next_cycle();
           repeat ($urandom_range(0, SETS / 4)) next_cycle();
-          write_reg(AddrMaintCmd, 32'h0000_0703);
+          write_reg(MAINT_CMD_OFFSET, 32'h0000_0703);
           expect_held("during the flush");
           fabric_req = 1'b1;
           next_cycle();
@@ -427,7 +425,7 @@ module tb_maint_held;
           drain_rise      = -1;
           op_start        = -1;
           fork
-            write_reg(AddrMaintCmd, 32'h0000_0503);
+            write_reg(MAINT_CMD_OFFSET, 32'h0000_0503);
             begin
               repeat (offset) next_cycle();
               pmu(PWR_WAYS_REDUCED, reduced);
