@@ -334,56 +334,46 @@ class blr_test_apb extends blr_test;
   } reg_spec_t;
 
   // Register map of the specification, section 8.2 and 8.3
+  // The addresses are written out from the specification, apart from the
+  // generated register package, so that the sweep checks the map itself.
   function reg_spec_t spec_of(logic [11:0] addr);
     reg_spec_t r = '{REG_NONE, 32'h0, 32'h0, 32'h0};
     int unsigned k;
     if (addr[1:0] != 2'b00) return r;
     case (addr)
-      ID_OFFSET:            r = '{REG_RO, 32'h424C_5201, 32'h0, 32'h0};
-      CTRL_OFFSET:          r = '{REG_RW, 32'h0000_0003, 32'h0000_0007, 32'h0};
-      STATUS_OFFSET:        r = '{REG_RO, 32'h0000_0001, 32'h0, 32'h0};
-      STASH_PART_OFFSET:    r = '{REG_RW, 32'h0000_001F, 32'h0000_001F, 32'h0};
-      SCRUB_INTVL_OFFSET:   r = '{REG_RW, 32'h0001_0000, 32'h00FF_FFFF, 32'h0};
-      PWR_CFG_OFFSET:       r = '{REG_RW, 32'h0000_400C, 32'h0000_FF0F, 32'h0};
-      MAINT_CMD_OFFSET:     r = '{REG_RW, 32'h0000_0000, 32'h0000_1F07, 32'h0};
-      MAINT_ADDR_LO_OFFSET: r = '{REG_RW, 32'h0000_0000, 32'hFFFF_FFFF, 32'h0};
-      MAINT_ADDR_HI_OFFSET: r = '{REG_RW, 32'h0000_0000, 32'hFFFF_03FF, 32'h0};
-      IRQ_STATUS_OFFSET:    r = '{REG_W1C, 32'h0, 32'h0, 32'h0000_001F};
-      IRQ_ENABLE_OFFSET:    r = '{REG_RW, 32'h0, 32'h0000_001F, 32'h0};
-      EVT_CTRL_OFFSET:      r = '{REG_RW, 32'h0, 32'h0000_0001, 32'h0};
+      12'h000: r = '{REG_RO, 32'h424C_5201, 32'h0, 32'h0};
+      12'h004: r = '{REG_RW, 32'h0000_0003, 32'h0000_0007, 32'h0};
+      12'h008: r = '{REG_RO, 32'h0000_0001, 32'h0, 32'h0};
+      12'h00C: r = '{REG_RW, 32'h0000_001F, 32'h0000_001F, 32'h0};
+      12'h010: r = '{REG_RW, 32'h0001_0000, 32'h00FF_FFFF, 32'h0};
+      12'h014: r = '{REG_RW, 32'h0000_400C, 32'h0000_FF0F, 32'h0};
+      12'h018: r = '{REG_RW, 32'h0000_0000, 32'h0000_1F07, 32'h0};
+      12'h01C: r = '{REG_RW, 32'h0000_0000, 32'hFFFF_FFFF, 32'h0};
+      12'h020: r = '{REG_RW, 32'h0000_0000, 32'hFFFF_03FF, 32'h0};
+      12'h340: r = '{REG_W1C, 32'h0, 32'h0, 32'h0000_001F};
+      12'h344: r = '{REG_RW, 32'h0, 32'h0000_001F, 32'h0};
+      12'h480: r = '{REG_RW, 32'h0, 32'h0000_0001, 32'h0};
       default: ;
     endcase
     if (r.kind != REG_NONE) return r;
-    if (in_array(addr, NODE_MAP_OFFSET, NODE_MAP_STRIDE, NODE_MAP_COUNT)) begin
-      k = (addr - NODE_MAP_OFFSET) / NODE_MAP_STRIDE;
+    if (addr >= 12'h040 && addr < 12'h080) begin
+      k = (addr - 12'h040) / 4;
       return '{REG_RW, 32'h8000_0000 + k, 32'h8000_003F, 32'h0};
     end
-    if (in_array(addr, PART_MASK_OFFSET, PART_MASK_STRIDE, PART_MASK_COUNT))
-      return '{REG_RW, 32'h0000_FFFF, 32'h0000_FFFF, 32'h0};
-    if (in_array(addr, PART_QUOTA_OFFSET, PART_QUOTA_STRIDE, PART_QUOTA_COUNT))
-      return '{REG_RW, 32'h0000_8000, 32'h0001_FFFF, 32'h0};
-    if (in_array(addr, PART_OCC_OFFSET, PART_OCC_STRIDE, PART_OCC_COUNT)
-        || in_array(addr, PART_BW_RD_OFFSET, PART_BW_RD_STRIDE, PART_BW_RD_COUNT)
-        || in_array(addr, PART_BW_WR_OFFSET, PART_BW_WR_STRIDE, PART_BW_WR_COUNT))
+    if (addr >= 12'h080 && addr < 12'h100) return '{REG_RW, 32'h0000_FFFF, 32'h0000_FFFF, 32'h0};
+    if (addr >= 12'h100 && addr < 12'h180) return '{REG_RW, 32'h0000_8000, 32'h0001_FFFF, 32'h0};
+    if (addr >= 12'h180 && addr < 12'h300) return '{REG_RO, 32'h0, 32'h0, 32'h0};
+    if (addr >= 12'h300 && addr < 12'h330) begin
+      if (addr[3:0] == 4'h0) return '{REG_W1C, 32'h0, 32'h0, 32'h0000_0001};
       return '{REG_RO, 32'h0, 32'h0, 32'h0};
-    if (in_array(addr, ERR_STATUS_OFFSET, ERR_STATUS_STRIDE, ERR_STATUS_COUNT))
-      return '{REG_W1C, 32'h0, 32'h0, 32'h0000_0001};
-    if (in_array(addr, ERR_ADDR_LO_OFFSET, ERR_ADDR_LO_STRIDE, ERR_ADDR_LO_COUNT)
-        || in_array(addr, ERR_ADDR_HI_OFFSET, ERR_ADDR_HI_STRIDE, ERR_ADDR_HI_COUNT)
-        || in_array(addr, ERR_LOC_OFFSET, ERR_LOC_STRIDE, ERR_LOC_COUNT)
-        || in_array(addr, EVT_CNT_OFFSET, EVT_CNT_STRIDE, EVT_CNT_COUNT))
-      return '{REG_RO, 32'h0, 32'h0, 32'h0};
+    end
+    if (addr >= 12'h400 && addr < 12'h440) return '{REG_RO, 32'h0, 32'h0, 32'h0};
     return r;
-  endfunction
-
-  // Element of a register array
-  function bit in_array(logic [11:0] addr, logic [11:0] base, int unsigned stride, int unsigned count);
-    return addr >= base && int'(addr - base) < stride * count && int'(addr - base) % stride == 0;
   endfunction
 
   // MAINT_CMD must never be written with a nonzero op
   function logic [31:0] safe(logic [11:0] addr, logic [31:0] v);
-    return addr == MAINT_CMD_OFFSET ? v & ~32'h7 : v;
+    return addr == 12'h018 ? v & ~32'h7 : v;
   endfunction
 
   task check_all(blr_apb_agent a, string when);
