@@ -50,6 +50,10 @@ APB and PMU agents                       APB accesses with the expected PSLVERR 
                                          transition table (specification, section 10.2), allowing 4
                                          cycles for ``pmu_active_o`` to rise and 1,000 for an answer
                                          to drop.
+Port log (``blr_port_log``, one per      The fabric flits and APB writes of the slice, each with its
+slice)                                   cycle, sampled with the other outputs. The stash event
+                                         comparison reads each cycle's flits from it, and a test can
+                                         keep the entries to search them later.
 Reset                                    ``reset_domain`` resets the slices, mesh stops, memories
                                          (transfers dropped, lines kept) and agents (caches
                                          invalidated) together.

@@ -18,6 +18,7 @@ class blr_env;
   blr_apb_agent        apb[4];
   blr_pmu_agent        pmu[4];
   blr_rule1_monitor    rule1;
+  blr_port_log         port_log[4];
 
   int unsigned         reset_hold;
   bit                  in_reset;
@@ -42,6 +43,7 @@ class blr_env;
       apb[s]      = new(vif[s], s);
       pmu[s]      = new(vif[s], s);
       pmu[s].env  = this;
+      port_log[s] = new();
     end
     for (int c = 0; c < CLUSTERS; c++) begin
       blr_cluster_view view;
@@ -87,10 +89,11 @@ class blr_env;
       mesh.drive();
       for (int s = 0; s < cfg.slices; s++) mem[s].drive();
       #6;
+      for (int s = 0; s < cfg.slices; s++) port_log[s].sample(vif[s]);
       mesh.sample();
       for (int s = 0; s < cfg.slices; s++) sb.home.observe(s, vif[s]);
       for (int s = 0; s < cfg.slices; s++) rule1.observe(s, vif[s]);
-      for (int s = 0; s < cfg.slices; s++) note_stash_answers(s, vif[s]);
+      for (int s = 0; s < cfg.slices; s++) note_stash_answers(s);
       for (int s = 0; s < cfg.slices; s++) mem[s].sample();
       if (!in_reset) begin
         for (int c = 0; c < CLUSTERS; c++) cl[c].step();
@@ -207,17 +210,19 @@ class blr_env;
   // SnpStash answers at the ports
   // ===========================================================================
   // A SnpStash is open from its SNP flit until its target's SnpResp for the
-  // same home ID crosses an RSP-in lane, which is a pull or a decline
-  function void note_stash_answers(int unsigned s, virtual blr_slice_if v);
-    if (v.rst_ni !== 1'b1) return;
-    if (v.snp_valid === 1'b1 && v.snp_flit.opcode == SNP_STASH) begin
-      stash_open[s * 128 + int'(v.snp_flit.txn_id)] = v.snp_flit.tgt_id;
-      stash_sent[s]++;
-    end
-    for (int l = 0; l < RSP_IN_LANES; l++) begin
-      rspi_flit_t  f = v.rspi_flit[l];
+  // same home ID crosses an RSP-in lane, which is a pull or a decline. The
+  // flits are those of the current cycle in the slice's port log.
+  function void note_stash_answers(int unsigned s);
+    blr_port_log p = port_log[s];
+    for (int i = p.snp_first; i < p.snp.size(); i++)
+      if (p.snp[i].f.opcode == SNP_STASH) begin
+        stash_open[s * 128 + int'(p.snp[i].f.txn_id)] = p.snp[i].f.tgt_id;
+        stash_sent[s]++;
+      end
+    for (int i = p.rspi_first; i < p.rspi.size(); i++) begin
+      rspi_flit_t  f = p.rspi[i].f;
       int unsigned k = s * 128 + int'(f.txn_id);
-      if (v.rspi_valid[l] !== 1'b1 || f.opcode != RSPI_SNP_RESP) continue;
+      if (f.opcode != RSPI_SNP_RESP) continue;
       if (!stash_open.exists(k) || stash_open[k] != f.src_id) continue;
       stash_open.delete(k);
       if (f.pull) stash_pulls[s]++;

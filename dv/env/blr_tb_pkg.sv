@@ -14,6 +14,7 @@ package blr_tb_pkg;
   `include "blr_ctrl_agents.svh"
   `include "blr_pmu_agent.svh"
   `include "blr_scrub_hooks.svh"
+  `include "blr_port_log.svh"
   `include "blr_env.svh"
   `include "blr_quota_sb.svh"
   `include "blr_stash_sb.svh"

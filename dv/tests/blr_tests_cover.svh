@@ -14,6 +14,8 @@ virtual class blr_test_err_log extends blr_test;
   localparam logic [11:0] IrqStatus = 12'h340;
   localparam logic [11:0] EvtErrors = 12'h420;
 
+  localparam logic [11:0] ErrStatusFatal = 12'h310;
+
   logic [31:0] evt_base;
   longint      injected;
 
@@ -81,6 +83,33 @@ virtual class blr_test_err_log extends blr_test;
     env.apb[0].write(ErrStatus, 32'h1);
     env.apb[0].write(IrqStatus, 32'h4);
     env.apb[0].expect_read(ErrStatus, 32'h0, 32'hFFFF_0003);
+  endtask
+
+  // Error logs cleared after a checked error
+  virtual task clear_logs();
+    clear_log();
+    mark_error_events();
+  endtask
+
+  // Log 2 holds count errors of type t, the first for home_id, with the
+  // overflow bit exactly when there is more than one, and log 1 is empty.
+  // The syndrome of ERR_BAD_RSP and ERR_BAD_DAT is the home ID (section
+  // 8.3). The address fields are not compared, because section 11 does not
+  // say whether a flit for a live home ID can be located.
+  task expect_home_errors(err_type_e t, int unsigned home_id, int unsigned count, string what);
+    logic [31:0] status;
+    env.wait_quiet();
+    env.cycles(16);
+    env.apb[0].read(ErrStatus, status);
+    check(status[0] === 1'b1 && status[1] === (count > 1) && status[7:4] == 4'(t) &&
+          status[15:8] == 8'(home_id) && status[31:16] == 16'(count),
+          $sformatf("%s: log 2 reads %08h (type %0d, home ID %0d, count %0d, overflow %0b), expected %0d %s from home ID %0d",
+                    what, status, status[7:4], status[15:8], status[31:16], status[1], count, t.name(), home_id));
+    env.apb[0].read(ErrStatusFatal, status);
+    check(!status[0], $sformatf("%s: log 1 reads %08h (type %0d), expected empty", what, status, status[7:4]));
+    env.apb[0].expect_read(IrqStatus, 32'h4, 32'h4);
+    expect_error_events(what);
+    clear_logs();
   endtask
 
   // One bad flit or beat at a time: logged once, counted once

@@ -3,7 +3,7 @@
 // =============================================================================
 
 // =============================================================================
-// Stash rounds on slice 0 with a port record
+// Stash rounds on slice 0, read from its port log
 // =============================================================================
 virtual class blr_test_stash_evt extends blr_test_err_log;
 
@@ -11,12 +11,9 @@ virtual class blr_test_stash_evt extends blr_test_err_log;
   localparam logic [11:0] EvtCtrl = 12'h480;
   localparam longint      Limit   = 2000;
 
-  typedef struct { longint cycle; snp_flit_t f; } snp_rec_t;
-  typedef struct { longint cycle; int unsigned lane; rspi_flit_t f; } rspi_rec_t;
+  typedef blr_port_log::rspi_rec_t rspi_rec_t;
 
-  snp_rec_t    snp_seen[$];
-  rspi_rec_t   rspi_seen[$];
-  longint      clear_cycles[$];
+  blr_port_log ports;
   longint      since;
   int unsigned next_line = 200;
 
@@ -27,29 +24,11 @@ virtual class blr_test_stash_evt extends blr_test_err_log;
     cfg.evict_notice = 1;
   endfunction
 
-  // Port record of slice 0
-  // Sampled 5 units after the edge, once the mesh has driven the inbound
-  // flits and tb_cycle has advanced.
-  task port_record();
-    virtual blr_slice_if v = env.vif[0];
-    forever begin
-      @(posedge v.clk_i);
-      #5;
-      if (v.rst_ni !== 1'b1) continue;
-      if (v.snp_valid === 1'b1) snp_seen.push_back('{tb_cycle, v.snp_flit});
-      for (int l = 0; l < RSP_IN_LANES; l++)
-        if (v.rspi_valid[l] === 1'b1) rspi_seen.push_back('{tb_cycle, l, v.rspi_flit[l]});
-      if (v.psel === 1'b1 && v.penable === 1'b1 && v.pready === 1'b1 && v.pwrite === 1'b1
-          && v.paddr == EvtCtrl && v.pwdata[1])
-        clear_cycles.push_back(tb_cycle);
-    end
-  endtask
-
+  // Slice 0's port log is kept from here to the end of the test
   task begin_test();
     start();
-    fork
-      port_record();
-    join_none
+    ports      = env.port_log[0];
+    ports.keep = 1'b1;
     clear_log();
     mark_error_events();
   endtask
@@ -68,10 +47,10 @@ virtual class blr_test_stash_evt extends blr_test_err_log;
   endfunction
 
   function int snoop_home(int unsigned c, line_addr_t la, snp_op_e op);
-    foreach (snp_seen[i])
-      if (snp_seen[i].cycle >= since && snp_seen[i].f.tgt_id == NODE_W'(c) && snp_seen[i].f.addr == la
-          && snp_seen[i].f.opcode == op)
-        return int'(snp_seen[i].f.txn_id);
+    foreach (ports.snp[i])
+      if (ports.snp[i].cycle >= since && ports.snp[i].f.tgt_id == NODE_W'(c) && ports.snp[i].f.addr == la
+          && ports.snp[i].f.opcode == op)
+        return int'(ports.snp[i].f.txn_id);
     return -1;
   endfunction
 
@@ -89,10 +68,10 @@ virtual class blr_test_stash_evt extends blr_test_err_log;
   // Answers of node src for home ID h at the RSP-in ports, in port order
   function void answers(int unsigned src, int home_id, ref rspi_rec_t q[$]);
     q.delete();
-    foreach (rspi_seen[i])
-      if (rspi_seen[i].cycle >= since && rspi_seen[i].f.opcode == RSPI_SNP_RESP
-          && rspi_seen[i].f.src_id == NODE_W'(src) && int'(rspi_seen[i].f.txn_id) == home_id)
-        q.push_back(rspi_seen[i]);
+    foreach (ports.rspi[i])
+      if (ports.rspi[i].cycle >= since && ports.rspi[i].f.opcode == RSPI_SNP_RESP
+          && ports.rspi[i].f.src_id == NODE_W'(src) && int'(ports.rspi[i].f.txn_id) == home_id)
+        q.push_back(ports.rspi[i]);
   endfunction
 
   task wait_answers(int unsigned src, int home_id, int unsigned n, string what, ref rspi_rec_t q[$]);
@@ -169,25 +148,6 @@ virtual class blr_test_stash_evt extends blr_test_err_log;
     check(p == pulls && d == declines,
           $sformatf("%s: EVT_CNT[12] %0d and EVT_CNT[13] %0d, expected %0d and %0d", what, p, d, pulls,
                     declines));
-  endtask
-
-  // One dropped answer in log 2
-  // The syndrome holds the home ID (section 8.3). The address fields are not
-  // compared, because section 11 does not say whether a dropped answer for a
-  // live home ID can be located.
-  task expect_bad_rsp(int home_id, string what);
-    logic [31:0] d;
-    env.wait_quiet();
-    env.cycles(16);
-    env.apb[0].read(ErrStatus, d);
-    check(d[0] === 1'b1 && d[1] === 1'b0 && d[7:4] == 4'(ERR_BAD_RSP) && d[15:8] == 8'(home_id)
-          && d[31:16] == 16'd1,
-          $sformatf("%s: ERR_STATUS[2] %08h, expected ERR_BAD_RSP for home ID %0d counted once", what, d,
-                    home_id));
-    env.apb[0].expect_read(IrqStatus, 32'h4, 32'h4);
-    expect_error_events(what);
-    clear_log();
-    mark_error_events();
   endtask
 
   // Unheld StashWrite answered as asked, counted as seen at the ports
@@ -344,7 +304,7 @@ class blr_test_evt_stash_bad_answers extends blr_test_stash_evt;
     expect_events(p0 + 32'(q[0].f.pull), d0 + 32'(!q[0].f.pull), what);
     expect_state(Target, x, q[0].f.pull ? ST_E : ST_I, what);
     expect_state(Other, x, ST_I, what);
-    expect_bad_rsp(home_id, what);
+    expect_home_errors(ERR_BAD_RSP, home_id, 1, what);
   endtask
 
   // Pull set in the SnpResp of cluster 1 to a snoop for cluster 4's request.
@@ -393,13 +353,13 @@ class blr_test_evt_stash_bad_answers extends blr_test_stash_evt;
     expect_events(p0, d0, what);
     expect_state(1, x, unique_req ? ST_I : ST_S, what);
     expect_state(4, x, unique_req ? ST_M : ST_S, what);
-    expect_bad_rsp(home_id, what);
+    expect_home_errors(ERR_BAD_RSP, home_id, 1, what);
   endtask
 
   function bit ack_seen(int home_id, longint from, longint last);
-    foreach (rspi_seen[i])
-      if (rspi_seen[i].f.opcode == RSPI_COMP_ACK && int'(rspi_seen[i].f.txn_id) == home_id
-          && rspi_seen[i].cycle >= from && rspi_seen[i].cycle <= last) return 1;
+    foreach (ports.rspi[i])
+      if (ports.rspi[i].f.opcode == RSPI_COMP_ACK && int'(ports.rspi[i].f.txn_id) == home_id
+          && ports.rspi[i].cycle >= from && ports.rspi[i].cycle <= last) return 1;
     return 0;
   endfunction
 
@@ -438,7 +398,7 @@ class blr_test_evt_stash_bad_answers extends blr_test_stash_evt;
     if (q[0].f.pull != pull) setup_error($sformatf("%s: the target answered pull %0b", what, q[0].f.pull));
     expect_events(p0 + 32'(q[0].f.pull), d0 + 32'(!q[0].f.pull), what);
     expect_state(Target, x, q[0].f.pull ? ST_E : ST_I, what);
-    expect_bad_rsp(home_id, what);
+    expect_home_errors(ERR_BAD_RSP, home_id, 1, what);
   endtask
 
   virtual task body();
@@ -475,6 +435,8 @@ class blr_test_evt_ctrl_freeze_clear extends blr_test_stash_evt;
   localparam int unsigned Sweep = 32;
   localparam int unsigned Lead  = 24;
 
+  longint clear_cycles[$];
+
   virtual function void configure(blr_tb_cfg cfg);
     super.configure(cfg);
     cfg.stash_events = 0;
@@ -484,14 +446,14 @@ class blr_test_evt_ctrl_freeze_clear extends blr_test_stash_evt;
     logic [31:0] held[16];
     logic [31:0] now[16];
     logic [31:0] p0, d0;
-    int          snoops = snp_seen.size();
+    int          snoops = ports.snp.size();
 
     env.apb[0].write(EvtCtrl, 32'h1);
     env.apb[0].expect_read(EvtCtrl, 32'h1, 32'h3);
     read_all_events(held);
     stash_round_frozen(3, 1'b1, "pull while frozen");
     stash_round_frozen(6, 1'b0, "decline while frozen");
-    if (snp_seen.size() <= snoops) setup_error("no SNP flit crossed the port while frozen");
+    if (ports.snp.size() <= snoops) setup_error("no SNP flit crossed the port while frozen");
     read_all_events(now);
     for (int n = 0; n < 16; n++)
       check(now[n] == held[n], $sformatf("EVT_CNT[%0d] moved from %0d to %0d while frozen", n,
@@ -537,14 +499,25 @@ class blr_test_evt_ctrl_freeze_clear extends blr_test_stash_evt;
     expect_events(32'd1, 32'd1, "after the clear");
   endtask
 
+  // Cycles of the EVT_CTRL writes with clear set, from the port log
+  function void find_clears();
+    clear_cycles.delete();
+    foreach (ports.apb_writes[i])
+      if (ports.apb_writes[i].addr == EvtCtrl && ports.apb_writes[i].data[1])
+        clear_cycles.push_back(ports.apb_writes[i].cycle);
+  endfunction
+
   // Held pull released d cycles after the clear's write was started
   task sweep_round(int unsigned d, ref int offsets[$], ref bit values[$]);
     line_addr_t  x = fresh_line();
     logic [31:0] p0, d0, p1, d1;
     int          home_id;
     rspi_rec_t   q[$];
-    int unsigned clears = clear_cycles.size();
+    int unsigned clears;
     string       what = $sformatf("sweep %0d", d);
+
+    find_clears();
+    clears = clear_cycles.size();
 
     // Two pulls, so that a kept count shows
     stash_round(8, 1'b1, {what, ", first pull"});
@@ -573,6 +546,7 @@ class blr_test_evt_ctrl_freeze_clear extends blr_test_stash_evt;
     wait_answers(10, home_id, 1, what, q);
     env.wait_quiet();
     read_events(p1, d1);
+    find_clears();
     if (q.size() == 0 || clear_cycles.size() != clears + 1) begin
       setup_error($sformatf("%s: %0d answers and %0d clears at the ports", what, q.size(),
                             clear_cycles.size() - clears));

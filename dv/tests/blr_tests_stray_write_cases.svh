@@ -7,110 +7,93 @@
 // =============================================================================
 virtual class blr_test_stray_write_case extends blr_test_stray_write_review;
 
-  typedef struct { longint at; req_flit_t  f; } req_seen_t;
-  typedef struct { longint at; snp_flit_t  f; } snp_seen_t;
-  typedef struct { longint at; rsp_flit_t  f; } rsp_seen_t;
-  typedef struct { longint at; rspi_flit_t f; } rspi_seen_t;
-  typedef struct { longint at; dati_flit_t f; } dati_seen_t;
-  typedef struct { longint at; dato_flit_t f; } dato_seen_t;
+  localparam longint Never = 64'h7FFF_FFFF_FFFF_FFFF;
 
-  bit          logging;
+  blr_port_log ports;
   int unsigned log_gen;
-  req_seen_t   req_log[$];
-  snp_seen_t   snp_log[$];
-  rsp_seen_t   rsp_log[$];
-  rspi_seen_t  rspi_log[$];
-  dati_seen_t  dati_log[$];
-  dato_seen_t  dato_log[$];
+  longint      log_from = Never;
+  longint      log_to = Never;
 
-  // Every fabric flit of slice 0, sampled with the environment
+  // Every fabric flit of slice 0, read from the environment's port log from
+  // the first cycle after the next edge up to the sample after log_stop
   task automatic log_start();
     int unsigned gen = ++log_gen;
-    req_log.delete();
-    snp_log.delete();
-    rsp_log.delete();
-    rspi_log.delete();
-    dati_log.delete();
-    dato_log.delete();
-    logging = 1;
+    log_from = Never;
+    log_to   = Never;
+    ports = env.port_log[0];
+    ports.clear();
+    ports.keep = 1'b1;
     fork
-      while (logging && gen == log_gen) begin
+      begin
         env.cycles(1);
-        #8;
-        log_cycle();
+        if (gen == log_gen) log_from = tb_cycle + 1;
       end
     join_none
   endtask
 
-  function void log_cycle();
-    virtual blr_slice_if v = env.vif[0];
-    if (v.rst_ni !== 1'b1) return;
-    if (v.req_valid === 1'b1) req_log.push_back('{tb_cycle, v.req_flit});
-    if (v.snp_valid === 1'b1) snp_log.push_back('{tb_cycle, v.snp_flit});
-    if (v.rsp_valid === 1'b1) rsp_log.push_back('{tb_cycle, v.rsp_flit});
-    for (int l = 0; l < RSP_IN_LANES; l++)
-      if (v.rspi_valid[l] === 1'b1) rspi_log.push_back('{tb_cycle, v.rspi_flit[l]});
-    if (v.dati_valid === 1'b1) dati_log.push_back('{tb_cycle, v.dati_flit});
-    if (v.dato_valid === 1'b1) dato_log.push_back('{tb_cycle, v.dato_flit});
+  function void log_stop();
+    log_to = ports.next_stamp();
   endfunction
 
-  function void log_stop();
-    logging = 0;
+  function bit logged(longint cycle);
+    return cycle >= log_from && cycle <= log_to;
   endfunction
 
   // ===========================================================================
   // Log queries, each the cycle of the first match or -1
   // ===========================================================================
   function longint req_at(req_op_e op, int unsigned src, line_addr_t la);
-    foreach (req_log[i])
-      if (req_log[i].f.opcode == op && req_log[i].f.src_id == NODE_W'(src) && req_log[i].f.addr == la)
-        return req_log[i].at;
+    foreach (ports.req[i])
+      if (logged(ports.req[i].cycle) && ports.req[i].f.opcode == op &&
+          ports.req[i].f.src_id == NODE_W'(src) && ports.req[i].f.addr == la)
+        return ports.req[i].cycle;
     return -1;
   endfunction
 
   function longint rsp_at(rsp_op_e op, int unsigned tgt, int unsigned txn, output int dbid);
     dbid = -1;
-    foreach (rsp_log[i])
-      if (rsp_log[i].f.opcode == op && rsp_log[i].f.tgt_id == NODE_W'(tgt) && rsp_log[i].f.txn_id == TXN_W'(txn)) begin
-        dbid = int'(rsp_log[i].f.dbid);
-        return rsp_log[i].at;
+    foreach (ports.rsp[i])
+      if (logged(ports.rsp[i].cycle) && ports.rsp[i].f.opcode == op &&
+          ports.rsp[i].f.tgt_id == NODE_W'(tgt) && ports.rsp[i].f.txn_id == TXN_W'(txn)) begin
+        dbid = int'(ports.rsp[i].f.dbid);
+        return ports.rsp[i].cycle;
       end
     return -1;
   endfunction
 
   function longint snp_at(snp_op_e op, int unsigned tgt, int unsigned home_id);
-    foreach (snp_log[i])
-      if (snp_log[i].f.opcode == op && snp_log[i].f.tgt_id == NODE_W'(tgt) &&
-          snp_log[i].f.txn_id == HOME_ID_W'(home_id))
-        return snp_log[i].at;
+    foreach (ports.snp[i])
+      if (logged(ports.snp[i].cycle) && ports.snp[i].f.opcode == op &&
+          ports.snp[i].f.tgt_id == NODE_W'(tgt) && ports.snp[i].f.txn_id == HOME_ID_W'(home_id))
+        return ports.snp[i].cycle;
     return -1;
   endfunction
 
   // Answer to home_id on either RSP-in lane
   function longint answer_at(int unsigned home_id, rspi_op_e op, int unsigned src);
-    foreach (rspi_log[i])
-      if (rspi_log[i].f.opcode == op && rspi_log[i].f.src_id == NODE_W'(src) &&
-          rspi_log[i].f.txn_id == HOME_ID_W'(home_id))
-        return rspi_log[i].at;
+    foreach (ports.rspi[i])
+      if (logged(ports.rspi[i].cycle) && ports.rspi[i].f.opcode == op &&
+          ports.rspi[i].f.src_id == NODE_W'(src) && ports.rspi[i].f.txn_id == HOME_ID_W'(home_id))
+        return ports.rspi[i].cycle;
     return -1;
   endfunction
 
   // With match_data clear the data is not compared
   function longint dati_at(int unsigned home_id, dati_op_e op, int unsigned src, bit cancel,
                            logic [LINE_W-1:0] data, bit match_data = 1'b1);
-    foreach (dati_log[i])
-      if (dati_log[i].f.opcode == op && dati_log[i].f.src_id == NODE_W'(src) &&
-          dati_log[i].f.txn_id == HOME_ID_W'(home_id) && dati_log[i].f.cancel == cancel &&
-          (!match_data || dati_log[i].f.data === data))
-        return dati_log[i].at;
+    foreach (ports.dati[i])
+      if (logged(ports.dati[i].cycle) && ports.dati[i].f.opcode == op &&
+          ports.dati[i].f.src_id == NODE_W'(src) && ports.dati[i].f.txn_id == HOME_ID_W'(home_id) &&
+          ports.dati[i].f.cancel == cancel && (!match_data || ports.dati[i].f.data === data))
+        return ports.dati[i].cycle;
     return -1;
   endfunction
 
   function longint stash_data_at(int unsigned home_id, int unsigned tgt);
-    foreach (dato_log[i])
-      if (dato_log[i].f.tgt_id == NODE_W'(tgt) && dato_log[i].f.dbid == HOME_ID_W'(home_id) &&
-          dato_log[i].f.txn_id == TXN_W'(home_id))
-        return dato_log[i].at;
+    foreach (ports.dato[i])
+      if (logged(ports.dato[i].cycle) && ports.dato[i].f.tgt_id == NODE_W'(tgt) &&
+          ports.dato[i].f.dbid == HOME_ID_W'(home_id) && ports.dato[i].f.txn_id == TXN_W'(home_id))
+        return ports.dato[i].cycle;
     return -1;
   endfunction
 
@@ -219,7 +202,7 @@ class blr_test_stray_write_cancel_window extends blr_test_stray_write_case;
 
     load(4 + rounds, l);
     expect_golden(4 + rounds, l, stray, what);
-    expect_bad_dats(k, 1, what);
+    expect_home_errors(ERR_BAD_DAT, k, 1, what);
     expect_credits_back(what);
     round_end();
   endtask
@@ -343,7 +326,7 @@ class blr_test_stray_write_stash_id extends blr_test_stray_write_case;
     // The stashed line at the target, in the LLC and at a reader
     expect_state(Target, y, ST_E, what);
     expect_golden(Target, y, stray, what);
-    expect_bad_dats(home_id, 1, what);
+    expect_home_errors(ERR_BAD_DAT, home_id, 1, what);
     expect_llc_golden(y, stray, what);
     load(Reader, y);
     expect_golden(Reader, y, stray, what);
@@ -432,15 +415,16 @@ class blr_test_stray_write_cb_ahead extends blr_test_stray_write_case;
     // the own CBWriteData with data after it
     wb_at = req_at(REQ_WRITE_BACK, on, w);
     cd_at = rsp_at(RSP_COMP_DBID, on, wb_txn, k);
-    foreach (dati_log[i])
-      if (dati_log[i].f.opcode == DATI_CB_WRITE_DATA && dati_log[i].f.src_id == NODE_W'(src) &&
-          dati_log[i].f.cancel == cancel && dati_log[i].f.data === stray) begin
+    foreach (ports.dati[i])
+      if (logged(ports.dati[i].cycle) && ports.dati[i].f.opcode == DATI_CB_WRITE_DATA &&
+          ports.dati[i].f.src_id == NODE_W'(src) && ports.dati[i].f.cancel == cancel &&
+          ports.dati[i].f.data === stray) begin
         if (first_at < 0) begin
-          first_at = dati_log[i].at;
-          first_id = int'(dati_log[i].f.txn_id);
+          first_at = ports.dati[i].cycle;
+          first_id = int'(ports.dati[i].f.txn_id);
         end
-        last_at = dati_log[i].at;
-        if (cd_at < 0 || dati_log[i].at < cd_at) ahead++;
+        last_at = ports.dati[i].cycle;
+        if (cd_at < 0 || ports.dati[i].cycle < cd_at) ahead++;
       end
     check(wb_at >= 0 && first_at > wb_at && cd_at > last_at && ahead == TRACKERS,
           $sformatf("%s: setup, WriteBack at %0d, %0d of %0d strays between %0d and %0d, CompDBIDResp at %0d",
@@ -452,7 +436,7 @@ class blr_test_stray_write_cb_ahead extends blr_test_stray_write_case;
                     what, k, stray_k_at, cd_at, own_at));
     check(env.cl[Owner].wb_cancelled == cancels, $sformatf("%s: setup, the owner cancelled its WriteBack", what));
 
-    expect_bad_dats(first_id < 0 ? 0 : first_id, TRACKERS, what);
+    expect_home_errors(ERR_BAD_DAT, first_id < 0 ? 0 : first_id, TRACKERS, what);
     expect_llc_golden(w, stray, what);
     load(Reader, w);
     expect_golden(Reader, w, stray, what);
@@ -536,13 +520,13 @@ class blr_test_stray_write_bi_id extends blr_test_stray_write_case;
     t0 = tb_cycle;
     while (bi < 0 && tb_cycle - t0 < 3000) begin
       env.cycles(1);
-      foreach (snp_log[i])
-        if (bi < 0 && snp_log[i].f.txn_id >= HOME_ID_W'(TRACKERS)) begin
-          bi    = int'(snp_log[i].f.txn_id);
-          bi_at = snp_log[i].at;
-          check(snp_log[i].f.opcode == SNP_UNIQUE && snp_log[i].f.addr == y && snp_log[i].f.tgt_id == NODE_W'(hn),
+      foreach (ports.snp[i])
+        if (bi < 0 && logged(ports.snp[i].cycle) && ports.snp[i].f.txn_id >= HOME_ID_W'(TRACKERS)) begin
+          bi    = int'(ports.snp[i].f.txn_id);
+          bi_at = ports.snp[i].cycle;
+          check(ports.snp[i].f.opcode == SNP_UNIQUE && ports.snp[i].f.addr == y && ports.snp[i].f.tgt_id == NODE_W'(hn),
                 $sformatf("%s: the BI sent %s for 0x%011h to node %0d, expected SnpUnique for 0x%011h to node %0d",
-                          what, snp_log[i].f.opcode.name(), snp_log[i].f.addr, snp_log[i].f.tgt_id, y, hn));
+                          what, ports.snp[i].f.opcode.name(), ports.snp[i].f.addr, ports.snp[i].f.tgt_id, y, hn));
         end
     end
     if (bi < 0) begin
@@ -577,7 +561,7 @@ class blr_test_stray_write_bi_id extends blr_test_stray_write_case;
           $sformatf("%s: setup, the holder answered the BI without its dirty data", what));
 
     expect_state(Holder, y, ST_I, what);
-    expect_bad_dats(bi, 2, what);
+    expect_home_errors(ERR_BAD_DAT, bi, 2, what);
     expect_llc_golden(y, stray, what);
     load(Reader, y);
     expect_golden(Reader, y, stray, what);

@@ -88,28 +88,6 @@ virtual class blr_test_stray_write_review extends blr_test_stray_write;
     mark_error_events();
   endtask
 
-  // Log 2 holds count ERR_BAD_DAT errors, the first for home_id, with the
-  // overflow bit exactly when there is more than one, and log 1 is empty
-  task expect_bad_dats(int unsigned home_id, int unsigned count, string what);
-    logic [31:0] status;
-    env.wait_quiet();
-    env.cycles(16);
-    env.apb[0].read(ErrStatus, status);
-    check(status[0] && status[1] == (count > 1) && status[7:4] == 4'(ERR_BAD_DAT) &&
-          status[15:8] == 8'(home_id) && status[31:16] == 16'(count),
-          $sformatf("%s: log 2 reads %08h (type %0d, home ID %0d, count %0d, overflow %0b), expected %0d ERR_BAD_DAT from home ID %0d",
-                    what, status, status[7:4], status[15:8], status[31:16], status[1], count, home_id));
-    env.apb[0].read(ErrStatusFatal, status);
-    check(!status[0], $sformatf("%s: log 1 reads %08h (type %0d), expected empty", what, status, status[7:4]));
-    expect_error_events(what);
-    clear_logs();
-  endtask
-
-  // One ERR_BAD_DAT for home_id
-  task expect_bad_dat(int unsigned home_id, string what);
-    expect_bad_dats(home_id, 1, what);
-  endtask
-
   task begin_test(longint limit);
     cycle_limit(limit);
     start();
@@ -192,7 +170,7 @@ class blr_test_stray_write_early extends blr_test_stray_write_review;
 
     load(2, l);
     expect_golden(2, l, stray, what);
-    expect_bad_dat(k, what);
+    expect_home_errors(ERR_BAD_DAT, k, 1, what);
     expect_credits_back(what);
   endtask
 
@@ -252,7 +230,7 @@ class blr_test_stray_write_opcode extends blr_test_stray_write_review;
                     home_flits.size(), k));
     load(4, l);
     expect_golden(4, l, none, what);
-    expect_bad_dat(k, what);
+    expect_home_errors(ERR_BAD_DAT, k, 1, what);
     expect_credits_back(what);
   endtask
 
@@ -291,7 +269,7 @@ class blr_test_stray_write_opcode extends blr_test_stray_write_review;
                     home_flits.size(), k));
     load(7, w);
     expect_golden(7, w, stray, what);
-    expect_bad_dat(k, what);
+    expect_home_errors(ERR_BAD_DAT, k, 1, what);
     expect_credits_back(what);
   endtask
 
@@ -345,7 +323,7 @@ class blr_test_stray_write_duplicate extends blr_test_stray_write_review;
                     home_flits.size() == 2 ? $sformatf(", %0d cycles apart", home_flits[1] - home_flits[0]) : ""));
     load(8, l);
     expect_golden(8, l, stray, what);
-    expect_bad_dat(k, what);
+    expect_home_errors(ERR_BAD_DAT, k, 1, what);
     expect_credits_back(what);
   endtask
 
@@ -403,7 +381,7 @@ class blr_test_stray_write_retention extends blr_test_stray_write_review;
     env.cycles(16);
     watching = 0;
     check(crd_pulses == 1, $sformatf("%s: %0d DAT credit pulses for one flit", what, crd_pulses));
-    expect_bad_dat(HomeId, what);
+    expect_home_errors(ERR_BAD_DAT, HomeId, 1, what);
 
     // A WriteUnique on the stray's home ID
     env.cl[9].hold_ack = 1'b1;
