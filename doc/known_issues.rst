@@ -38,12 +38,6 @@ the current RTL, are listed below.
      - ``make drain-full`` was not run on this RTL. The hit ratio of the
        256-set drain of ``make test`` is close to its target (Bolster-LLC,
        section Results).
-   * - Slice cells and timing before placement not measured on the current
-       RTL.
-     - ``make synth`` was not run after P3 of the tag pipeline was split into
-       the forward and lookup stages. The cells and the timing before
-       placement in Bolster-LLC, section Synthesis, are those of the RTL
-       with P3 in one module.
    * - The tests of ``make test-full``, ``dir_energy`` among them, have no
        result at 2,048 sets on the current RTL.
      - ``make test-full`` runs outside CI and was not run on this RTL. Every
@@ -697,14 +691,14 @@ The layout and gate-level work that is missing or incomplete is listed below.
        some gate scripts only (Bolster-LLC Synthesis and Timing, section 8).
        A netlist or model left from an earlier RTL must be removed by
        hand.
-   * - ``make synth`` and ``make gate`` ran on the RTL before the last change
-       of the tracker table, which rewrote its write-data lookup through its
+   * - ``make gate`` ran on the netlist of the RTL before the last change of
+       the tracker table, which rewrote its write-data lookup through its
        existing ``id_flag`` function.
      - An equivalence check of the two tables with eqy, outside the make
        targets, proved every partition equal at 20 trackers and 4 BI
        entries. The default sizes were not proved, because the partitioning
-       step alone outgrew the time given to the check, and neither target
-       was run again.
+       step alone outgrew the time given to the check. The 256-set netlist
+       has not been made again.
    * - ``make gate`` ran one four-slice test on the current netlist.
      - ``dir_read_shared`` passes with slice 0 as the netlist. ``top_smoke``
        and ``dir_write_back`` were not run on it.

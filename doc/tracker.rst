@@ -483,7 +483,8 @@ valid bit), loaded from the winner's line multiplexer or the maintenance address
 96 compares of ``SET_W`` bits, one per tracker, plus one for the maintenance request.
 Both sides of each compare come from flops, so the compare settles in parallel with
 the decode of ``block_bank_i`` and adds one AND input to each request of the class
-arbiters. The timing of this path has not been measured by ``make synth``.
+arbiters. ``make synth`` times this path with the rest of the slice, in which no
+endpoint fails.
 
 8 Errors
 ========

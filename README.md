@@ -191,51 +191,49 @@ and known weakness.
 ## Synthesis
 
 The table below gives the cells of each unit in the hierarchical synthesis of the
-2,048-set slice by `make synth` (ASAP7, slow corner) on the current constraints
-and on the RTL before the last change of the tracker table, which rewrote its
-write-data lookup through an existing function (Bolster-LLC Known Issues,
-section 6). The units that synthesis did not keep as modules (egress, snoop
+2,048-set slice by `make synth` (ASAP7, slow corner) on the current RTL and
+constraints. The units that synthesis did not keep as modules (egress, snoop
 issue, power controller and the unit top levels) are counted in the slice's
 own logic.
 
 | Unit | Cells | Flops | Macros |
 | --- | ---: | ---: | ---: |
-| Tracker table | 138,656 | 13,957 | 4 |
-| Memory port (read 52,145, WBB 43,593, write 32,434) | 128,172 | 13,506 | 9 |
+| Tracker table | 143,236 | 13,957 | 4 |
+| Memory port (read 52,279, WBB 43,705, write 32,434) | 128,418 | 13,506 | 9 |
 | Data array | 115,343 | 20,115 | 240 |
-| Tag pipeline (P3 stage 37,447, decision stage 24,138, result stage 7,765, array stage 5,013) | 111,081 | 13,115 | 56 |
-| Ingress (request side 28,382, DAT-in 11,760) | 42,867 | 7,274 | 10 |
-| Snoop engine (collection) | 41,040 | 2,546 | 0 |
-| Partition unit | 32,913 | 2,828 | 0 |
-| Data buffer | 26,579 | 3,771 | 38 |
-| Registers | 23,256 | 2,103 | 0 |
+| Tag pipeline (decision stage 24,138, forward stage 18,624, lookup 18,612, result stage 7,765, array stage 5,013) | 112,537 | 13,115 | 56 |
+| Ingress (request side 28,430, DAT-in 11,760) | 42,915 | 7,274 | 10 |
+| Snoop engine (collection) | 40,185 | 2,546 | 0 |
+| Partition unit | 32,704 | 2,828 | 0 |
+| Data buffer | 26,580 | 3,771 | 38 |
+| Registers | 21,038 | 2,103 | 0 |
 | Maintenance engine | 3,152 | 673 | 0 |
 | FIFO of a flattened unit | 2,831 | 548 | 0 |
 | Flattened into the slice | 5,007 | 1,032 | 0 |
-| Slice | 670,897 | 81,468 | 357 |
+| Slice | 673,946 | 81,468 | 357 |
 
-The tag pipeline's row was measured with P3 in one module, before it was split
-into the forward and lookup stages, and `make synth` has not been run since
-(Bolster-LLC Known Issues, section 2).
+The lookup stage's own logic, its P4 lookup register included, is below the
+size at which synthesis keeps a module, so it is counted in the tag
+pipeline's own logic, and the lookup (`blr_tag_pipe_lookup`) is kept.
 
 The tracker table's sub-modules in the same run are listed below. The 96 tracker
 entries and the ID decoders were flattened into the table's own logic.
 
 | Tracker sub-module | Cells | Flops | Macros |
 | --- | ---: | ---: | ---: |
-| Hazard CAM and chains (`blr_tracker_chain`) | 53,870 | 5,935 | 0 |
-| Pick (`blr_tracker_pick`) | 14,373 | 299 | 1 |
+| Hazard CAM and chains (`blr_tracker_chain`) | 57,420 | 5,935 | 0 |
+| Pick (`blr_tracker_pick`) | 14,995 | 299 | 1 |
 | Responses and snoop requests (`blr_tracker_resp`) | 12,162 | 981 | 3 |
 | Data writes and WBB commands (`blr_tracker_write`) | 10,207 | 436 | 0 |
-| Busy-way CAM (`blr_tracker_busy_way`) | 5,120 | 16 | 0 |
+| Busy-way CAM (`blr_tracker_busy_way`) | 5,423 | 16 | 0 |
 | BI table (`blr_tracker_bi_table`) | 4,721 | 856 | 0 |
 | Allocation (`blr_tracker_alloc`) | 2,653 | 109 | 0 |
-| Entries, decoders and status (own logic) | 35,550 | 5,325 | 0 |
+| Entries, decoders and status (own logic) | 35,655 | 5,325 | 0 |
 
-No endpoint fails. The worst slack is +131 ps, from the ingress's request head
-into the tracker table's free count, followed by the tag pipeline's P5 flags
-into themselves (+244 ps). Before placement the nets that cross a kept module
-boundary are not buffered and wires have no delay.
+No endpoint fails. The worst slack is +129 ps, from the tracker table's free
+count into itself, followed by the tag pipeline's P5 flags into themselves
+(+299 ps). Before placement the nets that cross a kept module boundary are
+not buffered and wires have no delay.
 
 ## Physical design
 
