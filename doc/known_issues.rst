@@ -400,10 +400,20 @@ are listed below.
        log 2.
      - Section 11 of the specification does not say whether a dropped answer
        for a live home ID can be located.
-   * - ``dir_reset_one_edge`` does not confirm that traffic was live at each
-       reset edge.
-     - The reset falls at a random delay after a count of operations, and
-       no request, snoop or data flit is required in flight at that edge.
+   * - ``dir_reset_one_edge`` drops ``rst_ni`` only 2 units after a rising
+       edge and raises it 2 units after the next.
+     - The environment drives ``rst_ni`` in its driver phase, where it also
+       resets the mesh and the agents, so no other phase of the clock is
+       tried.
+   * - ``dir_reset_one_edge`` counts a data flit as in flight only while the
+       testbench mesh holds it.
+     - Write data that a requester still owes after DBIDResp or
+       CompDBIDResp is not counted, and a request leaves the count at its
+       first response.
+   * - ``dir_reset`` does not confirm that traffic was live when its reset
+       falls.
+     - The reset falls after a count of operations, and no request, snoop or
+       data flit is required in flight at that edge.
    * - The stash event comparison requires a pull and a decline in the
        whole test, not on each slice, and only in the tests that Bolster-LLC
        Slice Verification, section 2.5, marks.

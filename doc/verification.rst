@@ -631,8 +631,12 @@ Test                                  Drives                             Checks
 ``dir_reset_one_edge``                Six clusters and I/O nodes 40 and  At each reset the checks of ``dir_reset``,
                                       42 in random traffic, four domain  with ``ID`` of slices 0 and 2 and ``STATUS``
                                       resets with ``rst_ni`` low across  of slices 1 and 3 read in the first cycle
-                                      exactly one rising edge.           after reset. The scoreboard, the home model
-                                                                         and the end check of section 2 on the
+                                      exactly one rising edge. Each      after reset. At each fall, a request
+                                      falls in the first cycle after a   accepted on REQ in and not answered, a
+                                      random delay with a request,       snoop not answered, or a data flit in the
+                                      snoop or data flit in flight.      mesh, every open request also outstanding
+                                                                         at its requester. The scoreboard, the home
+                                                                         model and the end check of section 2 on the
                                                                          resumed traffic.
 ``dir_bad_flits``                     Into slice 0's stop: CompAck for   Each logged alone in log 2 with its type,
                                       home IDs 120 and idle 10, SnpResp  count 1, zero address and location,

@@ -106,18 +106,26 @@ endclass
 // =============================================================================
 // Six clusters and two I/O nodes send random traffic. Four times, at a
 // different point each time, rst_ni falls 2 units after an edge and rises 2
-// units after the next, so exactly one rising edge sees it low. The mesh
-// stops, memories and agents are reset with the slices. An APB read of every
-// slice has its setup phase in the first cycle after reset, the registers
-// with a reset value are read back in the sweep, the port checks of the
-// domain reset test apply, and the traffic then resumes under the scoreboard
-// and the home model.
+// units after the next, so exactly one rising edge sees it low. The fall is
+// taken only in a cycle in which the port monitor below holds a request
+// accepted on REQ in and not yet answered, a snoop not yet answered, or a
+// data flit is in the mesh, and a fall that finds none of them fails. The
+// mesh stops, memories and agents are reset with the slices. An APB read of
+// every slice has its setup phase in the first cycle after reset, the
+// registers with a reset value are read back in the sweep, the port checks
+// of the domain reset test apply, and the traffic then resumes under the
+// scoreboard and the home model.
 class blr_test_reset_one_edge extends blr_test_reset;
 
   int unsigned active[6] = '{0, 3, 5, 8, 10, 14};
   blr_io_agent io2;
   longint      low_edges;
   bit          count_edges;
+
+  // Open requests and snoops at the ports, by slice, node and ID
+  bit          req_open[int unsigned];
+  bit          snp_open[int unsigned];
+  int unsigned live_falls;
 
   virtual function void configure(blr_tb_cfg cfg);
     super.configure(cfg);
@@ -158,6 +166,108 @@ class blr_test_reset_one_edge extends blr_test_reset;
     end
   endtask
 
+  // ===========================================================================
+  // Traffic in flight at the fall of rst_ni
+  // ===========================================================================
+  function int unsigned port_key(int unsigned s, int unsigned node, int unsigned id);
+    return s * 65536 + node * 256 + id;
+  endfunction
+
+  // A request is open from REQ in until the first RSP out other than
+  // PCrdGrant, or DAT out, that echoes its TxnID to its node. A snoop is open
+  // from SNP out until its target's SnpResp or SnpRespData with its home ID.
+  // Answers are taken before new flits of the same cycle. A stash CompData
+  // that matches an open request closes it early, which only undercounts.
+  task flight_monitor();
+    forever begin
+      @(posedge env.vif[0].clk_i);
+      #8;
+      for (int s = 0; s < cfg.slices; s++) begin
+        virtual blr_slice_if v = env.vif[s];
+        if (v.rst_ni !== 1'b1) continue;
+
+        // Answers
+        if (v.rsp_valid === 1'b1 && v.rsp_flit.opcode != RSP_PCRD_GRANT)
+          req_open.delete(port_key(s, v.rsp_flit.tgt_id, v.rsp_flit.txn_id));
+        if (v.dato_valid === 1'b1) req_open.delete(port_key(s, v.dato_flit.tgt_id, v.dato_flit.txn_id));
+        for (int l = 0; l < RSP_IN_LANES; l++)
+          if (v.rspi_valid[l] === 1'b1 && v.rspi_flit[l].opcode == RSPI_SNP_RESP)
+            snp_open.delete(port_key(s, v.rspi_flit[l].src_id, v.rspi_flit[l].txn_id));
+        if (v.dati_valid === 1'b1 && v.dati_flit.opcode == DATI_SNP_RESP_DATA)
+          snp_open.delete(port_key(s, v.dati_flit.src_id, v.dati_flit.txn_id));
+
+        // New requests and snoops
+        if (v.req_valid === 1'b1) req_open[port_key(s, v.req_flit.src_id, v.req_flit.txn_id)] = 1'b1;
+        if (v.snp_valid === 1'b1) snp_open[port_key(s, v.snp_flit.tgt_id, v.snp_flit.txn_id)] = 1'b1;
+      end
+    end
+  endtask
+
+  function int unsigned data_in_mesh();
+    int unsigned n = 0;
+    for (int s = 0; s < cfg.slices; s++)
+      n += env.mesh.dati_q[s].size() + env.mesh.dato_stop[s].size() + env.mesh.dato_q[s].size();
+    return n;
+  endfunction
+
+  function int unsigned agent_outstanding();
+    int unsigned n = env.io.outstanding() + io2.outstanding();
+    foreach (active[i]) n += env.cl[active[i]].outstanding();
+    return n;
+  endfunction
+
+  // Each cycle is looked at 1 unit after its edge, before the driver phase
+  // at 2 units, where the reset falls and the agents and the mesh are
+  // cleared. The monitor last sampled 8 units after the previous edge, so
+  // the counts are those of the fall. A fall in another cycle than the one
+  // counted fails.
+  task fall_in_traffic(string what, int unsigned limit = 5000);
+    int unsigned reqs;
+    int unsigned snoops;
+    int unsigned data;
+    int unsigned agents;
+    longint      t0 = tb_cycle;
+    longint      cycle;
+    realtime     looked;
+
+    forever begin
+      #1;
+      reqs   = req_open.size();
+      snoops = snp_open.size();
+      data   = data_in_mesh();
+      agents = agent_outstanding();
+      if (reqs + snoops + data > 0 || tb_cycle - t0 >= limit) break;
+      @(posedge env.vif[0].clk_i);
+    end
+    cycle  = tb_cycle + 1;
+    looked = $realtime;
+
+    // An open request at the ports is outstanding at its requester too
+    foreach (req_open[k]) begin
+      blr_requester requester;
+      int unsigned  node = (k / 256) % 256;
+      if (!$cast(requester, env.mesh.nodes[node]) || !requester.by_txn.exists(k % 256))
+        tb_error($sformatf("%s: slice %0d holds txn %0d of node %0d open, which its requester does not", what,
+                           k / 65536, k % 256, node));
+    end
+
+    env.reset_hold = 1;
+    @(negedge env.vif[0].rst_ni);
+    check($realtime - looked == 1.0 && tb_cycle == cycle,
+          $sformatf("%s: rst_ni fell at %0t in cycle %0d, the traffic was counted at %0t for cycle %0d", what,
+                    $realtime, tb_cycle, looked, cycle));
+
+    // Reset forgets every open request and snoop
+    req_open.delete();
+    snp_open.delete();
+
+    $display("NOTE [%0d] %s: rst_ni falls with %0d requests accepted and unanswered, %0d snoops unanswered, %0d data flits in the mesh, %0d agent transactions outstanding",
+             tb_cycle, what, reqs, snoops, data, agents);
+    if (reqs + snoops + data > 0) live_falls++;
+    else tb_error($sformatf("%s: no request, snoop or data flit in flight when rst_ni fell, %0d cycles into the wait for traffic",
+                            what, tb_cycle - t0));
+  endtask
+
   task one_edge_reset(int unsigned r);
     string what = $sformatf("one-edge reset %0d", r);
     longint resets0 = env.reset_count;
@@ -171,8 +281,7 @@ class blr_test_reset_one_edge extends blr_test_reset;
     env.cycles(1);
     low_edges   = 0;
     count_edges = 1;
-    env.reset_hold = 1;
-    while (env.vif[0].rst_ni !== 1'b0) @(posedge env.vif[0].clk_i);
+    fall_in_traffic(what);
     while (env.vif[0].rst_ni !== 1'b1) @(posedge env.vif[0].clk_i);
     $display("NOTE [%0d] %s: rst_ni back high, %0d clusters and I/O nodes reset", tb_cycle, what,
              CLUSTERS + 2);
@@ -215,6 +324,7 @@ class blr_test_reset_one_edge extends blr_test_reset;
     io2.pool    = odd;
     fork
       edge_monitor();
+      flight_monitor();
     join_none
 
     for (int r = 0; r < 4; r++) begin
@@ -224,7 +334,8 @@ class blr_test_reset_one_edge extends blr_test_reset;
     end
     run_ops(cfg.ops / 4);
     env.final_check();
-    $display("one-edge resets %0d, cluster and I/O operations %0d, I/O writes %0d", env.reset_count - 1,
-             ops_done(), writes_done());
+    check(live_falls == 4, $sformatf("%0d of 4 one-edge resets fell with traffic in flight", live_falls));
+    $display("one-edge resets %0d, %0d with traffic in flight, cluster and I/O operations %0d, I/O writes %0d",
+             env.reset_count - 1, live_falls, ops_done(), writes_done());
   endtask
 endclass
