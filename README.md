@@ -295,10 +295,9 @@ notes below give the reason for each reduced form, in either table.
   With 4 partitions they have 1,373, so the die can be sized for 40 %
   utilization (`make pnr PNR_TOP=blr_regs PNR_DEFINES="BLR_PARTS=4"`,
   10,214 cells and 1,170 flops after its synthesis step).
-- Earlier layouts of the data buffer and the snoop engine at 40 % were
-  killed in detailed routing with thousands of violations, which is
-  congestion. The data buffer is therefore laid out at 30 %, and so is the
-  snoop engine's collection block, which holds most of the engine's cells.
+- The data buffer and the snoop engine's collection block, which holds most
+  of the engine's cells, are laid out at 30 %, because at 40 % their detailed
+  routing met thousands of violations, which is congestion.
 - The whole snoop engine has 43,594 cells (`make pnr-synth
   PNR_TOP=blr_snoop_engine PNR_UTIL=30`), of which the collection, with its
   table of 112 home IDs, takes 39,476. The collection is laid out as a block
@@ -326,10 +325,7 @@ notes below give the reason for each reduced form, in either table.
   them. At these sizes the memory port's unit test passes with both seeds.
 - The data array's bank is laid out once and placed four times beside the
   array's own logic (encoders, decoders and arbiters). The four bank dies
-  count in the array's utilization, so the array is sized at 80 % (its die
-  size is not given, because only a floorplan run outside the make targets
-  gave it, at 80 % and
-  at 40 %).
+  count in the array's utilization, so the array is sized at 80 %.
 - The tag pipeline has no size parameter, so its five stage modules, each
   holding its own stage registers, are laid out as blocks, and the
   pipeline's layout holds the stage clock gates, the RAM wrappers and the
