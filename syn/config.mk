@@ -56,6 +56,11 @@ export PNR_HARD_BLOCKS      = $(SYN_BLOCKS)
 export MACRO_PLACEMENT_TCL  = $(SYN_ROOT)/syn/pnr_blocks.tcl
 export PDN_TCL              = $(SYN_ROOT)/syn/pnr_pdn.tcl
 endif
+else
+# A block routes no higher than M6, where its grid has its power pins. A wire
+# on M7 would make its abstract block M7 over the whole die, so the unit's M7
+# stripes would be cut over the block and never reach its pins (PDN-0233).
+export MAX_ROUTING_LAYER = M6
 endif
 
 # Slow corner for timing, fast corner for hold
