@@ -134,7 +134,11 @@ PY
   # lowered until the pins fill about 90 % of the edge. A larger die is
   # avoided, because the detailed router's memory grows with the die area.
   # A block instance counts with the area of its die, from its abstract once
-  # it is laid out and estimated from its synthesis before.
+  # it is laid out and estimated from its synthesis before. pnr_blocks.tcl
+  # places the blocks on a grid of equal cells the size of the largest die,
+  # so the core is also kept wide enough for that grid with channels of at
+  # least 5 um (a 2 um halo on each side and room for the floorplan's
+  # rounding), or the grid does not fit and the floorplan stops.
   local dies=()
   if [ "$design" = "$top" ]; then
     for block in $blocks; do
@@ -171,13 +175,21 @@ area = re.search(rf"Chip area for module '\\{re.escape(top)}': ([\d.]+)", report
 if not pins or not area:
     sys.exit("no pin count or cell area")
 area = float(area.group(1))
+instances = 0
+block_side = 0.0
 for block, die in dies.items():
     row = re.search(rf"^\s*(\d+)\s+(\S+)\s+{re.escape(block)}$", report, re.M)
     if not row or float(die) <= 0:
         sys.exit(f"no instance or die area of the block {block}")
     count, listed = int(row.group(1)), row.group(2)
     area += count * (float(die) - (float(listed) if listed != "-" else 0.0))
+    instances += count
+    block_side = max(block_side, math.sqrt(float(die)))
 side = max(pins / 9.0 / 4.0 - 2 * 2, 1.0)
+if instances:
+    channel = 5.0
+    columns = math.ceil(math.sqrt(instances))
+    side = max(side, columns * block_side + (columns + 1) * channel)
 util = min(float(cap), 100.0 * area / (side * side))
 die = (math.sqrt(area * 100.0 / util) + 2 * 2) ** 2
 print(f"{util:.1f} {pins} {die:.0f}")
