@@ -26,7 +26,7 @@ SIM_COVERAGE ?= 1
 export SIM_COVERAGE
 SIM_ROOT   := $(if $(filter 1,$(SIM_COVERAGE)),build/simcov,build/sim)
 
-.PHONY: all lint test test-full coverage elab formal mutants drain-full synth pnr pnr-synth gate model regs-check clean
+.PHONY: all lint test test-full coverage elab formal mutants drain-full synth pnr pnr-synth pnr-sta gate model regs-check clean
 
 all: lint test elab
 
@@ -97,6 +97,11 @@ pnr:
 pnr-synth:
 	@PNR_PARAMS="$(PNR_PARAMS)" PNR_DEFINES="$(PNR_DEFINES)" PNR_BLOCKS="$(PNR_BLOCKS)" \
 	  PNR_UTIL="$(PNR_UTIL)" PNR_HOLD_MARGIN="$(PNR_HOLD_MARGIN)" PNR_SYNTH_ONLY=1 bash syn/pnr.sh $(PNR_TOP) $(PNR_SETS)
+
+# Timing and report of an existing layout, without a new one (outside CI)
+pnr-sta:
+	@PNR_PARAMS="$(PNR_PARAMS)" PNR_DEFINES="$(PNR_DEFINES)" PNR_BLOCKS="$(PNR_BLOCKS)" \
+	  PNR_UTIL="$(PNR_UTIL)" PNR_HOLD_MARGIN="$(PNR_HOLD_MARGIN)" PNR_STA_ONLY=1 bash syn/pnr.sh $(PNR_TOP) $(PNR_SETS)
 
 # Gate-level runs of the 256-set slice netlist (outside CI)
 GATE_TEST ?= smoke

@@ -39,14 +39,25 @@ suffix=$(echo "$params $defines ${blocks:+blocks $blocks} ${PNR_UTIL:+util $PNR_
 
 name=${top}_$sets${suffix:+_$suffix}
 work=$root/build/pnr/$name
-mkdir -p "$work"
 synth_only=${PNR_SYNTH_ONLY:-0}
+sta_only=${PNR_STA_ONLY:-0}
+if [ "$synth_only" = 1 ] && [ "$sta_only" = 1 ]; then
+  echo "FAIL pnr: PNR_SYNTH_ONLY and PNR_STA_ONLY exclude each other"
+  exit 1
+fi
+# A timing rerun reads an existing layout and never makes one
+if [ "$sta_only" = 1 ] && [ ! -d "$work" ]; then
+  echo "FAIL pnr: no layout in build/pnr/$name to time"
+  exit 1
+fi
+mkdir -p "$work"
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
   echo "FAIL pnr: FLOW_HOME does not point at the OpenROAD flow"
   exit 1
 fi
-for tool in yosys openroad python3; do
+tools="yosys openroad python3${blocks:+ sta}"
+for tool in $tools; do
   command -v "$tool" >/dev/null || { echo "FAIL pnr: missing tool $tool"; exit 1; }
 done
 for block in $blocks; do
@@ -267,14 +278,67 @@ time_corners() {
     openroad -no_init -no_splash -exit syn/pnr_sta.tcl >"$work/$report" 2>&1
 }
 
+# Flat sign-off of a unit with blocks
+# The blocks' timing models start the gated clocks at their ports with one
+# tree delay, so the unit is timed once more with each block as its final
+# netlist and parasitics, under the unit's SDC. Only the libraries of the
+# standard cells and RAM macros are read, without the blocks' models.
+time_flat() {
+  local results=$work/results/asap7/$name/base
+  local wc_libs bc_libs pairs=() block corner file
+  rm -f "$work/signoff.rpt"
+  wc_libs=$(libs_of "$root/syn/config.mk" WC_LIB_FILES)
+  bc_libs=$(libs_of "$root/syn/config.mk" BC_LIB_FILES)
+  for file in "$results"/6_final.{v,spef,sdc}; do
+    [ -s "$file" ] || { echo "FAIL pnr: no ${file#"$work"/} for the flat timing"; return 1; }
+  done
+  for block in $blocks; do
+    local block_results=$work/results/asap7/${name}_$block/base
+    for file in "$block_results"/6_final.{v,spef}; do
+      [ -s "$file" ] || { echo "FAIL pnr: no ${file#"$work"/} for the flat timing"; return 1; }
+    done
+    for corner in WC BC; do
+      local model=$block_results/${block}_$corner.lib
+      local libs_var=${corner,,}_libs
+      if [[ " ${!libs_var} " != *" $model "* ]]; then
+        echo "FAIL pnr: the flow's $corner libraries do not list the model of $block"
+        return 1
+      fi
+      printf -v "$libs_var" '%s' "$(tr ' ' '\n' <<<"${!libs_var}" | grep -vxF "$model" | tr '\n' ' ')"
+    done
+    pairs+=("$block" "$block_results")
+  done
+
+  echo "timing $top flat with its blocks in build/pnr/$name"
+  if ! PNR_WC_LIBS="$wc_libs" PNR_BC_LIBS="$bc_libs" PNR_TOP="$top" PNR_RESULTS="$results" \
+      PNR_BLOCK_RESULTS="${pairs[*]}" sta -no_init -no_splash -exit syn/pnr_flat_sta.tcl \
+      >"$work/signoff.rpt" 2>&1; then
+    grep -E "Error|ERROR" "$work/signoff.rpt" | head -5
+    echo "FAIL pnr: flat timing of $top stopped, see signoff.rpt"
+    return 1
+  fi
+}
+
+# A timing rerun (PNR_STA_ONLY=1) needs each design's final database
+laid_out() {
+  [ "$sta_only" != 1 ] && return 0
+  if [ ! -s "$work/results/asap7/$1/base/6_final.odb" ]; then
+    echo "FAIL pnr: no final layout of $2 in build/pnr/$name to time"
+    exit 1
+  fi
+}
+
 # Blocks first
 # Each block is laid out whole and reduced to an abstract (LEF and a timing
 # model per corner), which the unit's layout places as a macro.
 for block in $blocks; do
   nick=${name}_$block
-  synthesize "$root/syn/$block/config.mk" "$nick" "$block"
-  [ "$synth_only" = 1 ] && continue
-  lay_out "$root/syn/$block/config.mk" "$nick" "$block" generate_abstract
+  if [ "$sta_only" != 1 ]; then
+    synthesize "$root/syn/$block/config.mk" "$nick" "$block"
+    [ "$synth_only" = 1 ] && continue
+    lay_out "$root/syn/$block/config.mk" "$nick" "$block" generate_abstract
+  fi
+  laid_out "$nick" "$block"
   block_results=$work/results/asap7/$nick/base
   for corner in WC BC; do
     if [ ! -s "$block_results/${block}_$corner.lib" ]; then
@@ -291,15 +355,22 @@ for block in $blocks; do
 done
 
 # Unit
-synthesize "$root/syn/config.mk" "$name" "$top"
-if [ "$synth_only" = 1 ]; then
-  echo "synthesis only, no layout"
-  exit 0
+if [ "$sta_only" != 1 ]; then
+  synthesize "$root/syn/config.mk" "$name" "$top"
+  if [ "$synth_only" = 1 ]; then
+    echo "synthesis only, no layout"
+    exit 0
+  fi
+  lay_out "$root/syn/config.mk" "$name" "$top" finish
 fi
-lay_out "$root/syn/config.mk" "$name" "$top" finish
+laid_out "$name" "$top"
 time_corners "$root/syn/config.mk" "$name" corners.rpt
+flat=0
+if [ -n "$blocks" ]; then
+  time_flat || flat=1
+fi
 rows=("$name")
 for block in $blocks; do
   rows+=("$name:$block")
 done
-python3 syn/pnr_report.py build/pnr "${rows[@]}"
+python3 syn/pnr_report.py build/pnr "${rows[@]}" && [ "$flat" = 0 ]

@@ -6,9 +6,11 @@
 
 Reads corners.rpt (written by pnr_sta.tcl) and the detailed-route DRC report
 of each layout under PNR_DIR and prints one row per unit. NAME:BLOCK reads
-the hard block BLOCK of the layout NAME from its corners_BLOCK.rpt. Exits 1 when a
-report or a section is missing or a line cannot be parsed, or when a unit
-misses routing, DRC or timing."""
+the hard block BLOCK of the layout NAME from its corners_BLOCK.rpt. The
+timing of a unit with blocks (a layout with corners_BLOCK.rpt files) is taken
+from signoff.rpt (written by pnr_flat_sta.tcl). Exits 1 when a report or a
+section is missing or a line cannot be parsed, or when a unit misses routing,
+DRC or timing."""
 
 import pathlib
 import re
@@ -18,6 +20,7 @@ CORNERS = ("WC", "BC")
 DELAYS = ("max", "min")
 SLACK_ROW = re.compile(r"^(.+?)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+\((MET|VIOLATED)\)\s*$")
 AREA_ROW = re.compile(r"^Design area ([\d.]+) \S+ ([\d.]+)% utilization\.$")
+ANNOTATION_ROW = re.compile(r"^Found (\d+) (partially )?unannotated drivers\.$")
 
 
 class ReportError(Exception):
@@ -50,33 +53,67 @@ def slacks(lines, what, empty_ok):
     raise ReportError(f"no slack rows in {what}")
 
 
-def unit(work, name, block=None):
-    corners = work / (f"corners_{block}.rpt" if block else "corners.rpt")
-    if block:
-        name = f"{name}_{block}"
-    drc = work / "reports" / "asap7" / name / "base" / "5_route_drc.rpt"
-    route = work / "logs" / "asap7" / name / "base" / "5_2_route.log"
-    for path in (corners, drc, route):
-        if not path.is_file():
-            raise ReportError(f"missing {path.name}")
-    text = corners.read_text()
+def read_sections(path):
+    text = path.read_text()
     if "Error" in text or "ERROR" in text:
-        raise ReportError("OpenSTA reported an error in corners.rpt")
+        raise ReportError(f"OpenSTA reported an error in {path.name}")
     found = sections(text)
-    row = {"name": name}
+    if "End" not in found:
+        raise ReportError(f"no section End in {path.name}")
+    return found
+
+
+def timing(found, where):
+    row = {}
     for corner in CORNERS:
         for delay in DELAYS:
             for kind in ("Worst", "Violating"):
                 if f"{kind} {corner} {delay}" not in found:
-                    raise ReportError(f"no section {kind} {corner} {delay}")
+                    raise ReportError(f"no section {kind} {corner} {delay} in {where}")
             worst = slacks(found[f"Worst {corner} {delay}"], f"Worst {corner} {delay}", False)
             failing = slacks(found[f"Violating {corner} {delay}"], f"Violating {corner} {delay}",
                              True)
             row[f"{corner}_{delay}_wns"] = min(worst)
             row[f"{corner}_{delay}_tns"] = sum(v for v in failing if v < 0)
+    return row
+
+
+def flat_timing(path):
+    """Timing of a unit with its blocks as netlists, every net with parasitics."""
+    found = read_sections(path)
+    if not found.get("Blocks"):
+        raise ReportError(f"no block instance in {path.name}")
+    counts = [ANNOTATION_ROW.match(line.strip()) for line in found.get("Parasitics", [])]
+    counts = [int(match.group(1)) for match in counts if match]
+    if len(counts) != 2:
+        raise ReportError(f"no parasitic annotation counts in {path.name}")
+    if sum(counts):
+        raise ReportError(f"{sum(counts)} drivers without full parasitics in {path.name}")
+    return timing(found, path.name)
+
+
+def unit(work, name, block=None):
+    corners = work / (f"corners_{block}.rpt" if block else "corners.rpt")
+    signoff = None
+    if block:
+        name = f"{name}_{block}"
+    elif any(work.glob("corners_*.rpt")):
+        signoff = work / "signoff.rpt"
+    drc = work / "reports" / "asap7" / name / "base" / "5_route_drc.rpt"
+    route = work / "logs" / "asap7" / name / "base" / "5_2_route.log"
+    for path in (corners, drc, route) + ((signoff,) if signoff else ()):
+        if not path.is_file():
+            raise ReportError(f"missing {path.name}")
+    found = read_sections(corners)
+    row = {"name": name}
+    # The unit's own timing with the block models is still parsed, but the
+    # flat sign-off decides
+    row.update(timing(found, corners.name))
+    if signoff:
+        row.update(flat_timing(signoff))
     design = found.get("Design")
-    if design is None or "End" not in found:
-        raise ReportError("no section Design or End")
+    if design is None:
+        raise ReportError(f"no section Design in {corners.name}")
     values = {}
     for line in design:
         parts = line.split()

@@ -18,16 +18,7 @@ set_propagated_clock [all_clocks]
 # ============================================================================
 # Timing per corner
 # ============================================================================
-foreach corner {WC BC} {
-  foreach delay {max min} {
-    puts "== Worst $corner $delay"
-    report_checks -corner $corner -path_delay $delay -format end -group_path_count 1 \
-      -endpoint_path_count 1 -digits 1
-    puts "== Violating $corner $delay"
-    report_checks -corner $corner -path_delay $delay -format end -group_path_count 1000000 \
-      -endpoint_path_count 1 -slack_max -0.05 -digits 1
-  }
-}
+source [file join [file dirname [info script]] pnr_timing.tcl]
 
 # ============================================================================
 # Cells and routing
