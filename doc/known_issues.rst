@@ -653,6 +653,37 @@ The layout and gate-level work that is missing or incomplete is listed below.
        engine's form with the collection as a block has run only to the end
        of synthesis (``make pnr-synth``), and its gated clock also enters the
        block.
+   * - Pin access of the blocks' M4 and M5 pins at the unit's detailed route
+       is untried.
+     - A block's abstract covers every layer the block uses over its whole
+       area, its pins included (``write_abstract_lef
+       -bloat_occupied_layers``), and an OpenROAD issue report shows the
+       detailed router finding no access point (DRT-0073) on such abstracts.
+   * - The tag pipeline's form with blocks gives a unit die of about
+       1.65 mm², which may exceed the detailed router's memory.
+     - The grid's cells take the size of the largest block die, and the
+       forward and result stage dies are set by their 15,134 and 12,120
+       ports, so five forward-stage cells three to a row set the core. The
+       figure follows from the sizing rule of ``syn/pnr.sh`` and the pin
+       counts of Bolster-LLC Synthesis and Timing, section 7, and no run has
+       printed it.
+   * - The snoop collection block may not route at 30 % utilization.
+     - A block routes no higher than M6, so the collection has one routing
+       layer less than the whole engine had when it stopped on congestion at
+       40 %, and no layout of it has run.
+   * - The port delays of a unit with RAM macros or blocks can refer to a
+       RAM macro's or a block's clock pin (in the tag pipeline a fakeram pin
+       sorts first).
+     - ``syn/constraint.sdc`` takes the first register clock pin by name, and
+       OpenSTA counts these pins as register clock pins. All four port
+       delays then follow that pin's clock arrival, a RAM's latency rather
+       than a register's. A block's clock pin sees the unit's tree only up
+       to the block's edge, so the neighbour's edge is taken early by the
+       block's own insertion delay, which makes input setup and output hold
+       optimistic and input hold and output setup pessimistic. In the flat sign-off such a pin lies inside the
+       hierarchy, where OpenSTA stopped with a segmentation fault on a
+       two-level test netlist, so ``syn/pnr_flat_sta.tcl`` fails that unit
+       before it reads the SDC.
    * - The layout forms of the registers (4 partitions) and the ingress (32
        nodes) are not simulated.
      - Neither unit has a unit testbench, and the four-slice model, in which

@@ -451,7 +451,9 @@ only. OpenSTA's netlist reader rejects the parameter list on a black-box
 instance, so ``syn/pnr.sh`` removes it from the unit's netlist after
 synthesis. For the die size, each block instance counts with the area of its
 die, taken from its abstract, or before the block's layout estimated from its
-synthesis at its utilization. ``PNR_UTIL`` sets the unit's utilization
+synthesis at its utilization. The unit's core is also kept wide enough for
+the block grid, whose cells are the size of the largest block die, with
+channels of at least 5 um. ``PNR_UTIL`` sets the unit's utilization
 only. A block is laid out at 40 % unless its ``syn/<block>/config.mk`` sets
 ``CORE_UTILIZATION``, which ``syn/pnr.sh`` reads from the flow before
 it sizes the block. ``PNR_PARAMS`` reach every block as well, so they can be
@@ -463,7 +465,10 @@ power grid found nothing to connect to the banks' M6 power pins (PDN-0233).
 In a unit with blocks, ``syn/pnr_blocks.tcl`` therefore places the blocks on
 a grid centred in the core with equal channels, and the placer finds no macro
 left to place. ``syn/pnr_pdn.tcl`` is the platform's grid with M7 stripes
-added, which run over the blocks and connect to their M6 pins.
+added, which run over the blocks and connect to their M6 pins. A block
+routes no higher than M6 (``MAX_ROUTING_LAYER``), because its abstract covers
+every layer it uses over the whole block, and a wire on M7 would cut the
+unit's stripes before they reach the block's pins.
 
 ``make pnr-synth`` takes the same variables as ``make pnr`` and stops after
 the flow's synthesis step, in the same run folder. It prints the pin count,
@@ -488,6 +493,16 @@ report or section, on a worst-slack section without a timed path, on a
 violation section that holds neither an endpoint nor "No paths found", on a
 router count that differs from the DRC report, and on a unit that does not
 pass.
+
+A unit with blocks is timed once more, flat, by ``syn/pnr_flat_sta.tcl`` in
+OpenSTA with the unit's final netlist, parasitics and SDC, every block's final
+netlist with its parasitics read once per instance, and the libraries of the
+standard cells and RAM macros without the blocks' timing models, and the
+setup and hold slack of this timing (``signoff.rpt``) decide the unit's row.
+That row also fails when a driver of the flat netlist lacks parasitics or the
+SDC's reference pin lies inside a block. ``make pnr-sta`` takes the same
+variables as ``make pnr`` and times an existing layout again and prints its
+rows, without a new layout.
 
 A unit passes when every net is routed, the DRC report is empty, and the
 setup and hold slack are zero or better at both corners. A unit is given at
