@@ -671,19 +671,6 @@ The layout and gate-level work that is missing or incomplete is listed below.
      - A block routes no higher than M6, so the collection has one routing
        layer less than the whole engine had when it stopped on congestion at
        40 %, and no layout of it has run.
-   * - The port delays of a unit with RAM macros or blocks can refer to a
-       RAM macro's or a block's clock pin (in the tag pipeline a fakeram pin
-       sorts first).
-     - ``syn/constraint.sdc`` takes the first register clock pin by name, and
-       OpenSTA counts these pins as register clock pins. All four port
-       delays then follow that pin's clock arrival, a RAM's latency rather
-       than a register's. A block's clock pin sees the unit's tree only up
-       to the block's edge, so the neighbour's edge is taken early by the
-       block's own insertion delay, which makes input setup and output hold
-       optimistic and input hold and output setup pessimistic. In the flat sign-off such a pin lies inside the
-       hierarchy, where OpenSTA stopped with a segmentation fault on a
-       two-level test netlist, so ``syn/pnr_flat_sta.tcl`` fails that unit
-       before it reads the SDC.
    * - The layout forms of the registers (4 partitions) and the ingress (32
        nodes) are not simulated.
      - Neither unit has a unit testbench, and the four-slice model, in which

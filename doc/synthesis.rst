@@ -83,10 +83,17 @@ take the gated stage clocks of ``blr_tag_pipe`` at ``p2_clk_i`` to
 Every port of a unit faces a registered neighbour on the same clock tree,
 and the slice balances that tree, so the neighbour's flops see each edge when
 the unit's own flops do. All four port delays are therefore given relative
-to the clock pin of one register of the unit (the first by name,
-``-reference_pin``). Before clock-tree synthesis that pin has no latency, and
-after it the pin's insertion delay shifts the neighbour's launch and capture
-edges alike, on inputs and on outputs. The SDC has no timing exception.
+to the clock pin of one register of the unit (``-reference_pin``). Before
+clock-tree synthesis that pin has no latency, and after it the pin's
+insertion delay shifts the neighbour's launch and capture edges alike, on
+inputs and on outputs. The SDC has no timing exception.
+
+The reference is the clock pin of the unit's first standard-cell register by
+full pin name. OpenSTA also counts the clock pins of RAM macros and of hard
+blocks as register clock pins, so instances whose liberty cell is a memory
+(``is_memory``, every fakeram and fakeregfile macro) or a macro
+(``is_macro``, the timing model of a block) are skipped. The SDC stops with
+an error when the unit has no standard-cell register.
 
 .. list-table:: Port delays after the reference pin's clock edge
    :header-rows: 1
@@ -500,9 +507,9 @@ netlist with its parasitics read once per instance, and the libraries of the
 standard cells and RAM macros without the blocks' timing models, and the
 setup and hold slack of this timing (``signoff.rpt``) decide the unit's row.
 That row also fails when a driver of the flat netlist lacks parasitics or the
-SDC's reference pin lies inside a block. ``make pnr-sta`` takes the same
-variables as ``make pnr`` and times an existing layout again and prints its
-rows, without a new layout.
+SDC's reference pin is not one leaf pin of the flat netlist. ``make pnr-sta``
+takes the same variables as ``make pnr`` and times an existing layout again
+and prints its rows, without a new layout.
 
 A unit passes when every net is routed, the DRC report is empty, and the
 setup and hold slack are zero or better at both corners. A unit is given at

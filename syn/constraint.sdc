@@ -19,12 +19,23 @@ create_clock -name core_clock -period $clock_period $clock_ports
 # Every port faces a registered neighbour on the same clock tree, which the
 # slice balances, so the neighbour's flops see the clock when the unit's own
 # flops do. All four port delays are therefore taken from the clock pin of
-# one of the unit's registers, the first by name. Before clock-tree synthesis
-# that pin has no latency. After it, the pin's insertion delay moves the
-# neighbour's launch and capture edges alike, on inputs and on outputs.
+# one of the unit's standard-cell registers, the first by name. Before
+# clock-tree synthesis that pin has no latency. After it, the pin's insertion
+# delay moves the neighbour's launch and capture edges alike, on inputs and
+# on outputs.
+# OpenSTA also counts the clock pins of RAM macros (is_memory) and of hard
+# blocks (is_macro, from the block's timing model) as register clock pins.
+# They are skipped, because a RAM's latency or a block's edge is not the
+# neighbour's clock.
 set clock_pins {}
 foreach pin [all_registers -clock_pins] {
-  lappend clock_pins [get_full_name $pin]
+  set cell [get_cells -of_objects $pin]
+  if { ![get_property $cell is_memory] && ![get_property $cell is_macro] } {
+    lappend clock_pins [get_full_name $pin]
+  }
+}
+if { [llength $clock_pins] == 0 } {
+  error "no standard-cell register to take the port delays from"
 }
 set reference [get_pins [lindex [lsort $clock_pins] 0]]
 

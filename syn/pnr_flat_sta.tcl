@@ -59,9 +59,9 @@ foreach {block results} $::env(PNR_BLOCK_RESULTS) {
 # ============================================================================
 # Constraints
 # ============================================================================
-# A port delay whose reference pin is a block's pin refers to a pin inside
-# the hierarchy here, which OpenSTA cannot time (it stopped with a
-# segmentation fault on such a pin), so that unit is failed here.
+# The unit's SDC never takes a block's pin as the reference, but a
+# reference pin inside the hierarchy would stop OpenSTA with a segmentation
+# fault, so the SDC's reference pins are checked before it is read.
 set channel [open $unit_results/6_final.sdc]
 set constraints [read $channel]
 close $channel
