@@ -29,10 +29,9 @@ the current RTL, are listed below.
        given in Bolster-LLC, section Synthesis (``make synth``). Storage is
        not the cause (Bolster-LLC Synthesis and Timing, section 5).
    * - 384 MHz not met or not timed after routing for most units.
-     - Five small units meet it after routing on the current RTL and
-       constraints, the tracker table misses fast-corner hold, and the other
-       units are not laid out (section 6). Before placement the
-       slice meets it (Bolster-LLC, section Synthesis).
+     - Seven units meet it after routing on the current RTL and
+       constraints, and the other six are not laid out (section 6). Before
+       placement the slice meets it (Bolster-LLC, section Synthesis).
    * - Full-size drain not measured on the current RTL, and its hit ratio
        has little margin.
      - ``make drain-full`` was not run on this RTL. The hit ratio of the
@@ -603,22 +602,13 @@ The layout and gate-level work that is missing or incomplete is listed below.
      - Reason
    * - Most units are not laid out on the current RTL and constraints.
      - The power controller, the maintenance engine, the egress, the snoop
-       issue queues and the registers are, and meet every check (``make
-       pnr``). The partition unit, the snoop engine, the data buffer, the
-       ingress, the memory port, the data array and the tag pipeline have no
-       layout result, because layouts run one at a time (Bolster-LLC
-       Synthesis and Timing, section 7) and their turn had not come, except
-       the partition unit's, whose runs were stopped before routing to free
-       the machine for test runs. The forms and their commands are given in
-       Bolster-LLC, section Physical design.
-   * - The tracker table's layout (20 trackers, 4 BI entries) misses hold at
-       the fast corner by 0.9 ps, after one attempt on the current RTL and
-       constraints.
-     - The flow's hold repair leaves one endpoint, a data pin of a stash-row
-       register file (``fakeregfile_128x64``), 0.9 ps short once the routed
-       parasitics are in. Every net is routed with no DRC violation and the
-       other checks are met. A second attempt, with a hold margin in the
-       flow's repair (``PNR_HOLD_MARGIN``), has not been run.
+       issue queues, the registers, the tracker table and the partition unit
+       are, and meet every check (``make pnr``). The snoop engine, the data
+       buffer, the ingress, the memory port, the data array and the tag
+       pipeline have no layout result, because layouts run one at a time
+       (Bolster-LLC Synthesis and Timing, section 7) and their turn had not
+       come. The forms and their commands are given in Bolster-LLC, section
+       Physical design.
    * - The port delays of a unit take the clock of its first register by
        name as the neighbour's clock, which stands for a central estimate of
        the neighbour's insertion delay, not a bound.

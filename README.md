@@ -173,7 +173,7 @@ otherwise. Unless the row names an earlier RTL, the figure is from
 | Drain of 8 fully dirty ways, 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | not run on the current RTL | not measured | `make drain-full` |
 | Same drain in the 256-set form, 2,048 lines within 6,000 cycles | 4,552 cycles, 48 writes in flight, hit ratio 0.520 | met | `make test` (`pwr_drain`) |
 | 384 MHz (2,604 ps) at the slow corner, full size, before placement | no failing endpoint (section Synthesis) | met | `make synth` |
-| 384 MHz after routing, both corners, every unit at 256 sets | 5 units met (power controller, maintenance engine, egress, snoop issue queues, registers), the tracker table missed by 0.9 ps of fast-corner hold; the other units not run on the current RTL and constraints (section Physical design) | open | `make pnr` |
+| 384 MHz after routing, both corners, every unit at 256 sets | 7 units met (power controller, maintenance engine, egress, snoop issue queues, registers, tracker table, partition unit); the other units not run on the current RTL and constraints (section Physical design) | open | `make pnr` |
 | Netlist slice in one four-slice test, and every control output known after reset from X | reset check and `dir_read_shared` pass with slice 0 as the netlist (Bolster-LLC Synthesis and Timing, section 8); no other four-slice test run on this netlist (Bolster-LLC Known Issues) | met | `make gate GATE_TEST=dir_read_shared` |
 | Lint and elaboration at 2,048 and 256 sets | clean | met | `make lint`, `make elab` |
 | Unit and four-slice tests, directed and random, with the scoreboard, home model, quota and stash scoreboards | all 234 pass; the full-size tests of `make test-full` not run on the current RTL | met at 256 sets | `make test`, `make test-full` |
@@ -241,7 +241,9 @@ The table below gives the layouts run by `make pnr PNR_TOP=<unit>` at 256 sets
 (4K-entry SF) on the current RTL and constraints, as printed by
 `syn/pnr_report.py`. Slack is in ps after routing, with parasitics, at the
 slow (WC) and fast (BC) corners. The rule by which a unit passes is given in
-Bolster-LLC Synthesis and Timing, section 7.
+Bolster-LLC Synthesis and Timing, section 7. The rows with a hold margin
+were run with `PNR_HOLD_MARGIN=20`, which makes the flow's hold repair aim
+20 ps above zero slack and leaves every check as it is.
 
 | Unit | Cells | Area (µm²) | Utilization | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | DRC | Unrouted | Result |
 | --- | ---: | ---: | ---: | --- | --- | --- | --- | ---: | ---: | --- |
@@ -250,27 +252,26 @@ Bolster-LLC Synthesis and Timing, section 7.
 | Egress (`blr_egress`) | 5,095 | 603 | 53 % | 1,295 / 0 | 62 / 0 | 1,444 / 0 | 4 / 0 | 0 | 0 | pass |
 | Snoop issue queues (`blr_snoop_issue`) | 4,298 | 620 | 43 % | 1,254 / 0 | 70 / 0 | 1,496 / 0 | 6 / 0 | 0 | 0 | pass |
 | Registers (`blr_regs`), 4 partitions | 12,219 | 1,482 | 45 % | 919 / 0 | 68 / 0 | 1,492 / 0 | 5 / 0 | 0 | 0 | pass |
-| Tracker table (`blr_tracker_table`), 20 trackers, 4 BI entries | 34,951 | 5,655 | 42 % | 206 / 0 | 66 / 0 | 1,156 / 0 | -1 / -1 | 0 | 0 | fail |
+| Tracker table (`blr_tracker_table`), 20 trackers, 4 BI entries, 20 ps hold margin | 35,312 | 5,682 | 42 % | 204 / 0 | 66 / 0 | 1,154 / 0 | 14 / 0 | 0 | 0 | pass |
+| Partition unit (`blr_partition`), 20 ps hold margin | 38,770 | 4,420 | 43 % | 388 / 0 | 84 / 0 | 1,212 / 0 | 12 / 0 | 0 | 0 | pass |
 
 The other units have not been laid out on the current RTL and constraints
 (Bolster-LLC Known Issues, section 6).
 
 A unit over 40,000 cells at 256 sets is laid out at reduced sizes or with
 sub-modules as hard blocks, through the variables `PNR_PARAMS`,
-`PNR_DEFINES`, `PNR_BLOCKS` and `PNR_UTIL` of Bolster-LLC Synthesis and
+`PNR_DEFINES`, `PNR_BLOCKS`, `PNR_UTIL` and `PNR_HOLD_MARGIN` of Bolster-LLC Synthesis and
 Timing, section 7. The slice is built without these reductions.
 
 The form of each unit that is not in the table above is given below, in the
 order in which the layouts should be run, smallest and most likely to pass
 first. The counts are those of `make pnr-synth` with the variables of the
 command, which runs the layout's own flat synthesis step alone, on the current
-RTL. The partition unit's count is from the same step run as the first step of
-its `make pnr`. Layout adds buffers, so the count after layout is higher.
+RTL. Layout adds buffers, so the count after layout is higher.
 
 | Unit | Form | Cells | Flops | Macros | Command |
 | --- | --- | ---: | ---: | ---: | --- |
-| Partition unit (`blr_partition`) | Whole, default sizes | 32,185 | 2,828 | 0 | `make pnr PNR_TOP=blr_partition` |
-| Data buffer (`blr_dbuf`) | Whole, default sizes, 30 % utilization | 26,817 | 3,771 | 38 | `make pnr PNR_TOP=blr_dbuf PNR_UTIL=30` |
+| Data buffer (`blr_dbuf`) | Whole, default sizes, 30 % utilization | 26,817 | 3,771 | 38 | `make pnr PNR_TOP=blr_dbuf PNR_UTIL=30 PNR_HOLD_MARGIN=20` |
 | Ingress (`blr_ingress`) | Whole, 32 requester nodes | 34,013 | 6,085 | 10 | `make pnr PNR_TOP=blr_ingress PNR_DEFINES="BLR_NODE_W=5"` |
 | Snoop engine (`blr_snoop_engine`) | Whole, default sizes, 80 % utilization, with the collection as a block | 4,030 and 1 block | 774 | 0 | `make pnr PNR_TOP=blr_snoop_engine PNR_BLOCKS=blr_snoop_collect PNR_UTIL=80` |
 | Snoop engine block | Collection (`blr_snoop_collect`), 30 % utilization | 39,476 | 2,546 | 0 | Same |
@@ -310,10 +311,11 @@ notes below give the reason for each reduced form, in either table.
 - The tracker table at 20 trackers and 4 BI entries keeps every structure of
   the full table (entries, hazard chains, BI table, busy-way CAM, pick and
   payload RAMs) (`make pnr PNR_TOP=blr_tracker_table
-  PNR_DEFINES="BLR_TRACKERS=20 BLR_BI_ENTRIES=4"`). Its one failing endpoint
-  is a data pin of a stash-row register file, 0.9 ps short of hold at the
-  fast corner after routing. The results of the tracker tests at these sizes are listed
-  in Bolster-LLC Known Issues, section 6.
+  PNR_DEFINES="BLR_TRACKERS=20 BLR_BI_ENTRIES=4" PNR_HOLD_MARGIN=20`). The
+  results of the tracker tests at these sizes are listed in Bolster-LLC
+  Known Issues, section 6.
+- The partition unit is laid out whole at its default sizes (`make pnr
+  PNR_TOP=blr_partition PNR_HOLD_MARGIN=20`).
 - The ingress has 43,371 cells at its default sizes (`make pnr-synth
   PNR_TOP=blr_ingress`), so it is laid out with 32 requester nodes instead of
   64 (a define that the Retry proofs also use).
