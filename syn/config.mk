@@ -73,6 +73,15 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(MACRO_LIBS) $(addsuffix _BC.lib,$(
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
+# The macro placer packs the data buffer's 38 register files with channels of
+# twice the halo. The platform cuts rows 2 um around a macro, so a 4 um channel
+# has no rows, and the write-mask tie cells at a register file's pins inside a
+# wall of macros end further from a row than detailed placement searches. A
+# 3 um halo leaves rows 2 um wide in every channel.
+ifeq ($(DESIGN_NAME),blr_dbuf)
+export MACRO_PLACE_HALO = 3 3
+endif
+
 # A unit is laid out flat. The utilization leaves room for the hold buffers of
 # the fast corner and for the reset and clock-gate trees.
 ifeq ($(SYN_PNR),1)
