@@ -603,12 +603,30 @@ The layout and gate-level work that is missing or incomplete is listed below.
    * - Most units are not laid out on the current RTL and constraints.
      - The power controller, the maintenance engine, the egress, the snoop
        issue queues, the registers, the tracker table and the partition unit
-       are, and meet every check (``make pnr``). The snoop engine, the data
-       buffer, the ingress, the memory port, the data array and the tag
-       pipeline have no layout result, because layouts run one at a time
-       (Bolster-LLC Synthesis and Timing, section 7) and their turn had not
-       come. The forms and their commands are given in Bolster-LLC, section
-       Physical design.
+       are, and meet every check (``make pnr``). The snoop engine, the
+       ingress, the memory port, the data array and the tag pipeline have no
+       layout result, because layouts run one at a time (Bolster-LLC
+       Synthesis and Timing, section 7) and their turn had not come. The
+       forms and their commands are given in Bolster-LLC, section Physical
+       design.
+   * - The data buffer's layout stopped at detailed placement (DPL-0036), with
+       12 cells not placed, and its second attempt has not run.
+     - With a 2 um halo the macro placer packed the 38 register files 4 um
+       apart, and the platform cuts rows 2 um around each macro, so the
+       channels held no rows. The write-mask tie cells at the pins of a
+       register file inside a wall of macros were farther from a row than
+       detailed placement searches. The second attempt uses a 3 um halo for
+       this unit (``syn/config.mk``), which leaves rows in every channel.
+   * - ``syn/pnr.sh`` reuses the results in a run folder whose name has not
+       changed.
+     - The folder is named from the ``PNR_*`` variables only, and the flow's
+       make does not track its settings, so a changed ``syn/config.mk`` or
+       SDC resumes from the old steps unless the folder is deleted.
+   * - Each RAM macro takes one tie cell for every tied write-mask and data
+       pin.
+     - The data buffer has over 2,600, which crowd the pin edges of its
+       register files. The RAM wrapper ties the pins, and no shared tie cell
+       is used.
    * - The port delays of a unit take the clock of its first register by
        name as the neighbour's clock, which stands for a central estimate of
        the neighbour's insertion delay, not a bound.

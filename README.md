@@ -173,7 +173,7 @@ otherwise. Unless the row names an earlier RTL, the figure is from
 | Drain of 8 fully dirty ways, 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | not run on the current RTL | not measured | `make drain-full` |
 | Same drain in the 256-set form, 2,048 lines within 6,000 cycles | 4,552 cycles, 48 writes in flight, hit ratio 0.520 | met | `make test` (`pwr_drain`) |
 | 384 MHz (2,604 ps) at the slow corner, full size, before placement | no failing endpoint (section Synthesis) | met | `make synth` |
-| 384 MHz after routing, both corners, every unit at 256 sets | 7 units met (power controller, maintenance engine, egress, snoop issue queues, registers, tracker table, partition unit); the other units not run on the current RTL and constraints (section Physical design) | open | `make pnr` |
+| 384 MHz after routing, both corners, every unit at 256 sets | 7 units met (power controller, maintenance engine, egress, snoop issue queues, registers, tracker table, partition unit); the data buffer stopped at detailed placement; the other units not run on the current RTL and constraints (section Physical design) | open | `make pnr` |
 | Netlist slice in one four-slice test, and every control output known after reset from X | reset check and `dir_read_shared` pass with slice 0 as the netlist (Bolster-LLC Synthesis and Timing, section 8); no other four-slice test run on this netlist (Bolster-LLC Known Issues) | met | `make gate GATE_TEST=dir_read_shared` |
 | Lint and elaboration at 2,048 and 256 sets | clean | met | `make lint`, `make elab` |
 | Unit and four-slice tests, directed and random, with the scoreboard, home model, quota and stash scoreboards | all 234 pass; the full-size tests of `make test-full` not run on the current RTL | met at 256 sets | `make test`, `make test-full` |
@@ -255,8 +255,9 @@ were run with `PNR_HOLD_MARGIN=20`, which makes the flow's hold repair aim
 | Tracker table (`blr_tracker_table`), 20 trackers, 4 BI entries, 20 ps hold margin | 35,312 | 5,682 | 42 % | 204 / 0 | 66 / 0 | 1,154 / 0 | 14 / 0 | 0 | 0 | pass |
 | Partition unit (`blr_partition`), 20 ps hold margin | 38,770 | 4,420 | 43 % | 388 / 0 | 84 / 0 | 1,212 / 0 | 12 / 0 | 0 | 0 | pass |
 
-The other units have not been laid out on the current RTL and constraints
-(Bolster-LLC Known Issues, section 6).
+The data buffer's layout stopped at detailed placement, and the other units
+have not been laid out on the current RTL and constraints (Bolster-LLC Known
+Issues, section 6).
 
 A unit over 40,000 cells at 256 sets is laid out at reduced sizes or with
 sub-modules as hard blocks, through the variables `PNR_PARAMS`,
