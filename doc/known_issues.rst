@@ -30,7 +30,8 @@ the current RTL, are listed below.
        not the cause (Bolster-LLC Synthesis and Timing, section 5).
    * - 384 MHz not met or not timed after routing for most units.
      - Seven units meet it after routing on the current RTL and
-       constraints, and the other six are not laid out (section 6). Before
+       constraints, the data buffer stopped at detailed placement, and the
+       other five are not laid out (section 6). Before
        placement the slice meets it (Bolster-LLC, section Synthesis).
    * - Full-size drain not measured on the current RTL, and its hit ratio
        has little margin.
