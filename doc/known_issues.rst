@@ -29,9 +29,8 @@ the current RTL, are listed below.
        given in Bolster-LLC, section Synthesis (``make synth``). Storage is
        not the cause (Bolster-LLC Synthesis and Timing, section 5).
    * - 384 MHz not met or not timed after routing for most units.
-     - Seven units meet it after routing on the current RTL and
-       constraints, the data buffer stopped at detailed placement, and the
-       other five are not laid out (section 6). Before
+     - Eight units meet it after routing on the current RTL and
+       constraints, and the other five are not laid out (section 6). Before
        placement the slice meets it (Bolster-LLC, section Synthesis).
    * - Full-size drain not measured on the current RTL, and its hit ratio
        has little margin.
@@ -603,21 +602,19 @@ The layout and gate-level work that is missing or incomplete is listed below.
      - Reason
    * - Most units are not laid out on the current RTL and constraints.
      - The power controller, the maintenance engine, the egress, the snoop
-       issue queues, the registers, the tracker table and the partition unit
-       are, and meet every check (``make pnr``). The snoop engine, the
-       ingress, the memory port, the data array and the tag pipeline have no
-       layout result, because layouts run one at a time (Bolster-LLC
+       issue queues, the registers, the tracker table, the partition unit and
+       the data buffer are, and meet every check (``make pnr``). The snoop
+       engine, the ingress, the memory port, the data array and the tag
+       pipeline have no layout result, because layouts run one at a time (Bolster-LLC
        Synthesis and Timing, section 7) and their turn had not come. The
        forms and their commands are given in Bolster-LLC, section Physical
        design.
-   * - The data buffer's layout stopped at detailed placement (DPL-0036), with
-       12 cells not placed, and its second attempt has not run.
-     - With a 2 um halo the macro placer packed the 38 register files 4 um
-       apart, and the platform cuts rows 2 um around each macro, so the
-       channels held no rows. The write-mask tie cells at the pins of a
-       register file inside a wall of macros were farther from a row than
-       detailed placement searches. The second attempt uses a 3 um halo for
-       this unit (``syn/config.mk``), which leaves rows in every channel.
+   * - A layout of a unit the size of the data buffer nears the machine's
+       memory.
+     - The data buffer's detailed router peaked at 21.4 GB of 23 GB with 7
+       threads, because the die at 30 % utilization is large. The larger
+       forms still to run (the snoop collection at 30 %, the data array and
+       the tag pipeline) need fewer threads (``NUM_CORES``).
    * - ``syn/pnr.sh`` reuses the results in a run folder whose name has not
        changed.
      - The folder is named from the ``PNR_*`` variables only, and the flow's

@@ -176,7 +176,7 @@ otherwise. Unless the row names an earlier RTL, the figure is from
 | Drain of 8 fully dirty ways, 16,384 lines within 48,000 cycles, at most 48 writes in flight, hits at half their unloaded rate | not run on the current RTL | not measured | `make drain-full` |
 | Same drain in the 256-set form, 2,048 lines within 6,000 cycles | 4,552 cycles, 48 writes in flight, hit ratio 0.520 | met | `make test` (`pwr_drain`) |
 | 384 MHz (2,604 ps) at the slow corner, full size, before placement | no failing endpoint (section Synthesis) | met | `make synth` |
-| 384 MHz after routing, both corners, every unit at 256 sets | 7 units met (power controller, maintenance engine, egress, snoop issue queues, registers, tracker table, partition unit); the data buffer stopped at detailed placement; the other units not run on the current RTL and constraints (section Physical design) | open | `make pnr` |
+| 384 MHz after routing, both corners, every unit at 256 sets | 8 units met (power controller, maintenance engine, egress, snoop issue queues, registers, tracker table, partition unit, data buffer); the other units not run on the current RTL and constraints (section Physical design) | open | `make pnr` |
 | Netlist slice in one four-slice test, and every control output known after reset from X | reset check and `dir_read_shared` pass with slice 0 as the netlist (Bolster-LLC Synthesis and Timing, section 8); no other four-slice test run on this netlist (Bolster-LLC Known Issues) | met | `make gate GATE_TEST=dir_read_shared` |
 | Lint and elaboration at 2,048 and 256 sets | clean | met | `make lint`, `make elab` |
 | Unit and four-slice tests, directed and random, with the scoreboard, home model, quota and stash scoreboards | all 239 pass; the full-size tests of `make test-full` not run on the current RTL | met at 256 sets | `make test`, `make test-full` |
@@ -257,10 +257,10 @@ were run with `PNR_HOLD_MARGIN=20`, which makes the flow's hold repair aim
 | Registers (`blr_regs`), 4 partitions | 12,219 | 1,482 | 45 % | 919 / 0 | 68 / 0 | 1,492 / 0 | 5 / 0 | 0 | 0 | pass |
 | Tracker table (`blr_tracker_table`), 20 trackers, 4 BI entries, 20 ps hold margin | 35,312 | 5,682 | 42 % | 204 / 0 | 66 / 0 | 1,154 / 0 | 14 / 0 | 0 | 0 | pass |
 | Partition unit (`blr_partition`), 20 ps hold margin | 38,770 | 4,420 | 43 % | 388 / 0 | 84 / 0 | 1,212 / 0 | 12 / 0 | 0 | 0 | pass |
+| Data buffer (`blr_dbuf`), 30 % utilization, 20 ps hold margin | 37,333 | 13,524 | 33 % | 567 / 0 | 82 / 0 | 1,168 / 0 | 17 / 0 | 0 | 0 | pass |
 
-The data buffer's layout stopped at detailed placement, and the other units
-have not been laid out on the current RTL and constraints (Bolster-LLC Known
-Issues, section 6).
+The other units have not been laid out on the current RTL and constraints
+(Bolster-LLC Known Issues, section 6).
 
 A unit over 40,000 cells at 256 sets is laid out at reduced sizes or with
 sub-modules as hard blocks, through the variables `PNR_PARAMS`,
@@ -275,7 +275,6 @@ RTL. Layout adds buffers, so the count after layout is higher.
 
 | Unit | Form | Cells | Flops | Macros | Command |
 | --- | --- | ---: | ---: | ---: | --- |
-| Data buffer (`blr_dbuf`) | Whole, default sizes, 30 % utilization | 26,817 | 3,771 | 38 | `make pnr PNR_TOP=blr_dbuf PNR_UTIL=30 PNR_HOLD_MARGIN=20` |
 | Ingress (`blr_ingress`) | Whole, 32 requester nodes | 34,013 | 6,085 | 10 | `make pnr PNR_TOP=blr_ingress PNR_DEFINES="BLR_NODE_W=5"` |
 | Snoop engine (`blr_snoop_engine`) | Whole, default sizes, 80 % utilization, with the collection as a block | 4,030 and 1 block | 774 | 0 | `make pnr PNR_TOP=blr_snoop_engine PNR_BLOCKS=blr_snoop_collect PNR_UTIL=80` |
 | Snoop engine block | Collection (`blr_snoop_collect`), 30 % utilization | 39,476 | 2,546 | 0 | Same |
@@ -302,7 +301,12 @@ notes below give the reason for each reduced form, in either table.
   10,214 cells and 1,170 flops after its synthesis step).
 - The data buffer and the snoop engine's collection block, which holds most
   of the engine's cells, are laid out at 30 %, because at 40 % their detailed
-  routing met thousands of violations, which is congestion.
+  routing met thousands of violations, which is congestion. The data buffer
+  is laid out whole (`make pnr PNR_TOP=blr_dbuf PNR_UTIL=30
+  PNR_HOLD_MARGIN=20`), with a macro halo of 3 µm (`syn/config.mk`), so that
+  the channels between its 38 register files keep rows for the tie cells
+  at their pins. Its router's memory is listed in Bolster-LLC Known Issues,
+  section 6.
 - The whole snoop engine has 43,594 cells (`make pnr-synth
   PNR_TOP=blr_snoop_engine PNR_UTIL=30`), of which the collection, with its
   table of 112 home IDs, takes 39,476. The collection is laid out as a block
