@@ -386,10 +386,12 @@ the detailed router's memory is what limits them.
      - Gives the legalizer of the global-route step a reach of 100 um, as
        described below
    * - ``MACRO_PLACE_HALO``
-     - 2 2
+     - 2 2, and 3 3 for the data buffer
      - The fakeregfile macros are 8.4 um wide, and the platform's halo of
        10 um on each side would keep several times their own area free of
-       cells
+       cells. The platform cuts rows 2 um around a macro, so the data
+       buffer's packed register files need 3 um to keep rows in the channels
+       between them for the tie cells at their pins
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*``
      - The fakeram and fakeregfile macros have no GDS, and the platform's
