@@ -37,7 +37,9 @@ class blr_port_log;
   endfunction
 
   // Called by the environment 8 units after the edge, once tb_cycle has
-  // advanced. Nothing is logged while the slice is in reset.
+  // advanced. Nothing is logged while the slice is in reset. Without keep,
+  // only the SNP and RSP-in flits that the environment reads in the same
+  // cycle are logged, because every other entry would be dropped unread.
   function void sample(virtual blr_slice_if v);
     if (!keep) clear();
     snp_first  = snp.size();
@@ -45,11 +47,13 @@ class blr_port_log;
     sampled_at = tb_cycle;
     if (v.rst_ni !== 1'b1) return;
 
-    if (v.req_valid === 1'b1) req.push_back('{tb_cycle, v.req_flit});
     if (v.snp_valid === 1'b1) snp.push_back('{tb_cycle, v.snp_flit});
-    if (v.rsp_valid === 1'b1) rsp.push_back('{tb_cycle, v.rsp_flit});
     for (int l = 0; l < RSP_IN_LANES; l++)
       if (v.rspi_valid[l] === 1'b1) rspi.push_back('{tb_cycle, l, v.rspi_flit[l]});
+    if (!keep) return;
+
+    if (v.req_valid === 1'b1) req.push_back('{tb_cycle, v.req_flit});
+    if (v.rsp_valid === 1'b1) rsp.push_back('{tb_cycle, v.rsp_flit});
     if (v.dati_valid === 1'b1) dati.push_back('{tb_cycle, v.dati_flit});
     if (v.dato_valid === 1'b1) dato.push_back('{tb_cycle, v.dato_flit});
     if (v.psel === 1'b1 && v.penable === 1'b1 && v.pready === 1'b1 && v.pwrite === 1'b1)
